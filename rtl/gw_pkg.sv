@@ -1,0 +1,252 @@
+// Gromwell-L2 shared types
+
+package gw_pkg;
+
+  // Cluster and geometry
+  localparam int NUM_CORES = 8;
+  localparam int NUM_BANKS = 4;
+  localparam int NUM_PARTS = 8;
+  localparam int NUM_MEM_PORTS = 2;
+  localparam int CORE_ID_WIDTH = 3;
+  localparam int BANK_ID_WIDTH = 2;
+  localparam int PART_WIDTH = 3;
+
+  localparam int PA_WIDTH = 40;
+  localparam int LINE_OFFSET_BITS = 6;
+  localparam int LINE_ADDR_WIDTH = PA_WIDTH - LINE_OFFSET_BITS;
+  localparam int WAYS = 16;
+  localparam int WAY_ID_WIDTH = 4;
+  localparam int DEFAULT_SETS = 512;
+  localparam int MAX_SET_BITS = 9;
+
+  // Data path
+  localparam int BEAT_WIDTH = 256;
+  localparam int BEATS_PER_LINE = 2;
+  localparam int LINE_WIDTH = BEAT_WIDTH * BEATS_PER_LINE;
+  localparam int WORDS_PER_BEAT = BEAT_WIDTH / 64;
+  localparam int DATA_CHECK_WIDTH = 8;
+  localparam int BEAT_CHECK_WIDTH = WORDS_PER_BEAT * DATA_CHECK_WIDTH;
+
+  // Tracker
+  localparam int TRK_ENTRIES = 32;
+  localparam int TRK_ID_WIDTH = 5;
+  localparam int TRK_RESERVED_PER_CORE = 2;
+  localparam int TRK_POOL_BASE = NUM_CORES * TRK_RESERVED_PER_CORE;
+  localparam int TRK_POOL_SIZE = TRK_ENTRIES - TRK_POOL_BASE;
+  localparam int QUOTA_WIDTH = 5;
+  localparam int L2_TXN_WIDTH = BANK_ID_WIDTH + TRK_ID_WIDTH;
+  localparam int CORE_TXN_WIDTH = 4;
+
+  // Admission sources of a bank: cores, then the I/O port, then maintenance
+  localparam int ADM_SOURCES = NUM_CORES + 2;
+  localparam int ADM_SRC_WIDTH = 4;
+  localparam int ADM_SRC_IO = NUM_CORES;
+  localparam int ADM_SRC_MAINT = NUM_CORES + 1;
+
+  // Credit buffers in the L2
+  localparam int REQ_CREDITS = 8;
+  localparam int WB_CREDITS = 4;
+  localparam int RSPUP_CREDITS = 4;
+
+  // Egress and memory interface buffers
+  localparam int RSP_BUF_LINES = 16;
+  localparam int RSP_SLOT_WIDTH = 4;
+  localparam int RSP_LINES_PER_CORE = 8;
+  localparam int NODATA_QUEUE_DEPTH = 32;
+  localparam int WB_BUF_LINES = 16;
+  localparam int WB_SLOT_WIDTH = 4;
+
+  // AXI4 memory masters
+  localparam int MEM_ID_WIDTH = 6;
+  localparam int MEM_DATA_WIDTH = 256;
+  localparam int MEM_STRB_WIDTH = MEM_DATA_WIDTH / 8;
+
+  // AXI4 I/O slave
+  localparam int IO_ID_WIDTH = 8;
+  localparam int IO_DATA_WIDTH = 128;
+  localparam int IO_STRB_WIDTH = IO_DATA_WIDTH / 8;
+  localparam int IO_MAX_READS = 16;
+  localparam int IO_MAX_WRITES = 16;
+
+  // APB
+  localparam int APB_ADDR_WIDTH = 12;
+  localparam int APB_DATA_WIDTH = 32;
+
+  // AXI response codes
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
+
+  // SECDED check bits for a data width (extended Hamming)
+  function automatic int secded_check_bits(int data_bits);
+    int parity_bits;
+    parity_bits = 0;
+    while ((1 << parity_bits) < data_bits + parity_bits + 1) parity_bits++;
+    return parity_bits + 1;
+  endfunction
+
+  typedef logic [LINE_ADDR_WIDTH-1:0] line_addr_t;
+  typedef logic [BEAT_WIDTH-1:0] beat_t;
+  typedef logic [CORE_TXN_WIDTH-1:0] core_txn_t;
+  typedef logic [TRK_ID_WIDTH-1:0] trk_id_t;
+  typedef logic [WAYS-1:0] way_mask_t;
+  typedef logic [NUM_CORES-1:0] sharers_t;
+  typedef logic [PART_WIDTH-1:0] part_t;
+
+  typedef struct packed {
+    logic [BANK_ID_WIDTH-1:0] bank;
+    trk_id_t entry;
+  } l2_txn_t;
+
+  // Core request channel
+  typedef enum logic [1:0] {
+    REQ_READ_SHARED = 2'd0,
+    REQ_READ_UNIQUE = 2'd1,
+    REQ_UPGRADE = 2'd2,
+    REQ_EVICT = 2'd3
+  } req_op_e;
+
+  typedef struct packed {
+    req_op_e op;
+    line_addr_t addr;
+    core_txn_t txn;
+  } req_msg_t;
+
+  // Core writeback channel, PutM only, two beats with the header held
+  typedef struct packed {
+    line_addr_t addr;
+    core_txn_t txn;
+    beat_t data;
+  } wb_msg_t;
+
+  // Core response channel towards the L2
+  typedef enum logic [2:0] {
+    RSPUP_COMP_ACK = 3'd0,
+    RSPUP_SNP_RESP_I = 3'd1,
+    RSPUP_SNP_RESP_S = 3'd2,
+    RSPUP_SNP_RESP_DATA_I = 3'd3,
+    RSPUP_SNP_RESP_DATA_S = 3'd4
+  } rspup_op_e;
+
+  typedef struct packed {
+    rspup_op_e op;
+    l2_txn_t l2_txn;
+    beat_t data;
+  } rspup_msg_t;
+
+  // Forward channel towards a core
+  typedef enum logic {
+    FWD_SNP_SHARED = 1'b0,
+    FWD_SNP_INV = 1'b1
+  } fwd_op_e;
+
+  typedef struct packed {
+    fwd_op_e op;
+    line_addr_t addr;
+    l2_txn_t l2_txn;
+  } fwd_msg_t;
+
+  // Response channel towards a core
+  typedef enum logic [2:0] {
+    RSPDN_DATA_S = 3'd0,
+    RSPDN_DATA_E = 3'd1,
+    RSPDN_DATA_M = 3'd2,
+    RSPDN_GRANT_M = 3'd3,
+    RSPDN_WB_ACK = 3'd4
+  } rspdn_op_e;
+
+  typedef struct packed {
+    rspdn_op_e op;
+    core_txn_t txn;
+    l2_txn_t l2_txn;
+    logic err;
+  } rspdn_hdr_t;
+
+  typedef struct packed {
+    rspdn_hdr_t hdr;
+    beat_t data;
+  } rspdn_msg_t;
+
+  // Operations that enter a bank through admission
+  typedef enum logic [3:0] {
+    OP_READ_SHARED = 4'd0,
+    OP_READ_UNIQUE = 4'd1,
+    OP_UPGRADE = 4'd2,
+    OP_EVICT = 4'd3,
+    OP_PUTM = 4'd4,
+    OP_IO_READ = 4'd5,
+    OP_IO_WRITE_FULL = 4'd6,
+    OP_IO_WRITE_PART = 4'd7,
+    OP_MNT_CLEAN = 4'd8,
+    OP_MNT_INVAL = 4'd9,
+    OP_MNT_FLUSH = 4'd10
+  } bank_op_e;
+
+  // Admission message. A set and way maintenance operation names its way in
+  // way and its set in the set bits of addr.
+  typedef struct packed {
+    bank_op_e op;
+    line_addr_t addr;
+    core_txn_t txn;
+    logic by_way;
+    logic [WAY_ID_WIDTH-1:0] way;
+  } adm_msg_t;
+
+  // Directory state per way
+  typedef enum logic [1:0] {
+    DIR_I = 2'd0,
+    DIR_S = 2'd1,
+    DIR_X = 2'd2
+  } dir_state_e;
+
+  // L2 line state per way; valid low with dirty high marks a retired way
+  typedef struct packed {
+    logic valid;
+    logic dirty;
+    dir_state_e dir;
+  } way_state_t;
+
+  // Data command from the decision stage to the data array
+  typedef enum logic [2:0] {
+    DC_READ_RSP = 3'd0,
+    DC_READ_WB = 3'd1,
+    DC_FILL = 3'd2,
+    DC_WRITE = 3'd3,
+    DC_LB_RSP = 3'd4,
+    DC_LB_WB = 3'd5
+  } data_cmd_e;
+
+  typedef struct packed {
+    data_cmd_e kind;
+    trk_id_t entry;
+    logic [MAX_SET_BITS-1:0] set;
+    logic [WAY_ID_WIDTH-1:0] way;
+    logic rsp_en;
+    logic [RSP_SLOT_WIDTH-1:0] rsp_slot;
+    logic [WB_SLOT_WIDTH-1:0] wb_slot;
+    line_addr_t addr;
+  } data_cmd_t;
+
+  // Error and event reports from a bank to the control block
+  typedef enum logic [2:0] {
+    ERR_TAG_CORR = 3'd0,
+    ERR_TAG_FATAL = 3'd1,
+    ERR_DATA_CORR = 3'd2,
+    ERR_DATA_UNCORR = 3'd3,
+    ERR_MEM_READ = 3'd4,
+    ERR_MEM_WRITE = 3'd5,
+    ERR_PROTOCOL = 3'd6,
+    ERR_TRK_TIMEOUT = 3'd7
+  } err_kind_e;
+
+  typedef struct packed {
+    err_kind_e kind;
+    line_addr_t addr;
+    logic [15:0] info;
+  } err_evt_t;
+
+endpackage
