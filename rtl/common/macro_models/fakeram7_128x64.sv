@@ -1,0 +1,26 @@
+// Simulation model of the fakeram7_128x64 macro
+
+module fakeram7_128x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 6:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  logic [63:0] mem[128];
+
+  // Write, or read one cycle later
+  // The macro's views leave read data after a write undefined, so it is X
+  // here. A plain always block lets tests deposit errors into mem.
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+      rd_out <= 'x;
+    end else if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule
