@@ -1,0 +1,802 @@
+// Data array unit testbench
+
+module tb;
+  import gw_pkg::*;
+
+  localparam int SETS = 128;
+  localparam int CMD_DEPTH = 8;
+  localparam int CMD_FREE_WIDTH = 4;
+  localparam int ROWS = SETS * WAYS * BEATS_PER_LINE;
+  localparam int MACRO_ROWS = 2048;
+  localparam int TILES = ROWS / MACRO_ROWS;
+  localparam int LB_ROWS = TRK_ENTRIES * BEATS_PER_LINE;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int RANDOM_COMMANDS = 3000;
+  localparam int SOURCES = 3;
+  localparam int SRC_FILL = 0;
+  localparam int SRC_SNP = 1;
+  localparam int SRC_PUTM = 2;
+
+  // Expected error of a beat read from the array
+  typedef enum int {
+    INJ_NONE,
+    INJ_SINGLE,
+    INJ_DOUBLE
+  } inject_e;
+
+  typedef struct {
+    logic to_wb;
+    int slot;
+    logic beat;
+    beat_t data;
+    logic err;
+  } exp_beat_t;
+
+  typedef struct {
+    trk_id_t entry;
+    data_cmd_e kind;
+    logic err;
+  } exp_done_t;
+
+  typedef struct {
+    err_kind_e kind;
+    line_addr_t addr;
+  } exp_err_t;
+
+  typedef struct {
+    trk_id_t entry;
+    logic beat;
+    beat_t data;
+  } lb_beat_t;
+
+  typedef struct {
+    data_cmd_t cmd;
+    inject_e inj[2];
+  } queued_cmd_t;
+
+  logic i_clk;
+  logic i_rst_n;
+
+  logic i_cmd_valid;
+  data_cmd_t i_cmd;
+  logic [CMD_FREE_WIDTH-1:0] o_cmd_free;
+  logic [SOURCES-1:0] lb_valid;
+  trk_id_t lb_entry[SOURCES];
+  logic lb_beat[SOURCES];
+  beat_t lb_data[SOURCES];
+  logic [SOURCES-1:0] lb_ready;
+  logic o_rsp_wr_valid;
+  logic [RSP_SLOT_WIDTH-1:0] o_rsp_wr_slot;
+  logic o_rsp_wr_beat;
+  beat_t o_rsp_wr_data;
+  logic o_rsp_wr_err;
+  logic o_wbd_valid;
+  logic [WB_SLOT_WIDTH-1:0] o_wbd_slot;
+  logic o_wbd_beat;
+  beat_t o_wbd_data;
+  logic o_done_valid;
+  trk_id_t o_done_entry;
+  data_cmd_e o_done_kind;
+  logic o_done_err;
+  logic o_err_valid;
+  err_evt_t o_err;
+
+  gw_data_array #(
+    .SETS(SETS),
+    .CMD_DEPTH(CMD_DEPTH),
+    .CMD_FREE_WIDTH(CMD_FREE_WIDTH)
+  ) dut (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_cmd_valid    (i_cmd_valid),
+    .i_cmd          (i_cmd),
+    .o_cmd_free     (o_cmd_free),
+    .i_lb_fill_valid(lb_valid[SRC_FILL]),
+    .i_lb_fill_entry(lb_entry[SRC_FILL]),
+    .i_lb_fill_beat (lb_beat[SRC_FILL]),
+    .i_lb_fill_data (lb_data[SRC_FILL]),
+    .o_lb_fill_ready(lb_ready[SRC_FILL]),
+    .i_lb_snp_valid (lb_valid[SRC_SNP]),
+    .i_lb_snp_entry (lb_entry[SRC_SNP]),
+    .i_lb_snp_beat  (lb_beat[SRC_SNP]),
+    .i_lb_snp_data  (lb_data[SRC_SNP]),
+    .o_lb_snp_ready (lb_ready[SRC_SNP]),
+    .i_lb_putm_valid(lb_valid[SRC_PUTM]),
+    .i_lb_putm_entry(lb_entry[SRC_PUTM]),
+    .i_lb_putm_beat (lb_beat[SRC_PUTM]),
+    .i_lb_putm_data (lb_data[SRC_PUTM]),
+    .o_lb_putm_ready(lb_ready[SRC_PUTM]),
+    .o_rsp_wr_valid (o_rsp_wr_valid),
+    .o_rsp_wr_slot  (o_rsp_wr_slot),
+    .o_rsp_wr_beat  (o_rsp_wr_beat),
+    .o_rsp_wr_data  (o_rsp_wr_data),
+    .o_rsp_wr_err   (o_rsp_wr_err),
+    .o_wbd_valid    (o_wbd_valid),
+    .o_wbd_slot     (o_wbd_slot),
+    .o_wbd_beat     (o_wbd_beat),
+    .o_wbd_data     (o_wbd_data),
+    .o_done_valid   (o_done_valid),
+    .o_done_entry   (o_done_entry),
+    .o_done_kind    (o_done_kind),
+    .o_done_err     (o_done_err),
+    .o_err_valid    (o_err_valid),
+    .o_err          (o_err)
+  );
+
+  // Reference state
+  beat_t ref_array[int];
+  beat_t ref_lb[LB_ROWS];
+  int lb_pending[TRK_ENTRIES];
+  int lb_refs[TRK_ENTRIES];
+  logic lb_loaded[TRK_ENTRIES];
+  inject_e row_inject[int];
+  lb_beat_t src_q[SOURCES][$];
+  queued_cmd_t cmd_q[$];
+  exp_beat_t exp_beats[$];
+  exp_done_t exp_done[$];
+  exp_err_t exp_errs[$];
+
+  int cycle;
+  int errors;
+  int beats_checked;
+  int dones_checked;
+  int errs_checked;
+  int scrub_writes;
+  int scrubs_skipped;
+  int contention_cycles;
+  int last_push_cycle;
+  int first_beat_cycle;
+  bit measure_latency;
+  bit quiet_lb;
+
+  // Clock and watchdog
+  initial i_clk = 1'b0;
+  always #5 i_clk = !i_clk;
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+    end
+  end
+
+  function automatic int row_of(data_cmd_t c, int beat);
+    return (int'(c.set) * WAYS + int'(c.way)) * BEATS_PER_LINE + beat;
+  endfunction
+
+  function automatic beat_t random_beat();
+    beat_t value;
+    for (int i = 0; i < BEAT_WIDTH / 32; i++) begin
+      value[i*32+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  function automatic logic reads_lb(data_cmd_e kind);
+    return kind inside {DC_FILL, DC_WRITE, DC_LB_RSP, DC_LB_WB};
+  endfunction
+
+  // Macro access by row for error injection. The RAM wrapper builds a group
+  // of 2048 data rows from 256-row macros and its check bits from one
+  // 2048-row macro, so each access is steered to the macro holding the row.
+  localparam int DATA_MACRO_ROWS = 256;
+  localparam int DATA_MACROS = MACRO_ROWS / DATA_MACRO_ROWS;
+
+  typedef enum int {
+    ACCESS_PEEK,
+    ACCESS_FLIP_DATA,
+    ACCESS_FLIP_CHECK
+  } access_e;
+
+  event access_event;
+  access_e access_op;
+  int access_row;
+  int access_bit;
+  beat_t access_data;
+  logic [BEAT_CHECK_WIDTH-1:0] access_check;
+
+  for (genvar t = 0; t < TILES; t++) begin : g_access
+    for (genvar m = 0; m < DATA_MACROS; m++) begin : g_data
+      always @(access_event) begin
+        if (access_row / MACRO_ROWS == t && access_row % MACRO_ROWS / DATA_MACRO_ROWS == m) begin
+          if (access_op == ACCESS_FLIP_DATA) begin
+            dut.g_tile[t].u_data.g_macro.g_depth[m].g_width[0].g_cell.u_macro.mem[
+                access_row % DATA_MACRO_ROWS][access_bit] =
+                !dut.g_tile[t].u_data.g_macro.g_depth[m].g_width[0].g_cell.u_macro.mem[
+                access_row % DATA_MACRO_ROWS][access_bit];
+          end
+          access_data =
+              dut.g_tile[t].u_data.g_macro.g_depth[m].g_width[0].g_cell.u_macro.mem[
+              access_row % DATA_MACRO_ROWS];
+        end
+      end
+    end
+    always @(access_event) begin
+      if (access_row / MACRO_ROWS == t) begin
+        if (access_op == ACCESS_FLIP_CHECK) begin
+          dut.g_tile[t].u_check.g_macro.g_depth[0].g_width[0].g_cell.u_macro.mem[
+              access_row % MACRO_ROWS][access_bit] =
+              !dut.g_tile[t].u_check.g_macro.g_depth[0].g_width[0].g_cell.u_macro.mem[
+              access_row % MACRO_ROWS][access_bit];
+        end
+        access_check = BEAT_CHECK_WIDTH'(
+            dut.g_tile[t].u_check.g_macro.g_depth[0].g_width[0].g_cell.u_macro.mem[
+            access_row % MACRO_ROWS]);
+      end
+    end
+  end
+
+  task automatic macro_access(access_e op, int row, int bit_index);
+    access_op  = op;
+    access_row = row;
+    access_bit = bit_index;
+    ->access_event;
+    #1;
+  endtask
+
+  task automatic peek(int row, output beat_t data, output logic [BEAT_CHECK_WIDTH-1:0] check);
+    macro_access(ACCESS_PEEK, row, 0);
+    data  = access_data;
+    check = access_check;
+  endtask
+
+  task automatic flip_data(int row, int bit_index);
+    macro_access(ACCESS_FLIP_DATA, row, bit_index);
+  endtask
+
+  task automatic flip_check(int row, int bit_index);
+    macro_access(ACCESS_FLIP_CHECK, row, bit_index);
+  endtask
+
+  // Drive line buffer sources at the falling edge
+  always @(negedge i_clk) begin
+    for (int s = 0; s < SOURCES; s++) begin
+      if (!lb_valid[s] && src_q[s].size() != 0 && i_rst_n && ($urandom_range(0, 3) != 0 || quiet_lb))
+      begin
+        lb_valid[s] = 1'b1;
+        lb_entry[s] = src_q[s][0].entry;
+        lb_beat[s]  = src_q[s][0].beat;
+        lb_data[s]  = src_q[s][0].data;
+      end
+    end
+  end
+
+  // Accept line buffer beats and check the write priority
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (&lb_valid) begin
+        contention_cycles++;
+      end
+      if (lb_ready[SRC_FILL] !== 1'b1 ||
+          lb_ready[SRC_SNP] !== !lb_valid[SRC_FILL] ||
+          lb_ready[SRC_PUTM] !== !(lb_valid[SRC_FILL] || lb_valid[SRC_SNP])) begin
+        errors++;
+        $error("line buffer ready %b against valid %b breaks the priority", lb_ready, lb_valid);
+      end
+      for (int s = 0; s < SOURCES; s++) begin
+        if (lb_valid[s] && lb_ready[s]) begin
+          ref_lb[{lb_entry[s], lb_beat[s]}] = lb_data[s];
+          lb_pending[lb_entry[s]]--;
+          void'(src_q[s].pop_front());
+          lb_valid[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Queue a line into the line buffer through one source
+  task automatic load_line(trk_id_t entry, int source);
+    lb_beat_t b;
+    lb_pending[entry] += 2;
+    lb_loaded[entry] = 1'b1;
+    for (int beat = 0; beat < 2; beat++) begin
+      b.entry = entry;
+      b.beat  = beat[0];
+      b.data  = random_beat();
+      src_q[source].push_back(b);
+    end
+  endtask
+
+  // Work out the outputs of a command as it enters the queue
+  function automatic void expect_command(queued_cmd_t q);
+    data_cmd_t c = q.cmd;
+    logic any_double = 1'b0;
+    for (int beat = 0; beat < 2; beat++) begin
+      int row = row_of(c, beat);
+      beat_t data;
+      exp_beat_t e;
+      logic double_err = 1'b0;
+      if (reads_lb(c.kind)) begin
+        data = ref_lb[{c.entry, beat[0]}];
+      end else begin
+        if (!ref_array.exists(row)) begin
+          $fatal(1, "testbench read row %0d before writing it", row);
+        end
+        data = ref_array[row];
+        if (q.inj[beat] != INJ_NONE) begin
+          exp_err_t ee;
+          ee.kind = (q.inj[beat] == INJ_DOUBLE) ? ERR_DATA_UNCORR : ERR_DATA_CORR;
+          ee.addr = c.addr;
+          exp_errs.push_back(ee);
+          double_err = q.inj[beat] == INJ_DOUBLE;
+        end
+      end
+      any_double |= double_err;
+      if (c.kind inside {DC_FILL, DC_WRITE}) begin
+        ref_array[row] = data;
+      end
+      if (c.kind inside {DC_READ_RSP, DC_LB_RSP} || (c.kind == DC_FILL && c.rsp_en)) begin
+        e.to_wb = 1'b0;
+        e.slot = int'(c.rsp_slot);
+        e.beat = beat[0];
+        e.data = data;
+        e.err = double_err;
+        exp_beats.push_back(e);
+      end else if (c.kind inside {DC_READ_WB, DC_LB_WB}) begin
+        e.to_wb = 1'b1;
+        e.slot = int'(c.wb_slot);
+        e.beat = beat[0];
+        e.data = data;
+        e.err = double_err;
+        exp_beats.push_back(e);
+      end
+    end
+    begin
+      exp_done_t d;
+      d.entry = c.entry;
+      d.kind = c.kind;
+      d.err = any_double;
+      exp_done.push_back(d);
+    end
+  endfunction
+
+  // Drive commands at the falling edge once their line buffer data is in
+  always @(negedge i_clk) begin
+    i_cmd_valid = 1'b0;
+    if (i_rst_n && cmd_q.size() != 0 && o_cmd_free != 0 &&
+        (!reads_lb(cmd_q[0].cmd.kind) || lb_pending[cmd_q[0].cmd.entry] == 0)) begin
+      queued_cmd_t q;
+      q = cmd_q.pop_front();
+      i_cmd_valid = 1'b1;
+      i_cmd = q.cmd;
+      expect_command(q);
+      last_push_cycle = cycle;
+    end
+  end
+
+  // Check response, writeback, completion and error outputs
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (o_rsp_wr_valid || o_wbd_valid) begin
+        exp_beat_t e;
+        if (o_rsp_wr_valid && measure_latency) begin
+          first_beat_cycle = cycle;
+          measure_latency  = 1'b0;
+        end
+        if (exp_beats.size() == 0) begin
+          errors++;
+          $error("unexpected output beat");
+        end else begin
+          e = exp_beats.pop_front();
+          if (e.to_wb != o_wbd_valid ||
+              (o_rsp_wr_valid && (int'(o_rsp_wr_slot) != e.slot || o_rsp_wr_beat != e.beat ||
+                                  (!e.err && o_rsp_wr_data != e.data) || o_rsp_wr_err != e.err)) ||
+              (o_wbd_valid && (int'(o_wbd_slot) != e.slot || o_wbd_beat != e.beat ||
+                               (!e.err && o_wbd_data != e.data)))) begin
+            errors++;
+            $error("beat mismatch: wb %0b slot %0d beat %0d err %0b, expected wb %0b slot %0d beat %0d err %0b",
+                   o_wbd_valid, o_wbd_valid ? o_wbd_slot : o_rsp_wr_slot,
+                   o_wbd_valid ? o_wbd_beat : o_rsp_wr_beat, o_rsp_wr_err, e.to_wb, e.slot,
+                   e.beat, e.err);
+          end
+          beats_checked++;
+        end
+      end
+      if (o_done_valid) begin
+        exp_done_t d;
+        if (exp_done.size() == 0) begin
+          errors++;
+          $error("unexpected completion");
+        end else begin
+          d = exp_done.pop_front();
+          if (d.entry != o_done_entry || d.kind != o_done_kind || d.err != o_done_err) begin
+            errors++;
+            $error("completion mismatch: entry %0d kind %s err %0b, expected %0d %s %0b",
+                   o_done_entry, o_done_kind.name(), o_done_err, d.entry, d.kind.name(), d.err);
+          end
+          lb_refs[o_done_entry]--;
+          dones_checked++;
+        end
+      end
+      if (o_err_valid) begin
+        exp_err_t ee;
+        if (exp_errs.size() == 0) begin
+          errors++;
+          $error("unexpected error report %s", o_err.kind.name());
+        end else begin
+          ee = exp_errs.pop_front();
+          if (ee.kind != o_err.kind || ee.addr != o_err.addr) begin
+            errors++;
+            $error("error report mismatch: %s %h, expected %s %h", o_err.kind.name(), o_err.addr,
+                   ee.kind.name(), ee.addr);
+          end
+          errs_checked++;
+        end
+      end
+      if (dut.scrub_write) begin
+        scrub_writes++;
+      end
+      if (dut.out_valid_r && dut.out_single_r && !dut.out_double_r && dut.younger_write) begin
+        scrubs_skipped++;
+      end
+    end
+  end
+
+  // Queue one command
+  task automatic send(data_cmd_e kind, int entry, int set, int way, int slot,
+                      logic rsp_en = 1'b1, inject_e inj0 = INJ_NONE, inject_e inj1 = INJ_NONE);
+    queued_cmd_t q;
+    q.cmd = '0;
+    q.cmd.kind = kind;
+    q.cmd.entry = trk_id_t'(entry);
+    q.cmd.set = MAX_SET_BITS'(set);
+    q.cmd.way = WAY_ID_WIDTH'(way);
+    q.cmd.rsp_en = rsp_en;
+    q.cmd.rsp_slot = RSP_SLOT_WIDTH'(slot);
+    q.cmd.wb_slot = WB_SLOT_WIDTH'(slot);
+    q.cmd.addr = line_addr_t'({$urandom, $urandom});
+    q.inj[0] = inj0;
+    q.inj[1] = inj1;
+    lb_refs[entry]++;
+    cmd_q.push_back(q);
+  endtask
+
+  task automatic wait_idle();
+    int quiet = 0;
+    while (quiet < 8) begin
+      @(posedge i_clk);
+      if (cmd_q.size() == 0 && exp_done.size() == 0 && !dut.mac_valid_r && !dut.sel_valid_r &&
+          !dut.cor_valid_r && !dut.out_valid_r && src_q[0].size() == 0 &&
+          src_q[1].size() == 0 && src_q[2].size() == 0) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+  endtask
+
+  task automatic check(logic ok, string what);
+    if (!ok) begin
+      errors++;
+      $error("check failed: %s", what);
+    end
+  endtask
+
+  // Write a known line to set and way through the line buffer
+  task automatic write_line(int entry, int set, int way);
+    load_line(trk_id_t'(entry), $urandom_range(0, SOURCES - 1));
+    send(DC_WRITE, entry, set, way, 0);
+  endtask
+
+  // Directed: every command kind and the idle latency
+  task automatic test_kinds();
+    $display("[%0d] kinds: every command kind", cycle);
+    write_line(1, 3, 5);
+    write_line(2, 70, 9);
+    wait_idle();
+    measure_latency = 1'b1;
+    send(DC_READ_RSP, 3, 3, 5, 7);
+    wait_idle();
+    $display("[%0d] kinds: queue to first response beat %0d cycles", cycle,
+             first_beat_cycle - last_push_cycle);
+    check(first_beat_cycle - last_push_cycle == 5, "queue to first response beat is 5 cycles");
+    send(DC_READ_WB, 4, 70, 9, 11);
+    load_line(5, SRC_FILL);
+    send(DC_FILL, 5, 12, 0, 2, 1'b1);
+    load_line(6, SRC_FILL);
+    send(DC_FILL, 6, 13, 15, 3, 1'b0);
+    load_line(7, SRC_SNP);
+    send(DC_LB_RSP, 7, 0, 0, 4);
+    load_line(8, SRC_PUTM);
+    send(DC_LB_WB, 8, 0, 0, 5);
+    send(DC_READ_RSP, 9, 12, 0, 6);
+    send(DC_READ_WB, 10, 13, 15, 8);
+    wait_idle();
+  endtask
+
+  // Directed: write then read of one row back to back, both orders
+  task automatic test_same_row();
+    $display("[%0d] same row: back-to-back write and read", cycle);
+    write_line(1, 40, 2);
+    wait_idle();
+    load_line(2, SRC_PUTM);
+    wait_idle();
+    send(DC_READ_RSP, 3, 40, 2, 1);
+    send(DC_WRITE, 2, 40, 2, 0);
+    send(DC_READ_WB, 4, 40, 2, 2);
+    send(DC_READ_RSP, 5, 40, 2, 3);
+    wait_idle();
+  endtask
+
+  // Directed: single and double-bit errors, with the scrub checked in the macro
+  task automatic test_errors();
+    int row;
+    beat_t data;
+    beat_t corrupted;
+    logic [BEAT_CHECK_WIDTH-1:0] check_bits;
+    logic [BEAT_CHECK_WIDTH-1:0] saved_check;
+
+    $display("[%0d] errors: single-bit data error in beat 0", cycle);
+    write_line(1, 20, 4);
+    write_line(2, 100, 7);
+    write_line(3, 21, 1);
+    write_line(4, 22, 8);
+    wait_idle();
+    row = (20 * WAYS + 4) * 2;
+    flip_data(row, 77);
+    send(DC_READ_RSP, 5, 20, 4, 0, 1'b1, INJ_SINGLE, INJ_NONE);
+    wait_idle();
+    peek(row, data, check_bits);
+    check(data == ref_array[row], "scrub rewrote the corrected data");
+    send(DC_READ_RSP, 5, 20, 4, 0);
+    wait_idle();
+
+    $display("[%0d] errors: single-bit check error in beat 1 of the upper group", cycle);
+    row = (100 * WAYS + 7) * 2 + 1;
+    peek(row, data, saved_check);
+    flip_check(row, 13);
+    send(DC_READ_WB, 6, 100, 7, 1, 1'b1, INJ_NONE, INJ_SINGLE);
+    wait_idle();
+    peek(row, data, check_bits);
+    check(check_bits == saved_check, "scrub rewrote the check bits");
+    send(DC_READ_WB, 6, 100, 7, 1);
+    wait_idle();
+
+    $display("[%0d] errors: single-bit errors in both beats", cycle);
+    row = (21 * WAYS + 1) * 2;
+    flip_data(row, 3);
+    flip_data(row + 1, 255);
+    send(DC_READ_RSP, 7, 21, 1, 2, 1'b1, INJ_SINGLE, INJ_SINGLE);
+    send(DC_READ_RSP, 8, 20, 4, 3);
+    wait_idle();
+    peek(row, data, check_bits);
+    check(data == ref_array[row], "beat 0 scrubbed");
+    peek(row + 1, data, check_bits);
+    check(data == ref_array[row+1], "beat 1 scrubbed");
+
+    $display("[%0d] errors: double-bit error leaves the row alone", cycle);
+    row = (22 * WAYS + 8) * 2 + 1;
+    flip_data(row, 64);
+    flip_data(row, 100);
+    peek(row, corrupted, saved_check);
+    send(DC_READ_RSP, 9, 22, 8, 4, 1'b1, INJ_NONE, INJ_DOUBLE);
+    send(DC_READ_WB, 10, 22, 8, 5, 1'b1, INJ_NONE, INJ_DOUBLE);
+    wait_idle();
+    peek(row, data, check_bits);
+    check(data == corrupted && check_bits == saved_check, "double-bit row unchanged");
+
+    $display("[%0d] errors: single and double in one beat is not scrubbed", cycle);
+    flip_data(row, 5);
+    peek(row, corrupted, saved_check);
+    send(DC_READ_RSP, 11, 22, 8, 6, 1'b1, INJ_NONE, INJ_DOUBLE);
+    wait_idle();
+    peek(row, data, check_bits);
+    check(data == corrupted, "mixed-error row unchanged");
+
+    $display("[%0d] errors: rewrite right behind a corrected read skips the scrub", cycle);
+    write_line(12, 30, 3);
+    wait_idle();
+    row = (30 * WAYS + 3) * 2;
+    flip_data(row, 200);
+    load_line(13, SRC_FILL);
+    wait_idle();
+    send(DC_READ_WB, 14, 30, 3, 7, 1'b1, INJ_SINGLE, INJ_NONE);
+    send(DC_FILL, 13, 30, 3, 8, 1'b1);
+    send(DC_READ_RSP, 15, 30, 3, 9);
+    wait_idle();
+    peek(row, data, check_bits);
+    check(data == ref_array[row], "fill data survives the skipped scrub");
+    check(scrubs_skipped == 1, "the scrub was skipped for the younger fill");
+
+    $display("[%0d] errors: reads of one row issued before the scrub both correct", cycle);
+    flip_data(row, 1);
+    send(DC_READ_RSP, 16, 30, 3, 10, 1'b1, INJ_SINGLE, INJ_NONE);
+    send(DC_READ_RSP, 17, 30, 3, 11, 1'b1, INJ_SINGLE, INJ_NONE);
+    send(DC_READ_RSP, 18, 30, 3, 12);
+    wait_idle();
+    peek(row, data, check_bits);
+    check(data == ref_array[row], "row scrubbed after repeated reads");
+  endtask
+
+  // Directed: all three line buffer sources at once
+  task automatic test_contention();
+    $display("[%0d] contention: three line buffer writers", cycle);
+    quiet_lb = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      load_line(trk_id_t'(i), SRC_FILL);
+      load_line(trk_id_t'(8 + i), SRC_SNP);
+      load_line(trk_id_t'(16 + i), SRC_PUTM);
+    end
+    wait_idle();
+    quiet_lb = 1'b0;
+    check(contention_cycles > 0, "all three sources were valid together");
+    for (int i = 0; i < 4; i++) begin
+      send(DC_LB_RSP, i, 0, 0, i);
+      send(DC_LB_WB, 8 + i, 0, 0, i);
+      send(DC_LB_RSP, 16 + i, 0, 0, 4 + i);
+    end
+    wait_idle();
+  endtask
+
+  // Random: back-to-back commands of every kind with line buffer traffic
+  task automatic test_random(int count);
+    int rows_written[$];
+    $display("[%0d] random: %0d commands", cycle, count);
+    for (int n = 0; n < count; n++) begin
+      int choice = $urandom_range(0, 9);
+      int entry = $urandom_range(0, TRK_ENTRIES - 1);
+      int set = $urandom_range(0, 7) * 17 % SETS;
+      int way = $urandom_range(0, 3);
+      data_cmd_e kind;
+      if (rows_written.size() == 0 || choice < 4) begin
+        kind = (choice % 2 == 1) ? DC_FILL : DC_WRITE;
+      end else if (choice < 8) begin
+        kind = (choice % 2 == 1) ? DC_READ_RSP : DC_READ_WB;
+      end else begin
+        kind = (choice % 2 == 1) ? DC_LB_RSP : DC_LB_WB;
+      end
+      if (kind inside {DC_READ_RSP, DC_READ_WB}) begin
+        int pick = rows_written[$urandom_range(0, rows_written.size() - 1)];
+        set = pick / WAYS;
+        way = pick % WAYS;
+      end
+      if (reads_lb(kind)) begin
+        // Reuse a loaded line or load one into an idle entry
+        if (!lb_loaded[entry] || (lb_refs[entry] == 0 && $urandom_range(0, 1) == 0)) begin
+          while (lb_refs[entry] != 0 || lb_pending[entry] != 0) begin
+            @(posedge i_clk);
+          end
+          load_line(trk_id_t'(entry), $urandom_range(0, SOURCES - 1));
+        end
+      end
+      if (kind inside {DC_FILL, DC_WRITE}) begin
+        rows_written.push_back(set * WAYS + way);
+      end
+      send(kind, entry, set, way, $urandom_range(0, 15), 1'($urandom_range(0, 1)));
+      while (cmd_q.size() > 12) begin
+        @(posedge i_clk);
+      end
+      if ($urandom_range(0, 15) == 0) begin
+        repeat ($urandom_range(1, 12)) @(posedge i_clk);
+      end
+    end
+    wait_idle();
+  endtask
+
+  // Directed: reset in mid-traffic, then a command in the first cycle after it
+  task automatic test_reset();
+    $display("[%0d] reset: in mid-traffic", cycle);
+    write_line(1, 50, 6);
+    wait_idle();
+    for (int i = 0; i < 6; i++) begin
+      send(DC_READ_RSP, 2 + i, 50, 6, i);
+    end
+    repeat (4) @(posedge i_clk);
+    @(negedge i_clk);
+    i_rst_n = 1'b0;
+    cmd_q.delete();
+    exp_beats.delete();
+    exp_done.delete();
+    exp_errs.delete();
+    for (int s = 0; s < SOURCES; s++) begin
+      src_q[s].delete();
+      lb_valid[s] = 1'b0;
+    end
+    for (int e = 0; e < TRK_ENTRIES; e++) begin
+      lb_refs[e] = 0;
+      lb_pending[e] = 0;
+      lb_loaded[e] = 1'b0;
+    end
+    repeat (3) @(negedge i_clk);
+    check(!o_rsp_wr_valid && !o_wbd_valid && !o_done_valid && !o_err_valid,
+          "no output while in reset");
+    check(o_cmd_free == CMD_FREE_WIDTH'(CMD_DEPTH), "queue empty in reset");
+
+    // Drive a read and a line buffer write in the first cycle out of reset
+    #1;
+    i_rst_n = 1'b1;
+    send(DC_READ_RSP, 9, 50, 6, 1);
+    begin
+      queued_cmd_t q = cmd_q.pop_front();
+      i_cmd_valid = 1'b1;
+      i_cmd = q.cmd;
+      expect_command(q);
+    end
+    load_line(10, SRC_FILL);
+    lb_valid[SRC_FILL] = 1'b1;
+    lb_entry[SRC_FILL] = src_q[SRC_FILL][0].entry;
+    lb_beat[SRC_FILL]  = src_q[SRC_FILL][0].beat;
+    lb_data[SRC_FILL]  = src_q[SRC_FILL][0].data;
+    @(posedge i_clk);
+    send(DC_LB_RSP, 10, 0, 0, 2);
+    wait_idle();
+  endtask
+
+  // Check the poison encoding of the ECC block on its own
+  beat_t poison_data;
+  logic [WORDS_PER_BEAT-1:0] poison_mask;
+  logic [BEAT_CHECK_WIDTH-1:0] poison_check;
+  beat_t poison_out;
+  logic [WORDS_PER_BEAT-1:0] poison_single;
+  logic [WORDS_PER_BEAT-1:0] poison_double;
+
+  gw_data_ecc u_poison_ecc (
+    .i_enc_data  (poison_data),
+    .i_enc_poison(poison_mask),
+    .o_enc_check (poison_check),
+    .i_dec_data  (poison_data),
+    .i_dec_check (poison_check),
+    .o_dec_data  (poison_out),
+    .o_dec_single(poison_single),
+    .o_dec_double(poison_double)
+  );
+
+  task automatic test_poison();
+    $display("[%0d] poison: uncorrectable check bits on request", cycle);
+    for (int i = 0; i < 16; i++) begin
+      poison_data = random_beat();
+      poison_mask = WORDS_PER_BEAT'(i);
+      #1;
+      check(poison_double == poison_mask && poison_single == '0,
+            "poisoned words decode as double-bit errors, others clean");
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    scrubs_skipped = 0;
+    scrub_writes = 0;
+    contention_cycles = 0;
+    i_rst_n = 1'b0;
+    i_cmd_valid = 1'b0;
+    i_cmd = '0;
+    lb_valid = '0;
+    measure_latency = 1'b0;
+    quiet_lb = 1'b0;
+    for (int s = 0; s < SOURCES; s++) begin
+      lb_entry[s] = '0;
+      lb_beat[s]  = 1'b0;
+      lb_data[s]  = '0;
+    end
+    for (int e = 0; e < TRK_ENTRIES; e++) begin
+      lb_refs[e] = 0;
+      lb_pending[e] = 0;
+      lb_loaded[e] = 1'b0;
+    end
+    $display("data_array: start, %0d sets, %0d macro tiles", SETS, TILES);
+    repeat (4) @(negedge i_clk);
+    i_rst_n = 1'b1;
+
+    test_poison();
+    test_kinds();
+    test_same_row();
+    test_errors();
+    test_contention();
+    test_random(RANDOM_COMMANDS);
+    test_reset();
+
+    check(exp_beats.size() == 0 && exp_done.size() == 0 && exp_errs.size() == 0,
+          "every expected output seen");
+    $display("data_array: %0d beats, %0d completions, %0d error reports, %0d scrub writes checked",
+             beats_checked, dones_checked, errs_checked, scrub_writes);
+    if (errors == 0) begin
+      $display("data_array: TEST PASSED");
+    end else begin
+      $display("data_array: TEST FAILED with %0d errors", errors);
+      $fatal(1, "data_array failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,8 @@
+rtl/gw_pkg.sv
+-f rtl/common/macro_models.f
+rtl/common/gw_ram_1p.sv
+rtl/common/gw_ram_2p.sv
+rtl/common/gw_fifo.sv
+rtl/top/gw_wb_buffer.sv
+rtl/top/gw_mem_if.sv
+dv/unit/mem_if/tb.sv

@@ -1,0 +1,569 @@
+// Bank data array and line buffer
+
+module gw_data_array
+  import gw_pkg::*;
+#(
+    parameter int SETS = DEFAULT_SETS,
+    parameter int CMD_DEPTH = 8,
+    parameter int CMD_FREE_WIDTH = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Data commands from the decision stage
+    input  logic                           i_cmd_valid,
+    input  data_cmd_t                      i_cmd,
+    output logic      [CMD_FREE_WIDTH-1:0] o_cmd_free,
+
+    // Line buffer writes: refill, snoop data, PutM data
+    input  logic    i_lb_fill_valid,
+    input  trk_id_t i_lb_fill_entry,
+    input  logic    i_lb_fill_beat,
+    input  beat_t   i_lb_fill_data,
+    output logic    o_lb_fill_ready,
+    input  logic    i_lb_snp_valid,
+    input  trk_id_t i_lb_snp_entry,
+    input  logic    i_lb_snp_beat,
+    input  beat_t   i_lb_snp_data,
+    output logic    o_lb_snp_ready,
+    input  logic    i_lb_putm_valid,
+    input  trk_id_t i_lb_putm_entry,
+    input  logic    i_lb_putm_beat,
+    input  beat_t   i_lb_putm_data,
+    output logic    o_lb_putm_ready,
+
+    // Response buffer beats
+    output logic                       o_rsp_wr_valid,
+    output logic  [RSP_SLOT_WIDTH-1:0] o_rsp_wr_slot,
+    output logic                       o_rsp_wr_beat,
+    output beat_t                      o_rsp_wr_data,
+    output logic                       o_rsp_wr_err,
+
+    // Writeback buffer beats
+    output logic                      o_wbd_valid,
+    output logic  [WB_SLOT_WIDTH-1:0] o_wbd_slot,
+    output logic                      o_wbd_beat,
+    output beat_t                     o_wbd_data,
+
+    // Command completion, after its last beat
+    output logic      o_done_valid,
+    output trk_id_t   o_done_entry,
+    output data_cmd_e o_done_kind,
+    output logic      o_done_err,
+
+    // Data errors
+    output logic     o_err_valid,
+    output err_evt_t o_err
+);
+
+  // Geometry
+  localparam int SET_BITS = $clog2(SETS);
+  localparam int ROWS = SETS * WAYS * BEATS_PER_LINE;
+  localparam int ROW_BITS = $clog2(ROWS);
+  // Rows per RAM instance. Each instance is registered beside its macros and
+  // the select stage picks one, so no read path crosses the whole array.
+  localparam int MACRO_ROWS = (ROWS < 2048) ? ROWS : 2048;
+  localparam int MACRO_ADDR_BITS = $clog2(MACRO_ROWS);
+  localparam int TILES = ROWS / MACRO_ROWS;
+  localparam int TILE_BITS = (TILES > 1) ? $clog2(TILES) : 1;
+  localparam int LB_ROWS = TRK_ENTRIES * BEATS_PER_LINE;
+  localparam int LB_ADDR_BITS = $clog2(LB_ROWS);
+  localparam int WORD_INDEX_BITS = $clog2(WORDS_PER_BEAT);
+
+  // Command queue and staging sizes
+  localparam int CMD_PTR_BITS = $clog2(CMD_DEPTH);
+  localparam int CMD_COUNT_BITS = $clog2(CMD_DEPTH + 1);
+  localparam int STAGE_DEPTH = 4;
+  localparam int STAGE_COUNT_BITS = $clog2(STAGE_DEPTH + 1);
+
+  typedef logic [ROW_BITS-1:0] row_t;
+  typedef logic [TILE_BITS-1:0] tile_t;
+  typedef logic [BEAT_CHECK_WIDTH-1:0] check_t;
+
+  // One beat moving down the read pipeline
+  typedef struct packed {
+    data_cmd_e kind;
+    trk_id_t entry;
+    logic beat;
+    logic from_array;
+    logic writes_array;
+    logic to_rsp;
+    logic to_wb;
+    logic [RSP_SLOT_WIDTH-1:0] rsp_slot;
+    logic [WB_SLOT_WIDTH-1:0] wb_slot;
+    row_t row;
+    line_addr_t addr;
+  } beat_ctl_t;
+
+  function automatic logic reads_line_buffer(data_cmd_e kind);
+    return kind == DC_FILL || kind == DC_WRITE || kind == DC_LB_RSP || kind == DC_LB_WB;
+  endfunction
+
+  function automatic logic [CMD_PTR_BITS-1:0] next_ptr(logic [CMD_PTR_BITS-1:0] ptr);
+    return (ptr == CMD_PTR_BITS'(CMD_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  function automatic tile_t row_tile(row_t row);
+    return TILE_BITS'(row >> MACRO_ADDR_BITS);
+  endfunction
+
+  // Line buffer
+
+  logic                     lb_wr_en;
+  logic  [LB_ADDR_BITS-1:0] lb_wr_addr;
+  beat_t                    lb_wr_data;
+  logic                     lb_rd_en;
+  logic  [LB_ADDR_BITS-1:0] lb_rd_addr;
+  beat_t                    lb_rd_data;
+  logic                     lb_rd_pending_r;
+
+  // Grant the write port: refill, then snoop data, then PutM data
+  assign o_lb_fill_ready = 1'b1;
+  assign o_lb_snp_ready  = !i_lb_fill_valid;
+  assign o_lb_putm_ready = !i_lb_fill_valid && !i_lb_snp_valid;
+
+  always_comb begin
+    lb_wr_en   = 1'b1;
+    lb_wr_addr = {i_lb_putm_entry, i_lb_putm_beat};
+    lb_wr_data = i_lb_putm_data;
+    if (i_lb_fill_valid) begin
+      lb_wr_addr = {i_lb_fill_entry, i_lb_fill_beat};
+      lb_wr_data = i_lb_fill_data;
+    end else if (i_lb_snp_valid) begin
+      lb_wr_addr = {i_lb_snp_entry, i_lb_snp_beat};
+      lb_wr_data = i_lb_snp_data;
+    end else if (!i_lb_putm_valid) begin
+      lb_wr_en = 1'b0;
+    end
+  end
+
+  gw_ram_2p #(
+      .DEPTH(LB_ROWS),
+      .WIDTH(BEAT_WIDTH)
+  ) u_line_buffer (
+      .i_clk    (i_clk),
+      .i_rd_en  (lb_rd_en),
+      .i_rd_addr(lb_rd_addr),
+      .o_rd_data(lb_rd_data),
+      .i_wr_en  (lb_wr_en),
+      .i_wr_addr(lb_wr_addr),
+      .i_wr_data(lb_wr_data)
+  );
+
+  // Command queue
+
+  data_cmd_t                        cmd_mem_r         [CMD_DEPTH];
+  logic      [    CMD_PTR_BITS-1:0] cmd_wr_ptr_r;
+  logic      [    CMD_PTR_BITS-1:0] cmd_rd_ptr_r;
+  logic      [  CMD_COUNT_BITS-1:0] cmd_count_r;
+  logic      [  CMD_COUNT_BITS-1:0] cmd_count_nxt;
+  logic      [  CMD_FREE_WIDTH-1:0] cmd_free_r;
+  logic                             issue_beat_r;
+  logic      [    CMD_PTR_BITS-1:0] fetch_ptr_r;
+  logic      [  CMD_COUNT_BITS-1:0] fetch_dist_r;
+  logic                             fetch_beat_r;
+
+  data_cmd_t                        head_cmd;
+  logic                             head_valid;
+  logic                             head_from_lb;
+  logic                             head_reads_array;
+  logic                             head_writes_array;
+  row_t                             head_row;
+  logic                             issue;
+  logic                             pop;
+
+  data_cmd_e                        fetch_kind;
+  trk_id_t                          fetch_entry;
+  logic                             fetch_pending;
+  logic                             fetch_from_lb;
+  logic                             fetch_advance;
+
+  logic                             stage_empty;
+  logic                             stage_full;
+  logic      [STAGE_COUNT_BITS-1:0] stage_count;
+  beat_t                            stage_data;
+  logic                             stage_pop;
+
+  logic                             scrub_write;
+
+  // Store commands
+  always_ff @(posedge i_clk) begin
+    if (i_cmd_valid) begin
+      cmd_mem_r[cmd_wr_ptr_r] <= i_cmd;
+    end
+  end
+
+  // Decode the head
+  assign head_cmd = cmd_mem_r[cmd_rd_ptr_r];
+  assign head_valid = cmd_count_r != '0;
+  assign head_from_lb = reads_line_buffer(head_cmd.kind);
+  assign head_reads_array = head_cmd.kind == DC_READ_RSP || head_cmd.kind == DC_READ_WB;
+  assign head_writes_array = head_cmd.kind == DC_FILL || head_cmd.kind == DC_WRITE;
+  assign head_row = {head_cmd.set[SET_BITS-1:0], head_cmd.way, issue_beat_r};
+
+  // Issue one beat; a scrub write takes the array ahead of the queue
+  assign issue = head_valid && !scrub_write && (!head_from_lb || !stage_empty);
+  assign pop = issue && issue_beat_r;
+  assign stage_pop = issue && head_from_lb;
+
+  // Fetch line buffer beats ahead of issue
+  assign fetch_kind = cmd_mem_r[fetch_ptr_r].kind;
+  assign fetch_entry = cmd_mem_r[fetch_ptr_r].entry;
+  assign fetch_pending = fetch_dist_r < cmd_count_r;
+  assign fetch_from_lb = reads_line_buffer(fetch_kind);
+  assign lb_rd_en = fetch_pending && fetch_from_lb && (32'(stage_count) + 32'(lb_rd_pending_r) < STAGE_DEPTH);
+  assign lb_rd_addr = {fetch_entry, fetch_beat_r};
+  assign fetch_advance = fetch_pending && (fetch_from_lb ? lb_rd_en && fetch_beat_r : 1'b1);
+
+  // Count queue entries
+  always_comb begin
+    cmd_count_nxt = cmd_count_r;
+    if (i_cmd_valid && !pop) begin
+      cmd_count_nxt = cmd_count_r + 1'b1;
+    end else if (!i_cmd_valid && pop) begin
+      cmd_count_nxt = cmd_count_r - 1'b1;
+    end
+  end
+
+  // Update pointers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_wr_ptr_r <= '0;
+      cmd_rd_ptr_r <= '0;
+      cmd_count_r <= '0;
+      cmd_free_r <= CMD_FREE_WIDTH'(CMD_DEPTH);
+      issue_beat_r <= 1'b0;
+      fetch_ptr_r <= '0;
+      fetch_dist_r <= '0;
+      fetch_beat_r <= 1'b0;
+      lb_rd_pending_r <= 1'b0;
+    end else begin
+      if (i_cmd_valid) begin
+        cmd_wr_ptr_r <= next_ptr(cmd_wr_ptr_r);
+      end
+      if (pop) begin
+        cmd_rd_ptr_r <= next_ptr(cmd_rd_ptr_r);
+      end
+      cmd_count_r <= cmd_count_nxt;
+      cmd_free_r  <= CMD_FREE_WIDTH'(CMD_DEPTH - 32'(cmd_count_nxt));
+      if (issue) begin
+        issue_beat_r <= !issue_beat_r;
+      end
+      if (fetch_advance) begin
+        fetch_ptr_r <= next_ptr(fetch_ptr_r);
+      end
+      fetch_dist_r <= fetch_dist_r + CMD_COUNT_BITS'(fetch_advance) - CMD_COUNT_BITS'(pop);
+      if (lb_rd_en) begin
+        fetch_beat_r <= !fetch_beat_r;
+      end
+      lb_rd_pending_r <= lb_rd_en;
+    end
+  end
+
+  assign o_cmd_free = cmd_free_r;
+
+  // Stage line buffer beats for issue
+  gw_fifo #(
+      .WIDTH(BEAT_WIDTH),
+      .DEPTH(STAGE_DEPTH)
+  ) u_stage (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (lb_rd_pending_r),
+      .i_data (lb_rd_data),
+      .o_full (stage_full),
+      .i_pop  (stage_pop),
+      .o_data (stage_data),
+      .o_empty(stage_empty),
+      .o_count(stage_count)
+  );
+
+  // Data macros
+
+  logic                            array_en;
+  logic                            array_we;
+  row_t                            array_row;
+  tile_t                           array_tile;
+  beat_t                           enc_data;
+  check_t                          enc_check;
+  beat_t                           macro_data    [TILES];
+  check_t                          macro_check   [TILES];
+  beat_t                           tile_data_r   [TILES];
+  check_t                          tile_check_r  [TILES];
+
+  beat_ctl_t                       mac_ctl_r;
+  beat_ctl_t                       sel_ctl_r;
+  beat_ctl_t                       cor_ctl_r;
+  // The output stage has no use for writes_array
+  /* verilator lint_off UNUSEDSIGNAL */
+  beat_ctl_t                       out_ctl_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            mac_valid_r;
+  logic                            sel_valid_r;
+  logic                            cor_valid_r;
+  logic                            out_valid_r;
+  beat_t                           out_data_r;
+
+  beat_ctl_t                       issue_ctl;
+  beat_t                           mac_lb_data_r;
+  beat_t                           sel_lb_data_r;
+  beat_t                           cor_data_r;
+  check_t                          cor_check_r;
+  beat_t                           dec_data;
+  logic      [ WORDS_PER_BEAT-1:0] dec_single;
+  logic      [ WORDS_PER_BEAT-1:0] dec_double;
+  logic      [WORD_INDEX_BITS-1:0] dec_word;
+  logic                            out_single_r;
+  logic                            out_double_r;
+  logic      [WORD_INDEX_BITS-1:0] out_word_r;
+  logic                            done_err_r;
+  logic                            younger_write;
+
+  // Drive the array port
+  assign array_en   = scrub_write || (issue && (head_reads_array || head_writes_array));
+  assign array_we   = scrub_write || (issue && head_writes_array);
+  assign array_row  = scrub_write ? out_ctl_r.row : head_row;
+  assign array_tile = row_tile(array_row);
+  assign enc_data   = scrub_write ? out_data_r : stage_data;
+
+  // Encode write data and correct read data
+  gw_data_ecc u_ecc (
+      .i_enc_data  (enc_data),
+      .i_enc_poison('0),
+      .o_enc_check (enc_check),
+      .i_dec_data  (cor_data_r),
+      .i_dec_check (cor_check_r),
+      .o_dec_data  (dec_data),
+      .o_dec_single(dec_single),
+      .o_dec_double(dec_double)
+  );
+
+  for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
+    logic tile_en;
+
+    assign tile_en = array_en && array_tile == TILE_BITS'(tile);
+
+    gw_ram_1p #(
+        .DEPTH(MACRO_ROWS),
+        .WIDTH(BEAT_WIDTH)
+    ) u_data (
+        .i_clk  (i_clk),
+        .i_en   (tile_en),
+        .i_we   (array_we),
+        .i_addr (array_row[MACRO_ADDR_BITS-1:0]),
+        .i_wdata(enc_data),
+        .o_rdata(macro_data[tile])
+    );
+
+    gw_ram_1p #(
+        .DEPTH(MACRO_ROWS),
+        .WIDTH(BEAT_CHECK_WIDTH)
+    ) u_check (
+        .i_clk  (i_clk),
+        .i_en   (tile_en),
+        .i_we   (array_we),
+        .i_addr (array_row[MACRO_ADDR_BITS-1:0]),
+        .i_wdata(enc_check),
+        .o_rdata(macro_check[tile])
+    );
+
+    // Register the macro outputs next to the macro
+    always_ff @(posedge i_clk) begin
+      if (mac_valid_r && mac_ctl_r.from_array && row_tile(mac_ctl_r.row) == TILE_BITS'(tile)) begin
+        tile_data_r[tile]  <= macro_data[tile];
+        tile_check_r[tile] <= macro_check[tile];
+      end
+    end
+  end
+
+  // Read pipeline
+
+  // Describe the issued beat
+  always_comb begin
+    issue_ctl.kind = head_cmd.kind;
+    issue_ctl.entry = head_cmd.entry;
+    issue_ctl.beat = issue_beat_r;
+    issue_ctl.from_array = head_reads_array;
+    issue_ctl.writes_array = head_writes_array;
+    issue_ctl.to_rsp = head_cmd.kind == DC_READ_RSP || head_cmd.kind == DC_LB_RSP ||
+        (head_cmd.kind == DC_FILL && head_cmd.rsp_en);
+    issue_ctl.to_wb = head_cmd.kind == DC_READ_WB || head_cmd.kind == DC_LB_WB;
+    issue_ctl.rsp_slot = head_cmd.rsp_slot;
+    issue_ctl.wb_slot = head_cmd.wb_slot;
+    issue_ctl.row = head_row;
+    issue_ctl.addr = head_cmd.addr;
+  end
+
+  // Advance the stage valids
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mac_valid_r <= 1'b0;
+      sel_valid_r <= 1'b0;
+      cor_valid_r <= 1'b0;
+      out_valid_r <= 1'b0;
+    end else begin
+      mac_valid_r <= issue;
+      sel_valid_r <= mac_valid_r;
+      cor_valid_r <= sel_valid_r;
+      out_valid_r <= cor_valid_r;
+    end
+  end
+
+  // Advance beat control and line buffer data
+  always_ff @(posedge i_clk) begin
+    mac_ctl_r <= issue_ctl;
+    sel_ctl_r <= mac_ctl_r;
+    cor_ctl_r <= sel_ctl_r;
+    out_ctl_r <= cor_ctl_r;
+    if (stage_pop) begin
+      mac_lb_data_r <= stage_data;
+    end
+    sel_lb_data_r <= mac_lb_data_r;
+  end
+
+  // Select the macro or the line buffer
+  always_ff @(posedge i_clk) begin
+    if (sel_ctl_r.from_array) begin
+      cor_data_r  <= tile_data_r[row_tile(sel_ctl_r.row)];
+      cor_check_r <= tile_check_r[row_tile(sel_ctl_r.row)];
+    end else begin
+      cor_data_r  <= sel_lb_data_r;
+      cor_check_r <= '0;
+    end
+  end
+
+  // Find the first failing word for the log
+  always_comb begin
+    dec_word = '0;
+    for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
+      if (dec_single[word] || dec_double[word]) begin
+        dec_word = WORD_INDEX_BITS'(word);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_data_r <= cor_ctl_r.from_array ? dec_data : cor_data_r;
+    out_word_r <= dec_word;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_single_r <= 1'b0;
+      out_double_r <= 1'b0;
+    end else begin
+      out_single_r <= cor_valid_r && cor_ctl_r.from_array && (|dec_single);
+      out_double_r <= cor_valid_r && cor_ctl_r.from_array && (|dec_double);
+    end
+  end
+
+  // Output stage
+
+  // Skip a scrub when a younger beat already rewrote the row
+  assign younger_write =
+      (mac_valid_r && mac_ctl_r.writes_array && mac_ctl_r.row == out_ctl_r.row) ||
+      (sel_valid_r && sel_ctl_r.writes_array && sel_ctl_r.row == out_ctl_r.row) ||
+      (cor_valid_r && cor_ctl_r.writes_array && cor_ctl_r.row == out_ctl_r.row);
+
+  // Rewrite a corrected beat; a beat with any uncorrectable word is left as it is
+  assign scrub_write = out_valid_r && out_single_r && !out_double_r && !younger_write;
+
+  assign o_rsp_wr_valid = out_valid_r && out_ctl_r.to_rsp;
+  assign o_rsp_wr_slot = out_ctl_r.rsp_slot;
+  assign o_rsp_wr_beat = out_ctl_r.beat;
+  assign o_rsp_wr_data = out_data_r;
+  assign o_rsp_wr_err = out_double_r;
+
+  assign o_wbd_valid = out_valid_r && out_ctl_r.to_wb;
+  assign o_wbd_slot = out_ctl_r.wb_slot;
+  assign o_wbd_beat = out_ctl_r.beat;
+  assign o_wbd_data = out_data_r;
+
+  // Collect errors over both beats
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_err_r <= 1'b0;
+    end else if (out_valid_r) begin
+      done_err_r <= !out_ctl_r.beat && out_double_r;
+    end
+  end
+
+  assign o_done_valid = out_valid_r && out_ctl_r.beat;
+  assign o_done_entry = out_ctl_r.entry;
+  assign o_done_kind = out_ctl_r.kind;
+  assign o_done_err = done_err_r || out_double_r;
+
+  // Report data errors
+  assign o_err_valid = out_single_r || out_double_r;
+  assign o_err.kind = out_double_r ? ERR_DATA_UNCORR : ERR_DATA_CORR;
+  assign o_err.addr = out_ctl_r.addr;
+  assign o_err.info = 16'({
+    out_word_r,
+    out_ctl_r.row[0],
+    out_ctl_r.row[WAY_ID_WIDTH:1],
+    MAX_SET_BITS'(out_ctl_r.row[ROW_BITS-1:WAY_ID_WIDTH+1])
+  });
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  a_cmd_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> cmd_count_r < CMD_COUNT_BITS'(CMD_DEPTH))
+  else $error("data command pushed into a full queue");
+
+  a_free_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_cmd_free) + 32'(cmd_count_r) == CMD_DEPTH);
+
+  a_fetch_within_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_dist_r <= cmd_count_r);
+
+  a_fetch_ahead_of_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> fetch_dist_r != '0 || fetch_advance);
+
+  a_stage_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(stage_count) + 32'(lb_rd_pending_r) <= STAGE_DEPTH);
+
+  a_stage_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lb_rd_pending_r |-> !stage_full);
+
+  a_stage_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_pop |-> !stage_empty);
+
+  a_one_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rsp_wr_valid && o_wbd_valid));
+
+  a_scrub_has_array_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_write |-> out_ctl_r.from_array);
+
+  a_snp_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lb_snp_valid && !o_lb_snp_ready |=>
+                   i_lb_snp_valid && $stable(
+      i_lb_snp_entry
+  ) && $stable(
+      i_lb_snp_beat
+  ) && $stable(
+      i_lb_snp_data
+  ));
+
+  a_putm_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lb_putm_valid && !o_lb_putm_ready |=>
+                   i_lb_putm_valid && $stable(
+      i_lb_putm_entry
+  ) && $stable(
+      i_lb_putm_beat
+  ) && $stable(
+      i_lb_putm_data
+  ));
+
+  a_legal_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> i_cmd.kind inside {DC_READ_RSP, DC_READ_WB, DC_FILL, DC_WRITE, DC_LB_RSP, DC_LB_WB});
+
+  a_set_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> 32'(i_cmd.set) < SETS);
+`endif
+
+  if (CMD_DEPTH < 2 || CMD_DEPTH >= (1 << CMD_FREE_WIDTH)) begin : g_depth_check
+    $error("CMD_DEPTH must be at least 2 and fit o_cmd_free");
+  end
+
+endmodule
