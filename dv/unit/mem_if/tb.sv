@@ -344,11 +344,15 @@ module tb;
   end
 
   // Memory model: drive responses and ready at the falling edge
+  bit ready_waits;
+
   always @(negedge i_clk) begin
     for (int port = 0; port < NUM_MEM_PORTS; port++) begin
-      i_mem_arready[port] = $urandom_range(0, 3) != 0;
-      i_mem_awready[port] = $urandom_range(0, 3) != 0;
-      i_mem_wready[port]  = $urandom_range(0, 4) != 0;
+      // Ready goes ahead of valid early in the test and waits for valid later
+      ready_waits = cycle >= 6000;
+      i_mem_arready[port] = (!ready_waits || o_mem_arvalid[port]) && $urandom_range(0, 3) != 0;
+      i_mem_awready[port] = (!ready_waits || o_mem_awvalid[port]) && $urandom_range(0, 3) != 0;
+      i_mem_wready[port]  = (!ready_waits || o_mem_wvalid[port]) && $urandom_range(0, 4) != 0;
       if (!i_rst_n) begin
         i_mem_rvalid[port] = 1'b0;
         i_mem_bvalid[port] = 1'b0;
