@@ -1,0 +1,462 @@
+========================
+Gromwell-L2 architecture
+========================
+
+Gromwell-L2 is a 2 MiB, 16-way inclusive L2 cache shared by eight cores.
+Four banks, interleaved on line address, each form a complete cache with
+their own lookup pipeline, transaction tracker, protocol engine, replacement
+logic and data array. Around them sit the core ingress and egress, the memory
+interface with two AXI4 masters, the I/O-coherent AXI4 slave, the maintenance
+engine and the APB control block. The whole design runs on one clock
+(``i_clk``, 480 MHz) with one synchronous active-low reset (``i_rst_n``).
+
+This document describes how the design works inside. What you see at the
+ports and registers is specified in *Gromwell-L2 interface specification*,
+and where the two differ that document decides.
+
+::
+
+      8 cores: req, wb, rsp up in / fwd, rsp down out     I/O AXI4 slave    APB
+             |                                                 |             |
+      core ingress and egress  <---------------------------  I/O port     control
+      (credit buffers, response buffers)                       |        (registers,
+             |                                                 |         counters,
+             v                                                 v         error logs)
+      +---------+   +---------+   +---------+   +---------+
+      | bank 0  |   | bank 1  |   | bank 2  |   | bank 3  |  <--  maintenance engine
+      +---------+   +---------+   +---------+   +---------+
+           |             |             |             |
+      memory interface (refill queues, writeback buffers, bandwidth regulator)
+                 |                                 |
+         AXI4 master 0 (banks 0, 1)        AXI4 master 1 (banks 2, 3)
+
+
+Units
+=====
+
+========================= ====================================================== =============
+Unit                      Modules                                                State
+========================= ====================================================== =============
+Top level                 ``gw_l2``                                              in the design
+Core ingress and egress   ``gw_core_ingress``, ``gw_ingress_core``,              in the design
+                          ``gw_core_egress``
+Bank                      ``gw_bank``, ``gw_bank_pkg``, ``gw_bank_errors``       in the design
+Bank lookup pipeline      ``gw_bank_pipe``, ``gw_tag_ecc``                       in the design
+Transaction tracker       ``gw_tracker``                                         in the design
+Protocol engine           ``gw_protocol``                                        in the design
+Replacement, partitioning ``gw_repl``                                            in the design
+Data array                ``gw_data_array``, ``gw_data_ecc``                     in the design
+Memory interface          ``gw_mem_if``, ``gw_wb_buffer``                        in the design
+Bandwidth regulator       ``gw_bw_regulator``                                    not built yet
+I/O-coherent port         ``gw_io_port``                                         not built yet
+Maintenance engine        ``gw_maint``                                           not built yet
+Control block             ``gw_ctrl_regs``                                       not built yet
+Common blocks             ``gw_pkg``, ``gw_ram_1p``, ``gw_ram_2p``, ``gw_fifo``, in the design
+                          ``gw_secded_enc``, ``gw_secded_dec``,
+                          ``gw_age_arbiter``
+========================= ====================================================== =============
+
+The units marked "not built yet" are specified here and in the interface
+specification but are still to be written. Until then the top level ties their
+ports to the reset configuration, as the interface specification describes
+under "Not yet built".
+
+
+Geometry
+========
+
+A line is 64 bytes and a line address is PA[39:6]. PA[7:6] selects the
+bank, PA[16:8] the set and PA[39:17] is the 23-bit tag, so PA[7] also selects
+the memory port. A bank has ``SETS`` sets (512 by default) of 16 ways. Tests
+run smaller caches through ``SETS``, and the layout run builds one bank with
+64 sets (a 64 KiB data array) and all of its control logic.
+
+
+Core ingress and egress
+=======================
+
+The ingress holds, for every core, a credit buffer per channel (eight
+requests, four PutM and four rsp up messages). The request buffer keeps a
+core's messages to one bank in order but lets a request to an idle bank pass
+one to a blocked bank. Every bank sees one candidate per core, and within a
+core the request and writeback channels alternate. PutM data follows its
+grant into the bank's line buffer. Rsp up messages bypass admission and go
+straight to the tracker of the bank named in their L2 transaction id, one beat
+per cycle per bank under round-robin, so they never wait on requests.
+
+The egress has, per bank, a response buffer of sixteen lines for data
+responses and a queue for responses without data (GrantM, WbAck). A bank
+reserves a response slot at its commit stage and writes the two beats as the
+data array delivers them. At most eight of a bank's slots may belong to one
+core, so a core that returns credits slowly cannot fill the buffer. Slots
+drain out of order by destination. For each core, one round-robin arbiter over
+the four banks feeds rsp down and another feeds fwd, and every message waits
+for a credit from the core. Snoops are queued per bank and per core, so one
+core's missing credits never hold another core's snoops.
+
+Credits into the L2 are returned only after every bank has finished its
+initialization sweep.
+
+
+Bank
+====
+
+Admission
+---------
+
+Each bank has one admission arbiter over ten sources, which are the eight
+cores, the I/O port and the maintenance engine. It is an age matrix, so a source with an
+admissible message is granted before any other source is granted twice, and a
+core waits at most nine grants of that bank. It grants at most one message
+per cycle, only to a source for which a tracker entry is free, and allocates
+the entry in the same cycle, so a message never reaches a bank that cannot
+hold it. Partition settings are sampled here and kept in the entry.
+
+Lookup pipeline
+---------------
+
+Every operation on a bank passes through one in-order pipeline. It is the
+only reader and writer of the tag, state and sharer arrays and, through the
+data command queue, of the data array. It issues at most one operation per
+cycle. Tracker follow-ups (snoop completions, fills, victim reads and replays)
+have priority over new work, and because follow-ups are bounded by the
+tracker, new work is never starved.
+
+The tag, state and sharer arrays have one read and one write port, since every
+operation reads its set and writes it back later and the pipeline must issue
+every cycle. The macros have no write mask, so each write is a whole set row
+built from the row as read plus the operation's changes. An operation that
+reads a set with an older write still in flight takes the newer row by bypass.
+
+The pipeline never stalls after issue. An operation that needs data movement
+puts a command into the data command queue at its commit stage, with a
+response or writeback slot reserved at the same point, and the data array
+serves the queue one beat per cycle. Issue pauses only while the queue cannot
+take the worst case of the operations already between issue and commit. An
+operation that finds a resource missing at its decision is returned to the
+tracker and replayed later.
+
+Operations on one line or one way are ordered at the decision stage. The
+tracker's busy-way mask for the set is registered a stage earlier, and the
+ways claimed by operations still ahead in the pipeline are merged in by
+bypass. A hit on a claimed way, and a set and way maintenance operation on a
+claimed way, is linked behind the claiming entry as if its line had matched
+in the CAM, and victim choice excludes the same ways. A miss chooses its
+victim in the stage after the decision, so a hit one or two operations behind
+it cannot see that choice at its own decision. The hit is therefore committed
+one stage later, after its way has been compared with the registered victims
+of the operations ahead, and a hit on such a way is linked behind the miss.
+
+The plan below is for an unloaded ReadShared hit, counted from the cycle the
+core's request is accepted. The first data beat leaves in cycle 13, and the
+specification's limit is cycle 14. Every stage must close timing at 480 MHz.
+
+===== ===========================================================================
+Cycle Work
+===== ===========================================================================
+0     Request accepted into the core's request buffer
+1     Bank admission arbiter grants and allocates the tracker entry
+2     Bank input, tracker CAM match and chaining
+3     Issue, tag, state and sharer arrays read
+4     Array outputs and the set's busy-way mask registered
+5     Tag SECDED correction, way compare, claims of operations ahead merged
+6     Hit and directory decision, memory token spent by a miss
+7     Hit committed after the victim compare, data command and response slot
+      queued. Victim choice for a miss.
+8     Data array read of beat 0, set row written
+9     Macro outputs registered
+10    Macro output select
+11    Data SECDED correction
+12    Response buffer write and egress arbitration
+13    First beat on the core's rsp down channel
+===== ===========================================================================
+
+Tag errors
+----------
+
+Each way's tag entry holds the 23-bit tag and the line's 3-bit partition
+under six SECDED check bits. A single-bit error is corrected in stage 5, and
+the corrected row goes back with the operation's own write. A double-bit
+error on a way that is clean and has no L1 copy invalidates the way, because
+the state and sharer arrays show that nothing is lost. On any other way the
+address of a dirty or shared line is gone, so the way is retired. The state
+array marks it with valid low and dirty high. A retired way never hits, is
+never a victim and is never written back or snooped, and every miss in its set
+gets an error grant until a set and way invalidate clears it.
+
+Transaction tracker
+-------------------
+
+The tracker has 32 entries per bank. Entries 0 to 15 are reserved, two per
+core, and entries 16 to 31 form a shared pool used by cores beyond their
+reservation, by the I/O port and by the maintenance engine. A partition may
+hold at most its slot quota of shared entries in each bank. The I/O port may
+always hold one shared entry per bank, whatever its partition's quota, so a
+quota of zero cannot hang I/O.
+
+An entry holds the transient state, the line address, set and way, the victim
+line while an eviction runs, a pending-snoop mask with its response count, and
+the requester. The address CAM matches both the request line and the victim
+line, and at most one entry per line is active. A message for a busy line is
+linked behind the last entry for that line. An entry with a victim covers two
+lines, so it has two successor fields. The victim line and its successor are
+released when the eviction ends (tag invalidated and any data in a writeback
+slot), not when the whole transaction ends. A released successor is pushed
+into the replay queue, and linking and freeing happen in one step, so a
+message that matches an entry in the cycle it releases its line goes straight
+to replay. The replay queue holds entry numbers only and can never overflow.
+
+A miss that finds no eligible victim waits on its set, and the wait is checked
+again whenever any entry of that set releases a way, so no wake-up is lost.
+Snoop responses and CompAcks are absorbed by the tracker without a pipeline
+pass, with snoop data written into the entry's line buffer slot or, for a
+recall, into the victim's writeback slot. An entry whose line buffer slot is
+still to be read by a queued data command is freed only after that command is
+done. An entry older than the programmed timeout is reported once.
+
+Every entry owns one line of a 32-line line buffer, which holds its refill
+data, PutM data and snoop data.
+
+Protocol engine
+---------------
+
+The directory lives in the tag-side arrays. Per way the bank keeps the L2
+line state (valid and dirty against memory), the directory state (I, S or X)
+and an 8-bit sharer vector, which names the owner in state X. The protocol
+engine decides each transaction from the request, these fields and the
+tracker, as the protocol table of the interface specification gives. A grant
+leaves the line busy until its CompAck arrives, which keeps any snoop from
+overtaking a grant on its way to a core. A PutM or Evict that reaches a busy
+line waits like any request. Because the core answers snoops without waiting
+for WbAck, a crossing writeback always ends as a snoop answered from the
+core's writeback buffer followed by a stale PutM. A grant sent with the error
+flag removes the requester from the directory before the entry is freed.
+
+Misses, victims and recalls
+---------------------------
+
+A miss first spends a memory token of its partition at the decision stage. A
+miss without a token claims neither a victim nor a writeback slot and waits in
+its entry until its bank's stock for that partition refills, so a throttled
+partition never holds another partition's line. A miss with a token chooses
+its victim in the next stage among the ways of its partition's way mask that
+no entry holds. An invalid way is taken first, and otherwise tree pseudo-LRU
+over the candidates picks one.
+
+The refill read goes to the memory interface at once, in parallel with the
+eviction. If the victim has L1 copies, the entry sends SnpInv to every listed
+core (a recall). Recall data goes into a writeback slot reserved before the
+snoops are sent, and a dirty victim with no newer L1 data is read from the
+data array into that slot. The fill then writes the refill into the freed
+way, writes the tag and state, and sends the grant from the line buffer, so
+the requester does not wait for a data array read.
+
+Replacement and partitioning
+----------------------------
+
+Every core and the I/O port belong to one of eight partitions. A partition has
+a 16-bit way mask, a slot quota and a bandwidth budget. Way masks limit only
+victim choice, so a line stays usable wherever it sits, and a mask that
+changes while its lines are in flight applies from the next victim choice of
+work admitted after the change. The tag carries the line's partition, so the
+bank reports occupancy changes and misses per partition to the control block.
+
+Data array
+----------
+
+Each bank's data array holds 512 KiB in single-port macros, as rows of 256
+data bits and 32 check bits (SECDED per 64-bit word) addressed by set, way
+and beat. A line moves in two consecutive cycles, so the bank reads or writes
+32 bytes per cycle and data operations issue at most every other cycle on
+average, with tag-only operations in between. The data command queue serves
+six kinds of command.
+
+* Array to response slot, for a hit.
+* Array to writeback slot, for a dirty victim.
+* Line buffer to array, for a fill, and to a response slot as well when the
+  fill carries a grant.
+* Line buffer to array alone, for PutM and snoop data.
+* Line buffer to response slot, for data taken from a snoop.
+* Line buffer to writeback slot, for line buffer data that goes straight to
+  memory.
+
+The read path registers the macro outputs, selects the macro and corrects
+each 64-bit word in separate stages. A single-bit error is corrected, counted
+and followed by a scrub that rewrites the corrected beat, which the data array
+inserts into its own queue ahead of any later command. A double-bit error
+sends the beat with the error flag and leaves the row as it is. When a partial
+I/O write is merged, a word that was read with a double-bit error and is not
+completely overwritten is written back with uncorrectable check bits, so the
+error stays visible.
+
+
+Memory interface
+================
+
+The memory interface has, for each bank, a queue of refill reads that can
+hold one read per tracker entry and a writeback buffer of 16 lines. It drives
+two AXI4 masters with 256-bit data and 6-bit ids, banks 0 and 1 on the first
+and banks 2 and 3 on the second, arbitrating fairly between the two banks of a
+port. Every transfer is one line of two beats. Read ids carry the bank and
+tracker entry, so refills may return out of order. A refill read waits while a
+write of the same line sits in its bank's writeback buffer, and a write waits
+while an older write of the same line is outstanding. Refill beats go straight
+to the entry's line buffer slot, with a small beat buffer per bank, so RREADY
+is never held low for long. BREADY is always high.
+
+The bandwidth regulator keeps one token bucket per partition, counted in
+lines, which fills at the partition's rate up to its burst size. It hands
+tokens out to a small stock per partition in each bank, and a miss spends one
+from its bank's stock before it claims a victim. Every read that reaches the
+memory interface therefore already holds its token, and the read queues never
+wait on the regulator. A partition whose bucket is full passes the tokens it
+would gain to a shared spare pool, and spare tokens go to partitions with
+misses waiting after those partitions have used their own. Writebacks are
+never held, because a held writeback would fill the shared buffer and stall
+every partition. They charge their line's partition and may drive its bucket
+into debt. At reset every budget is unlimited. Until the regulator lands the
+banks see every partition's stock as never empty.
+
+
+I/O-coherent port
+=================
+
+The I/O port is an AXI4 slave with 128-bit data and 8-bit ids that accepts 16
+read and 16 write bursts. It splits INCR and WRAP bursts into line
+operations, which enter the banks through the shared tracker entries, and
+answers FIXED bursts with SLVERR and exclusive accesses with OKAY. A read
+snoops a line held in E or M with SnpShared and does not allocate on a miss. A
+full-line write invalidates every L1 copy and overwrites the line if it is
+present, and otherwise goes to memory through the writeback buffer. A partial
+write takes any L1 copy back with SnpInv, merges into the L2 line and
+allocates on a miss in the I/O partition.
+
+Write data and strobes stay in the I/O port until the merge. The merge is a
+read-modify-write in the bank's data path, done once the base line (from the
+data array, the snoop data or the refill) is complete, and it encodes the
+check bits of the whole line again. This keeps a snoop answer or a refill
+from overwriting the I/O bytes. Read data returns in order per id, and writes
+with the same id are performed and answered in order.
+
+
+Maintenance engine
+==================
+
+The maintenance engine runs one command at a time alongside traffic. It walks
+an address range, a set and way range or the whole cache, and sends each line
+or way to its bank as single-line work through the shared pool, at the rate
+set in its register, so traffic keeps running. Clean takes dirty L1 data with
+SnpShared and writes dirty lines back. Invalidate recalls L1 copies and drops
+the line. Flush does both.
+
+A line's eviction ends when its data is in a writeback slot, well before the
+memory write completes. At the end of a Clean or Flush the engine therefore
+records which writeback slots of every bank are occupied and completes only
+once each of those slots has received its write response. This covers the
+command's own writebacks and every earlier writeback of its lines, at the cost
+of also waiting for unrelated ones, and it cannot be starved by later traffic.
+Status and the completion interrupt are raised only then.
+
+
+Control block
+=============
+
+The control block is an APB slave holding the partition map, the per-partition
+way masks, slot quotas and bandwidth budgets, the maintenance registers, the
+tracker timeout, the per-partition occupancy and miss counters, the error
+logs and the interrupt status and enable. Banks, the memory interface and the
+ingress report events to it (error kind, line address and a short info field),
+and it keeps the logs and counters. Configuration values are sampled by work
+at admission, so a write never changes work already in flight. The register
+map and the error behaviour are in the interface specification.
+
+
+Reset and initialization
+========================
+
+Reset clears all control state. After ``i_rst_n`` rises each bank writes its
+tag, state and sharer arrays to invalid, one set per cycle, and no port
+accepts a transfer until every bank has finished. The data array, line
+buffers and the other data RAMs are not cleared, because nothing reads them
+before writing them.
+
+
+RAMs
+====
+
+Every RAM sits behind ``gw_ram_1p`` (single port) or ``gw_ram_2p`` (one read
+and one write port). An array of up to 4,096 bits is built from flops. A
+larger one is tiled onto the ASAP7 macro shape that gives the smallest area,
+``fakeram7`` macros for single-port arrays and ``fakeregfile`` macros for
+two-port arrays. The project has its own simulation models of those macros,
+in which the storage array is named ``mem``. The counts below are per bank at
+the default of 512 sets.
+
+===================== ============= ====== =======================================
+Array                 Size          Ports  Implementation
+===================== ============= ====== =======================================
+Tags with SECDED      512 x 512     1R1W   32 fakeregfile 128x64
+State and pseudo-LRU  512 x 79      1R1W   8 fakeregfile 128x64
+Sharer vectors        512 x 128     1R1W   8 fakeregfile 128x64
+Data                  16,384 x 256  single 64 fakeram7 256x256
+Data check bits       16,384 x 32   single 8 fakeram7 2048x39
+Line buffer           64 x 256      1R1W   4 fakeregfile 64x64
+Writeback buffer      32 x 256      1R1W   6 fakeregfile 32x46
+Response buffer       2 x 16 x 256  1R1W   flops, one array per beat
+===================== ============= ====== =======================================
+
+A tag row holds 16 ways of 32 bits (23 tag, 3 partition, 6 check). A state
+row holds 16 ways of 4 bits (valid, dirty, directory state) and the 15
+pseudo-LRU bits. A sharer row holds 16 vectors of 8 bits. The ingress credit
+buffers and the other small queues are flops.
+
+
+Budgets
+=======
+
+These estimates size the design against the specification's targets. The
+measured figures come from the tests that the README lists.
+
+Hit bandwidth
+   The target is 85% of 128 bytes per cycle, 1.7 lines per cycle, or 0.425
+   hits per cycle in each bank. A hit costs one pipeline operation and the
+   core's later Evict another, so a bank issues 0.85 operations per cycle
+   against a limit of one. The data array spends two cycles per hit and is
+   85% busy. On the egress each core needs 0.425 beats per cycle against the
+   0.8 its channel offers at 20% backpressure, and a response slot is held
+   about ten cycles, so a bank uses about 4.3 of its sixteen on average.
+
+Tracker occupancy
+   A hit holds its entry for about 30 cycles, until its CompAck. At about 0.5
+   transactions per cycle per bank, with the Evicts, that is about 15 of the
+   32 entries.
+
+Misses
+   The two memory ports carry one line per cycle between them. With 60 cycles
+   of memory latency and about 20 inside the block, 80 lines must be in
+   flight, 20 per bank, within the 32 entries.
+
+Isolation
+   A 192 KiB working set is 3,072 lines, well within the 8,192 lines of a
+   four-way partition, and victims never leave the requester's way mask, so
+   the pointer-chasing core keeps its lines. With memory saturated, each bank
+   takes 0.25 streaming fills per cycle, which keeps its data array 50% busy,
+   and its pipeline runs about 75% busy with the lookup, fill and Evict of
+   each miss. The chaser's hit then waits about 1.5 cycles at issue and about
+   one cycle at the data array, about 2.5 cycles on a 13-cycle hit, a ratio
+   of about 1.19 against the limit of 1.25. Follow-ups ahead of new work and
+   a full data command queue are what can break this, and the isolation test
+   reports the measured ratio with the partition configuration it uses.
+
+Fairness
+   Each bank grants admissible cores in age order, each core keeps two entries
+   in every bank, and with equal budgets the regulator serves partitions
+   evenly.
+
+
+Protocol models
+===============
+
+The protocol and the bank pipeline were model-checked with two Murphi models
+before the bank was written, as described in *Gromwell-L2 protocol models*.
+Each counterexample found there became a directed test case.

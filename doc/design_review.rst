@@ -1,0 +1,247 @@
+==========================
+Gromwell-L2 design review
+==========================
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who read only the requirements and the plan. They worked concrete cases
+through it step by step (operations meeting on one line, set or resource, full
+queues, errors and resets in mid-operation), recomputed its budgets, and
+reported only faults they could show with a failing case.
+
+Every finding below was accepted, and the fix is part of the architecture
+described in *Gromwell-L2 architecture* and of the rules in *Gromwell-L2
+interface specification*. The last column names the test or run that covers
+each one. An entry marked "planned" names a test that has not yet passed on
+the design.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A miss picks way 3 (line V) as its victim while a ReadShared for V,
+       which passed the tracker CAM a few cycles earlier, hits way 3 and is
+       granted DataS. The fill then overwrites way 3 and the core holds V with
+       no directory entry. Two misses in one set can also pick the same way,
+       and a set and way flush can act on a way that a live entry owns.
+     - High
+     - The busy-way mask is read one stage before the decision and the claims
+       of operations still ahead are merged by bypass. A hit on a claimed way,
+       and a set and way operation on one, is linked behind the claiming
+       entry. Victim choice excludes the same ways.
+     - planned: bank tests of a hit just after its way is chosen as victim,
+       two misses to one set back to back, and a set and way flush on a live
+       way. Top-level test ``dr1_victim_hit``. Pipeline model (``make
+       model``).
+   * - 2
+     - An I/O write of 16 bytes to a line held in M by a core is placed in the
+       entry's line buffer slot. The owner's snoop data then overwrites the
+       whole slot, because the macro has no write mask, and the I/O bytes are
+       lost while OKAY is returned. A partial-write miss loses its bytes to the
+       refill the same way.
+     - High
+     - Write data and strobes stay in the I/O port. The merge is a
+       read-modify-write in the bank's data path once the base line is
+       complete, and the check bits of the line are re-encoded.
+     - planned: I/O tests of a partial write to a line in M in an L1, to an L2
+       hit and to a miss, each checked byte by byte.
+   * - 3
+     - Banks published only an "admissible" flag, so two sources seeing one
+       free shared entry both sent, and one message found no entry. With every
+       core busy on a bank, the I/O port and the maintenance engine lost every
+       race for a freed entry. A slot quota of zero for the I/O partition hung
+       every I/O transfer.
+     - High
+     - One admission arbiter per bank (an age matrix over the cores, the I/O
+       port and the maintenance engine) grants only when an entry is free and
+       allocates it in the same cycle. The I/O port may always hold one shared
+       entry per bank.
+     - planned: top-level test ``dr3_bank_saturate`` with I/O reads, I/O
+       writes and a maintenance range running, and with the I/O partition's
+       quota at zero. Formal proof of the arbiter's wait bound (``make
+       formal``).
+   * - 4
+     - A partition with a low rate misses on a set holding another
+       partition's hot line V, claims V as victim, recalls it and then waits
+       for tokens. Every access to V waits behind the throttled partition, and
+       a FIFO read queue stalls all partitions behind one read without tokens.
+     - High
+     - Tokens go to a per-bank stock for each partition and are spent at the
+       decision stage before a victim or writeback slot is claimed. A miss
+       without a token waits holding nothing. Every read queued at the memory
+       interface already holds its token. A zero rate is refused.
+     - planned: regulator test of a throttled partition missing on sets that
+       hold another partition's hot lines, with that partition's latency
+       checked. Top-level test ``isolation`` with budgets.
+   * - 5
+     - A double-bit tag error hits a way holding a dirty line owned in M by a
+       core. Treated as a miss, the owner's PutM is dropped as stale, another
+       core gets the old line from memory, and the later eviction writes the
+       data to whatever address the corrupted tag names.
+     - High
+     - A double-bit tag error on a clean way with no L1 copy invalidates the
+       way. Any other way is retired, misses in its set get error grants, a
+       PutM finding no line in the set is logged and dropped, and a set and
+       way invalidate clears the way. Both cases log a fatal error.
+     - planned: bank tests injecting double-bit tag errors on a clean unshared
+       way and on a dirty way owned by a core.
+   * - 6
+     - Entry E0 misses on A with victim V and has a single successor field. A
+       request for V links behind E0, a request for A then also finds E0 as
+       the last entry, and one of the two is never replayed. A request that
+       matches an entry in its freeing cycle, or a set-wait registered as the
+       set's last entry frees, loses its wake-up the same way.
+     - High
+     - Two successor fields per entry, one per line. The victim line is
+       released when the eviction ends. Link and free are one atomic step, and
+       a match on a freeing entry goes straight to replay. Set-waits are
+       re-checked on every way release in the set.
+     - planned: bank tests of requests to the request line and the victim line
+       of one miss, a request in the cycle its blocker frees, and a set full
+       of busy ways. Top-level test ``dr6_busy_set``. Formal proof that every
+       entry is freed within a bound.
+   * - 7
+     - With one in-order bank input and a data pair reserved at issue, a read
+       cannot issue right after another read and the Evict behind it cannot
+       overtake, so a read and Evict pair costs 2.5 cycles. That caps hit
+       bandwidth at 80% of 128 bytes per cycle against the 85% target.
+     - High
+     - A data command queue fed from the decision stage serves the data array,
+       so issue runs at one operation per cycle and tag-only operations issue
+       while the data array is busy.
+     - planned: hit bandwidth measurement in ``make test`` (top-level test
+       ``bandwidth``).
+   * - 8
+     - Every lookup reserved a data pair at issue in case it hit, so a
+       streaming miss used four data cycles. At memory saturation that filled
+       every bank's data array, and the pointer-chasing core's hits waited
+       behind the streams at about three times their standalone latency.
+     - High
+     - Data is scheduled at the decision stage only for operations that move
+       data, so a miss costs only its fill, 50% of the data array at memory
+       saturation. The isolation arithmetic is part of the budgets.
+     - planned: isolation measurement in ``make test`` (top-level test
+       ``isolation``), with its partition configuration stated.
+   * - 9
+     - The egress budget counted 6.4 beats per cycle as lines. Acknowledgements
+       of clean evictions doubled the rsp down load, an eight-line response
+       buffer reserved at issue was full about 30% of the time, and two rsp
+       down credits per core cannot carry 0.425 messages per cycle over a
+       credit loop of four to five cycles.
+     - High
+     - A clean eviction is an Evict with no answer, kept in order with the
+       core's later requests to the bank. The response buffer holds sixteen
+       lines reserved at the decision stage, with a separate queue for
+       responses without data. Targets are measured with eight rsp down and
+       four fwd credits per core.
+     - planned: ``bandwidth`` at the stated credits, and top-level test
+       ``evict_race`` (Evict followed at once by a request for the same line,
+       and Evict crossing a snoop).
+   * - 10
+     - The decision stage of a miss had the set-row bypass, the busy-way mask,
+       the way mask, invalid-first selection, pseudo-LRU under the mask, the
+       victim field select and the recall decision in series, about 30 logic
+       levels against about 25 that fit in 2.083 ns at the slow corner.
+     - High
+     - The busy-way mask is registered a stage earlier, victim choice has its
+       own stage after the hit decision, and the set row is written a stage
+       later with the bypass extended to match.
+     - planned: ``make synth`` timing of the full design at 480 MHz, and the
+       bank's stages in ``make pnr``.
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Miss M and hit Y are in one set, and Y issues one cycle after M. Y hits
+       clean way 3, which has no L1 copy. Y decides in the same cycle in which
+       M chooses its victim, so it cannot see the choice, and M can choose way
+       3. Y grants DataE while M evicts way 3 without a recall, and the core
+       holds a line the directory has lost.
+     - High
+     - A hit commits (data command, grant, directory change) one stage later,
+       after its way is compared with the registered victims of the
+       operations ahead. A hit on such a way waits behind the miss. The first
+       beat then leaves in cycle 13, within the limit of 14.
+     - planned: bank test of a hit one cycle behind a miss in the same set on
+       a clean way with no L1 copy. Pipeline model (``make model``).
+   * - 2
+     - A core has two L1 caches behind one port and one sharer bit. Its data
+       cache evicts line A, still held by its instruction cache, and the Evict
+       removes the core from the directory, so a later write by another core
+       never invalidates the stale instructions. When the data cache owns A in
+       M and the instruction cache misses on it, the ReadShared comes from the
+       owner, is dropped as a protocol error, and the fetch hangs.
+     - High
+     - New core rules. Evict or PutM is sent only when neither L1 keeps the
+       line, a snoop acts on both L1 caches, and a miss on a line held by the
+       other L1 is resolved inside the core.
+     - planned: top-level test with L1 agents that model separate instruction
+       and data caches per core. The current agents model one cache per port
+       and cannot show this case.
+   * - 3
+     - A core reads a line with a double-bit data error and gets DataE with
+       the error flag, and the directory lists it as owner. If it discards the
+       line, its next ReadShared comes from the owner and hangs as a protocol
+       error. If it keeps flagged lines, a memory read error (nothing
+       installed) leaves it with an unlisted E copy while another core can
+       also get E.
+     - High
+     - A grant with the error flag leaves the requester without a copy, and
+       the L2 removes the requester from the directory before the transaction
+       ends.
+     - planned: top-level test ``mem_err``, and a test reading a line with a
+       double-bit data error twice from one core and then from another.
+   * - 4
+     - Software starts a whole-cache flush before power-down. An eviction
+       counts as ended once the data is in a writeback slot, so the last line
+       operation can end with up to 64 lines still waiting for their memory
+       writes. The completion interrupt is raised and power is removed before
+       they reach memory. A line evicted by traffic just before the flush
+       reached its set is lost the same way.
+     - High
+     - A Clean or Flush completes only after the write responses of its own
+       writebacks, and of every earlier writeback still buffered for the lines
+       it covers, have arrived.
+     - planned: maintenance test of a whole-cache flush with slow write
+       responses, checking memory at the completion interrupt.
+   * - 5
+     - A line has a double-bit error in word 0 and an I/O master writes four
+       bytes of word 1. The merge re-encodes the check bits of the whole line,
+       so word 0 keeps wrong data with matching check bits and the next load
+       of it gets wrong data without the error flag.
+     - High
+     - The merge writes uncorrectable check bits for every word that was read
+       with a double-bit error, unless the write replaces all eight of its
+       bytes.
+     - planned: I/O test of a partial write into a line with a double-bit
+       error in another word, then a core read of both words.
+   * - 6
+     - Way 5 holds dirty line A and its tag takes a double-bit error. The
+       pipeline rule retires the way, but the error table said it is the first
+       victim. Built from the table, the next miss in the set evicts way 5 and
+       either writes the data to a wrong address or discards it, and a later
+       read of A gets old data from memory with no error flag.
+     - High
+     - The error table now follows the pipeline rule. A clean way with no L1
+       copy is invalidated, and any other way is retired and never chosen as
+       a victim.
+     - planned: bank test injecting a double-bit tag error on a dirty owned
+       way, then misses in that set, checking that the way is never a victim.

@@ -1,0 +1,966 @@
+====================================
+Gromwell-L2 interface specification
+====================================
+
+Gromwell-L2 (module ``gw_l2``) is a 2 MiB, 16-way inclusive L2 cache shared
+by eight cores. It keeps a MESI directory for the cores' L1 caches in its
+tags, fetches and writes lines through two AXI4 memory masters, lets an I/O
+master read and write coherently through an AXI4 slave, and is configured
+through APB. This document specifies everything you can see at those ports.
+You should be able to build a reference model and a testbench from it alone.
+Types and constants named here come from the package ``gw_pkg``.
+
+Physical addresses are 40 bits and lines are 64 bytes. A line address is
+PA[39:6] (``line_addr_t``, 34 bits). The four banks are selected by PA[7:6],
+the set within a bank by PA[16:8], and the tag is PA[39:17]. Banks 0 and 1
+use memory port 0, banks 2 and 3 use memory port 1. A bank has ``SETS`` sets
+of 16 ways. ``SETS`` is a parameter of ``gw_l2`` with a default of 512 (the
+full 2 MiB) and must be a power of two from 4 to 512. With fewer sets the set
+index is the low bits of PA[16:8] and the tag grows to match.
+
+The whole block runs on one clock. Nothing in this document depends on a
+particular latency unless a number is given.
+
+
+Ports
+=====
+
+Clock, reset and interrupt
+--------------------------
+
+========== ========= ===== ==================================================
+Port       Direction Width Description
+========== ========= ===== ==================================================
+i_clk      in        1     Clock. Every port is sampled on its rising edge.
+i_rst_n    in        1     Synchronous reset, active low.
+o_irq      out       1     Interrupt, level, asserted while any enabled bit
+                           of IRQ_STATUS is set.
+========== ========= ===== ==================================================
+
+Core ports
+----------
+
+Each of the eight cores has five channels. Every channel signal is a packed
+array with one element per core, and element ``c`` belongs to core ``c``.
+Each channel is a valid signal and a message, with a credit signal in the
+other direction. There is no ready signal, and a message is taken in every
+cycle in which its valid is high.
+
+============== ========= ======================== ==================================
+Port           Direction Type                     Description
+============== ========= ======================== ==================================
+i_req_valid    in        logic [7:0]              Request message valid
+i_req          in        req_msg_t [7:0]          Request message
+o_req_credit   out       logic [7:0]              One request credit per pulse
+i_wb_valid     in        logic [7:0]              Writeback beat valid
+i_wb           in        wb_msg_t [7:0]           Writeback beat
+o_wb_credit    out       logic [7:0]              One writeback credit per pulse
+i_rspup_valid  in        logic [7:0]              Response (core to L2) beat valid
+i_rspup        in        rspup_msg_t [7:0]        Response (core to L2) beat
+o_rspup_credit out       logic [7:0]              One rsp up credit per pulse
+o_fwd_valid    out       logic [7:0]              Snoop message valid
+o_fwd          out       fwd_msg_t [7:0]          Snoop message
+i_fwd_credit   in        logic [7:0]              One snoop credit per pulse
+o_rspdn_valid  out       logic [7:0]              Response (L2 to core) beat valid
+o_rspdn        out       rspdn_msg_t [7:0]        Response (L2 to core) beat
+i_rspdn_credit in        logic [7:0]              One rsp down credit per pulse
+============== ========= ======================== ==================================
+
+AXI4 memory masters
+-------------------
+
+The two memory masters are packed arrays of two elements. Element 0 carries
+the lines of banks 0 and 1 (PA[7] = 0) and element 1 those of banks 2 and 3.
+Signals not listed (AxLOCK, AxQOS, AxREGION, user signals) are absent and
+must be taken as zero.
+
+============== ========= ===== ================================================
+Port           Direction Width Description
+============== ========= ===== ================================================
+o_mem_awvalid  out       1     Write address valid
+i_mem_awready  in        1     Write address ready
+o_mem_awid     out       6     Write id
+o_mem_awaddr   out       40    Write address, line aligned
+o_mem_awlen    out       8     Always 1 (two beats)
+o_mem_awsize   out       3     Always 5 (32 bytes)
+o_mem_awburst  out       2     Always INCR
+o_mem_awcache  out       4     Always 4'b0011
+o_mem_awprot   out       3     Always 0
+o_mem_wvalid   out       1     Write data valid
+i_mem_wready   in        1     Write data ready
+o_mem_wdata    out       256   Write data
+o_mem_wstrb    out       32    Always all ones
+o_mem_wlast    out       1     High on the second beat
+i_mem_bvalid   in        1     Write response valid
+o_mem_bready   out       1     Always high once initialization has ended
+i_mem_bid      in        6     Write response id
+i_mem_bresp    in        2     Write response
+o_mem_arvalid  out       1     Read address valid
+i_mem_arready  in        1     Read address ready
+o_mem_arid     out       6     Read id
+o_mem_araddr   out       40    Read address, line aligned
+o_mem_arlen    out       8     Always 1 (two beats)
+o_mem_arsize   out       3     Always 5 (32 bytes)
+o_mem_arburst  out       2     Always INCR
+o_mem_arcache  out       4     Always 4'b0011
+o_mem_arprot   out       3     Always 0
+i_mem_rvalid   in        1     Read data valid
+o_mem_rready   out       1     Read data ready
+i_mem_rid      in        6     Read id
+i_mem_rdata    in        256   Read data
+i_mem_rresp    in        2     Read response
+i_mem_rlast    in        1     Last read beat
+============== ========= ===== ================================================
+
+AXI4 I/O slave
+--------------
+
+The I/O slave has 128-bit data and 8-bit ids. AxREGION, AxQOS and user
+signals are absent.
+
+============== ========= ===== ================================================
+Port           Direction Width Description
+============== ========= ===== ================================================
+i_io_awvalid   in        1     Write address valid
+o_io_awready   out       1     Write address ready
+i_io_awid      in        8     Write id
+i_io_awaddr    in        40    Write address
+i_io_awlen     in        8     Burst length minus one
+i_io_awsize    in        3     Beat size, at most 4 (16 bytes)
+i_io_awburst   in        2     Burst type
+i_io_awlock    in        1     Exclusive access
+i_io_awcache   in        4     Ignored
+i_io_awprot    in        3     Ignored
+i_io_wvalid    in        1     Write data valid
+o_io_wready    out       1     Write data ready
+i_io_wdata     in        128   Write data
+i_io_wstrb     in        16    Write byte strobes
+i_io_wlast     in        1     Last write beat
+o_io_bvalid    out       1     Write response valid
+i_io_bready    in        1     Write response ready
+o_io_bid       out       8     Write response id
+o_io_bresp     out       2     Write response
+i_io_arvalid   in        1     Read address valid
+o_io_arready   out       1     Read address ready
+i_io_arid      in        8     Read id
+i_io_araddr    in        40    Read address
+i_io_arlen     in        8     Burst length minus one
+i_io_arsize    in        3     Beat size, at most 4 (16 bytes)
+i_io_arburst   in        2     Burst type
+i_io_arlock    in        1     Exclusive access
+i_io_arcache   in        4     Ignored
+i_io_arprot    in        3     Ignored
+o_io_rvalid    out       1     Read data valid
+i_io_rready    in        1     Read data ready
+o_io_rid       out       8     Read id
+o_io_rdata     out       128   Read data
+o_io_rresp     out       2     Read response
+o_io_rlast     out       1     Last read beat
+============== ========= ===== ================================================
+
+APB
+---
+
+============== ========= ===== ================================================
+Port           Direction Width Description
+============== ========= ===== ================================================
+i_apb_psel     in        1     Select
+i_apb_penable  in        1     Enable (access phase)
+i_apb_pwrite   in        1     Write
+i_apb_paddr    in        12    Byte address
+i_apb_pwdata   in        32    Write data
+i_apb_pstrb    in        4     Write strobes
+i_apb_pprot    in        3     Ignored
+o_apb_prdata   out       32    Read data
+o_apb_pready   out       1     Ready
+o_apb_pslverr  out       1     Error response
+============== ========= ===== ================================================
+
+
+Core messages
+=============
+
+Encodings
+---------
+
+Every message is a packed struct of ``gw_pkg``, listed below from the most
+significant field down. Bit positions are those of the struct as it appears on
+the port element.
+
+=========== ==== ============ ===== =======================================================
+Struct      Bits Field        Width Position and meaning
+=========== ==== ============ ===== =======================================================
+req_msg_t   40   op           2     [39:38] ``req_op_e``
+req_msg_t        addr         34    [37:4] line address
+req_msg_t        txn          4     [3:0] core transaction id
+wb_msg_t    294  addr         34    [293:260] line address
+wb_msg_t         txn          4     [259:256] core transaction id
+wb_msg_t         data         256   [255:0] one beat of the line
+rspup_msg_t 266  op           3     [265:263] ``rspup_op_e``
+rspup_msg_t      l2_txn.bank  2     [262:261] bank of the L2 transaction
+rspup_msg_t      l2_txn.entry 5     [260:256] tracker entry of the L2 transaction
+rspup_msg_t      data         256   [255:0] one beat, data messages only
+fwd_msg_t   42   op           1     [41] ``fwd_op_e``
+fwd_msg_t        addr         34    [40:7] line address
+fwd_msg_t        l2_txn       7     [6:0] L2 transaction id (bank in [6:5], entry in [4:0])
+rspdn_msg_t 271  hdr.op       3     [270:268] ``rspdn_op_e``
+rspdn_msg_t      hdr.txn      4     [267:264] core transaction id of the request or PutM
+rspdn_msg_t      hdr.l2_txn   7     [263:257] L2 transaction id (bank, entry)
+rspdn_msg_t      hdr.err      1     [256] error flag
+rspdn_msg_t      data         256   [255:0] one beat, data messages only
+=========== ==== ============ ===== =======================================================
+
+======== ===================================== ===== ==== =======
+Channel  Opcode                                Value Data Sent by
+======== ===================================== ===== ==== =======
+req      REQ_READ_SHARED (ReadShared)          0     no   core
+req      REQ_READ_UNIQUE (ReadUnique)          1     no   core
+req      REQ_UPGRADE (Upgrade)                 2     no   core
+req      REQ_EVICT (Evict)                     3     no   core
+wb       PutM (no opcode field)                n/a   yes  core
+rsp up   RSPUP_COMP_ACK (CompAck)              0     no   core
+rsp up   RSPUP_SNP_RESP_I (SnpResp_I)          1     no   core
+rsp up   RSPUP_SNP_RESP_S (SnpResp_S)          2     no   core
+rsp up   RSPUP_SNP_RESP_DATA_I (SnpRespData_I) 3     yes  core
+rsp up   RSPUP_SNP_RESP_DATA_S (SnpRespData_S) 4     yes  core
+fwd      FWD_SNP_SHARED (SnpShared)            0     no   L2
+fwd      FWD_SNP_INV (SnpInv)                  1     no   L2
+rsp down RSPDN_DATA_S (DataS)                  0     yes  L2
+rsp down RSPDN_DATA_E (DataE)                  1     yes  L2
+rsp down RSPDN_DATA_M (DataM)                  2     yes  L2
+rsp down RSPDN_GRANT_M (GrantM)                3     no   L2
+rsp down RSPDN_WB_ACK (WbAck)                  4     no   L2
+======== ===================================== ===== ==== =======
+
+Opcode values 5 to 7 on rsp up are never valid. The L2 never sends values 5 to
+7 on rsp down.
+
+The L2 transaction id ``l2_txn`` names the bank and the tracker entry that
+handle a transaction. A core never interprets it. It copies ``l2_txn`` from a
+grant into its CompAck and from a snoop into its snoop response, and the L2
+routes those messages by it. The L2 copies the core transaction id ``txn`` of
+a request into its grant and that of a PutM into its WbAck.
+
+Beats
+-----
+
+A message without data takes one cycle. A data message (PutM, SnpRespData_I,
+SnpRespData_S, DataS, DataE, DataM) takes exactly two consecutive cycles with
+valid high in both. Every header field is identical on both beats. The first
+beat carries bytes 0 to 31 of the line and the second bytes 32 to 63, with
+byte ``n`` of a beat in ``data[8n+7:8n]``. A new message can start in the
+cycle after the second beat. On a message without data, ``data`` is undefined
+and must be ignored. The error flag is zero on GrantM and WbAck, and it has the
+same value on both beats of a data message.
+
+Credits
+-------
+
+Every channel is credit based and the receiver owns the buffer. The sender
+starts with zero credits after reset and may send a message only while it
+holds a credit. A message uses one credit, whether it has one beat or two.
+The receiver returns one credit per pulse of its credit signal, and can
+return one credit per cycle per channel.
+
+============ =============== ============================================
+Channel      Buffer          Credits returned
+============ =============== ============================================
+req          8 per core      by the L2 on ``o_req_credit``
+wb           4 per core      by the L2 on ``o_wb_credit``
+rsp up       4 per core      by the L2 on ``o_rspup_credit``
+fwd          set by the core by the core on ``i_fwd_credit``, at least 2
+rsp down     set by the core by the core on ``i_rspdn_credit``, at least 2
+============ =============== ============================================
+
+The L2 returns no credit until its initialization sweep has ended. It then
+returns the full depth of each of its buffers (eight request, four writeback
+and four rsp up credit pulses per core), and afterwards one credit for each
+message slot it frees. A core returns its own buffer depth on ``i_fwd_credit``
+and ``i_rspdn_credit`` at any time after reset, and one credit per message it
+has consumed. A core's fwd and rsp down buffers can each be up to 16
+messages deep. The L2 counts credit pulses from the first cycle after reset,
+including during the sweep, and never sends a message without a credit.
+
+A message that reaches the L2 without a credit is dropped and logged as a
+protocol error (cause "no credit"), and no credit is returned for it.
+
+The L2 never withholds rsp up credits. The buffer it returns them for is
+drained by the tracker without waiting on any other channel.
+
+
+Core rules
+==========
+
+Each core has an instruction L1 and a data L1 behind one port, and the L2
+keeps one sharer bit per core. The L2 therefore sees a core as one cache
+whose state for a line is the stronger of the states of its two L1 caches.
+A core's L1 controller must obey the following rules. A core that breaks one
+can lose coherence or deadlock the cluster, and the L2 is not required to
+detect it.
+
+1. It consumes every rsp down and fwd message without waiting for any credit
+   of its own except rsp up credits.
+2. It returns at least two fwd credits and two rsp down credits after reset.
+3. It has at most one request outstanding per line. A request is outstanding
+   from its send until its grant.
+4. It uses a core transaction id for at most one outstanding request or PutM
+   at a time. The id of an Evict is ignored.
+5. It sends no request and no Evict for a line whose PutM is awaiting WbAck,
+   and it evicts no line that has a request outstanding.
+6. It sends a request only when neither of its L1 caches holds the line with
+   the permission it needs. A miss of one L1 on a line held by the other L1
+   is resolved inside the core. A core that holds a line in S and needs to
+   write it sends Upgrade. It never sends a request for a line it holds in E
+   or M.
+7. It notifies every eviction, and only when neither L1 keeps the line.
+   A clean line (S, or E not written) is notified by Evict on the request
+   channel and a modified line (M, or E after a write) by PutM on the
+   writeback channel. Evict has no answer. PutM is answered by WbAck.
+8. It may change E to M by writing, without telling the L2. It changes no
+   other state on its own.
+9. It sends exactly one CompAck for every grant (DataS, DataE, DataM, GrantM),
+   including a grant with the error flag set, and none for WbAck.
+10. A grant with the error flag set leaves the core without a copy of the
+    line. It installs nothing and treats the line as invalid. GrantM never
+    carries the error flag.
+11. A snoop acts on both L1 caches, and its answer reflects the core as a
+    whole. The answers are given in the table below.
+12. A snoop that finds a PutM for the line awaiting WbAck is answered with
+    SnpRespData_I carrying the data from the core's writeback buffer. The core
+    then holds the line as invalid, and still waits for the WbAck.
+13. A SnpInv that finds an Upgrade pending is answered with SnpResp_I. The
+    core drops its S copy and must then accept DataM as the grant of its
+    Upgrade.
+
+======================= ============================== ================
+Core state for the line Answer to SnpShared            Answer to SnpInv
+======================= ============================== ================
+M, or E after a write   SnpRespData_S or SnpRespData_I SnpRespData_I
+E, not written          SnpResp_S or SnpResp_I         SnpResp_I
+S                       not sent by the L2             SnpResp_I
+I, no PutM pending      SnpResp_I                      SnpResp_I
+PutM awaiting WbAck     SnpRespData_I                  SnpRespData_I
+======================= ============================== ================
+
+The state after the answer is S for the _S answers and I for the _I
+answers. A core answers with data exactly when it holds modified data. The
+L2 sends SnpShared only to the core it lists as the owner, so a core in S
+never receives one. A snoop can find the line invalid when it has crossed the
+core's Evict.
+
+The L2 in turn guarantees the following to each core.
+
+* Every request except Evict gets exactly one grant, and every PutM exactly
+  one WbAck.
+* At most one snoop for a given line is outstanding at a core. The L2 sends
+  no further snoop for the line until the core has answered.
+* No snoop for a line reaches a core between its grant for that line and the
+  CompAck it sends for that grant. The line stays busy in the L2 until the
+  CompAck arrives.
+* Messages on one channel to one core arrive in the order the L2 sent them.
+  There is no order between the fwd and rsp down channels, and none between
+  messages from different banks.
+
+
+Protocol
+========
+
+The directory keeps, for every line in the L2, one of three states: I (no
+L1 copy), S (one or more sharers, listed in an 8-bit sharer vector) or X (one
+owner, in E or M, named in the sharer vector). Each line also has an L2 dirty
+bit against memory.
+
+================= ============================= =============================================
+Request           Directory when decided        Outcome
+================= ============================= =============================================
+ReadShared        I                             DataE, directory X at the requester
+ReadShared        S                             DataS, requester added
+ReadShared        X at another core             SnpShared to the owner, then DataS and both
+                                                listed in S, or DataE and X at the requester
+                                                if the owner answered _I
+ReadUnique        I                             DataM, X at the requester
+ReadUnique        S                             SnpInv to every other sharer, then DataM,
+                                                X at the requester
+Upgrade           S, requester listed           SnpInv to every other sharer, then GrantM,
+                                                X at the requester
+ReadUnique or     X at another core             SnpInv to the owner, then DataM, X at the
+Upgrade                                         requester
+Upgrade           requester not listed          handled as ReadUnique
+Any read          line absent                   refill from memory, then as for directory I
+                                                (DataE for ReadShared, DataM otherwise)
+Evict             sender listed                 sender removed, no answer
+Evict             sender not listed (stale)     dropped, no answer
+PutM              sender is the owner           data written, L2 line dirty, sender removed
+                                                (directory I), WbAck
+PutM              sender not the owner (stale)  data dropped, WbAck
+================= ============================= =============================================
+
+The directory state named in the table is the one the request finds when it
+is decided, after every earlier transaction on the line has ended. An Upgrade
+whose sender lost its S copy to a SnpInv of an earlier transaction is
+therefore handled as ReadUnique and gets DataM.
+
+Every data grant without the error flag carries the latest value of the
+line, which is the value written by the last store in the line's global
+order. Snoop data always returns to the L2. The L2 writes it into its line,
+marks the line dirty and forwards it to the requester. A grant is sent only
+after every snoop response of its transaction is in. The requester's line is busy
+from the time its request is decided until its CompAck arrives. A request
+from the core that the directory lists as the owner, a response for which no
+transaction is waiting, and a message sent without a credit are protocol
+errors. The L2 drops the message and logs it, and nothing else changes.
+
+When a read misses and the set holds no invalid way in the requester's way
+mask, a victim line is evicted first. Every L1 copy of the victim is recalled
+with SnpInv, and dirty data (from the L2 line or from a recall answer) is
+written to memory. A core can therefore receive SnpInv for a line no other
+core has asked for.
+
+
+Meeting requests
+================
+
+The L2 serializes all work on one line. At most one transaction per line is
+active at a time, and a message for a busy line waits and is replayed once the
+line is free. Every outcome below follows from that rule and the protocol
+table. Where the order is free, a testbench must accept either order.
+
+=========================================== ===================================================
+Case                                        Outcome
+=========================================== ===================================================
+Two cores request one line                  The order is free. The first is decided and
+                                            completes up to its CompAck before the second is
+                                            decided.
+Two cores send Upgrade for one line in the  The order is free. The first gets GrantM after
+same cycle                                  the other core acknowledges its SnpInv. The
+                                            other's Upgrade is then handled as ReadUnique,
+                                            with SnpInv to the new owner and then DataM.
+Evict crossing a snoop                      The core answers SnpResp_I (rule 11). The Evict,
+                                            when decided, is stale and dropped.
+PutM crossing a snoop                       The core answers SnpRespData_I from its writeback
+                                            buffer (rule 12). The PutM, when decided, is stale
+                                            and gets WbAck only. The data reaches the L2
+                                            through the snoop answer.
+Recall of a line whose owner has an         The core answers the SnpInv with SnpResp_I and
+Upgrade pending                             drops its copy (rule 13). The Upgrade waits for
+                                            the eviction, finds the line absent and is handled
+                                            as ReadUnique (refill, then DataM).
+Evict followed at once by a request for     The request finds the Evict done, because a core's
+the same line                               requests to one bank are taken in order.
+A request for the victim line of a miss     It waits until the eviction ends and then misses.
+A request for the line of a miss            It waits until the miss has ended with its CompAck.
+Two misses to one set                       They choose different victims. A miss that finds
+                                            every way of its mask busy waits until a way is
+                                            released.
+A hit on a line just chosen as victim       The hit waits for the eviction and then misses.
+I/O write to a line an L1 holds in M        See the I/O port. The write is performed after
+                                            the owner's SnpRespData_I, and its bytes are
+                                            merged over the owner's data.
+I/O access and a core request on one line   Serialized like two core requests. The order is
+                                            free.
+Maintenance operation and traffic on one    Serialized like two requests, line by line. The
+line                                        order is free. A line used after the operation
+                                            reached it can be valid or dirty again.
+Set and way operation on a way that a       It waits for that transaction and then acts on
+transaction holds                           whatever line the way holds.
+Way mask written with lines in flight       Misses admitted before the write choose victims
+                                            under the old mask and later ones under the new
+                                            mask. Lines outside the new mask stay valid and
+                                            keep hitting.
+Evicts from several sharers of one line     Decided in turn, each removing its sender.
+A request sent right after the CompAck for  It waits, if it arrives first, until the CompAck
+the same line                               is in. It never sees the earlier transaction
+                                            unfinished.
+Sources competing for a bank's tracker      Every core keeps two entries in each bank. For the
+entries                                     16 shared entries, a source with an admissible
+                                            message is granted before any other source is
+                                            granted twice, so a core waits at most nine grants
+                                            of the bank.
+Refill read and writeback of one line       The L2 never has more than one transfer of a line
+                                            outstanding on its memory ports. A refill waits
+                                            for the write response of any buffered writeback
+                                            of its line, and a writeback waits for any older
+                                            write of its line.
+=========================================== ===================================================
+
+
+Memory ports
+============
+
+Each memory master sends only whole-line transfers with the fixed attribute
+values shown in the port table. Read ids are ``{bank bit, tracker entry}``
+(PA[6] of the line, then the 5-bit entry) and write ids are ``{bank bit, 0,
+writeback slot}``. Read and write ids are independent. No two reads with the
+same id are outstanding on a port, and the same holds for writes, so memory
+may return responses in any order across ids. The L2 keeps RREADY high except
+for short stalls and keeps BREADY high once initialization has ended. It sends
+the write data of a transfer in the order of the write addresses and never
+before its address.
+
+A line is never read and written at the same time, and never written twice
+at the same time, as stated under meeting requests. A memory model can assert
+this.
+
+RRESP of SLVERR or DECERR on either beat is a memory read error, and BRESP of
+SLVERR or DECERR is a memory write error. The outcomes are given under errors.
+
+
+I/O port
+========
+
+The I/O slave gives an I/O master coherent access to the cached address
+space. Its accesses use the shared tracker entries and the partition that the
+IO_PART register assigns to the port.
+
+Bursts and responses
+--------------------
+
+The port accepts up to 16 read bursts and 16 write bursts that have not been
+answered. Beyond that it holds ARREADY or AWREADY low. Every burst is split at
+64-byte boundaries into line operations, and each line operation is atomic
+with respect to every other access to that line.
+
+================================ ==============================================
+Access                           Behaviour
+================================ ==============================================
+INCR or WRAP burst               split into line operations and performed
+FIXED burst                      not performed. A read returns AxLEN + 1 beats
+                                 with SLVERR, a write takes all its beats and is
+                                 answered SLVERR.
+Exclusive access (AxLOCK = 1)    performed as a normal access and answered OKAY.
+                                 By the AXI rules the master sees the exclusive
+                                 as failed.
+Narrow beat (AxSIZE below 4)     supported, with data on the AXI byte lanes
+AxCACHE, AxPROT                  ignored. Every access is coherent.
+================================ ==============================================
+
+A burst that breaks the AXI4 rules (AxSIZE above 4, a WRAP length other than
+2, 4, 8 or 16, an INCR burst crossing 4 KiB) has an undefined result.
+
+Line operations
+---------------
+
+A read line operation returns the line's current value. If an L1 holds the
+line in E or M, the L2 sends SnpShared to it first and takes any modified data
+into the L2 line, which becomes dirty. A read that misses is served from
+memory without allocating. A read miss counts as a miss of the I/O partition
+and needs a memory token of it.
+
+A write line operation whose strobes cover all 64 bytes of the line is a
+full-line write. It invalidates every L1 copy with SnpInv and discards any
+data they return. If the line is in the L2 it is overwritten and marked
+dirty with directory I. Otherwise the line goes to memory through the
+writeback buffer and is not allocated.
+
+Any other write line operation is a partial write. It takes every L1 copy
+back with SnpInv and merges its bytes over the result (the L1 owner's data
+if one answered with data, otherwise the L2 line). On a miss the line is
+first refilled and allocated in a way of the I/O partition's way mask. The
+line is left dirty with directory I. The merge writes the whole line and
+computes new check bits. A 64-bit word that was read with a double-bit error
+keeps uncorrectable check bits unless the write replaces all eight of its
+bytes, so later reads of that word still see the error.
+
+Ordering
+--------
+
+Reads with the same id return their data in the order the bursts were
+accepted, and writes with the same id are performed and answered in the order
+they were accepted. A write line operation is performed only after every line
+operation of earlier writes with the same id. Between different ids, and
+between reads and writes, the order is free. Within one burst the line
+operations can be performed in any order, and the write response is sent once
+all of them are performed. Once the write response is sent, every later access
+from any agent sees the written data.
+
+Responses
+---------
+
+A read beat carries RRESP SLVERR when its line operation met a memory read
+error, a double-bit data error or a miss in a set with a retired way (see
+errors), and OKAY otherwise. A write is answered SLVERR when any of its line
+operations could not be performed (a FIXED burst, a refill error on a
+partial-write miss, a miss in a set with a retired way), and OKAY
+otherwise. A line operation that could not
+be performed leaves the line unchanged. EXOKAY and DECERR are never sent.
+
+
+Maintenance
+===========
+
+The maintenance engine runs one command at a time, alongside traffic. A
+command is one operation over one range.
+
+============ ==================================================================
+Operation    Effect on each line in the range
+============ ==================================================================
+Clean        Dirty data is written to memory and the line stays valid. An L1
+             owner is sent SnpShared first, and its modified data is written
+             back with the line.
+Invalidate   Every L1 copy is recalled with SnpInv, and the line is discarded
+             without being written back, including modified L1 data.
+Flush        Every L1 copy is recalled with SnpInv, dirty data (from the L1 or
+             the L2) is written to memory, and the line is invalidated.
+============ ==================================================================
+
+============ ==================================================================
+Range        Lines covered
+============ ==================================================================
+Address      Every line from the line holding MNT_ADDR_START to the line
+             holding MNT_ADDR_END, inclusive, in increasing order. A line that
+             is not in the L2 costs a tag lookup and is otherwise untouched.
+Set and way  Ways MNT_WAY_RANGE.FIRST to .LAST of sets MNT_SET_RANGE.FIRST to
+             .LAST in every bank selected by MNT_WAY_RANGE.BANKS, acting on
+             whatever line each way holds.
+Whole cache  Every way of every set of every bank.
+============ ==================================================================
+
+The engine issues at most one line operation every MNT_RATE.INTERVAL cycles,
+and its operations go through the shared tracker entries like any other work.
+MNT_STATUS.BUSY is set while a command runs and MNT_COUNT counts its line
+operations.
+
+A command completes when every one of its line operations has ended and,
+for Clean and Flush, when every memory write that it caused, and every
+earlier writeback still buffered for a line it covers, has received its write
+response. Only then is MNT_STATUS.BUSY cleared and MNT_STATUS.DONE and
+IRQ_STATUS.MNT_DONE set. After a whole-cache Flush with no traffic running,
+memory therefore holds every line that was dirty, and you can remove power.
+A memory write error during a command is logged as usual and does not stop
+the command.
+
+On a retired way (see errors), a set and way Invalidate or Flush clears the
+way and discards its data, and a Clean leaves it retired.
+
+
+Registers
+=========
+
+The register block is an APB slave with 32-bit registers at word-aligned byte
+offsets. It inserts no wait states. PSLVERR is returned, and nothing changes,
+for an access to an unmapped or unaligned offset, a write with PSTRB other
+than 4'b1111, a write to a read-only register, and each refused write named in
+the tables. A read that gets PSLVERR returns zero. Reserved bits read as zero
+and ignore writes. The register block works from the first cycle after reset.
+
+Access types: RO is read-only, RW is read and write, W1C clears the bits
+written as one, WC clears the register on any write, and W1S starts an action
+when written with one and reads as zero.
+
+Register map
+------------
+
+====== ==================== ====== ============ ===============================
+Offset Name                 Access Reset        Description
+====== ==================== ====== ============ ===============================
+0x000  ID                   RO     0x47570001   Block identifier and version
+0x004  CONFIG               RO     see below    Geometry
+0x008  INIT_STATUS          RO     0x00000000   Initialization sweep status
+0x010  IRQ_STATUS           W1C    0x00000000   Event status
+0x014  IRQ_ENABLE           RW     0x00000000   Interrupt enable per status bit
+0x020  CORE_PART            RW     0x00000000   Partition of each core
+0x024  IO_PART              RW     0x00000000   Partition of the I/O port
+0x028  TRK_TIMEOUT          RW     0x00000000   Tracker timeout in cycles
+0x100  WAY_MASK0..7         RW     0x0000FFFF   Way mask of partition p at
+                                                0x100 + 4p
+0x120  SLOT_QUOTA0..7       RW     0x00000010   Shared entries per bank of
+                                                partition p at 0x120 + 4p
+0x140  BW_RATE0..7          RW     0x80000000   Memory token rate of
+                                                partition p at 0x140 + 4p
+0x160  BW_BURST0..7         RW     0x00000040   Token bucket size of
+                                                partition p at 0x160 + 4p
+0x200  MNT_CTRL             RW     0x00000000   Maintenance command
+0x204  MNT_ADDR_START_LO    RW     0x00000000   Start address PA[31:6]
+0x208  MNT_ADDR_START_HI    RW     0x00000000   Start address PA[39:32]
+0x20C  MNT_ADDR_END_LO      RW     0x00000000   End address PA[31:6]
+0x210  MNT_ADDR_END_HI      RW     0x00000000   End address PA[39:32]
+0x214  MNT_SET_RANGE        RW     0x00000000   First and last set
+0x218  MNT_WAY_RANGE        RW     0x00000000   First and last way, banks
+0x21C  MNT_RATE             RW     0x00000001   Cycles between line operations
+0x220  MNT_STATUS           RO     0x00000000   Maintenance status
+0x224  MNT_COUNT            RO     0x00000000   Line operations of the command
+0x300  OCCUPANCY0..7        RO     0x00000000   Lines held by partition p at
+                                                0x300 + 4p
+0x320  MISS_COUNT0..7       WC     0x00000000   Misses of partition p at
+                                                0x320 + 4p
+0x400  ERR_TAG_CORR_COUNT   WC     0x00000000   Corrected tag errors
+0x404  ERR_DATA_CORR_COUNT  WC     0x00000000   Corrected data errors
+0x408  ERR_DATA_CORR_LO     RO     0x00000000   Logged address PA[31:6]
+0x40C  ERR_DATA_CORR_HI     RO     0x00000000   Logged address PA[39:32]
+0x410  ERR_DATA_UNCORR_LO   RO     0x00000000   Logged address PA[31:6]
+0x414  ERR_DATA_UNCORR_HI   RO     0x00000000   Logged address PA[39:32]
+0x418  ERR_TAG_FATAL_LOC    RO     0x00000000   Logged bank, set and way
+0x41C  ERR_MEM_READ_LO      RO     0x00000000   Logged address PA[31:6]
+0x420  ERR_MEM_READ_HI      RO     0x00000000   Logged address PA[39:32]
+0x424  ERR_MEM_WRITE_LO     RO     0x00000000   Logged address PA[31:6]
+0x428  ERR_MEM_WRITE_HI     RO     0x00000000   Logged address PA[39:32]
+0x42C  ERR_PROTOCOL_INFO    RO     0x00000000   Logged core, channel, opcode,
+                                                cause
+0x430  ERR_TIMEOUT_INFO     RO     0x00000000   Logged bank and entry
+0x434  ERR_TIMEOUT_LO       RO     0x00000000   Logged address PA[31:6]
+0x438  ERR_TIMEOUT_HI       RO     0x00000000   Logged address PA[39:32]
+0x43C  ERR_OVERFLOW         RO     0x00000000   Events not logged, per status
+                                                bit
+====== ==================== ====== ============ ===============================
+
+Identification and status
+-------------------------
+
+=========== ========= ======= ======================================================
+Register    Field     Bits    Description
+=========== ========= ======= ======================================================
+ID          PART      [31:16] 0x4757
+ID          VERSION   [15:0]  0x0001
+CONFIG      SETS      [15:0]  Sets per bank (the ``SETS`` parameter, 512 by default,
+                              so the reset value is 0x04100200)
+CONFIG      WAYS      [23:16] Ways per set, 16
+CONFIG      BANKS     [31:24] Banks, 4
+INIT_STATUS DONE      [0]     Every bank has finished its initialization sweep
+INIT_STATUS BANK_DONE [7:4]   Bank ``b`` has finished its sweep (bit 4 + b)
+=========== ========= ======= ======================================================
+
+Interrupts
+----------
+
+An event sets its IRQ_STATUS bit whatever IRQ_ENABLE holds. ``o_irq`` is high
+while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero, and follows a change of either
+register within two cycles. IRQ_ENABLE has the same bit layout and resets to
+zero.
+
+==== =============== =====================================================
+Bit  Name            Set by
+==== =============== =====================================================
+0    TAG_CORR        a corrected single-bit tag error
+1    TAG_FATAL       a double-bit tag error
+2    DATA_CORR       a corrected single-bit data error
+3    DATA_UNCORR     a double-bit data error, or PutM data lost to a
+                     retired way
+4    MEM_READ        a memory read error
+5    MEM_WRITE       a memory write error
+6    PROTOCOL        a protocol error from a core
+7    TRK_TIMEOUT     a tracker entry older than TRK_TIMEOUT
+8    MNT_DONE        completion of a maintenance command
+==== =============== =====================================================
+
+Error logs
+----------
+
+Each log register belongs to one status bit. It captures the event that sets
+that bit from zero and then holds its value. Further events of the same kind,
+while the bit is set, set the bit of the same number in ERR_OVERFLOW instead.
+Clearing the status bit clears its ERR_OVERFLOW bit and arms the log again.
+When several events of one kind arrive in one cycle, which of them is logged is
+free and ERR_OVERFLOW is set. The correctable counters count every event,
+saturate at 0xFFFFFFFF, and are cleared by any write. Address logs hold a
+line address, with PA[31:6] in bits [31:6] of the _LO register (bits [5:0]
+read zero) and PA[39:32] in bits [7:0] of the _HI register.
+
+================== ======= ======= ==================================================
+Register           Field   Bits    Description
+================== ======= ======= ==================================================
+ERR_TAG_FATAL_LOC  WAY     [3:0]   Way
+ERR_TAG_FATAL_LOC  SET     [24:16] Set
+ERR_TAG_FATAL_LOC  BANK    [29:28] Bank
+ERR_PROTOCOL_INFO  CORE    [2:0]   Core
+ERR_PROTOCOL_INFO  CHANNEL [5:4]   0 req, 1 wb, 2 rsp up
+ERR_PROTOCOL_INFO  OPCODE  [10:8]  Opcode of the message (0 for PutM)
+ERR_PROTOCOL_INFO  CAUSE   [13:12] 0 no credit, 1 no waiting transaction,
+                                   2 request from the current owner
+ERR_TIMEOUT_INFO   ENTRY   [4:0]   Tracker entry
+ERR_TIMEOUT_INFO   BANK    [9:8]   Bank
+================== ======= ======= ==================================================
+
+Partitions
+----------
+
+=========== ========= ========= =======================================================
+Register    Field     Bits      Description
+=========== ========= ========= =======================================================
+CORE_PART   COREc     [4c+2:4c] Partition of core ``c`` (bit 4c+3 reserved)
+IO_PART     PART      [2:0]     Partition of the I/O port
+TRK_TIMEOUT CYCLES    [31:0]    Age in cycles at which a tracker entry is logged as
+                                timed out, 0 for off
+WAY_MASKp   MASK      [15:0]    Ways in which a miss of partition p may place its line.
+                                A write of zero is refused.
+SLOT_QUOTAp QUOTA     [4:0]     Shared tracker entries that partition p may hold in
+                                each bank, 0 to 16. A write above 16 is refused.
+BW_RATEp    RATE      [15:0]    Token rate in lines per 1024 cycles
+BW_RATEp    UNLIMITED [31]      The partition is not regulated. A write with
+                                UNLIMITED and RATE both zero is refused.
+BW_BURSTp   BURST     [15:0]    Bucket size in lines. A write of zero is refused.
+OCCUPANCYp  COUNT     [31:0]    Valid lines in the L2 tagged with partition p
+MISS_COUNTp COUNT     [31:0]    Lines read from memory for requests of partition p,
+                                wrapping
+=========== ========= ========= =======================================================
+
+A line is tagged with the partition of the request that installed it, and
+keeps that tag until it leaves the L2. OCCUPANCYp counts the lines so tagged
+in all four banks. A miss counts once for every line read from memory on
+behalf of a core or I/O request, whether it allocates or not.
+
+Each core and the I/O port belong to one partition. A miss places its line
+only in the ways of its partition's mask, and a hit can use any way. Each
+bank's shared tracker entries (16) are shared among partitions up to their
+quotas, beyond the two entries every core has in every bank. The I/O port may
+always hold one shared entry in each bank, even when its partition's quota is
+zero or used up.
+
+Memory reads are regulated per partition by a token bucket that gains RATE
+tokens per 1024 cycles up to BURST tokens. Every refill read spends one token
+of the requester's partition, and a miss waits for a token before it claims a
+victim. Tokens a partition would gain while its bucket is full go to a shared
+spare pool, from which partitions with misses waiting draw after their own
+tokens run out. Writebacks are never held. They charge their line's partition
+and can drive its bucket negative. A partition with UNLIMITED set neither
+waits nor charges.
+
+Maintenance registers
+---------------------
+
+================= ======== ======= ====================================================
+Register          Field    Bits    Description
+================= ======== ======= ====================================================
+MNT_CTRL          OP       [1:0]   1 Clean, 2 Invalidate, 3 Flush
+MNT_CTRL          RANGE    [5:4]   0 address, 1 set and way, 2 whole cache
+MNT_CTRL          START    [31]    W1S. Starts the command in OP and RANGE.
+MNT_ADDR_START_LO ADDR     [31:6]  PA[31:6] of the first line
+MNT_ADDR_START_HI ADDR     [7:0]   PA[39:32] of the first line
+MNT_ADDR_END_LO   ADDR     [31:6]  PA[31:6] of the last line
+MNT_ADDR_END_HI   ADDR     [7:0]   PA[39:32] of the last line
+MNT_SET_RANGE     FIRST    [8:0]   First set
+MNT_SET_RANGE     LAST     [24:16] Last set
+MNT_WAY_RANGE     FIRST    [3:0]   First way
+MNT_WAY_RANGE     LAST     [11:8]  Last way
+MNT_WAY_RANGE     BANKS    [19:16] Bank mask, bit 16 + b selects bank b
+MNT_RATE          INTERVAL [15:0]  Minimum cycles between line operations (0 acts as 1)
+MNT_STATUS        BUSY     [0]     A command is running
+MNT_STATUS        DONE     [1]     The last command has completed. Cleared by START.
+MNT_COUNT         COUNT    [31:0]  Line operations issued by the running or last
+                                   command. Cleared by START.
+================= ======== ======= ====================================================
+
+A write to MNT_CTRL with START set is refused while BUSY is set, when OP is
+zero or RANGE is 3, when an address range ends before it starts, and when a
+set and way range has LAST below FIRST, a set at or above ``SETS`` or no bank
+selected. A write with START clear only updates OP and RANGE. Writes to the
+range registers and MNT_CTRL are refused while BUSY is set. MNT_RATE can be
+written at any time and applies from the next line operation.
+
+Writes under traffic
+--------------------
+
+Every configuration write takes effect for work admitted to a bank after the
+write completes. Work already admitted keeps the values it was admitted with.
+
+==================== ===========================================================
+Register             Effect on work in flight
+==================== ===========================================================
+CORE_PART, IO_PART   Transactions already admitted keep their partition for
+                     quota, way mask, tokens and counters. Installed lines keep
+                     their partition tag.
+WAY_MASKp            Applies from the next victim choice of a miss admitted
+                     after the write. Lines outside the new mask stay valid.
+SLOT_QUOTAp          Applies to admissions after the write. Entries already
+                     held above a lowered quota are kept until they are freed.
+BW_RATEp, BW_BURSTp  The bucket fills at the new rate from the next cycle. A
+                     bucket above a lowered burst is cut to it. Tokens already
+                     handed to a bank are kept.
+TRK_TIMEOUT          Applies at once to every entry, measured from its
+                     allocation. Each entry is logged at most once.
+IRQ_ENABLE           Applies at once.
+==================== ===========================================================
+
+
+Errors
+======
+
+========================== ===================================================== ====================
+Event                      Behaviour                                             Status bit and log
+========================== ===================================================== ====================
+Tag single-bit error       Corrected. The corrected set row is written back with TAG_CORR, count
+                           the operation's own update.
+Tag double-bit error,      The way is invalidated, and the operation continues   TAG_FATAL, location
+clean way with no L1 copy  as if it were empty.
+Tag double-bit error,      The way is retired (below).                           TAG_FATAL, location
+any other way
+Data single-bit error      Corrected in the data sent, and the line is           DATA_CORR, count,
+                           rewritten corrected.                                  address
+Data double-bit error      The data is sent with the error flag set (SLVERR on   DATA_UNCORR, address
+                           the I/O port) and the line stays in place as it is.
+                           A requester core gets no copy (core rule 10) and is
+                           removed from the directory.
+Memory read error          The requester gets a grant with the error flag set,   MEM_READ, address
+                           nothing is installed and the victim's way is left
+                           invalid. An I/O read gets SLVERR.
+Memory write error         The data is lost. Nothing else changes.               MEM_WRITE, address
+Protocol error from a core The message is dropped.                               PROTOCOL, info
+Tracker timeout            Nothing. The transaction continues.                   TRK_TIMEOUT, info
+========================== ===================================================== ====================
+
+A grant with the error flag is a data message. Its opcode is the one the
+request would have had without the error, and after a memory read error or a
+retired way it is DataE for ReadShared and DataM for ReadUnique or Upgrade.
+Its data must be ignored. The requester sends CompAck as usual. The L2 removes
+the requester from the directory before the transaction ends, so the next
+request from that core is handled as a request from a core holding nothing.
+
+A retired way holds a line whose address is lost while the line may be dirty
+or held by an L1. The way never hits, is never chosen as a victim, and is
+never written back or snooped. Every miss in its set gets an error grant
+(SLVERR for an I/O access) with nothing installed. A PutM that finds no line
+in that set gets WbAck, its data is dropped, and it is logged as DATA_UNCORR
+with its address, because it can be the lost line's data. The way stays
+retired until a set and way Invalidate or Flush clears it. L1 copies of the
+lost line are not recalled by that, so a TAG_FATAL event must be treated by
+software as loss of coherence for the set.
+
+A dirty victim read with a double-bit data error is written to memory as read
+and logged as DATA_UNCORR, because memory cannot hold the error.
+
+
+Reset and initialization
+========================
+
+``i_rst_n`` resets the whole block. From the first clock edge that samples it
+low, every valid and credit output is low, every ready output of the I/O slave
+is low, ``o_apb_pready`` and ``o_irq`` are low, and every transaction in
+flight is dropped. A reset in the middle of traffic therefore requires the
+cores, the memory and the I/O master to be reset with the L2, and the
+testbench must reset its agents and models with it. The registers return to
+their reset values.
+
+After ``i_rst_n`` rises, each bank sweeps its tag, state and sharer arrays to
+invalid, one set per cycle (``SETS`` cycles). Until every bank has finished,
+no port accepts a transfer. No credit is returned to the cores, AWREADY,
+WREADY and ARREADY of the I/O slave stay low, and the memory masters send
+nothing. INIT_STATUS shows the progress. When the sweep ends, the L2 returns
+the initial credits to every core and the I/O slave starts accepting. A core
+can send its first message in the cycle after it receives a credit. The APB
+port works from the first cycle after reset, so you can configure partitions
+during the sweep. The data array is not swept. A line's data is undefined
+until the line is filled.
+
+Reset values of the configuration put every core and the I/O port in
+partition 0 with all 16 ways, a slot quota of 16, unlimited memory bandwidth
+and the tracker timeout off.
+
+
+The protocol models
+===================
+
+The protocol was model-checked before the bank was written. The message model
+covers three cores, one I/O agent and two lines with every channel at its
+depth, and the pipeline model covers one bank cycle by cycle. What they
+check, what their writers had to decide and what they leave out are described
+in the document *Gromwell-L2 protocol models*. Every decision recorded there
+is part of this specification.
+
+
+Not yet built
+=============
+
+The I/O port, the memory bandwidth regulator, the maintenance engine and the
+register block are specified here but not yet built. Until they are, the I/O
+slave holds all its ready signals low and sends no response, every APB
+transfer completes at once with PSLVERR and PRDATA zero, ``o_irq`` stays low,
+every partition setting keeps its reset value and no miss waits for tokens.
