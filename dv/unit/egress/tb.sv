@@ -1,0 +1,682 @@
+// Core egress testbench
+
+module tb;
+  import gw_pkg::*;
+
+  localparam int MAX_CYCLES = 60000;
+  localparam int ENTRIES = TRK_ENTRIES;
+
+  typedef enum int {
+    KIND_DATA,
+    KIND_NODATA,
+    KIND_FWD
+  } kind_e;
+
+  typedef struct {
+    bit         live;
+    kind_e      kind;
+    int         core;
+    rspdn_hdr_t hdr;
+    fwd_msg_t   fwd;
+    beat_t      data0;
+    beat_t      data1;
+    int         slot;
+    int         beats_written;
+    int         ready_cycle;
+    int         complete_cycle;
+  } item_t;
+
+  logic                                           clk;
+  logic                                           rst_n;
+
+  // DUT ports
+  logic       [NUM_BANKS-1:0]                     bank_fwd_valid;
+  logic       [NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] bank_fwd_core;
+  fwd_msg_t   [NUM_BANKS-1:0]                     bank_fwd;
+  logic       [NUM_BANKS-1:0]                     bank_fwd_ready;
+  logic       [NUM_BANKS-1:0][     NUM_CORES-1:0] rsp_slot_avail;
+  logic       [NUM_BANKS-1:0][RSP_SLOT_WIDTH-1:0] rsp_slot_id;
+  logic       [NUM_BANKS-1:0]                     rsp_slot_alloc;
+  logic       [NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] rsp_slot_core;
+  rspdn_hdr_t [NUM_BANKS-1:0]                     rsp_slot_hdr;
+  logic       [NUM_BANKS-1:0]                     rsp_wr_valid;
+  logic       [NUM_BANKS-1:0][RSP_SLOT_WIDTH-1:0] rsp_wr_slot;
+  logic       [NUM_BANKS-1:0]                     rsp_wr_beat;
+  beat_t      [NUM_BANKS-1:0]                     rsp_wr_data;
+  logic       [NUM_BANKS-1:0]                     rsp_wr_err;
+  logic       [NUM_BANKS-1:0]                     nodata_valid;
+  logic       [NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] nodata_core;
+  rspdn_hdr_t [NUM_BANKS-1:0]                     nodata_hdr;
+  logic       [NUM_BANKS-1:0]                     nodata_ready;
+  logic       [NUM_CORES-1:0]                     fwd_valid;
+  fwd_msg_t   [NUM_CORES-1:0]                     fwd;
+  logic       [NUM_CORES-1:0]                     fwd_credit;
+  logic       [NUM_CORES-1:0]                     rspdn_valid;
+  rspdn_msg_t [NUM_CORES-1:0]                     rspdn;
+  logic       [NUM_CORES-1:0]                     rspdn_credit;
+
+  gw_core_egress u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_bank_fwd_valid(bank_fwd_valid),
+      .i_bank_fwd_core (bank_fwd_core),
+      .i_bank_fwd      (bank_fwd),
+      .o_bank_fwd_ready(bank_fwd_ready),
+      .o_rsp_slot_avail(rsp_slot_avail),
+      .o_rsp_slot_id   (rsp_slot_id),
+      .i_rsp_slot_alloc(rsp_slot_alloc),
+      .i_rsp_slot_core (rsp_slot_core),
+      .i_rsp_slot_hdr  (rsp_slot_hdr),
+      .i_rsp_wr_valid  (rsp_wr_valid),
+      .i_rsp_wr_slot   (rsp_wr_slot),
+      .i_rsp_wr_beat   (rsp_wr_beat),
+      .i_rsp_wr_data   (rsp_wr_data),
+      .i_rsp_wr_err    (rsp_wr_err),
+      .i_nodata_valid  (nodata_valid),
+      .i_nodata_core   (nodata_core),
+      .i_nodata_hdr    (nodata_hdr),
+      .o_nodata_ready  (nodata_ready),
+      .o_fwd_valid     (fwd_valid),
+      .o_fwd           (fwd),
+      .i_fwd_credit    (fwd_credit),
+      .o_rspdn_valid   (rspdn_valid),
+      .o_rspdn         (rspdn),
+      .i_rspdn_credit  (rspdn_credit)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------
+  // Knobs and state
+
+  int                    cycle;
+  int                    errors;
+  int                    pct_alloc;
+  int                    pct_nodata;
+  int                    pct_fwd;
+  int                    pct_consume;
+  int                    pct_gap;
+  bit    [NUM_CORES-1:0] core_targets;
+  bit    [NUM_CORES-1:0] credits_on;
+  int                    rspdn_depth  [NUM_CORES];
+  int                    fwd_depth    [NUM_CORES];
+
+  // Directed traffic: one message per entry of these queues (core number)
+  int                    dir_alloc    [NUM_BANKS] [            $];
+  int                    dir_nodata   [NUM_BANKS] [            $];
+  int                    dir_fwd      [NUM_BANKS] [            $];
+
+  // Expected messages by bank and tracker entry
+  item_t                 items        [NUM_BANKS] [      ENTRIES];
+  int                    slot_entry   [NUM_BANKS] [RSP_BUF_LINES];
+  bit                    slot_busy    [NUM_BANKS] [RSP_BUF_LINES];
+  int                    slot_held    [NUM_BANKS] [    NUM_CORES];
+
+  // Statistics
+  int                    n_data;
+  int                    n_nodata;
+  int                    n_fwd;
+  int                    lat_min;
+  int                    lat_max;
+  int                    lat_ones;
+  int                    max_held     [NUM_CORES];
+  int                    order_log    [        $];
+  bit                    order_log_on;
+  int                    order_core;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  function automatic beat_t rand_beat();
+    beat_t d;
+    for (int i = 0; i < BEAT_WIDTH / 32; i++) d[i*32+:32] = $urandom();
+    return d;
+  endfunction
+
+  function automatic int free_entry(int b);
+    int start;
+    start = $urandom_range(ENTRIES - 1);
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (!items[b][(start+i)%ENTRIES].live) return (start + i) % ENTRIES;
+    end
+    return -1;
+  endfunction
+
+  function automatic int pick_target();
+    int start;
+    start = $urandom_range(NUM_CORES - 1);
+    for (int i = 0; i < NUM_CORES; i++) begin
+      if (core_targets[(start+i)%NUM_CORES]) return (start + i) % NUM_CORES;
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Bank models
+
+  bit         [NUM_BANKS-1:0] alloc_want_r;
+  int                         alloc_core_r [NUM_BANKS];
+  rspdn_hdr_t                 alloc_hdr_r  [NUM_BANKS];
+  int                         alloc_entry_r[NUM_BANKS];
+  bit                         alloc_dir_r  [NUM_BANKS];
+
+  // Reserve only when the egress offers a slot for that core
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rsp_slot_alloc[b] = alloc_want_r[b] && rsp_slot_avail[b][alloc_core_r[b]];
+      rsp_slot_core[b]  = CORE_ID_WIDTH'(alloc_core_r[b]);
+      rsp_slot_hdr[b]   = alloc_hdr_r[b];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_want_r   <= '0;
+      rsp_wr_valid   <= '0;
+      nodata_valid   <= '0;
+      bank_fwd_valid <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        // Slot taken this cycle
+        if (rsp_slot_alloc[b]) begin
+          int s;
+          s = int'(rsp_slot_id[b]);
+          if (slot_busy[b][s]) fail($sformatf("bank %0d offered busy slot %0d", b, s));
+          slot_busy[b][s]  = 1;
+          slot_entry[b][s] = alloc_entry_r[b];
+          slot_held[b][alloc_core_r[b]]++;
+          items[b][alloc_entry_r[b]].slot = s;
+          items[b][alloc_entry_r[b]].ready_cycle = cycle + 2 + $urandom_range(10);
+          if (alloc_dir_r[b]) void'(dir_alloc[b].pop_front());
+        end
+        // An offer not taken is withdrawn and decided again
+        if (alloc_want_r[b] && !rsp_slot_alloc[b]) items[b][alloc_entry_r[b]].live = 0;
+        begin
+          int c;
+          int e;
+          bit dir;
+          dir = dir_alloc[b].size() != 0;
+          c   = dir ? dir_alloc[b][0] : pick_target();
+          e   = free_entry(b);
+          if ((dir || $urandom_range(99) < pct_alloc) && c >= 0 && e >= 0) begin
+            rspdn_hdr_t h;
+            h.op = rspdn_op_e'($urandom_range(2));
+            h.txn = core_txn_t'($urandom());
+            h.l2_txn.bank = BANK_ID_WIDTH'(b);
+            h.l2_txn.entry = trk_id_t'(e);
+            h.err = ($urandom_range(19) == 0);
+            items[b][e] = '{
+                live: 1,
+                kind: KIND_DATA,
+                core: c,
+                hdr: h,
+                fwd: '0,
+                data0: rand_beat(),
+                data1: rand_beat(),
+                slot: -1,
+                beats_written: 0,
+                ready_cycle: 0,
+                complete_cycle: 0
+            };
+            alloc_want_r[b]  <= 1'b1;
+            alloc_core_r[b]  <= c;
+            alloc_hdr_r[b]   <= h;
+            alloc_entry_r[b] <= e;
+            alloc_dir_r[b]   <= dir;
+          end else begin
+            alloc_want_r[b] <= 1'b0;
+          end
+        end
+
+        // Write one beat per cycle: the first slot due
+        rsp_wr_valid[b] <= 1'b0;
+        for (int s = 0; s < RSP_BUF_LINES; s++) begin
+          int e;
+          e = slot_entry[b][s];
+          if (slot_busy[b][s] && items[b][e].beats_written < 2 &&
+              items[b][e].ready_cycle <= cycle && items[b][e].slot == s) begin
+            bit beat;
+            bit err;
+            beat = items[b][e].beats_written == 1;
+            err  = ($urandom_range(29) == 0);
+            rsp_wr_valid[b] <= 1'b1;
+            rsp_wr_slot[b]  <= RSP_SLOT_WIDTH'(s);
+            rsp_wr_beat[b]  <= beat;
+            rsp_wr_data[b]  <= beat ? items[b][e].data1 : items[b][e].data0;
+            rsp_wr_err[b]   <= err;
+            if (err) items[b][e].hdr.err = 1'b1;
+            items[b][e].beats_written++;
+            items[b][e].ready_cycle = cycle + 1 + (($urandom_range(99) < pct_gap) ? 2 : 0);
+            // The write is seen by the egress in the next cycle
+            if (beat) items[b][e].complete_cycle = cycle + 1;
+            break;
+          end
+        end
+
+        // Responses without data, held until taken
+        if (!nodata_valid[b] || nodata_ready[b]) begin
+          int c;
+          int e;
+          bit dir;
+          dir = dir_nodata[b].size() != 0;
+          c   = dir ? dir_nodata[b][0] : pick_target();
+          e   = free_entry(b);
+          nodata_valid[b] <= 1'b0;
+          if ((dir || $urandom_range(99) < pct_nodata) && c >= 0 && e >= 0) begin
+            rspdn_hdr_t h;
+            h.op = ($urandom_range(1) == 0) ? RSPDN_GRANT_M : RSPDN_WB_ACK;
+            h.txn = core_txn_t'($urandom());
+            h.l2_txn.bank = BANK_ID_WIDTH'(b);
+            h.l2_txn.entry = trk_id_t'(e);
+            h.err = ($urandom_range(19) == 0);
+            items[b][e] = '{
+                live: 1,
+                kind: KIND_NODATA,
+                core: c,
+                hdr: h,
+                fwd: '0,
+                data0: '0,
+                data1: '0,
+                slot: -1,
+                beats_written: 0,
+                ready_cycle: 0,
+                complete_cycle: 0
+            };
+            if (dir) void'(dir_nodata[b].pop_front());
+            nodata_valid[b] <= 1'b1;
+            nodata_core[b]  <= CORE_ID_WIDTH'(c);
+            nodata_hdr[b]   <= h;
+          end
+        end
+
+        // Snoops, held until taken
+        if (!bank_fwd_valid[b] || bank_fwd_ready[b]) begin
+          int c;
+          int e;
+          bit dir;
+          dir = dir_fwd[b].size() != 0;
+          c   = dir ? dir_fwd[b][0] : pick_target();
+          e   = free_entry(b);
+          bank_fwd_valid[b] <= 1'b0;
+          if ((dir || $urandom_range(99) < pct_fwd) && c >= 0 && e >= 0) begin
+            fwd_msg_t f;
+            f.op = fwd_op_e'($urandom_range(1));
+            f.addr = line_addr_t'({$urandom(), $urandom()});
+            f.l2_txn.bank = BANK_ID_WIDTH'(b);
+            f.l2_txn.entry = trk_id_t'(e);
+            items[b][e] = '{
+                live: 1,
+                kind: KIND_FWD,
+                core: c,
+                hdr: '0,
+                fwd: f,
+                data0: '0,
+                data1: '0,
+                slot: -1,
+                beats_written: 0,
+                ready_cycle: 0,
+                complete_cycle: 0
+            };
+            if (dir) void'(dir_fwd[b].pop_front());
+            bank_fwd_valid[b] <= 1'b1;
+            bank_fwd_core[b]  <= CORE_ID_WIDTH'(c);
+            bank_fwd[b]       <= f;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Core models: buffer occupancy, credit return, message checks
+
+  int rspdn_owed  [NUM_CORES];
+  int fwd_owed    [NUM_CORES];
+  int rspdn_occ   [NUM_CORES];
+  int fwd_occ     [NUM_CORES];
+  bit second_beat [NUM_CORES];
+  int second_bank [NUM_CORES];
+  int second_entry[NUM_CORES];
+
+  task automatic deliver(int b, int e);
+    items[b][e].live = 0;
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+    if (!rst_n) begin
+      rspdn_credit <= '0;
+      fwd_credit   <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        // Response channel
+        if (second_beat[c]) begin
+          int b;
+          int e;
+          b = second_bank[c];
+          e = second_entry[c];
+          if (!rspdn_valid[c]) begin
+            fail($sformatf("core %0d second beat missing", c));
+          end else if (rspdn[c].hdr != items[b][e].hdr || rspdn[c].data != items[b][e].data1) begin
+            fail($sformatf("core %0d second beat wrong (bank %0d entry %0d)", c, b, e));
+          end
+          second_beat[c] = 0;
+          deliver(b, e);
+        end else if (rspdn_valid[c]) begin
+          int b;
+          int e;
+          b = int'(rspdn[c].hdr.l2_txn.bank);
+          e = int'(rspdn[c].hdr.l2_txn.entry);
+          rspdn_occ[c]++;
+          if (rspdn_occ[c] > rspdn_depth[c])
+            fail($sformatf("core %0d got rsp down without credit", c));
+          if (order_log_on && c == order_core) order_log.push_back(b);
+          if (!items[b][e].live || items[b][e].kind == KIND_FWD) begin
+            fail($sformatf("core %0d unexpected response (bank %0d entry %0d)", c, b, e));
+          end else if (items[b][e].core != c) begin
+            fail($sformatf("response for core %0d went to core %0d", items[b][e].core, c));
+          end else if (rspdn[c].hdr != items[b][e].hdr) begin
+            fail($sformatf("core %0d response header wrong (bank %0d entry %0d)", c, b, e));
+          end else if (items[b][e].kind == KIND_DATA) begin
+            int lat;
+            if (items[b][e].beats_written != 2) fail("data sent before both beats were written");
+            if (rspdn[c].data != items[b][e].data0) fail($sformatf("core %0d first beat wrong", c));
+            lat = cycle - items[b][e].complete_cycle;
+            if (lat < lat_min) lat_min = lat;
+            if (lat > lat_max) lat_max = lat;
+            if (lat == 1) lat_ones++;
+            second_beat[c] = 1;
+            second_bank[c] = b;
+            second_entry[c] = e;
+            slot_busy[b][items[b][e].slot] = 0;
+            slot_held[b][c]--;
+            n_data++;
+          end else begin
+            deliver(b, e);
+            n_nodata++;
+          end
+        end
+
+        // Forward channel
+        if (fwd_valid[c]) begin
+          int b;
+          int e;
+          b = int'(fwd[c].l2_txn.bank);
+          e = int'(fwd[c].l2_txn.entry);
+          fwd_occ[c]++;
+          if (fwd_occ[c] > fwd_depth[c]) fail($sformatf("core %0d got fwd without credit", c));
+          if (!items[b][e].live || items[b][e].kind != KIND_FWD || items[b][e].core != c ||
+              items[b][e].fwd != fwd[c]) begin
+            fail($sformatf("core %0d unexpected snoop (bank %0d entry %0d)", c, b, e));
+          end else begin
+            deliver(b, e);
+            n_fwd++;
+          end
+        end
+
+        // Consume messages and return credits, one pulse per cycle
+        if (credits_on[c]) begin
+          if (rspdn_occ[c] > 0 && $urandom_range(99) < pct_consume) begin
+            rspdn_occ[c]--;
+            rspdn_owed[c]++;
+          end
+          if (fwd_occ[c] > 0 && $urandom_range(99) < pct_consume) begin
+            fwd_occ[c]--;
+            fwd_owed[c]++;
+          end
+        end
+        rspdn_credit[c] <= 1'b0;
+        fwd_credit[c]   <= 1'b0;
+        if (credits_on[c] && rspdn_owed[c] > 0) begin
+          rspdn_credit[c] <= 1'b1;
+          rspdn_owed[c]--;
+        end
+        if (credits_on[c] && fwd_owed[c] > 0) begin
+          fwd_credit[c] <= 1'b1;
+          fwd_owed[c]--;
+        end
+      end
+
+    end
+  end
+
+  // Slot offers against the model, after both edge processes have run
+  bit checks_on;
+  always @(posedge clk) checks_on <= rst_n;
+
+  always @(negedge clk) begin
+    if (rst_n && checks_on) begin
+      // Slot offers against the model: a free slot and fewer than eight held
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        int free;
+        free = 0;
+        for (int s = 0; s < RSP_BUF_LINES; s++) if (!slot_busy[b][s]) free++;
+        for (int c = 0; c < NUM_CORES; c++) begin
+          bit expect_avail;
+          expect_avail = free > 0 && slot_held[b][c] < RSP_LINES_PER_CORE;
+          if (rsp_slot_avail[b][c] != expect_avail) begin
+            fail($sformatf(
+                 "bank %0d slot offer to core %0d is %0b, expected %0b",
+                 b,
+                 c,
+                 rsp_slot_avail[b][c],
+                 expect_avail
+                 ));
+          end
+          if (slot_held[b][c] > max_held[c]) max_held[c] = slot_held[b][c];
+        end
+        if (free > 0 && slot_busy[b][int'(rsp_slot_id[b])]) begin
+          fail($sformatf("bank %0d next slot %0d is busy", b, rsp_slot_id[b]));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Sequence
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic do_reset();
+    #1 rst_n = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int e = 0; e < ENTRIES; e++) items[b][e].live = 0;
+      for (int s = 0; s < RSP_BUF_LINES; s++) slot_busy[b][s] = 0;
+      for (int c = 0; c < NUM_CORES; c++) slot_held[b][c] = 0;
+      dir_alloc[b].delete();
+      dir_nodata[b].delete();
+      dir_fwd[b].delete();
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      rspdn_occ[c]   = 0;
+      fwd_occ[c]     = 0;
+      second_beat[c] = 0;
+      rspdn_owed[c]  = rspdn_depth[c];
+      fwd_owed[c]    = fwd_depth[c];
+    end
+    wait_cycles(4);
+    #1 rst_n = 1'b1;
+  endtask
+
+  function automatic int live_count(int core);
+    int n;
+    n = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (items[b][e].live && (core < 0 || items[b][e].core == core)) n++;
+      end
+    end
+    return n;
+  endfunction
+
+  task automatic drain(string name);
+    int waited;
+    pct_alloc = 0;
+    pct_nodata = 0;
+    pct_fwd = 0;
+    pct_consume = 100;
+    credits_on = '1;
+    waited = 0;
+    while (live_count(
+        -1
+    ) != 0 && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(10);
+    if (live_count(-1) != 0) fail($sformatf("%s: %0d messages undelivered", name, live_count(-1)));
+    $display("[%0d] %s: drained in %0d cycles", cycle, name, waited);
+  endtask
+
+  task automatic quiet();
+    pct_alloc = 0;
+    pct_nodata = 0;
+    pct_fwd = 0;
+  endtask
+
+  initial begin
+    int seed;
+    errors = 0;
+    cycle = 0;
+    lat_min = 1000;
+    lat_max = 0;
+    lat_ones = 0;
+    order_log_on = 0;
+    pct_gap = 10;
+    pct_consume = 100;
+    core_targets = '1;
+    credits_on = '1;
+    quiet();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      rspdn_depth[c] = 8;
+      fwd_depth[c]   = 4;
+    end
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("egress test: starting");
+
+    // Slot reservation and the per-core limit, with no credits returned
+    credits_on = '0;
+    do_reset();
+    $display("[%0d] slot reservation and per-core limit", cycle);
+    for (int i = 0; i < 12; i++) dir_alloc[0].push_back(0);
+    wait_cycles(40);
+    if (slot_held[0][0] != RSP_LINES_PER_CORE) begin
+      fail($sformatf(
+           "core 0 holds %0d slots of bank 0, expected %0d", slot_held[0][0], RSP_LINES_PER_CORE));
+    end
+    if (rsp_slot_avail[0][0] || !rsp_slot_avail[0][1]) fail("per-core limit offers wrong");
+    dir_alloc[0].delete();
+    for (int i = 0; i < 10; i++) dir_alloc[0].push_back(1);
+    wait_cycles(40);
+    if (slot_held[0][1] != RSP_LINES_PER_CORE || rsp_slot_avail[0] != '0) begin
+      fail("bank 0 should be full with eight slots for cores 0 and 1");
+    end
+    dir_alloc[0].delete();
+
+    // Out-of-order drain: core 1 drains past core 0, which has no credits
+    $display("[%0d] out-of-order drain", cycle);
+    credits_on[1] = 1;
+    wait_cycles(60);
+    if (live_count(1) != 0) fail("core 1 responses stuck behind core 0");
+    if (live_count(0) != RSP_LINES_PER_CORE) fail("core 0 responses sent without credits");
+    credits_on[0] = 1;
+    wait_cycles(60);
+    if (live_count(0) != 0) fail("core 0 responses not drained");
+
+    // Latency from the written slot to the core channel
+    $display("[%0d] latency", cycle);
+    credits_on = '1;
+    lat_min = 1000;
+    lat_max = 0;
+    pct_gap = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      dir_alloc[b].push_back(b + 2);
+      wait_cycles(30);
+    end
+    if (lat_min != 1 || lat_max != 1) begin
+      fail($sformatf("unloaded latency %0d to %0d cycles, expected 1", lat_min, lat_max));
+    end
+    pct_gap = 10;
+
+    // Round robin over banks for one core
+    $display("[%0d] round robin", cycle);
+    drain("latency");
+    credits_on = 8'hfe;
+    do_reset();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int i = 0; i < 3; i++) dir_nodata[b].push_back(0);
+    end
+    wait_cycles(20);
+    order_log.delete();
+    order_log_on = 1;
+    order_core = 0;
+    credits_on[0] = 1;
+    wait_cycles(40);
+    order_log_on = 0;
+    if (order_log.size() != 12) begin
+      fail($sformatf("round robin: %0d messages, expected 12", order_log.size()));
+    end else begin
+      for (int w = 0; w < 3; w++) begin
+        bit [NUM_BANKS-1:0] seen;
+        seen = '0;
+        for (int i = 0; i < NUM_BANKS; i++) seen[order_log[w*NUM_BANKS+i]] = 1;
+        if (seen != '1) fail($sformatf("round robin: window %0d misses a bank", w));
+      end
+    end
+    drain("directed");
+
+    // Snoops for a core without credits do not block another core
+    $display("[%0d] fwd isolation", cycle);
+    credits_on = 8'hfb;
+    do_reset();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int i = 0; i < 2; i++) dir_fwd[b].push_back(2);
+      for (int i = 0; i < 6; i++) dir_fwd[b].push_back(3);
+    end
+    wait_cycles(80);
+    if (live_count(3) != 0) fail("fwd isolation: core 3 snoops blocked by core 2");
+    if (live_count(2) != 2 * NUM_BANKS) fail("fwd isolation: core 2 snoops sent without credit");
+    credits_on[2] = 1;
+    drain("fwd isolation");
+
+    // Random traffic with random credit return
+    $display("[%0d] random traffic, 8 rsp down and 4 fwd credits", cycle);
+    for (int phase = 0; phase < 6; phase++) begin
+      pct_alloc = 20 + 15 * (phase % 4);
+      pct_nodata = 10 + 10 * (phase % 3);
+      pct_fwd = 10 + 10 * (phase % 2);
+      pct_consume = 30 + 15 * phase;
+      core_targets = (phase == 2) ? 8'h0f : '1;
+      wait_cycles(500);
+    end
+    core_targets = '1;
+    $display("[%0d] reset in mid-traffic, then 2 credits per channel", cycle);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      rspdn_depth[c] = 2;
+      fwd_depth[c]   = 2;
+    end
+    do_reset();
+    for (int phase = 0; phase < 6; phase++) begin
+      pct_alloc = 30 + 10 * phase;
+      pct_nodata = 20;
+      pct_fwd = 20;
+      pct_consume = 20 + 15 * phase;
+      wait_cycles(500);
+    end
+    drain("random");
+
+    $display("egress test: %0d data, %0d no-data, %0d snoops delivered", n_data, n_nodata, n_fwd);
+    $display("egress test: slot to channel latency %0d to %0d cycles", lat_min, lat_max);
+    if (n_data < 2000 || n_nodata < 1000 || n_fwd < 1000) fail("too little traffic");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

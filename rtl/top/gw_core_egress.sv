@@ -1,0 +1,564 @@
+// Core egress
+
+module gw_core_egress
+  import gw_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Snoops from the banks
+    input  logic     [NUM_BANKS-1:0]                    i_bank_fwd_valid,
+    input  logic     [NUM_BANKS-1:0][CORE_ID_WIDTH-1:0] i_bank_fwd_core,
+    input  fwd_msg_t [NUM_BANKS-1:0]                    i_bank_fwd,
+    output logic     [NUM_BANKS-1:0]                    o_bank_fwd_ready,
+
+    // Response buffer slot reservation
+    output logic       [NUM_BANKS-1:0][     NUM_CORES-1:0] o_rsp_slot_avail,
+    output logic       [NUM_BANKS-1:0][RSP_SLOT_WIDTH-1:0] o_rsp_slot_id,
+    input  logic       [NUM_BANKS-1:0]                     i_rsp_slot_alloc,
+    input  logic       [NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] i_rsp_slot_core,
+    input  rspdn_hdr_t [NUM_BANKS-1:0]                     i_rsp_slot_hdr,
+
+    // Response data beats into reserved slots
+    input logic  [NUM_BANKS-1:0]                     i_rsp_wr_valid,
+    input logic  [NUM_BANKS-1:0][RSP_SLOT_WIDTH-1:0] i_rsp_wr_slot,
+    input logic  [NUM_BANKS-1:0]                     i_rsp_wr_beat,
+    input beat_t [NUM_BANKS-1:0]                     i_rsp_wr_data,
+    input logic  [NUM_BANKS-1:0]                     i_rsp_wr_err,
+
+    // Responses without data
+    input  logic       [NUM_BANKS-1:0]                    i_nodata_valid,
+    input  logic       [NUM_BANKS-1:0][CORE_ID_WIDTH-1:0] i_nodata_core,
+    input  rspdn_hdr_t [NUM_BANKS-1:0]                    i_nodata_hdr,
+    output logic       [NUM_BANKS-1:0]                    o_nodata_ready,
+
+    // Forward channel towards the cores
+    output logic     [NUM_CORES-1:0] o_fwd_valid,
+    output fwd_msg_t [NUM_CORES-1:0] o_fwd,
+    input  logic     [NUM_CORES-1:0] i_fwd_credit,
+
+    // Response channel towards the cores
+    output logic       [NUM_CORES-1:0] o_rspdn_valid,
+    output rspdn_msg_t [NUM_CORES-1:0] o_rspdn,
+    input  logic       [NUM_CORES-1:0] i_rspdn_credit
+);
+
+
+  // Two arrays per bank, one per beat, so a bank can start a message every
+  // cycle: beat 0 of a new message is read while beat 1 of the last is read.
+  localparam int SLOT_ROWS = RSP_BUF_LINES;
+  localparam int NODATA_PER_CORE = NODATA_QUEUE_DEPTH / NUM_CORES;
+  localparam int FWD_PER_CORE = 2;
+  localparam int CREDIT_WIDTH = 5;
+  localparam int CORE_COUNT_WIDTH = $clog2(RSP_LINES_PER_CORE + 1);
+
+  typedef logic [CORE_ID_WIDTH-1:0] core_id_t;
+  typedef logic [RSP_SLOT_WIDTH-1:0] slot_t;
+
+  // Round robin over cores, starting after the last one served
+  function automatic logic [NUM_CORES-1:0] rr_core(logic [NUM_CORES-1:0] req, core_id_t last);
+    logic [NUM_CORES-1:0] grant;
+    core_id_t idx;
+    grant = '0;
+    for (int step = 1; step <= NUM_CORES; step++) begin
+      idx = last + CORE_ID_WIDTH'(step);
+      if (req[idx] && grant == '0) begin
+        grant[idx] = 1'b1;
+      end
+    end
+    return grant;
+  endfunction
+
+  // Round robin over banks, starting after the last one served
+  function automatic logic [NUM_BANKS-1:0] rr_bank(logic [NUM_BANKS-1:0] req,
+                                                   logic [BANK_ID_WIDTH-1:0] last);
+    logic [NUM_BANKS-1:0] grant;
+    logic [BANK_ID_WIDTH-1:0] idx;
+    grant = '0;
+    for (int step = 1; step <= NUM_BANKS; step++) begin
+      idx = last + BANK_ID_WIDTH'(step);
+      if (req[idx] && grant == '0) begin
+        grant[idx] = 1'b1;
+      end
+    end
+    return grant;
+  endfunction
+
+  // FIFO status outputs that a queue does not need are left open
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------
+  // Per bank: response slots, their data, and the queues per core
+
+  // Data message ready to start, per bank and core
+  logic       [NUM_BANKS-1:0][NUM_CORES-1:0] data_ready;
+  slot_t      [NUM_BANKS-1:0][NUM_CORES-1:0] data_slot;
+  rspdn_hdr_t [NUM_BANKS-1:0][NUM_CORES-1:0] data_hdr;
+  logic       [NUM_BANKS-1:0][NUM_CORES-1:0] data_start;
+  logic       [NUM_BANKS-1:0][NUM_CORES-1:0] nodata_ready;
+  rspdn_hdr_t [NUM_BANKS-1:0][NUM_CORES-1:0] nodata_head;
+  logic       [NUM_BANKS-1:0][NUM_CORES-1:0] nodata_start;
+  logic       [NUM_BANKS-1:0][NUM_CORES-1:0] fwd_ready;
+  fwd_msg_t   [NUM_BANKS-1:0][NUM_CORES-1:0] fwd_head;
+  logic       [NUM_BANKS-1:0][NUM_CORES-1:0] fwd_start;
+  beat_t      [NUM_BANKS-1:0]                beat0_data;
+  beat_t      [NUM_BANKS-1:0]                beat1_data;
+
+  // Data requests from the cores, at most one granted per bank and cycle
+  logic       [NUM_BANKS-1:0][NUM_CORES-1:0] data_req;
+  logic       [NUM_BANKS-1:0][NUM_CORES-1:0] data_grant;
+  core_id_t   [NUM_BANKS-1:0]                data_last_r;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic       [RSP_BUF_LINES-1:0]                       busy_r;
+    logic       [RSP_BUF_LINES-1:0]                       busy_nxt;
+    logic       [RSP_BUF_LINES-1:0]                       has_beat0_r;
+    logic       [RSP_BUF_LINES-1:0]                       has_beat1_r;
+    logic       [RSP_BUF_LINES-1:0]                       err_r;
+    core_id_t                                             slot_core_r   [RSP_BUF_LINES];
+    rspdn_hdr_t                                           slot_hdr_r    [RSP_BUF_LINES];
+    logic       [    NUM_CORES-1:0][CORE_COUNT_WIDTH-1:0] held_r;
+    logic       [    NUM_CORES-1:0][CORE_COUNT_WIDTH-1:0] held_nxt;
+    logic       [    NUM_CORES-1:0]                       avail_r;
+    logic       [    NUM_CORES-1:0]                       avail_nxt;
+    slot_t                                                next_slot_r;
+    slot_t                                                next_slot_nxt;
+    logic                                                 read1_r;
+    slot_t                                                read1_slot_r;
+    logic                                                 read0;
+    slot_t                                                read0_slot;
+    logic                                                 complete;
+    logic                                                 cut_through;
+    core_id_t                                             wr_core;
+    logic       [    NUM_CORES-1:0]                       done_empty;
+    slot_t      [    NUM_CORES-1:0]                       done_head;
+    logic       [    NUM_CORES-1:0]                       done_push;
+    logic       [    NUM_CORES-1:0]                       nodata_empty;
+    logic       [    NUM_CORES-1:0]                       nodata_full;
+    logic       [    NUM_CORES-1:0]                       fwd_empty;
+    logic       [    NUM_CORES-1:0]                       fwd_full;
+
+    // A slot is complete when its second beat is written. When that beat is
+    // beat 1, beat 0 is already in its array and the slot may start in the
+    // same cycle, so the first beat leaves one cycle after the write.
+    assign wr_core = slot_core_r[i_rsp_wr_slot[b]];
+    assign complete = i_rsp_wr_valid[b] &&
+        (i_rsp_wr_beat[b] ? has_beat0_r[i_rsp_wr_slot[b]] : has_beat1_r[i_rsp_wr_slot[b]]);
+    assign cut_through = complete && i_rsp_wr_beat[b];
+
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+      // Complete slots per core, in completion order
+      gw_fifo #(
+          .WIDTH(RSP_SLOT_WIDTH),
+          .DEPTH(RSP_LINES_PER_CORE)
+      ) u_done (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_push (done_push[c]),
+          .i_data (i_rsp_wr_slot[b]),
+          .o_full (),
+          .i_pop  (data_start[b][c] && !done_empty[c]),
+          .o_data (done_head[c]),
+          .o_empty(done_empty[c]),
+          .o_count()
+      );
+
+      assign data_ready[b][c] = !done_empty[c] || (cut_through && wr_core == core_id_t'(c));
+      assign data_slot[b][c] = done_empty[c] ? i_rsp_wr_slot[b] : done_head[c];
+      assign done_push[c] = complete && wr_core == core_id_t'(c) &&
+          !(cut_through && done_empty[c] && data_start[b][c]);
+
+      // Header with the error of either beat, including one written now
+      always_comb begin
+        data_hdr[b][c] = slot_hdr_r[data_slot[b][c]];
+        data_hdr[b][c].err = slot_hdr_r[data_slot[b][c]].err | err_r[data_slot[b][c]] |
+            (i_rsp_wr_valid[b] && i_rsp_wr_err[b] && i_rsp_wr_slot[b] == data_slot[b][c]);
+      end
+
+      // Responses without data
+      gw_fifo #(
+          .WIDTH($bits(rspdn_hdr_t)),
+          .DEPTH(NODATA_PER_CORE)
+      ) u_nodata (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_push (i_nodata_valid[b] && i_nodata_core[b] == core_id_t'(c) && !nodata_full[c]),
+          .i_data (i_nodata_hdr[b]),
+          .o_full (nodata_full[c]),
+          .i_pop  (nodata_start[b][c]),
+          .o_data (nodata_head[b][c]),
+          .o_empty(nodata_empty[c]),
+          .o_count()
+      );
+
+      assign nodata_ready[b][c] = !nodata_empty[c];
+
+      // Snoops
+      gw_fifo #(
+          .WIDTH($bits(fwd_msg_t)),
+          .DEPTH(FWD_PER_CORE)
+      ) u_fwd (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_push (i_bank_fwd_valid[b] && i_bank_fwd_core[b] == core_id_t'(c) && !fwd_full[c]),
+          .i_data (i_bank_fwd[b]),
+          .o_full (fwd_full[c]),
+          .i_pop  (fwd_start[b][c]),
+          .o_data (fwd_head[b][c]),
+          .o_empty(fwd_empty[c]),
+          .o_count()
+      );
+
+      assign fwd_ready[b][c] = !fwd_empty[c];
+    end
+
+    // Each core's queue refuses only its own messages
+    assign o_nodata_ready[b]   = !nodata_full[i_nodata_core[b]];
+    assign o_bank_fwd_ready[b] = !fwd_full[i_bank_fwd_core[b]];
+
+    // Beat 0 is read when a message starts, beat 1 the cycle after
+    always_comb begin
+      read0 = 1'b0;
+      read0_slot = '0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (data_start[b][c]) begin
+          read0 = 1'b1;
+          read0_slot = data_slot[b][c];
+        end
+      end
+    end
+
+    gw_ram_2p #(
+        .DEPTH(SLOT_ROWS),
+        .WIDTH(BEAT_WIDTH)
+    ) u_beat0 (
+        .i_clk    (i_clk),
+        .i_rd_en  (read0),
+        .i_rd_addr(read0_slot),
+        .o_rd_data(beat0_data[b]),
+        .i_wr_en  (i_rsp_wr_valid[b] && !i_rsp_wr_beat[b]),
+        .i_wr_addr(i_rsp_wr_slot[b]),
+        .i_wr_data(i_rsp_wr_data[b])
+    );
+
+    gw_ram_2p #(
+        .DEPTH(SLOT_ROWS),
+        .WIDTH(BEAT_WIDTH)
+    ) u_beat1 (
+        .i_clk    (i_clk),
+        .i_rd_en  (read1_r),
+        .i_rd_addr(read1_slot_r),
+        .o_rd_data(beat1_data[b]),
+        .i_wr_en  (i_rsp_wr_valid[b] && i_rsp_wr_beat[b]),
+        .i_wr_addr(i_rsp_wr_slot[b]),
+        .i_wr_data(i_rsp_wr_data[b])
+    );
+
+    // Take slots on reservation and free them as beat 1 is read
+    always_comb begin
+      busy_nxt = busy_r;
+      held_nxt = held_r;
+      if (i_rsp_slot_alloc[b]) begin
+        busy_nxt[next_slot_r] = 1'b1;
+        held_nxt[i_rsp_slot_core[b]] = held_nxt[i_rsp_slot_core[b]] + 1'b1;
+      end
+      if (read1_r) begin
+        busy_nxt[read1_slot_r] = 1'b0;
+        held_nxt[slot_core_r[read1_slot_r]] = held_nxt[slot_core_r[read1_slot_r]] - 1'b1;
+      end
+      next_slot_nxt = '0;
+      for (int s = RSP_BUF_LINES - 1; s >= 0; s--) begin
+        if (!busy_nxt[s]) begin
+          next_slot_nxt = slot_t'(s);
+        end
+      end
+      for (int c = 0; c < NUM_CORES; c++) begin
+        avail_nxt[c] = !(&busy_nxt) && held_nxt[c] < CORE_COUNT_WIDTH'(RSP_LINES_PER_CORE);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        busy_r       <= '0;
+        held_r       <= '0;
+        avail_r      <= '0;
+        next_slot_r  <= '0;
+        read1_r      <= 1'b0;
+        read1_slot_r <= '0;
+        has_beat0_r  <= '0;
+        has_beat1_r  <= '0;
+        err_r        <= '0;
+      end else begin
+        busy_r       <= busy_nxt;
+        held_r       <= held_nxt;
+        avail_r      <= avail_nxt;
+        next_slot_r  <= next_slot_nxt;
+        read1_r      <= read0;
+        read1_slot_r <= read0_slot;
+        if (i_rsp_slot_alloc[b]) begin
+          has_beat0_r[next_slot_r] <= 1'b0;
+          has_beat1_r[next_slot_r] <= 1'b0;
+          err_r[next_slot_r]       <= 1'b0;
+        end
+        if (i_rsp_wr_valid[b]) begin
+          if (i_rsp_wr_beat[b]) begin
+            has_beat1_r[i_rsp_wr_slot[b]] <= 1'b1;
+          end else begin
+            has_beat0_r[i_rsp_wr_slot[b]] <= 1'b1;
+          end
+          if (i_rsp_wr_err[b]) begin
+            err_r[i_rsp_wr_slot[b]] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_rsp_slot_alloc[b]) begin
+        slot_core_r[next_slot_r] <= i_rsp_slot_core[b];
+        slot_hdr_r[next_slot_r]  <= i_rsp_slot_hdr[b];
+      end
+    end
+
+    assign o_rsp_slot_avail[b] = avail_r;
+    assign o_rsp_slot_id[b]    = next_slot_r;
+
+`ifndef SYNTHESIS
+    // Reservations only where a slot was offered, data only into taken slots
+    a_alloc_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rsp_slot_alloc[b] |-> avail_r[i_rsp_slot_core[b]] && !busy_r[next_slot_r]);
+
+    a_write_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rsp_wr_valid[b] |-> busy_r[i_rsp_wr_slot[b]] &&
+        !(i_rsp_wr_beat[b] ? has_beat1_r[i_rsp_wr_slot[b]] : has_beat0_r[i_rsp_wr_slot[b]]));
+
+    // A slot is read only once complete
+    a_read_complete :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read1_r |-> busy_r[read1_slot_r] && has_beat0_r[read1_slot_r] &&
+        has_beat1_r[read1_slot_r]);
+
+    a_one_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(data_start[b]));
+
+    a_nodata_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_nodata_valid[b] && !o_nodata_ready[b] |=>
+        i_nodata_valid[b] && $stable(
+        i_nodata_core[b]
+    ) && $stable(
+        i_nodata_hdr[b]
+    ));
+
+    a_fwd_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bank_fwd_valid[b] && !o_bank_fwd_ready[b] |=>
+        i_bank_fwd_valid[b] && $stable(
+        i_bank_fwd_core[b]
+    ) && $stable(
+        i_bank_fwd[b]
+    ));
+`endif
+  end
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------
+  // Per core: round robin over banks, gated by the core's credits
+
+  logic       [NUM_CORES-1:0][ CREDIT_WIDTH-1:0] rspdn_credits_r;
+  logic       [NUM_CORES-1:0][ CREDIT_WIDTH-1:0] fwd_credits_r;
+  logic       [NUM_CORES-1:0]                    second_beat_r;
+  logic       [NUM_CORES-1:0][BANK_ID_WIDTH-1:0] rspdn_last_r;
+  logic       [NUM_CORES-1:0][BANK_ID_WIDTH-1:0] fwd_last_r;
+  logic       [NUM_CORES-1:0][    NUM_BANKS-1:0] prefer_nodata_r;
+  logic       [NUM_CORES-1:0][    NUM_BANKS-1:0] rspdn_pick;
+  logic       [NUM_CORES-1:0][    NUM_BANKS-1:0] fwd_pick;
+  logic       [NUM_CORES-1:0][    NUM_BANKS-1:0] want_data;
+  logic       [NUM_CORES-1:0]                    can_start;
+  logic       [NUM_CORES-1:0]                    start_data;
+  logic       [NUM_CORES-1:0]                    start_nodata;
+  logic       [NUM_CORES-1:0]                    start_fwd;
+  logic       [NUM_CORES-1:0]                    rspdn_valid_r;
+  logic       [NUM_CORES-1:0]                    rspdn_nodata_r;
+  logic       [NUM_CORES-1:0]                    rspdn_beat_r;
+  logic       [NUM_CORES-1:0][BANK_ID_WIDTH-1:0] rspdn_bank_r;
+  rspdn_hdr_t [NUM_CORES-1:0]                    rspdn_hdr_r;
+  rspdn_hdr_t [NUM_CORES-1:0]                    start_hdr;
+  logic       [NUM_CORES-1:0][BANK_ID_WIDTH-1:0] start_bank;
+  logic       [NUM_CORES-1:0]                    fwd_valid_r;
+  fwd_msg_t   [NUM_CORES-1:0]                    fwd_r;
+  fwd_msg_t   [NUM_CORES-1:0]                    fwd_next;
+
+  // Pick a bank per core, then let each bank serve one data request
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      logic [NUM_BANKS-1:0] any;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        any[b] = data_ready[b][c] || nodata_ready[b][c];
+      end
+      can_start[c]  = rspdn_credits_r[c] != '0 && !second_beat_r[c];
+      rspdn_pick[c] = can_start[c] ? rr_bank(any, rspdn_last_r[c]) : '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        want_data[c][b] = rspdn_pick[c][b] && data_ready[b][c] &&
+            (!nodata_ready[b][c] || !prefer_nodata_r[c][b]);
+        data_req[b][c] = want_data[c][b];
+        nodata_start[b][c] = rspdn_pick[c][b] && !want_data[c][b];
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      data_grant[b] = rr_core(data_req[b], data_last_r[b]);
+      data_start[b] = data_grant[b];
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      start_data[c]   = 1'b0;
+      start_nodata[c] = 1'b0;
+      start_hdr[c]    = '0;
+      start_bank[c]   = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (data_start[b][c]) begin
+          start_data[c] = 1'b1;
+          start_hdr[c]  = data_hdr[b][c];
+          start_bank[c] = BANK_ID_WIDTH'(b);
+        end
+        if (nodata_start[b][c]) begin
+          start_nodata[c] = 1'b1;
+          start_hdr[c]    = nodata_head[b][c];
+          start_bank[c]   = BANK_ID_WIDTH'(b);
+        end
+      end
+    end
+  end
+
+  // Snoops: one per cycle per core while the core has a credit
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      logic [NUM_BANKS-1:0] any;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        any[b] = fwd_ready[b][c];
+      end
+      fwd_pick[c]  = fwd_credits_r[c] != '0 ? rr_bank(any, fwd_last_r[c]) : '0;
+      start_fwd[c] = |fwd_pick[c];
+      fwd_next[c]  = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        fwd_start[b][c] = fwd_pick[c][b];
+        if (fwd_pick[c][b]) begin
+          fwd_next[c] = fwd_head[b][c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rspdn_credits_r <= '0;
+      fwd_credits_r   <= '0;
+      second_beat_r   <= '0;
+      rspdn_last_r    <= '0;
+      fwd_last_r      <= '0;
+      prefer_nodata_r <= '0;
+      data_last_r     <= '0;
+      rspdn_valid_r   <= '0;
+      rspdn_nodata_r  <= '0;
+      rspdn_beat_r    <= '0;
+      fwd_valid_r     <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        rspdn_credits_r[c] <= rspdn_credits_r[c] + CREDIT_WIDTH'(i_rspdn_credit[c])
+                              - CREDIT_WIDTH'(start_data[c] || start_nodata[c]);
+        fwd_credits_r[c]   <= fwd_credits_r[c] + CREDIT_WIDTH'(i_fwd_credit[c])
+                              - CREDIT_WIDTH'(start_fwd[c]);
+        second_beat_r[c] <= start_data[c];
+        rspdn_valid_r[c] <= start_data[c] || start_nodata[c] || second_beat_r[c];
+        rspdn_beat_r[c] <= second_beat_r[c];
+        if (start_data[c] || start_nodata[c]) begin
+          rspdn_last_r[c] <= start_bank[c];
+          rspdn_nodata_r[c] <= start_nodata[c];
+          prefer_nodata_r[c][start_bank[c]] <= start_data[c];
+        end
+        fwd_valid_r[c] <= start_fwd[c];
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (fwd_pick[c][b]) begin
+            fwd_last_r[c] <= BANK_ID_WIDTH'(b);
+          end
+        end
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int c = 0; c < NUM_CORES; c++) begin
+          if (data_grant[b][c]) begin
+            data_last_r[b] <= core_id_t'(c);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (start_data[c] || start_nodata[c]) begin
+        rspdn_hdr_r[c]  <= start_hdr[c];
+        rspdn_bank_r[c] <= start_bank[c];
+      end
+      if (start_fwd[c]) begin
+        fwd_r[c] <= fwd_next[c];
+      end
+    end
+  end
+
+  // Drive the core channels
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      o_rspdn_valid[c] = rspdn_valid_r[c];
+      o_rspdn[c].hdr   = rspdn_hdr_r[c];
+      if (rspdn_nodata_r[c]) begin
+        o_rspdn[c].data = '0;
+      end else if (rspdn_beat_r[c]) begin
+        o_rspdn[c].data = beat1_data[rspdn_bank_r[c]];
+      end else begin
+        o_rspdn[c].data = beat0_data[rspdn_bank_r[c]];
+      end
+      o_fwd_valid[c] = fwd_valid_r[c];
+      o_fwd[c]       = fwd_r[c];
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Assertions
+
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_check
+    // Never send without a credit
+    a_rspdn_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_data[c] || start_nodata[c] |-> rspdn_credits_r[c] != '0);
+
+    a_fwd_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_fwd[c] |-> fwd_credits_r[c] != '0);
+
+    // Credit counters never wrap
+    a_rspdn_credit_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rspdn_credit[c] |-> rspdn_credits_r[c] != '1);
+
+    a_fwd_credit_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fwd_credit[c] |-> fwd_credits_r[c] != '1);
+
+    // One start per core and cycle
+    a_one_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start_data[c] && start_nodata[c]));
+
+    // A data message is two consecutive beats with one header
+    a_beat_pairing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rspdn_valid[c] && !rspdn_beat_r[c] && !rspdn_nodata_r[c] |=>
+        o_rspdn_valid[c] && rspdn_beat_r[c] && $stable(
+        o_rspdn[c].hdr
+    ));
+  end
+`endif
+
+endmodule
