@@ -1,0 +1,3 @@
+rtl/gw_pkg.sv
+rtl/top/gw_bw_regulator.sv
+dv/unit/bw_regulator/tb.sv

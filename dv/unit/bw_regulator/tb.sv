@@ -1,0 +1,461 @@
+// Bandwidth regulator unit test
+
+module tb;
+  import gw_pkg::*;
+
+  localparam int BW_WIDTH = 16;
+  localparam int SPARE_LINES = 16;
+  localparam longint WINDOW = 1024;
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam longint SPARE_MAX = longint'(SPARE_LINES);
+  localparam longint STOCKS = longint'(NUM_BANKS);
+
+  // Tokens a measurement may miss or gain: one per bank stock, plus the
+  // token being handed out and the one being spent at either edge.
+  localparam longint TOLERANCE = STOCKS + 2;
+
+  logic                                 clk;
+  logic                                 rst_n;
+  logic  [NUM_PARTS-1:0]                bw_unlimited;
+  logic  [NUM_PARTS-1:0][ BW_WIDTH-1:0] bw_rate;
+  logic  [NUM_PARTS-1:0][ BW_WIDTH-1:0] bw_burst;
+  logic  [NUM_BANKS-1:0][NUM_PARTS-1:0] tok_avail;
+  logic  [NUM_BANKS-1:0]                tok_spend;
+  part_t [NUM_BANKS-1:0]                tok_part;
+  logic  [NUM_BANKS-1:0][NUM_PARTS-1:0] tok_wait;
+  logic  [NUM_BANKS-1:0]                wb_commit_valid;
+  logic  [NUM_BANKS-1:0]                wb_commit_drop;
+  part_t [NUM_BANKS-1:0]                wb_commit_part;
+
+  gw_bw_regulator #(
+      .BW_WIDTH   (BW_WIDTH),
+      .SPARE_LINES(SPARE_LINES)
+  ) dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_bw_unlimited   (bw_unlimited),
+      .i_bw_rate        (bw_rate),
+      .i_bw_burst       (bw_burst),
+      .o_tok_avail      (tok_avail),
+      .i_tok_spend      (tok_spend),
+      .i_tok_part       (tok_part),
+      .i_tok_wait       (tok_wait),
+      .i_wb_commit_valid(wb_commit_valid),
+      .i_wb_commit_drop (wb_commit_drop),
+      .i_wb_commit_part (wb_commit_part)
+  );
+
+  // Clock and watchdog
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "bw_regulator: watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Bank models: each bank spends at most one token per cycle, for a
+  // partition that has misses waiting and a token in that bank's stock.
+
+  logic   [NUM_PARTS-1:0] demand;
+  logic                   wait_tied;
+  longint                 spent     [NUM_PARTS];
+  longint                 bank_spent[NUM_BANKS] [NUM_PARTS];
+  int                     bank_ptr  [NUM_BANKS];
+  int                     errors;
+
+  typedef struct {
+    part_t part;
+    logic  drop;
+  } commit_t;
+
+  commit_t wb_queue[NUM_BANKS][$];
+
+  initial begin
+    cycle           = 0;
+    errors          = 0;
+    demand          = '0;
+    wait_tied       = 1'b0;
+    tok_spend       = '0;
+    tok_part        = '0;
+    tok_wait        = '0;
+    wb_commit_valid = '0;
+    wb_commit_drop  = '0;
+    wb_commit_part  = '0;
+    for (int p = 0; p < NUM_PARTS; p++) spent[p] = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_ptr[b] = b;
+      for (int p = 0; p < NUM_PARTS; p++) bank_spent[b][p] = 0;
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      tok_spend[b] = 1'b0;
+      tok_part[b]  = '0;
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        tok_wait[b][p] = wait_tied || demand[p];
+      end
+      if (rst_n) begin
+        for (int step = 0; step < NUM_PARTS; step++) begin
+          int p;
+          p = (bank_ptr[b] + step) % NUM_PARTS;
+          if (!tok_spend[b] && demand[p] && tok_avail[b][p]) begin
+            tok_spend[b] = 1'b1;
+            tok_part[b]  = part_t'(p);
+            bank_ptr[b]  = (p + 1) % NUM_PARTS;
+            spent[p]++;
+            bank_spent[b][p]++;
+          end
+        end
+      end
+
+      // Drive one queued writeback per bank
+      wb_commit_valid[b] = 1'b0;
+      wb_commit_drop[b]  = 1'b0;
+      wb_commit_part[b]  = '0;
+      if (rst_n && wb_queue[b].size() != 0) begin
+        commit_t commit;
+        commit = wb_queue[b].pop_front();
+        wb_commit_valid[b] = 1'b1;
+        wb_commit_drop[b] = commit.drop;
+        wb_commit_part[b] = commit.part;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Helpers
+
+  task automatic wait_cycles(longint count);
+    for (longint i = 0; i < count; i++) @(posedge clk);
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n        = 1'b0;
+    demand       = '0;
+    bw_unlimited = '1;
+    bw_rate      = '0;
+    bw_burst     = {NUM_PARTS{BW_WIDTH'(64)}};
+    for (int b = 0; b < NUM_BANKS; b++) wb_queue[b].delete();
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic set_budget(int part, int rate, int burst);
+    @(negedge clk);
+    bw_unlimited[part] = 1'b0;
+    bw_rate[part]      = BW_WIDTH'(rate);
+    bw_burst[part]     = BW_WIDTH'(burst);
+  endtask
+
+  task automatic check(string what, longint got, longint low, longint high);
+    if (got < low || got > high) begin
+      errors++;
+      $error("bw_regulator: %s: got %0d, expected %0d to %0d", what, got, low, high);
+    end else begin
+      $display("bw_regulator:   %s: %0d (expected %0d to %0d)", what, got, low, high);
+    end
+  endtask
+
+  // Spend with saturated demand over a window and return tokens per part
+  task automatic measure(longint cycles, output longint got[NUM_PARTS]);
+    longint start[NUM_PARTS];
+    @(negedge clk);
+    for (int p = 0; p < NUM_PARTS; p++) start[p] = spent[p];
+    wait_cycles(cycles);
+    @(negedge clk);
+    for (int p = 0; p < NUM_PARTS; p++) got[p] = spent[p] - start[p];
+  endtask
+
+  function automatic longint expected(longint rate, longint cycles);
+    return (rate * cycles) / WINDOW;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Tests
+
+  // Every partition is unlimited after reset
+  task automatic test_unlimited_at_reset();
+    longint got[NUM_PARTS];
+    $display("bw_regulator: unlimited at reset");
+    apply_reset();
+    @(negedge clk);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (tok_avail[b] != '1) begin
+        errors++;
+        $error("bw_regulator: bank %0d stock not unlimited after reset", b);
+      end
+    end
+    demand = 8'h0F;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int i = 0; i < 200; i++) wb_queue[b].push_back('{part: part_t'(b), drop: 1'b0});
+    end
+    measure(4000, got);
+    demand = '0;
+    check("tokens of four unlimited partitions in 4000 cycles", got[0] + got[1] + got[2] + got[3],
+          NUM_BANKS * 4000 - 4, NUM_BANKS * 4000);
+  endtask
+
+  // Long-run rate of several partitions with saturated demand
+  task automatic test_long_run_rate();
+    longint got[NUM_PARTS];
+    longint rates[4] = '{8, 50, 200, 1000};
+    $display("bw_regulator: long-run rate, tolerance %0d lines over %0d cycles", TOLERANCE,
+             100 * WINDOW);
+    apply_reset();
+    for (int p = 0; p < 4; p++) set_budget(p, int'(rates[p]), 16);
+    demand = 8'h0F;
+    wait_cycles(10 * WINDOW);
+    measure(100 * WINDOW, got);
+    for (int p = 0; p < 4; p++) begin
+      check($sformatf("partition %0d at %0d lines per 1024 cycles", p, rates[p]), got[p], expected(
+            rates[p], 100 * WINDOW) - TOLERANCE, expected(rates[p], 100 * WINDOW) + TOLERANCE);
+    end
+    demand = '0;
+  endtask
+
+  // An idle bucket holds its burst, plus what its overflow left in the pool
+  task automatic test_burst_limit();
+    longint got[NUM_PARTS];
+    $display("bw_regulator: burst limit");
+    apply_reset();
+    set_budget(4, 32, 40);
+    wait_cycles(20 * WINDOW);
+    demand[4] = 1'b1;
+    measure(64, got);
+    check("tokens of an idle partition in 64 cycles", got[4], 40, 40 + SPARE_MAX + 4);
+    measure(50 * WINDOW, got);
+    check("rate after the burst", got[4], expected(32, 50 * WINDOW) - TOLERANCE, expected(
+          32, 50 * WINDOW) + TOLERANCE);
+    demand = '0;
+
+    // Lower the burst of a full bucket
+    set_budget(4, 32, 200);
+    wait_cycles(20 * WINDOW);
+    set_budget(4, 32, 10);
+    wait_cycles(4);
+    demand[4] = 1'b1;
+    measure(64, got);
+    check("tokens after the burst was lowered to 10", got[4], 10, 10 + STOCKS + SPARE_MAX + 4);
+    demand = '0;
+  endtask
+
+  // A full bucket lends its gain to a partition with misses waiting
+  task automatic test_spare_lending(logic tied);
+    longint got[NUM_PARTS];
+    if (tied) $display("bw_regulator: spare lending, wait input tied high");
+    else $display("bw_regulator: spare lending, wait input from demand");
+    apply_reset();
+    wait_tied = tied;
+    set_budget(1, 256, 16);
+    set_budget(2, 16, 16);
+
+    // An unlimited partition lends nothing, whatever its rate field holds
+    @(negedge clk);
+    bw_rate[6] = BW_WIDTH'(1000);
+    demand[2]  = 1'b1;
+    wait_cycles(10 * WINDOW);
+    measure(100 * WINDOW, got);
+    check("borrower at 16 plus 256 spare", got[2], expected(16 + 256, 100 * WINDOW) - TOLERANCE,
+          expected(16 + 256, 100 * WINDOW) + TOLERANCE);
+    check("lender with no demand", got[1], 0, 0);
+    demand    = '0;
+    wait_tied = 1'b0;
+  endtask
+
+  // Borrowers share the pool, and own tokens keep their rate. A borrower
+  // that skips its turn loses it, so equal borrowers are held to the 90%
+  // share that the fairness target sets.
+  task automatic test_spare_sharing();
+    longint got[NUM_PARTS];
+    longint mean;
+    longint total;
+    $display("bw_regulator: spare shared by three borrowers");
+    apply_reset();
+    set_budget(1, 600, 16);
+    set_budget(2, 16, 16);
+    set_budget(3, 16, 16);
+    set_budget(4, 300, 16);
+    demand = 8'b0001_1100;
+    wait_cycles(10 * WINDOW);
+    measure(120 * WINDOW, got);
+    mean  = (got[2] + got[3]) / 2;
+    total = expected(16 + 16 + 300 + 600, 120 * WINDOW);
+    check("borrower 2 against the mean of 2 and 3", got[2], mean * 9 / 10, mean * 11 / 10);
+    check("borrower 3 against the mean of 2 and 3", got[3], mean * 9 / 10, mean * 11 / 10);
+    check("partition 4 keeps its own rate", got[4], expected(300, 120 * WINDOW) - TOLERANCE, total);
+    check("all spare lent", got[2] + got[3] + got[4], total - TOLERANCE, total + TOLERANCE);
+    demand = '0;
+  endtask
+
+  // Writebacks charge their partition and can put it in debt
+  task automatic test_writeback_debt();
+    longint got[NUM_PARTS];
+    longint spent_before;
+    longint start_cycle;
+    $display("bw_regulator: writeback charges and debt");
+    apply_reset();
+    set_budget(0, 128, 32);
+    demand[0] = 1'b1;
+    wait_cycles(10 * WINDOW);
+
+    // Charge 200 lines spread over the window, with drops and unlimited
+    // partitions that must not count
+    fork
+      begin
+        for (int i = 0; i < 200; i++) begin
+          wb_queue[i%NUM_BANKS].push_back('{part: part_t'(0), drop: 1'b0});
+          wb_queue[(i+1)%NUM_BANKS].push_back('{part: part_t'(0), drop: 1'b1});
+          wb_queue[(i+2)%NUM_BANKS].push_back('{part: part_t'(7), drop: 1'b0});
+          wait_cycles(400);
+        end
+      end
+      measure(100 * WINDOW, got);
+    join
+    check("rate less 200 writebacks", got[0], expected(128, 100 * WINDOW) - 200 - TOLERANCE,
+          expected(128, 100 * WINDOW) - 200 + TOLERANCE);
+
+    // Put the bucket 400 lines in debt and time the recovery
+    for (int i = 0; i < 400; i++) begin
+      wb_queue[i%NUM_BANKS].push_back('{part: part_t'(0), drop: 1'b0});
+    end
+    wait_cycles(110);
+    spent_before = spent[0];
+    start_cycle  = cycle;
+    while (spent[0] <= spent_before + STOCKS && cycle - start_cycle < 10000) @(posedge clk);
+    check("cycles to repay 400 lines at 128 per 1024", cycle - start_cycle,
+          400 * WINDOW / 128 - WINDOW / 4, 400 * WINDOW / 128 + WINDOW / 4);
+    demand = '0;
+  endtask
+
+  // Equal budgets get equal shares in every window
+  task automatic test_fairness();
+    longint got[NUM_PARTS];
+    longint low;
+    longint high;
+    longint bank_start[NUM_BANKS][NUM_PARTS];
+    $display("bw_regulator: fairness of eight equal budgets");
+    apply_reset();
+    for (int p = 0; p < NUM_PARTS; p++) set_budget(p, 100, 16);
+    demand = '1;
+    wait_cycles(4 * WINDOW);
+    bank_start = bank_spent;
+    for (int window = 0; window < 8; window++) begin
+      measure(10 * WINDOW, got);
+      low  = got[0];
+      high = got[0];
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        if (got[p] < low) low = got[p];
+        if (got[p] > high) high = got[p];
+      end
+      check($sformatf("lowest share in window %0d", window), low, expected(100, 10 * WINDOW
+            ) - TOLERANCE, expected(100, 10 * WINDOW) + TOLERANCE);
+      check($sformatf("highest share in window %0d", window), high, expected(100, 10 * WINDOW
+            ) - TOLERANCE, expected(100, 10 * WINDOW) + TOLERANCE);
+    end
+
+    // Every bank with misses waiting gets its share of each partition
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      low  = bank_spent[b][0] - bank_start[b][0];
+      high = low;
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        if (bank_spent[b][p] - bank_start[b][p] < low) low = bank_spent[b][p] - bank_start[b][p];
+        if (bank_spent[b][p] - bank_start[b][p] > high) high = bank_spent[b][p] - bank_start[b][p];
+      end
+      check($sformatf("lowest share of bank %0d", b), low, expected(100, 80 * WINDOW
+            ) / STOCKS * 9 / 10, expected(100, 80 * WINDOW) / STOCKS * 11 / 10);
+      check($sformatf("highest share of bank %0d", b), high, expected(100, 80 * WINDOW
+            ) / STOCKS * 9 / 10, expected(100, 80 * WINDOW) / STOCKS * 11 / 10);
+    end
+    demand = '0;
+  endtask
+
+  // A rate change applies from the next cycle
+  task automatic test_rate_change();
+    longint got[NUM_PARTS];
+    $display("bw_regulator: rate change under traffic");
+    apply_reset();
+    set_budget(5, 64, 16);
+    demand[5] = 1'b1;
+    wait_cycles(4 * WINDOW);
+    measure(20 * WINDOW, got);
+    check("at 64", got[5], expected(64, 20 * WINDOW) - TOLERANCE, expected(64, 20 * WINDOW
+          ) + TOLERANCE);
+    set_budget(5, 512, 16);
+    measure(20 * WINDOW, got);
+    check("at 512", got[5], expected(512, 20 * WINDOW) - TOLERANCE, expected(512, 20 * WINDOW
+          ) + TOLERANCE);
+    @(negedge clk);
+    bw_unlimited[5] = 1'b1;
+    measure(1000, got);
+    check("unlimited again", got[5], 1000 * NUM_BANKS - 4, 1000 * NUM_BANKS);
+    demand = '0;
+  endtask
+
+  // Reset with misses waiting and writebacks queued, then spend in the
+  // first cycle after it
+  task automatic test_reset_under_traffic();
+    longint got[NUM_PARTS];
+    $display("bw_regulator: reset under traffic");
+    for (int p = 0; p < NUM_PARTS; p++) set_budget(p, 20, 8);
+    demand = '1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int i = 0; i < 50; i++)
+      wb_queue[b].push_back('{part: part_t'(i % NUM_PARTS), drop: 1'b0});
+    end
+    wait_cycles(3000);
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) wb_queue[b].delete();
+    bw_unlimited = '1;
+    bw_rate      = '0;
+    bw_burst     = {NUM_PARTS{BW_WIDTH'(64)}};
+    wait_cycles(2);
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (tok_avail[b] != '1) begin
+        errors++;
+        $error("bw_regulator: bank %0d stock not unlimited in the first cycle after reset", b);
+      end
+    end
+    measure(100, got);
+    check("tokens of eight unlimited partitions after reset",
+          got[0] + got[1] + got[2] + got[3] + got[4] + got[5] + got[6] + got[7],
+          100 * STOCKS - STOCKS, 100 * STOCKS);
+    demand = '0;
+  endtask
+
+  initial begin
+    rst_n        = 1'b0;
+    bw_unlimited = '1;
+    bw_rate      = '0;
+    bw_burst     = '0;
+    test_unlimited_at_reset();
+    test_long_run_rate();
+    test_burst_limit();
+    test_spare_lending(1'b0);
+    test_spare_lending(1'b1);
+    test_spare_sharing();
+    test_writeback_debt();
+    test_fairness();
+    test_rate_change();
+    test_reset_under_traffic();
+    if (errors != 0) begin
+      $fatal(1, "bw_regulator: TEST FAILED with %0d errors", errors);
+    end
+    $display("bw_regulator: TEST PASSED");
+    $finish;
+  end
+
+endmodule

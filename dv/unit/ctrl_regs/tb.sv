@@ -1,0 +1,833 @@
+// Control register unit test
+
+module tb;
+  import gw_pkg::*;
+
+  `include "ctrl_model.svh"
+
+  localparam int DUTS = 2;
+  localparam int SMALL_SETS = 64;
+  localparam int SOURCES = NUM_BANKS + 2;
+  localparam int RANDOM_TRANSFERS = 6000;
+  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int IRQ_SETTLE = 5;
+
+  logic                                                                 clk;
+  logic                                                                 rst_n;
+
+  // APB bus shared by both instances
+  logic                                                                 psel;
+  logic                                                                 penable;
+  logic                                                                 pwrite;
+  logic       [APB_ADDR_WIDTH-1:0]                                      paddr;
+  logic       [APB_DATA_WIDTH-1:0]                                      pwdata;
+  logic       [               3:0]                                      pstrb;
+  logic       [               2:0]                                      pprot;
+
+  // Event inputs shared by both instances
+  logic       [     NUM_BANKS-1:0]                                      init_done;
+  logic       [          DUTS-1:0]                                      mnt_issue;
+  logic       [          DUTS-1:0]                                      mnt_done;
+  logic       [     NUM_BANKS-1:0]                                      bank_err_valid;
+  err_evt_t   [     NUM_BANKS-1:0]                                      bank_err;
+  logic                                                                 mem_err_valid;
+  err_evt_t                                                             mem_err;
+  logic                                                                 ingress_err_valid;
+  err_evt_t                                                             ingress_err;
+  logic       [     NUM_BANKS-1:0]                                      occ_inc;
+  part_t      [     NUM_BANKS-1:0]                                      occ_inc_part;
+  logic       [     NUM_BANKS-1:0]                                      occ_dec;
+  part_t      [     NUM_BANKS-1:0]                                      occ_dec_part;
+  logic       [     NUM_BANKS-1:0]                                      miss;
+  part_t      [     NUM_BANKS-1:0]                                      miss_part;
+
+  // Outputs of each instance
+  logic       [          DUTS-1:0][APB_DATA_WIDTH-1:0]                  prdata;
+  logic       [          DUTS-1:0]                                      pready;
+  logic       [          DUTS-1:0]                                      pslverr;
+  part_t      [          DUTS-1:0][     NUM_CORES-1:0]                  core_part;
+  part_t      [          DUTS-1:0]                                      io_part;
+  way_mask_t  [          DUTS-1:0][     NUM_PARTS-1:0]                  way_mask;
+  logic       [          DUTS-1:0][     NUM_PARTS-1:0][QUOTA_WIDTH-1:0] slot_quota;
+  logic       [          DUTS-1:0][     NUM_PARTS-1:0]                  bw_unlimited;
+  logic       [          DUTS-1:0][     NUM_PARTS-1:0][           15:0] bw_rate;
+  logic       [          DUTS-1:0][     NUM_PARTS-1:0][           15:0] bw_burst;
+  logic       [          DUTS-1:0][              31:0]                  trk_timeout;
+  logic       [          DUTS-1:0]                                      mnt_start;
+  logic       [          DUTS-1:0][               1:0]                  mnt_op;
+  logic       [          DUTS-1:0][               1:0]                  mnt_range;
+  line_addr_t [          DUTS-1:0]                                      mnt_addr_start;
+  line_addr_t [          DUTS-1:0]                                      mnt_addr_end;
+  logic       [          DUTS-1:0][  MAX_SET_BITS-1:0]                  mnt_set_first;
+  logic       [          DUTS-1:0][  MAX_SET_BITS-1:0]                  mnt_set_last;
+  logic       [          DUTS-1:0][  WAY_ID_WIDTH-1:0]                  mnt_way_first;
+  logic       [          DUTS-1:0][  WAY_ID_WIDTH-1:0]                  mnt_way_last;
+  logic       [          DUTS-1:0][     NUM_BANKS-1:0]                  mnt_banks;
+  logic       [          DUTS-1:0][              15:0]                  mnt_interval;
+  logic       [          DUTS-1:0]                                      irq;
+
+  // One instance at the full size and one small, for the set range check
+  for (genvar d = 0; d < DUTS; d++) begin : g_dut
+    gw_ctrl_regs #(
+        .SETS(d == 0 ? DEFAULT_SETS : SMALL_SETS)
+    ) dut (
+        .i_clk              (clk),
+        .i_rst_n            (rst_n),
+        .i_apb_psel         (psel),
+        .i_apb_penable      (penable),
+        .i_apb_pwrite       (pwrite),
+        .i_apb_paddr        (paddr),
+        .i_apb_pwdata       (pwdata),
+        .i_apb_pstrb        (pstrb),
+        .i_apb_pprot        (pprot),
+        .o_apb_prdata       (prdata[d]),
+        .o_apb_pready       (pready[d]),
+        .o_apb_pslverr      (pslverr[d]),
+        .i_init_done        (init_done),
+        .o_core_part        (core_part[d]),
+        .o_io_part          (io_part[d]),
+        .o_way_mask         (way_mask[d]),
+        .o_slot_quota       (slot_quota[d]),
+        .o_bw_unlimited     (bw_unlimited[d]),
+        .o_bw_rate          (bw_rate[d]),
+        .o_bw_burst         (bw_burst[d]),
+        .o_trk_timeout      (trk_timeout[d]),
+        .o_mnt_start        (mnt_start[d]),
+        .o_mnt_op           (mnt_op[d]),
+        .o_mnt_range        (mnt_range[d]),
+        .o_mnt_addr_start   (mnt_addr_start[d]),
+        .o_mnt_addr_end     (mnt_addr_end[d]),
+        .o_mnt_set_first    (mnt_set_first[d]),
+        .o_mnt_set_last     (mnt_set_last[d]),
+        .o_mnt_way_first    (mnt_way_first[d]),
+        .o_mnt_way_last     (mnt_way_last[d]),
+        .o_mnt_banks        (mnt_banks[d]),
+        .o_mnt_interval     (mnt_interval[d]),
+        .i_mnt_issue        (mnt_issue[d]),
+        .i_mnt_done         (mnt_done[d]),
+        .i_bank_err_valid   (bank_err_valid),
+        .i_bank_err         (bank_err),
+        .i_mem_err_valid    (mem_err_valid),
+        .i_mem_err          (mem_err),
+        .i_ingress_err_valid(ingress_err_valid),
+        .i_ingress_err      (ingress_err),
+        .i_occ_inc          (occ_inc),
+        .i_occ_inc_part     (occ_inc_part),
+        .i_occ_dec          (occ_dec),
+        .i_occ_dec_part     (occ_dec_part),
+        .i_miss             (miss),
+        .i_miss_part        (miss_part),
+        .o_irq              (irq[d])
+    );
+  end
+
+  ctrl_model model       [DUTS];
+  int        errors;
+  int        cycle;
+  int        irq_hold;
+  int        start_pulses[DUTS];
+  logic      rst_sampled;
+
+  // Clock, watchdog and per-cycle checks
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    rst_sampled <= rst_n;
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "ctrl_regs: watchdog expired at cycle %0d", cycle);
+  end
+
+  // Check the interrupt once the model has been still for a few cycles
+  always @(negedge clk) begin
+    if (rst_n && rst_sampled) begin
+      if (irq_hold > 0) irq_hold--;
+      for (int d = 0; d < DUTS; d++) begin
+        if (irq_hold == 0 && irq[d] !== model[d].irq()) begin
+          errors++;
+          $error("ctrl_regs: dut %0d o_irq %b, expected %b (model status %h enable %h)", d, irq[d],
+                 model[d].irq(), model[d].irq_status, model[d].irq_enable);
+        end
+        if (mnt_start[d] === 1'b1) start_pulses[d]++;
+      end
+    end else if (!rst_sampled) begin
+      for (int d = 0; d < DUTS; d++) begin
+        if (pready[d] !== 1'b0 || irq[d] !== 1'b0 || mnt_start[d] !== 1'b0) begin
+          errors++;
+          $error("ctrl_regs: dut %0d PREADY, o_irq or start high in reset", d);
+        end
+      end
+    end
+  end
+
+  function automatic void model_changed();
+    irq_hold = IRQ_SETTLE;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // APB master
+
+  task automatic apb(bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                     output logic [31:0] rdata[DUTS], output logic err[DUTS]);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = strb;
+    pprot   = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    for (int d = 0; d < DUTS; d++) begin
+      if (pready[d] !== 1'b1) begin
+        errors++;
+        $error("ctrl_regs: dut %0d inserted a wait state", d);
+      end
+      rdata[d] = prdata[d];
+      err[d]   = pslverr[d];
+    end
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 12'($urandom);
+    pwdata  = $urandom;
+  endtask
+
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    logic [31:0] rdata  [DUTS];
+    logic        err    [DUTS];
+    bit          exp_err[DUTS];
+    for (int d = 0; d < DUTS; d++) exp_err[d] = model[d].write(addr, data, strb);
+    model_changed();
+    apb(1'b1, addr, data, strb, rdata, err);
+    model_changed();
+    for (int d = 0; d < DUTS; d++) begin
+      if (err[d] !== exp_err[d]) begin
+        errors++;
+        $error("ctrl_regs: dut %0d write %h to %h strobes %h: PSLVERR %b, expected %b", d, data,
+               addr, strb, err[d], exp_err[d]);
+      end
+    end
+    check_outputs();
+  endtask
+
+  task automatic reg_read(logic [11:0] addr);
+    logic  [31:0] rdata  [DUTS];
+    logic         err    [DUTS];
+    string        result;
+    apb(1'b0, addr, $urandom, 4'($urandom), rdata, err);
+    for (int d = 0; d < DUTS; d++) begin
+      result = model[d].read(addr, rdata[d], err[d]);
+      if (result != "") begin
+        errors++;
+        $error("ctrl_regs: dut %0d read of %h: %s", d, addr, result);
+      end
+    end
+  endtask
+
+  // Compare the configuration outputs with the model
+  task automatic check_outputs();
+    @(negedge clk);
+    for (int d = 0; d < DUTS; d++) begin
+      bit ok;
+      ok = io_part[d] == model[d].io_part && trk_timeout[d] == model[d].trk_timeout &&
+          mnt_op[d] == model[d].mnt_op && mnt_range[d] == model[d].mnt_range &&
+          mnt_addr_start[d] == model[d].mnt_start_addr &&
+          mnt_addr_end[d] == model[d].mnt_end_addr &&
+          mnt_set_first[d] == model[d].set_first && mnt_set_last[d] == model[d].set_last &&
+          mnt_way_first[d] == model[d].way_first && mnt_way_last[d] == model[d].way_last &&
+          mnt_banks[d] == model[d].banks && mnt_interval[d] == model[d].interval;
+      for (int c = 0; c < NUM_CORES; c++) ok &= core_part[d][c] == model[d].core_part[c];
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        ok &= way_mask[d][p] == model[d].way_mask[p];
+        ok &= slot_quota[d][p] == model[d].slot_quota[p];
+        ok &= bw_unlimited[d][p] == model[d].bw_unlimited[p];
+        ok &= bw_rate[d][p] == model[d].bw_rate[p];
+        ok &= bw_burst[d][p] == model[d].bw_burst[p];
+      end
+      if (!ok) begin
+        errors++;
+        $error("ctrl_regs: dut %0d configuration outputs differ from the model", d);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Event sources
+
+  task automatic idle_inputs();
+    bank_err_valid    = '0;
+    mem_err_valid     = 1'b0;
+    ingress_err_valid = 1'b0;
+    occ_inc           = '0;
+    occ_dec           = '0;
+    miss              = '0;
+    mnt_issue         = '0;
+    mnt_done          = '0;
+  endtask
+
+  function automatic event_t random_event();
+    event_t evt;
+    evt.kind = err_kind_e'($urandom_range(0, 7));
+    evt.addr = {2'($urandom), $urandom};
+    evt.info = 16'($urandom);
+    return evt;
+  endfunction
+
+  // Drive one cycle of events from a random set of sources
+  task automatic error_cycle(int max_sources, int kind_limit = 7);
+    event_t evts[$];
+    event_t evt;
+    @(negedge clk);
+    for (int s = 0; s < SOURCES; s++) begin
+      if (evts.size() < max_sources && $urandom_range(0, 1) == 1) begin
+        evt = random_event();
+        evt.kind = err_kind_e'($urandom_range(0, kind_limit));
+        evts.push_back(evt);
+        if (s < NUM_BANKS) begin
+          bank_err_valid[s] = 1'b1;
+          bank_err[s]       = '{kind: evt.kind, addr: evt.addr, info: evt.info};
+        end else if (s == NUM_BANKS) begin
+          mem_err_valid = 1'b1;
+          mem_err       = '{kind: evt.kind, addr: evt.addr, info: evt.info};
+        end else begin
+          ingress_err_valid = 1'b1;
+          ingress_err       = '{kind: evt.kind, addr: evt.addr, info: evt.info};
+        end
+      end else if (s < NUM_BANKS) begin
+        bank_err[s] = random_err();
+      end
+    end
+    for (int d = 0; d < DUTS; d++) model[d].events(evts);
+    model_changed();
+    @(negedge clk);
+    idle_inputs();
+  endtask
+
+  function automatic err_evt_t random_err();
+    event_t evt;
+    evt = random_event();
+    return '{kind: evt.kind, addr: evt.addr, info: evt.info};
+  endfunction
+
+  // Drive a burst of occupancy and miss events
+  task automatic counter_burst(int cycles);
+    longint pending[NUM_PARTS];
+    for (int i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      for (int p = 0; p < NUM_PARTS; p++) pending[p] = model[0].occupancy[p];
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        occ_inc[b]      = 1'($urandom_range(0, 1));
+        occ_inc_part[b] = 3'($urandom_range(0, 3));
+        miss[b]         = 1'($urandom_range(0, 1));
+        miss_part[b]    = 3'($urandom);
+        occ_dec_part[b] = 3'($urandom_range(0, 3));
+        occ_dec[b]      = $urandom_range(0, 2) == 0 && pending[occ_dec_part[b]] > 0;
+        if (occ_dec[b]) pending[occ_dec_part[b]]--;
+        for (int d = 0; d < DUTS; d++) begin
+          if (occ_inc[b]) model[d].occupancy[occ_inc_part[b]]++;
+          if (occ_dec[b]) model[d].occupancy[occ_dec_part[b]]--;
+          if (miss[b]) model[d].miss[miss_part[b]]++;
+        end
+      end
+    end
+    @(negedge clk);
+    idle_inputs();
+    repeat (3) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Addresses and data
+
+  logic [11:0] mapped_addrs[$];
+
+  function automatic void build_map();
+    for (int a = 0; a < 4096; a += 4) begin
+      if (model[0].mapped(12'(a))) mapped_addrs.push_back(12'(a));
+    end
+  endfunction
+
+  function automatic logic [31:0] random_data();
+    case ($urandom_range(
+        0, 7
+    ))
+      0: return '0;
+      1: return '1;
+      2: return 32'($urandom_range(0, 20));
+      3: return 32'h8000_0000 | 32'($urandom_range(0, 3));
+      4: return {$urandom_range(0, 1) == 1, 15'b0, 16'($urandom_range(0, 3))};
+      default: return $urandom;
+    endcase
+  endfunction
+
+  task automatic read_all();
+    foreach (mapped_addrs[i]) reg_read(mapped_addrs[i]);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle_inputs();
+    init_done = '0;
+    for (int d = 0; d < DUTS; d++) model[d].reset();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    model_changed();
+  endtask
+
+  // Read every offset, mapped or not, and a few unaligned ones
+  task automatic test_reset_values();
+    $display("ctrl_regs: reset values and the whole map");
+    for (int a = 0; a < 4096; a += 4) reg_read(12'(a));
+    for (int i = 0; i < 64; i++) reg_read(12'($urandom) | 12'd1 + 12'($urandom_range(0, 2)));
+  endtask
+
+  // Writes to read-only registers, with partial strobes and unaligned
+  task automatic test_write_rules();
+    $display("ctrl_regs: access types and refused writes");
+    foreach (mapped_addrs[i]) begin
+      reg_write(mapped_addrs[i], $urandom, 4'($urandom_range(0, 14)));
+      reg_read(mapped_addrs[i]);
+    end
+    for (int i = 0; i < 64; i++) begin
+      reg_write((12'($urandom) & 12'hFFC) | 12'($urandom_range(1, 3)), $urandom);
+    end
+    for (int a = 0; a < 4096; a += 4) begin
+      if (!model[0].mapped(12'(a)) && $urandom_range(0, 7) == 0) reg_write(12'(a), $urandom);
+    end
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      reg_write(12'h100 + 12'(4 * p), 32'hFFFF_0000);
+      reg_write(12'h100 + 12'(4 * p), 32'h0000_0001 << p);
+      reg_write(12'h120 + 12'(4 * p), 32'd17);
+      reg_write(12'h120 + 12'(4 * p), 32'h20 | 32'(p));
+      reg_write(12'h140 + 12'(4 * p), 32'h7FFF_0000);
+      reg_write(12'h140 + 12'(4 * p), 32'h8000_0000);
+      reg_write(12'h140 + 12'(4 * p), 32'(p + 1));
+      reg_write(12'h160 + 12'(4 * p), 32'hFFFF_0000);
+      reg_write(12'h160 + 12'(4 * p), 32'(p + 3));
+    end
+    read_all();
+  endtask
+
+  // Random writes and reads over the map
+  task automatic test_random_traffic();
+    logic [11:0] addr;
+    $display("ctrl_regs: %0d random transfers", RANDOM_TRANSFERS);
+    for (int i = 0; i < RANDOM_TRANSFERS; i++) begin
+      case ($urandom_range(
+          0, 19
+      ))
+        0: addr = 12'($urandom);
+        1: addr = 12'($urandom) & 12'hFFC;
+        default: addr = mapped_addrs[$urandom_range(0, mapped_addrs.size()-1)];
+      endcase
+      if ($urandom_range(0, 1) == 1) begin
+        reg_write(addr, random_data(), $urandom_range(0, 9) == 0 ? 4'($urandom) : 4'hF);
+        maybe_finish();
+      end else begin
+        reg_read(addr);
+      end
+      if (i % 1000 == 999) $display("ctrl_regs:   %0d transfers", i + 1);
+    end
+    read_all();
+  endtask
+
+  // Run the maintenance engine of each instance whose command started
+  task automatic finish_command();
+    bit active [DUTS];
+    int issued;
+    for (int d = 0; d < DUTS; d++) begin
+      active[d] = model[d].started;
+      model[d].started = 1'b0;
+    end
+    repeat (2) @(negedge clk);
+    check_start_pulses(active);
+    issued = $urandom_range(0, 12);
+    for (int i = 0; i < issued; i++) begin
+      @(negedge clk);
+      for (int d = 0; d < DUTS; d++) begin
+        if (active[d]) begin
+          mnt_issue[d] = 1'b1;
+          model[d].count++;
+        end
+      end
+      @(negedge clk);
+      mnt_issue = '0;
+    end
+
+    // Writes while busy
+    reg_read(12'h220);
+    reg_read(12'h224);
+    reg_write(12'h214, $urandom);
+    reg_write(12'h200, 32'h8000_0011);
+    reg_write(12'h21C, $urandom);
+
+    // Complete the command
+    @(negedge clk);
+    for (int d = 0; d < DUTS; d++) begin
+      if (active[d]) begin
+        mnt_done[d] = 1'b1;
+        model[d].mnt_done();
+      end
+    end
+    model_changed();
+    @(negedge clk);
+    mnt_done = '0;
+    repeat (2) @(negedge clk);
+    reg_read(12'h220);
+    reg_read(12'h224);
+  endtask
+
+  task automatic check_start_pulses(bit active[DUTS]);
+    for (int d = 0; d < DUTS; d++) begin
+      if (start_pulses[d] != int'(active[d])) begin
+        errors++;
+        $error("ctrl_regs: dut %0d gave %0d start pulses, expected %0d", d, start_pulses[d],
+               active[d]);
+      end
+      start_pulses[d] = 0;
+    end
+  endtask
+
+  task automatic maybe_finish();
+    if (model[0].started || model[1].started) finish_command();
+  endtask
+
+  // Start refusals and the command fields
+  task automatic test_maintenance();
+    $display("ctrl_regs: maintenance commands");
+    reg_write(12'h21C, 32'd7);
+    reg_write(12'h200, 32'h8000_0000);
+    reg_write(12'h200, 32'h8000_0031);
+    reg_write(12'h200, 32'h0000_0033);
+    reg_read(12'h200);
+
+    // Address range that ends before it starts, then a good one
+    reg_write(12'h204, 32'h0000_1040);
+    reg_write(12'h208, 32'h0000_0002);
+    reg_write(12'h20C, 32'hFFFF_FFC0);
+    reg_write(12'h210, 32'h0000_0001);
+    reg_write(12'h200, 32'h8000_0001);
+    reg_write(12'h210, 32'h0000_0002);
+    reg_write(12'h20C, 32'h0000_1000);
+    reg_write(12'h200, 32'h8000_0003);
+    reg_write(12'h20C, 32'h0000_1040);
+    reg_write(12'h200, 32'h8000_0003);
+    maybe_finish();
+
+    // Set and way ranges, including sets beyond the small instance
+    reg_write(12'h214, {7'b0, 9'd10, 7'b0, 9'd20});
+    reg_write(12'h218, {12'b0, 4'b0101, 4'b0, 4'd15, 4'b0, 4'd0});
+    reg_write(12'h200, 32'h8000_0012);
+    reg_write(12'h214, {7'b0, 9'd100, 7'b0, 9'd20});
+    reg_write(12'h218, {12'b0, 4'b0000, 4'b0, 4'd15, 4'b0, 4'd0});
+    reg_write(12'h200, 32'h8000_0012);
+    reg_write(12'h218, {12'b0, 4'b1000, 4'b0, 4'd3, 4'b0, 4'd9});
+    reg_write(12'h200, 32'h8000_0012);
+    reg_write(12'h218, {12'b0, 4'b1000, 4'b0, 4'd9, 4'b0, 4'd3});
+    reg_write(12'h200, 32'h8000_0012);
+    maybe_finish();
+    reg_write(12'h214, {7'b0, 9'd63, 7'b0, 9'd0});
+    reg_write(12'h200, 32'h8000_0012);
+    maybe_finish();
+    reg_write(12'h214, {7'b0, 9'd64, 7'b0, 9'd0});
+    reg_write(12'h200, 32'h8000_0012);
+    maybe_finish();
+    reg_write(12'h214, {7'b0, 9'd511, 7'b0, 9'd64});
+    reg_write(12'h200, 32'h8000_0012);
+    maybe_finish();
+
+    // Whole cache
+    reg_write(12'h200, 32'h8000_0023);
+    maybe_finish();
+    reg_write(12'h010, 32'h100);
+    read_all();
+  endtask
+
+  // Error logs, overflow, counters and the interrupt
+  task automatic test_errors();
+    $display("ctrl_regs: error logs, overflow and interrupt");
+    reg_write(12'h014, 32'h1FF);
+
+    // One event of each kind, then a second that overflows
+    for (int k = 0; k < 8; k++) begin
+      @(negedge clk);
+      bank_err_valid[k%NUM_BANKS] = 1'b1;
+      bank_err[k%NUM_BANKS] = random_err();
+      bank_err[k%NUM_BANKS].kind = err_kind_e'(k);
+      for (int d = 0; d < DUTS; d++) begin
+        model[d].events('{
+                        '{
+                            kind: bank_err[k%NUM_BANKS].kind,
+                            addr: bank_err[k%NUM_BANKS].addr,
+                            info: bank_err[k%NUM_BANKS].info
+                        }
+                        });
+      end
+      model_changed();
+      @(negedge clk);
+      idle_inputs();
+    end
+    repeat (3) @(negedge clk);
+    read_all();
+    for (int k = 0; k < 8; k++) error_cycle(1, 7);
+    repeat (3) @(negedge clk);
+    read_all();
+
+    // Clear and re-arm each bit in turn
+    for (int k = 0; k < 9; k++) begin
+      reg_write(12'h010, 32'(1) << k);
+      repeat (3) @(negedge clk);
+      reg_read(12'h010);
+      reg_read(12'h43C);
+    end
+
+    // Bursts with several sources and kinds in one cycle
+    for (int i = 0; i < 400; i++) begin
+      error_cycle(SOURCES, $urandom_range(0, 1) == 1 ? 7 : 2);
+      if ($urandom_range(0, 3) == 0) begin
+        repeat (2) @(negedge clk);
+        reg_read(12'h010);
+        reg_read(12'h43C);
+        reg_read(12'h400 + 12'(4 * $urandom_range(0, 15)));
+        reg_write(12'h010, $urandom & 32'h1FF);
+        reg_write(12'h014, $urandom);
+      end
+      if ($urandom_range(0, 15) == 0) begin
+        repeat (2) @(negedge clk);
+        reg_write(12'h400 + 12'(4 * $urandom_range(0, 1)), $urandom);
+      end
+      if (i % 100 == 99) begin
+        repeat (2) @(negedge clk);
+        read_all();
+        $display("ctrl_regs:   %0d event cycles", i + 1);
+      end
+    end
+
+    // Saturate the correctable counters from just below the top. Verilator
+    // takes a forced register as driven twice, so this step runs in the
+    // event-driven simulator only.
+`ifndef VERILATOR
+    $display("ctrl_regs: counter saturation");
+    for (int d = 0; d < DUTS; d++) begin
+      model[d].tag_corr_count  = 32'hFFFF_FFF0;
+      model[d].data_corr_count = 32'hFFFF_FFF0;
+    end
+    @(negedge clk);
+    force g_dut[0].dut.tag_corr_count_r = 32'hFFFF_FFF0;
+    force g_dut[0].dut.data_corr_count_r = 32'hFFFF_FFF0;
+    force g_dut[1].dut.tag_corr_count_r = 32'hFFFF_FFF0;
+    force g_dut[1].dut.data_corr_count_r = 32'hFFFF_FFF0;
+    @(negedge clk);
+    release g_dut[0].dut.tag_corr_count_r;
+    release g_dut[0].dut.data_corr_count_r;
+    release g_dut[1].dut.tag_corr_count_r;
+    release g_dut[1].dut.data_corr_count_r;
+    for (int i = 0; i < 60; i++) error_cycle(SOURCES, 2);
+    repeat (3) @(negedge clk);
+    reg_read(12'h400);
+    reg_read(12'h404);
+    reg_write(12'h400, 32'h0);
+    reg_read(12'h400);
+    reg_read(12'h404);
+`else
+    $display("ctrl_regs: counter saturation skipped under Verilator");
+`endif
+  endtask
+
+  // A status clear in the same cycle as an event of its kind
+  task automatic test_clear_race();
+    logic     [31:0] rdata[DUTS];
+    logic            err  [DUTS];
+    err_evt_t        evt;
+    $display("ctrl_regs: status clear meeting an event");
+    evt      = random_err();
+    evt.kind = ERR_MEM_READ;
+    reg_write(12'h014, 32'h1FF);
+    reg_write(12'h010, 32'h1FF);
+    for (int d = 0; d < DUTS; d++) begin
+      model[d].events('{'{kind: ERR_MEM_READ, addr: '0, info: '0}});
+      model[d].events('{'{kind: ERR_MEM_WRITE, addr: '0, info: '0}});
+    end
+    model_changed();
+    @(negedge clk);
+    mem_err_valid = 1'b1;
+    mem_err       = '{kind: ERR_MEM_READ, addr: '0, info: '0};
+    @(negedge clk);
+    mem_err = '{kind: ERR_MEM_WRITE, addr: '0, info: '0};
+    @(negedge clk);
+    idle_inputs();
+    repeat (3) @(negedge clk);
+
+    // Clear MEM_READ in the access cycle while a new one arrives
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 12'h010;
+    pwdata  = 32'h10;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable       = 1'b1;
+    mem_err_valid = 1'b1;
+    mem_err       = evt;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    idle_inputs();
+    repeat (3) @(negedge clk);
+    apb(1'b0, 12'h010, '0, '0, rdata, err);
+
+    // Either order is allowed: the bit cleared, or set with the new event
+    for (int d = 0; d < DUTS; d++) begin
+      model[d].irq_status[4] = 1'b0;
+      model[d].overflow[4]   = 1'b0;
+      if (rdata[d][4]) begin
+        model[d].events('{'{kind: evt.kind, addr: evt.addr, info: evt.info}});
+      end
+    end
+    model_changed();
+    read_all();
+  endtask
+
+  // Occupancy and miss counters
+  task automatic test_counters();
+    $display("ctrl_regs: occupancy and miss counters");
+    for (int i = 0; i < 20; i++) begin
+      counter_burst($urandom_range(1, 200));
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        reg_read(12'h300 + 12'(4 * p));
+        reg_read(12'h320 + 12'(4 * p));
+      end
+      if (i % 4 == 3) begin
+        reg_write(12'h320 + 12'(4 * $urandom_range(0, 7)), $urandom);
+        reg_write(12'h300 + 12'(4 * $urandom_range(0, 7)), $urandom);
+      end
+    end
+  endtask
+
+  // Initialization status as banks finish their sweep
+  task automatic test_init_status();
+    $display("ctrl_regs: initialization status");
+    reg_read(12'h008);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      int bank;
+      bank = (b * 3 + 1) % NUM_BANKS;
+      @(negedge clk);
+      init_done[bank] = 1'b1;
+      for (int d = 0; d < DUTS; d++) model[d].init_done[bank] = 1'b1;
+      reg_read(12'h008);
+    end
+  endtask
+
+  // Reset in the middle of a transfer and of events, then an access in the
+  // first cycle after reset
+  task automatic test_reset_mid_traffic();
+    logic [31:0] rdata[DUTS];
+    logic        err  [DUTS];
+    $display("ctrl_regs: reset under traffic");
+    reg_write(12'h014, 32'h1FF);
+    reg_write(12'h020, 32'h7654_3210);
+    error_cycle(SOURCES, 7);
+    counter_burst(20);
+    @(negedge clk);
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = 12'h024;
+    pwdata = 32'h5;
+    pstrb = 4'hF;
+    bank_err_valid = '1;
+    occ_inc = '1;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    for (int d = 0; d < DUTS; d++) model[d].reset();
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    idle_inputs();
+    repeat (3) @(negedge clk);
+
+    // Setup phase in the first cycle after reset
+    rst_n = 1'b1;
+    model_changed();
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = 12'h024;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    for (int d = 0; d < DUTS; d++) begin
+      rdata[d] = prdata[d];
+      err[d]   = pslverr[d];
+      if (pready[d] !== 1'b1) begin
+        errors++;
+        $error("ctrl_regs: dut %0d not ready in the first access after reset", d);
+      end
+    end
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    for (int d = 0; d < DUTS; d++) begin
+      if (err[d] !== 1'b0 || rdata[d] !== 32'h0) begin
+        errors++;
+        $error("ctrl_regs: dut %0d first read after reset %b/%h", d, err[d], rdata[d]);
+      end
+    end
+    check_outputs();
+    apply_reset(2);
+    reg_write(12'h020, 32'h0123_4567);
+    read_all();
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    errors = 0;
+    cycle = 0;
+    irq_hold = 0;
+    for (int d = 0; d < DUTS; d++) begin
+      model[d] = new(d == 0 ? DEFAULT_SETS : SMALL_SETS);
+      start_pulses[d] = 0;
+    end
+    build_map();
+    psel         = 1'b0;
+    penable      = 1'b0;
+    pwrite       = 1'b0;
+    paddr        = '0;
+    pwdata       = '0;
+    pstrb        = '0;
+    pprot        = '0;
+    bank_err     = '0;
+    mem_err      = '0;
+    ingress_err  = '0;
+    occ_inc_part = '0;
+    occ_dec_part = '0;
+    miss_part    = '0;
+    idle_inputs();
+    apply_reset(4);
+
+    test_reset_values();
+    test_init_status();
+    test_write_rules();
+    test_maintenance();
+    test_errors();
+    test_clear_race();
+    test_counters();
+    test_random_traffic();
+    test_reset_mid_traffic();
+
+    repeat (4) @(negedge clk);
+    check_start_pulses('{0, 0});
+    if (errors != 0) $fatal(1, "ctrl_regs: TEST FAILED with %0d errors", errors);
+    $display("ctrl_regs: TEST PASSED");
+    $finish;
+  end
+
+endmodule
