@@ -1,0 +1,41 @@
+# Tool layer of the Gromwell-L2 build
+
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+POPPY ?= poppy
+EQCHECK ?= eqcheck
+TOOL_THREADS ?= 2
+export GATESYN LAYPNR POPPY EQCHECK TOOL_THREADS
+
+# Simulator command prefix; assertions are on unless --no-assert is given
+SIM := $(POPPY) sim --threads $(TOOL_THREADS)
+
+# Full design for synthesis, one bank at reduced size for layout
+SYNTH_TOP ?= gw_l2
+SYNTH_PARAMS ?= SETS=512
+PNR_TOP ?= gw_bank
+PNR_PARAMS ?= SETS=64
+
+# Gate-level test: a testbench file list without the RTL, run on the
+# synthesized netlist
+GLS_TB ?= dv/tb/gls.f
+GLS_SEED ?= 1
+
+.PHONY: elab synth pnr gls
+
+# Chip rules on the whole design: no latch, loop, undriven or multiply driven net
+elab:
+	tools/elab.sh $(TOP) $(RTL_LIST) $(BUILD)/elab
+
+# Full design at the slow corner and 480 MHz
+synth:
+	tools/synth.sh $(SYNTH_TOP) $(RTL_LIST) "$(SYNTH_PARAMS)" $(BUILD)/synth
+	python3 tools/synth_report.py $(BUILD)/synth
+
+# One bank through layout and the equivalence check
+pnr:
+	tools/pnr.sh $(PNR_TOP) $(RTL_LIST) "$(PNR_PARAMS)" $(BUILD)/pnr
+
+# Synthesized netlist from unknown values in the simulator
+gls:
+	tools/gls.sh $(SYNTH_TOP) $(BUILD)/synth/netlist.v $(GLS_TB) $(GLS_SEED) $(BUILD)/gls
