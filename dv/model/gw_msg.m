@@ -1,0 +1,1197 @@
+-- Gromwell-L2 message model
+
+type
+  Core: scalarset(CORES);
+  Line: scalarset(LINES);
+  Way: scalarset(WAYS);
+  -- a data copy is only tracked as holding the latest value or not
+  Val: boolean;
+
+  ReqOp: enum {REQ_RS, REQ_RU, REQ_UPG, REQ_EVICT};
+  RspUpOp: enum {UP_COMPACK, UP_RESP_I, UP_RESP_S, UP_DATA_I, UP_DATA_S};
+  FwdOp: enum {SNP_SHARED, SNP_INV};
+  RspDnOp: enum {DN_DATA_S, DN_DATA_E, DN_DATA_M, DN_GRANT_M, DN_WB_ACK};
+  Op: enum {OP_RS, OP_RU, OP_UPG, OP_EVICT, OP_PUTM, OP_IO_RD, OP_IO_WF, OP_IO_WP};
+
+  ReqMsg: record op: ReqOp; line: Line; end;
+  WbMsg: record line: Line; data: Val; end;
+  RspUpMsg: record op: RspUpOp; line: Line; data: Val; end;
+  FwdMsg: record op: FwdOp; line: Line; end;
+  RspDnMsg: record op: RspDnOp; line: Line; data: Val; end;
+
+  ReqIdx: 0..REQ_DEPTH - 1;
+  WbIdx: 0..WB_DEPTH - 1;
+  RspUpIdx: 0..RSPUP_DEPTH - 1;
+  FwdIdx: 0..FWD_DEPTH - 1;
+  RspDnIdx: 0..RSPDN_DEPTH - 1;
+
+  Port: record
+    req: array [ReqIdx] of ReqMsg;
+    req_n: 0..REQ_DEPTH;
+    wb: array [WbIdx] of WbMsg;
+    wb_n: 0..WB_DEPTH;
+    up: array [RspUpIdx] of RspUpMsg;
+    up_n: 0..RSPUP_DEPTH;
+    fwd: array [FwdIdx] of FwdMsg;
+    fwd_n: 0..FWD_DEPTH;
+    dn: array [RspDnIdx] of RspDnMsg;
+    dn_n: 0..RSPDN_DEPTH;
+  end;
+
+  -- L1 line states; IS, IM and SM wait for a grant, MIA and IIA for WbAck
+  L1State: enum {L1_I, L1_S, L1_E, L1_M, L1_IS, L1_IM, L1_SM, L1_MIA, L1_IIA};
+  L1Line: record st: L1State; data: Val; end;
+
+  Dir: enum {DIR_I, DIR_S, DIR_X};
+  WayRec: record
+    valid: boolean;
+    line: Line;
+    dirty: boolean;
+    data: Val;
+    dir: Dir;
+    sh: array [Core] of boolean;
+  end;
+
+  Src: record io: boolean; core: Core; end;
+
+  Kind: enum {ACT_IDLE, ACT_OWN, ACT_VIC};
+  Phase: enum {PH_DECIDE, PH_SNOOP, PH_MISS, PH_MEMRD, PH_GRANT, PH_WAITACK};
+  Refill: enum {RF_NONE, RF_WAIT, RF_DONE};
+
+  -- active entry of a line, or the recall of a line that is another entry's victim
+  Act: record
+    kind: Kind;
+    src: Src;
+    op: Op;
+    pool: boolean;
+    wdata: Val;
+    phase: Phase;
+    way: Way;
+    has_vic: boolean;
+    vline: Line;
+    refill: Refill;
+    rdata: Val;
+    gop: RspDnOp;
+    gdata: Val;
+    snp: FwdOp;
+    to_send: array [Core] of boolean;
+    to_recv: array [Core] of boolean;
+    vdata_valid: boolean;
+    vdata: Val;
+    owner: Line;
+  end;
+
+  -- messages linked behind a busy line, kept in order per source
+  Waiter: record op: Op; pool: boolean; wdata: Val; end;
+  WaitIdx: 0..CORE_WAIT - 1;
+  CoreWait: record q: array [WaitIdx] of Waiter; n: 0..CORE_WAIT; end;
+  WaitQ: record core: array [Core] of CoreWait; io: boolean; io_op: Op; end;
+
+var
+  port: array [Core] of Port;
+  l1: array [Core] of array [Line] of L1Line;
+  way: array [Way] of WayRec;
+  act: array [Line] of Act;
+  waitq: array [Line] of WaitQ;
+  resv_used: array [Core] of 0..RESERVED;
+  pool_used: 0..POOL;
+  io_out: 0..IO_MAX;
+  core_ops: array [Core] of 0..CORE_OPS;
+  io_ops: 0..IO_OPS;
+  mem: array [Line] of Val;
+  wb_pend: array [Line] of boolean;
+  wb_data: array [Line] of Val;
+  wback_pend: array [Core] of array [Line] of boolean;
+
+-- Channel helpers
+
+procedure push_req(c: Core; o: ReqOp; l: Line);
+begin
+  port[c].req[port[c].req_n].op := o;
+  port[c].req[port[c].req_n].line := l;
+  port[c].req_n := port[c].req_n + 1;
+end;
+
+procedure pop_req(c: Core);
+begin
+  for i: ReqIdx do
+    if i < port[c].req_n - 1 then port[c].req[i] := port[c].req[i + 1]; end;
+  end;
+  port[c].req_n := port[c].req_n - 1;
+  undefine port[c].req[port[c].req_n];
+end;
+
+procedure push_wb(c: Core; l: Line; d: Val);
+begin
+  port[c].wb[port[c].wb_n].line := l;
+  port[c].wb[port[c].wb_n].data := d;
+  port[c].wb_n := port[c].wb_n + 1;
+end;
+
+procedure pop_wb(c: Core);
+begin
+  for i: WbIdx do
+    if i < port[c].wb_n - 1 then port[c].wb[i] := port[c].wb[i + 1]; end;
+  end;
+  port[c].wb_n := port[c].wb_n - 1;
+  undefine port[c].wb[port[c].wb_n];
+end;
+
+procedure push_up(c: Core; o: RspUpOp; l: Line; d: Val; has_data: boolean);
+begin
+  port[c].up[port[c].up_n].op := o;
+  port[c].up[port[c].up_n].line := l;
+  if has_data then port[c].up[port[c].up_n].data := d; end;
+  port[c].up_n := port[c].up_n + 1;
+end;
+
+procedure pop_up(c: Core);
+begin
+  for i: RspUpIdx do
+    if i < port[c].up_n - 1 then port[c].up[i] := port[c].up[i + 1]; end;
+  end;
+  port[c].up_n := port[c].up_n - 1;
+  undefine port[c].up[port[c].up_n];
+end;
+
+procedure push_fwd(c: Core; o: FwdOp; l: Line);
+begin
+  port[c].fwd[port[c].fwd_n].op := o;
+  port[c].fwd[port[c].fwd_n].line := l;
+  port[c].fwd_n := port[c].fwd_n + 1;
+end;
+
+procedure pop_fwd(c: Core);
+begin
+  for i: FwdIdx do
+    if i < port[c].fwd_n - 1 then port[c].fwd[i] := port[c].fwd[i + 1]; end;
+  end;
+  port[c].fwd_n := port[c].fwd_n - 1;
+  undefine port[c].fwd[port[c].fwd_n];
+end;
+
+procedure push_dn(c: Core; o: RspDnOp; l: Line; d: Val; has_data: boolean);
+begin
+  port[c].dn[port[c].dn_n].op := o;
+  port[c].dn[port[c].dn_n].line := l;
+  if has_data then port[c].dn[port[c].dn_n].data := d; end;
+  port[c].dn_n := port[c].dn_n + 1;
+end;
+
+procedure pop_dn(c: Core);
+begin
+  for i: RspDnIdx do
+    if i < port[c].dn_n - 1 then port[c].dn[i] := port[c].dn[i + 1]; end;
+  end;
+  port[c].dn_n := port[c].dn_n - 1;
+  undefine port[c].dn[port[c].dn_n];
+end;
+
+-- Directory helpers
+
+function present(l: Line): boolean;
+begin
+  return exists w: Way do way[w].valid & way[w].line = l end;
+end;
+
+function way_busy(w: Way): boolean;
+begin
+  return exists l: Line do act[l].kind = ACT_OWN & !isundefined(act[l].way) & act[l].way = w end;
+end;
+
+function sharer_count(w: Way): 0..CORES;
+var n: 0..CORES;
+begin
+  n := 0;
+  for c: Core do
+    if way[w].sh[c] then n := n + 1; end;
+  end;
+  return n;
+end;
+
+procedure clear_way(w: Way);
+begin
+  way[w].valid := false;
+  undefine way[w].line;
+  undefine way[w].dirty;
+  undefine way[w].data;
+  undefine way[w].dir;
+  for c: Core do way[w].sh[c] := false; end;
+end;
+
+-- Mark every copy of a line stale once a newer value is written
+procedure stale_all(l: Line);
+begin
+  for c: Core do
+    if !isundefined(l1[c][l].data) then l1[c][l].data := false; end;
+    for i: WbIdx do
+      if i < port[c].wb_n then
+        if port[c].wb[i].line = l then port[c].wb[i].data := false; end;
+      end;
+    end;
+    for i: RspUpIdx do
+      if i < port[c].up_n then
+        if port[c].up[i].line = l & !isundefined(port[c].up[i].data) then port[c].up[i].data := false; end;
+      end;
+    end;
+    for i: RspDnIdx do
+      if i < port[c].dn_n then
+        if port[c].dn[i].line = l & !isundefined(port[c].dn[i].data) then port[c].dn[i].data := false; end;
+      end;
+    end;
+  end;
+  for w: Way do
+    if way[w].valid then
+      if way[w].line = l then way[w].data := false; end;
+    end;
+  end;
+  mem[l] := false;
+  if wb_pend[l] then wb_data[l] := false; end;
+  if !isundefined(act[l].wdata) then act[l].wdata := false; end;
+  if !isundefined(act[l].rdata) then act[l].rdata := false; end;
+  if !isundefined(act[l].gdata) then act[l].gdata := false; end;
+  if !isundefined(act[l].vdata) then act[l].vdata := false; end;
+  for c: Core do
+    for i: WaitIdx do
+      if i < waitq[l].core[c].n then
+        if !isundefined(waitq[l].core[c].q[i].wdata) then waitq[l].core[c].q[i].wdata := false; end;
+      end;
+    end;
+  end;
+end;
+
+-- Tracker helpers
+
+procedure start_entry(l: Line; src: Src; o: Op; pool: boolean; wdata: Val; has_wdata: boolean);
+begin
+  undefine act[l];
+  act[l].kind := ACT_OWN;
+  act[l].src := src;
+  act[l].op := o;
+  act[l].pool := pool;
+  if has_wdata then act[l].wdata := wdata; end;
+  act[l].phase := PH_DECIDE;
+  act[l].has_vic := false;
+  act[l].refill := RF_NONE;
+  for c: Core do
+    act[l].to_send[c] := false;
+    act[l].to_recv[c] := false;
+  end;
+end;
+
+function has_waiters(l: Line): boolean;
+begin
+  return waitq[l].io | exists c: Core do waitq[l].core[c].n > 0 end;
+end;
+
+-- Link behind the active entry of the line, or start at once
+procedure enqueue(l: Line; src: Src; o: Op; pool: boolean; wdata: Val; has_wdata: boolean);
+var n: 0..CORE_WAIT;
+begin
+  if act[l].kind = ACT_IDLE & !has_waiters(l) then
+    start_entry(l, src, o, pool, wdata, has_wdata);
+  elsif src.io then
+    if waitq[l].io then error "second I/O waiter"; end;
+    waitq[l].io := true;
+    waitq[l].io_op := o;
+  else
+    n := waitq[l].core[src.core].n;
+    if n = CORE_WAIT then error "wait list overflow"; end;
+    waitq[l].core[src.core].q[n].op := o;
+    waitq[l].core[src.core].q[n].pool := pool;
+    if has_wdata then waitq[l].core[src.core].q[n].wdata := wdata; end;
+    waitq[l].core[src.core].n := n + 1;
+  end;
+end;
+
+procedure release_line(l: Line);
+begin
+  undefine act[l];
+  act[l].kind := ACT_IDLE;
+end;
+
+-- An undecided entry whose way is taken as a victim links behind the
+-- claiming entry, ahead of its own source's later messages
+procedure park_undecided(m: Line);
+var n: 0..CORE_WAIT;
+var j: 0..CORE_WAIT;
+var c: Core;
+begin
+  if act[m].src.io then
+    if waitq[m].io then error "second I/O waiter"; end;
+    waitq[m].io := true;
+    waitq[m].io_op := act[m].op;
+  else
+    c := act[m].src.core;
+    n := waitq[m].core[c].n;
+    if n = CORE_WAIT then error "wait list overflow"; end;
+    j := n;
+    while j > 0 do
+      waitq[m].core[c].q[j] := waitq[m].core[c].q[j - 1];
+      j := j - 1;
+    end;
+    undefine waitq[m].core[c].q[0];
+    waitq[m].core[c].q[0].op := act[m].op;
+    waitq[m].core[c].q[0].pool := act[m].pool;
+    if !isundefined(act[m].wdata) then waitq[m].core[c].q[0].wdata := act[m].wdata; end;
+    waitq[m].core[c].n := n + 1;
+  end;
+  undefine act[m];
+  act[m].kind := ACT_IDLE;
+end;
+
+procedure free_entry(l: Line);
+begin
+  if act[l].pool then
+    pool_used := pool_used - 1;
+  else
+    resv_used[act[l].src.core] := resv_used[act[l].src.core] - 1;
+  end;
+  if act[l].src.io then io_out := io_out - 1; end;
+  release_line(l);
+end;
+
+function can_alloc(c: Core): boolean;
+begin
+  return resv_used[c] < RESERVED | pool_used < POOL;
+end;
+
+procedure alloc_core(c: Core; var pool: boolean);
+begin
+  if resv_used[c] < RESERVED then
+    resv_used[c] := resv_used[c] + 1;
+    pool := false;
+  else
+    pool_used := pool_used + 1;
+    pool := true;
+  end;
+end;
+
+function core_src(c: Core): Src;
+var s: Src;
+begin
+  s.io := false;
+  s.core := c;
+  return s;
+end;
+
+function io_src(): Src;
+var s: Src;
+begin
+  s.io := true;
+  undefine s.core;
+  return s;
+end;
+
+-- Send what the credits allow; the rest waits in the tracker or the egress
+procedure try_snoops(l: Line);
+begin
+  for o: Core do
+    if act[l].to_send[o] & port[o].fwd_n < FWD_DEPTH then
+      push_fwd(o, act[l].snp, l);
+      act[l].to_send[o] := false;
+    end;
+  end;
+end;
+
+-- Keep only what the entry needs until its CompAck
+procedure wait_ack(l: Line);
+var src: Src;
+var pool: boolean;
+var w: Way;
+begin
+  src := act[l].src;
+  pool := act[l].pool;
+  w := act[l].way;
+  undefine act[l];
+  act[l].kind := ACT_OWN;
+  act[l].src := src;
+  act[l].pool := pool;
+  act[l].way := w;
+  act[l].phase := PH_WAITACK;
+  act[l].has_vic := false;
+  act[l].refill := RF_NONE;
+  for o: Core do
+    act[l].to_send[o] := false;
+    act[l].to_recv[o] := false;
+  end;
+end;
+
+procedure try_grant(l: Line);
+var c: Core;
+begin
+  c := act[l].src.core;
+  if port[c].dn_n < RSPDN_DEPTH then
+    push_dn(c, act[l].gop, l, act[l].gdata, act[l].gop != DN_GRANT_M);
+    wait_ack(l);
+  end;
+end;
+
+procedure try_wback(c: Core; l: Line);
+begin
+  if port[c].dn_n < RSPDN_DEPTH then
+    push_dn(c, DN_WB_ACK, l, false, false);
+    wback_pend[c][l] := false;
+  end;
+end;
+
+-- Apply the request once no snoop is outstanding and the line is in way w
+procedure resolve(l: Line; w: Way);
+var c: Core;
+var others: 0..CORES;
+begin
+  alias e: act[l] do
+  alias r: way[w] do
+
+  -- settle the directory after the snoop answers
+  if sharer_count(w) = 0 then
+    r.dir := DIR_I;
+  elsif r.dir = DIR_X & e.phase = PH_SNOOP then
+    if e.snp = SNP_SHARED then r.dir := DIR_S; end;
+  end;
+
+  switch e.op
+  case OP_RS:
+    c := e.src.core;
+    if r.sh[c] then error "ReadShared from a listed core"; end;
+    if r.dir = DIR_I then
+      r.dir := DIR_X;
+      e.gop := DN_DATA_E;
+    else
+      if r.dir = DIR_X then error "ReadShared decided with an owner left"; end;
+      r.dir := DIR_S;
+      e.gop := DN_DATA_S;
+    end;
+    r.sh[c] := true;
+    e.gdata := r.data;
+    e.phase := PH_GRANT;
+    try_grant(l);
+
+  case OP_RU, OP_UPG:
+    c := e.src.core;
+    others := sharer_count(w);
+    if r.sh[c] then others := others - 1; end;
+    if others != 0 then error "exclusive grant with other sharers left"; end;
+    if e.op = OP_UPG & r.sh[c] then
+      e.gop := DN_GRANT_M;
+    else
+      e.gop := DN_DATA_M;
+      e.gdata := r.data;
+    end;
+    r.sh[c] := true;
+    r.dir := DIR_X;
+    e.phase := PH_GRANT;
+    try_grant(l);
+
+  case OP_IO_RD:
+    if !r.data then error "I/O read returned stale data"; end;
+    free_entry(l);
+
+  case OP_IO_WF:
+    if sharer_count(w) != 0 then error "full-line write with L1 copies left"; end;
+    stale_all(l);
+    r.data := true;
+    r.dirty := true;
+    free_entry(l);
+
+  case OP_IO_WP:
+    if sharer_count(w) != 0 then error "partial write with L1 copies left"; end;
+    if !r.data then error "partial write merged into a stale line"; end;
+    stale_all(l);
+    r.data := true;
+    r.dirty := true;
+    free_entry(l);
+
+  else
+    error "resolve of an unexpected operation";
+  endswitch;
+
+  endalias;
+  endalias;
+end;
+
+-- Start the snoops a request needs, or resolve at once
+procedure decide_present(l: Line; w: Way);
+var c: Core;
+var any: boolean;
+begin
+  alias e: act[l] do
+  alias r: way[w] do
+  e.way := w;
+  any := false;
+  for o: Core do
+    e.to_send[o] := false;
+    e.to_recv[o] := false;
+  end;
+
+  switch e.op
+  case OP_RS:
+    c := e.src.core;
+    if r.dir = DIR_X then
+      if r.sh[c] then error "ReadShared from the current owner"; end;
+      e.snp := SNP_SHARED;
+      for o: Core do
+        if r.sh[o] then e.to_send[o] := true; e.to_recv[o] := true; any := true; end;
+      end;
+    end;
+  case OP_RU, OP_UPG:
+    c := e.src.core;
+    if r.dir = DIR_X & r.sh[c] then error "exclusive request from the current owner"; end;
+    e.snp := SNP_INV;
+    for o: Core do
+      if r.sh[o] & o != c then e.to_send[o] := true; e.to_recv[o] := true; any := true; end;
+    end;
+  case OP_IO_RD:
+    if r.dir = DIR_X then
+      e.snp := SNP_SHARED;
+      for o: Core do
+        if r.sh[o] then e.to_send[o] := true; e.to_recv[o] := true; any := true; end;
+      end;
+    end;
+  case OP_IO_WF, OP_IO_WP:
+    e.snp := SNP_INV;
+    for o: Core do
+      if r.sh[o] then e.to_send[o] := true; e.to_recv[o] := true; any := true; end;
+    end;
+  else
+    error "decide of an unexpected operation";
+  endswitch;
+
+  if any then
+    e.phase := PH_SNOOP;
+    try_snoops(l);
+  else
+    undefine e.snp;
+    resolve(l, w);
+  end;
+  endalias;
+  endalias;
+end;
+
+function needs_alloc(o: Op): boolean;
+begin
+  return o = OP_RS | o = OP_RU | o = OP_UPG | o = OP_IO_WP;
+end;
+
+
+-- Take an active entry as far as it can go without another message
+procedure progress(l: Line);
+var c: Core;
+var w: Way;
+begin
+  -- decision on a present line, or on an absent line that allocates nothing
+  if act[l].kind = ACT_OWN & act[l].phase = PH_DECIDE then
+    if present(l) then
+      for x: Way do
+        if way[x].valid & way[x].line = l then w := x; end;
+      end;
+      switch act[l].op
+      case OP_EVICT:
+        c := act[l].src.core;
+        if way[w].sh[c] then
+          way[w].sh[c] := false;
+          if way[w].dir = DIR_X | sharer_count(w) = 0 then way[w].dir := DIR_I; end;
+        end;
+        free_entry(l);
+      case OP_PUTM:
+        c := act[l].src.core;
+        if way[w].dir = DIR_X & way[w].sh[c] then
+          way[w].data := act[l].wdata;
+          way[w].dirty := true;
+          way[w].sh[c] := false;
+          way[w].dir := DIR_I;
+        end;
+        wback_pend[c][l] := true;
+        free_entry(l);
+        try_wback(c, l);
+      else
+        decide_present(l, w);
+      endswitch;
+    elsif !needs_alloc(act[l].op) then
+      switch act[l].op
+      case OP_EVICT:
+        free_entry(l);
+      case OP_PUTM:
+        c := act[l].src.core;
+        wback_pend[c][l] := true;
+        free_entry(l);
+        try_wback(c, l);
+      case OP_IO_RD:
+        act[l].phase := PH_MEMRD;
+        act[l].refill := RF_WAIT;
+      case OP_IO_WF:
+        if !wb_pend[l] then
+          stale_all(l);
+          wb_pend[l] := true;
+          wb_data[l] := true;
+          free_entry(l);
+        end;
+      else
+        error "absent-line decide of an unexpected operation";
+      endswitch;
+    end;
+  end;
+
+  -- snoop answers all in
+  if act[l].kind = ACT_OWN & act[l].phase = PH_SNOOP then
+    if forall o: Core do !act[l].to_recv[o] end then
+      resolve(l, act[l].way);
+    end;
+  end;
+
+  -- a read of a line waits while a write of it is in the writeback buffer
+  if act[l].kind = ACT_OWN & (act[l].phase = PH_MISS | act[l].phase = PH_MEMRD) then
+    if act[l].refill = RF_WAIT & !wb_pend[l] then
+      act[l].rdata := mem[l];
+      act[l].refill := RF_DONE;
+      if act[l].phase = PH_MEMRD then
+        if !act[l].rdata then error "I/O read from memory returned stale data"; end;
+        free_entry(l);
+      end;
+    end;
+  end;
+
+  -- fill once the victim is gone and the refill is in
+  if act[l].kind = ACT_OWN & act[l].phase = PH_MISS then
+    if act[l].refill = RF_DONE & !act[l].has_vic then
+      w := act[l].way;
+      if way[w].valid then error "fill into a valid way"; end;
+      way[w].valid := true;
+      way[w].line := l;
+      way[w].dirty := false;
+      way[w].data := act[l].rdata;
+      way[w].dir := DIR_I;
+      act[l].phase := PH_DECIDE;
+      act[l].refill := RF_NONE;
+      undefine act[l].rdata;
+      decide_present(l, w);
+    end;
+  end;
+end;
+
+-- The victim line is released once its tag is invalid and its data is in a writeback slot
+procedure finish_eviction(m: Line);
+var w: Way;
+var o: Line;
+begin
+  o := act[m].owner;
+  w := act[o].way;
+  if wb_pend[m] then error "second writeback of a line"; end;
+  if act[m].vdata_valid then
+    wb_pend[m] := true;
+    wb_data[m] := act[m].vdata;
+  elsif way[w].dirty then
+    wb_pend[m] := true;
+    wb_data[m] := way[w].data;
+  end;
+  clear_way(w);
+  act[o].has_vic := false;
+  undefine act[o].vline;
+  release_line(m);
+  progress(o);
+end;
+
+startstate
+begin
+  for c: Core do
+    undefine port[c];
+    port[c].req_n := 0;
+    port[c].wb_n := 0;
+    port[c].up_n := 0;
+    port[c].fwd_n := 0;
+    port[c].dn_n := 0;
+    for l: Line do
+      l1[c][l].st := L1_I;
+      undefine l1[c][l].data;
+    end;
+    resv_used[c] := 0;
+    for l: Line do wback_pend[c][l] := false; end;
+  end;
+  for w: Way do
+    undefine way[w];
+    clear_way(w);
+  end;
+  for l: Line do
+    undefine act[l];
+    act[l].kind := ACT_IDLE;
+    undefine waitq[l];
+    waitq[l].io := false;
+    for c: Core do waitq[l].core[c].n := 0; end;
+    mem[l] := true;
+    wb_pend[l] := false;
+    undefine wb_data[l];
+  end;
+  pool_used := 0;
+  io_out := 0;
+  for c: Core do core_ops[c] := CORE_OPS; end;
+  io_ops := IO_OPS;
+end;
+
+-- Request budget of a bounded run
+
+function core_may_request(c: Core): boolean;
+begin
+  return CORE_OPS = 0 | core_ops[c] > 0;
+end;
+
+procedure core_spend(c: Core);
+begin
+  if CORE_OPS > 0 then core_ops[c] := core_ops[c] - 1; end;
+end;
+
+function io_may_request(): boolean;
+begin
+  return IO_AGENT & io_out < IO_MAX & pool_used < POOL & (IO_OPS = 0 | io_ops > 0);
+end;
+
+procedure io_spend();
+begin
+  if IO_OPS > 0 then io_ops := io_ops - 1; end;
+  io_out := io_out + 1;
+  pool_used := pool_used + 1;
+end;
+
+-- L1 agents
+
+ruleset c: Core; l: Line do
+
+  rule "core ReadShared"
+    l1[c][l].st = L1_I & port[c].req_n < REQ_DEPTH & core_may_request(c)
+  ==>
+  begin
+    core_spend(c);
+    push_req(c, REQ_RS, l);
+    l1[c][l].st := L1_IS;
+  end;
+
+  rule "core ReadUnique"
+    l1[c][l].st = L1_I & port[c].req_n < REQ_DEPTH & core_may_request(c)
+  ==>
+  begin
+    core_spend(c);
+    push_req(c, REQ_RU, l);
+    l1[c][l].st := L1_IM;
+  end;
+
+  rule "core Upgrade"
+    l1[c][l].st = L1_S & port[c].req_n < REQ_DEPTH & core_may_request(c)
+  ==>
+  begin
+    core_spend(c);
+    push_req(c, REQ_UPG, l);
+    l1[c][l].st := L1_SM;
+  end;
+
+  rule "core Evict"
+    (l1[c][l].st = L1_S | l1[c][l].st = L1_E) & port[c].req_n < REQ_DEPTH
+  ==>
+  begin
+    push_req(c, REQ_EVICT, l);
+    l1[c][l].st := L1_I;
+    undefine l1[c][l].data;
+  end;
+
+  rule "core PutM"
+    l1[c][l].st = L1_M & port[c].wb_n < WB_DEPTH
+  ==>
+  begin
+    push_wb(c, l, l1[c][l].data);
+    l1[c][l].st := L1_MIA;
+  end;
+
+  rule "core store"
+    l1[c][l].st = L1_E | l1[c][l].st = L1_M
+  ==>
+  begin
+    stale_all(l);
+    l1[c][l].st := L1_M;
+    l1[c][l].data := true;
+  end;
+
+end;
+
+ruleset c: Core do
+
+  -- Responses down; only a grant needs an rsp up credit for its CompAck
+  rule "core takes rsp down"
+    port[c].dn_n > 0 & (port[c].dn[0].op = DN_WB_ACK | port[c].up_n < RSPUP_DEPTH)
+  ==>
+  var m: RspDnMsg;
+  begin
+    m := port[c].dn[0];
+    pop_dn(c);
+    alias s: l1[c][m.line] do
+    switch m.op
+    case DN_DATA_S:
+      if s.st != L1_IS then error "unexpected DataS"; end;
+      if !m.data then error "DataS carries stale data"; end;
+      s.st := L1_S;
+      s.data := m.data;
+    case DN_DATA_E:
+      if s.st != L1_IS then error "unexpected DataE"; end;
+      if !m.data then error "DataE carries stale data"; end;
+      s.st := L1_E;
+      s.data := m.data;
+    case DN_DATA_M:
+      if s.st != L1_IM then error "unexpected DataM"; end;
+      if !m.data then error "DataM carries stale data"; end;
+      s.st := L1_M;
+      s.data := m.data;
+    case DN_GRANT_M:
+      if s.st != L1_SM then error "unexpected GrantM"; end;
+      s.st := L1_M;
+    case DN_WB_ACK:
+      if s.st != L1_MIA & s.st != L1_IIA then error "unexpected WbAck"; end;
+      s.st := L1_I;
+      undefine s.data;
+    endswitch;
+    if m.op != DN_WB_ACK then
+      push_up(c, UP_COMPACK, m.line, false, false);
+    end;
+    endalias;
+  end;
+
+  -- Snoops; a PutM pending is answered from the writeback buffer
+  rule "core takes snoop"
+    port[c].fwd_n > 0 & port[c].up_n < RSPUP_DEPTH
+  ==>
+  var m: FwdMsg;
+  begin
+    m := port[c].fwd[0];
+    pop_fwd(c);
+    alias s: l1[c][m.line] do
+    if m.op = SNP_SHARED then
+      switch s.st
+      case L1_E:
+        s.st := L1_S;
+        push_up(c, UP_RESP_S, m.line, false, false);
+      case L1_M:
+        s.st := L1_S;
+        push_up(c, UP_DATA_S, m.line, s.data, true);
+      case L1_MIA:
+        s.st := L1_IIA;
+        push_up(c, UP_DATA_I, m.line, s.data, true);
+        undefine s.data;
+      case L1_I, L1_IS, L1_IM, L1_IIA:
+        push_up(c, UP_RESP_I, m.line, false, false);
+      else
+        error "unexpected SnpShared";
+      endswitch;
+    else
+      switch s.st
+      case L1_S, L1_E:
+        s.st := L1_I;
+        undefine s.data;
+        push_up(c, UP_RESP_I, m.line, false, false);
+      case L1_SM:
+        s.st := L1_IM;
+        undefine s.data;
+        push_up(c, UP_RESP_I, m.line, false, false);
+      case L1_M:
+        push_up(c, UP_DATA_I, m.line, s.data, true);
+        s.st := L1_I;
+        undefine s.data;
+      case L1_MIA:
+        push_up(c, UP_DATA_I, m.line, s.data, true);
+        s.st := L1_IIA;
+        undefine s.data;
+      case L1_I, L1_IS, L1_IM, L1_IIA:
+        push_up(c, UP_RESP_I, m.line, false, false);
+      endswitch;
+    end;
+    endalias;
+  end;
+
+end;
+
+-- I/O agent
+
+ruleset l: Line do
+  rule "io read"
+    io_may_request()
+  ==>
+  begin
+    io_spend();
+    enqueue(l, io_src(), OP_IO_RD, true, false, false);
+    progress(l);
+  end;
+
+  rule "io full write"
+    io_may_request()
+  ==>
+  begin
+    io_spend();
+    enqueue(l, io_src(), OP_IO_WF, true, false, false);
+    progress(l);
+  end;
+
+  rule "io partial write"
+    io_may_request()
+  ==>
+  begin
+    io_spend();
+    enqueue(l, io_src(), OP_IO_WP, true, false, false);
+    progress(l);
+  end;
+end;
+
+-- Admission; one message per grant, only with an entry free
+
+ruleset c: Core do
+  rule "admit request"
+    port[c].req_n > 0 & can_alloc(c)
+  ==>
+  var m: ReqMsg;
+  var pool: boolean;
+  var o: Op;
+  begin
+    m := port[c].req[0];
+    pop_req(c);
+    alloc_core(c, pool);
+    switch m.op
+    case REQ_RS: o := OP_RS;
+    case REQ_RU: o := OP_RU;
+    case REQ_UPG: o := OP_UPG;
+    case REQ_EVICT: o := OP_EVICT;
+    endswitch;
+    enqueue(m.line, core_src(c), o, pool, false, false);
+    progress(m.line);
+  end;
+
+  rule "admit writeback"
+    port[c].wb_n > 0 & can_alloc(c)
+  ==>
+  var m: WbMsg;
+  var pool: boolean;
+  begin
+    m := port[c].wb[0];
+    pop_wb(c);
+    alloc_core(c, pool);
+    enqueue(m.line, core_src(c), OP_PUTM, pool, m.data, true);
+    progress(m.line);
+  end;
+
+  -- Responses up are absorbed by the tracker without waiting
+  rule "tracker takes rsp up"
+    port[c].up_n > 0
+  ==>
+  var m: RspUpMsg;
+  var w: Way;
+  begin
+    m := port[c].up[0];
+    pop_up(c);
+    alias e: act[m.line] do
+    if m.op = UP_COMPACK then
+      if e.kind != ACT_OWN then error "CompAck with no entry"; end;
+      if e.src.io | e.src.core != c | e.phase != PH_WAITACK then error "unexpected CompAck"; end;
+      free_entry(m.line);
+    else
+      if e.kind = ACT_IDLE then error "snoop response with no entry"; end;
+      if !e.to_recv[c] | e.to_send[c] then error "unexpected snoop response"; end;
+      if e.snp = SNP_INV & (m.op = UP_RESP_S | m.op = UP_DATA_S) then error "SnpInv answered S"; end;
+      e.to_recv[c] := false;
+      if e.kind = ACT_OWN then
+        w := e.way;
+      else
+        w := act[e.owner].way;
+      end;
+      if m.op = UP_RESP_I | m.op = UP_DATA_I then
+        way[w].sh[c] := false;
+        if sharer_count(w) = 0 then way[w].dir := DIR_I; end;
+      end;
+      if m.op = UP_DATA_I | m.op = UP_DATA_S then
+        if e.kind = ACT_OWN then
+          way[w].data := m.data;
+          way[w].dirty := true;
+        else
+          e.vdata_valid := true;
+          e.vdata := m.data;
+        end;
+      end;
+      if e.kind = ACT_VIC then
+        if forall o: Core do !e.to_recv[o] end then finish_eviction(m.line); end;
+      else
+        progress(m.line);
+      end;
+    end;
+    endalias;
+  end;
+end;
+
+-- Tracker and protocol engine
+
+ruleset l: Line do
+
+  -- Replay the oldest waiter of one source; chain order is one of these choices
+  ruleset c: Core do
+    rule "replay"
+      act[l].kind = ACT_IDLE & waitq[l].core[c].n > 0
+    ==>
+    var h: Waiter;
+    begin
+      h := waitq[l].core[c].q[0];
+      for i: WaitIdx do
+        if i < waitq[l].core[c].n - 1 then waitq[l].core[c].q[i] := waitq[l].core[c].q[i + 1]; end;
+      end;
+      waitq[l].core[c].n := waitq[l].core[c].n - 1;
+      undefine waitq[l].core[c].q[waitq[l].core[c].n];
+      start_entry(l, core_src(c), h.op, h.pool, h.wdata, !isundefined(h.wdata));
+      progress(l);
+    end;
+  end;
+
+  rule "replay I/O"
+    act[l].kind = ACT_IDLE & waitq[l].io
+  ==>
+  var o: Op;
+  begin
+    o := waitq[l].io_op;
+    waitq[l].io := false;
+    undefine waitq[l].io_op;
+    start_entry(l, io_src(), o, true, false, false);
+    progress(l);
+  end;
+
+  -- A miss takes an invalid way first, else any way no entry holds
+  ruleset w: Way do
+    rule "choose a victim"
+      act[l].kind = ACT_OWN & act[l].phase = PH_DECIDE & !present(l) & needs_alloc(act[l].op)
+      & !way_busy(w)
+      & (!way[w].valid | !exists x: Way do !way[x].valid & !way_busy(x) end)
+    ==>
+    var m: Line;
+    begin
+      act[l].way := w;
+      act[l].phase := PH_MISS;
+      act[l].refill := RF_WAIT;
+      if way[w].valid then
+        m := way[w].line;
+        if act[m].kind = ACT_OWN & act[m].phase = PH_DECIDE then
+          park_undecided(m);
+        end;
+        if act[m].kind != ACT_IDLE then error "victim line held by an entry"; end;
+        act[l].has_vic := true;
+        act[l].vline := m;
+        undefine act[m];
+        act[m].kind := ACT_VIC;
+        act[m].owner := l;
+        act[m].snp := SNP_INV;
+        act[m].vdata_valid := false;
+        for o: Core do
+          act[m].to_send[o] := way[w].sh[o];
+          act[m].to_recv[o] := way[w].sh[o];
+        end;
+        try_snoops(m);
+        if forall o: Core do !act[m].to_recv[o] end then
+          finish_eviction(m);
+        else
+          progress(l);
+        end;
+      else
+        progress(l);
+      end;
+    end;
+  end;
+
+  rule "send snoop"
+    act[l].kind != ACT_IDLE & exists o: Core do act[l].to_send[o] & port[o].fwd_n < FWD_DEPTH end
+  ==>
+  begin
+    try_snoops(l);
+  end;
+
+  rule "send grant"
+    act[l].kind = ACT_OWN & act[l].phase = PH_GRANT & port[act[l].src.core].dn_n < RSPDN_DEPTH
+  ==>
+  begin
+    try_grant(l);
+  end;
+
+  -- WbAck leaves through the queue for responses without data
+  ruleset c: Core do
+    rule "send WbAck"
+      wback_pend[c][l] & port[c].dn_n < RSPDN_DEPTH
+    ==>
+    begin
+      try_wback(c, l);
+    end;
+  end;
+
+  rule "memory write"
+    wb_pend[l]
+  ==>
+  begin
+    mem[l] := wb_data[l];
+    wb_pend[l] := false;
+    undefine wb_data[l];
+    progress(l);
+  end;
+
+end;
+
+-- Nothing in flight: no request waiting, no message queued, no entry held
+function quiescent(): boolean;
+begin
+  return io_out = 0 & pool_used = 0
+    & forall l: Line do !wb_pend[l] end
+    & forall c: Core do
+        resv_used[c] = 0 & port[c].req_n = 0
+        & port[c].wb_n = 0 & port[c].up_n = 0 & port[c].fwd_n = 0 & port[c].dn_n = 0
+        & forall l: Line do
+            !wback_pend[c][l]
+            & l1[c][l].st != L1_IS & l1[c][l].st != L1_IM & l1[c][l].st != L1_SM
+            & l1[c][l].st != L1_MIA & l1[c][l].st != L1_IIA
+          end
+      end;
+end;
+
+-- A bounded run may end here; a state with no rule and work in flight is a deadlock
+rule "run ends"
+  quiescent()
+==>
+begin
+end;
+
+-- Invariants
+
+function holds(s: L1State): boolean;
+begin
+  return s = L1_S | s = L1_E | s = L1_M | s = L1_SM;
+end;
+
+invariant "single writer or many readers"
+  forall l: Line do
+    forall c: Core do
+      (l1[c][l].st = L1_E | l1[c][l].st = L1_M) ->
+        forall d: Core do d = c | !holds(l1[d][l].st) end
+    end
+  end;
+
+invariant "sharer vector covers every L1 copy"
+  forall l: Line do
+    forall c: Core do
+      holds(l1[c][l].st) ->
+        exists w: Way do
+          way[w].valid & way[w].line = l & way[w].sh[c]
+          & ((l1[c][l].st = L1_E | l1[c][l].st = L1_M) -> way[w].dir = DIR_X)
+        end
+    end
+  end;
+
+invariant "directory state matches the sharer vector"
+  forall w: Way do
+    way[w].valid ->
+      ((way[w].dir = DIR_I -> sharer_count(w) = 0)
+       & (way[w].dir = DIR_S -> sharer_count(w) >= 1)
+       & (way[w].dir = DIR_X -> sharer_count(w) = 1))
+  end;
+
+invariant "every L1 copy holds the latest value"
+  forall l: Line do
+    forall c: Core do
+      holds(l1[c][l].st) -> l1[c][l].data
+    end
+  end;
+
+liveness "every request completes and every entry is freed"
+  quiescent();
