@@ -4,3 +4,4 @@ rtl/common/gw_fifo.sv
 rtl/common/gw_age_arbiter.sv
 rtl/common/gw_ram_1p.sv
 rtl/common/gw_ram_2p.sv
+rtl/common/gw_regfile.sv

@@ -44,9 +44,6 @@ module gw_core_egress
 );
 
 
-  // Two arrays per bank, one per beat, so a bank can start a message every
-  // cycle: beat 0 of a new message is read while beat 1 of the last is read.
-  localparam int SLOT_ROWS = RSP_BUF_LINES;
   localparam int NODATA_PER_CORE = NODATA_QUEUE_DEPTH / NUM_CORES;
   localparam int FWD_PER_CORE = 2;
   localparam int CREDIT_WIDTH = 5;
@@ -101,8 +98,8 @@ module gw_core_egress
   logic       [NUM_BANKS-1:0][NUM_CORES-1:0] fwd_ready;
   fwd_msg_t   [NUM_BANKS-1:0][NUM_CORES-1:0] fwd_head;
   logic       [NUM_BANKS-1:0][NUM_CORES-1:0] fwd_start;
-  beat_t      [NUM_BANKS-1:0]                beat0_data;
-  beat_t      [NUM_BANKS-1:0]                beat1_data;
+  beat_t      [NUM_BANKS-1:0]                beat0_read;
+  beat_t      [NUM_BANKS-1:0]                beat1_read;
 
   // Data requests from the cores, at most one granted per bank and cycle
   logic       [NUM_BANKS-1:0][NUM_CORES-1:0] data_req;
@@ -228,30 +225,31 @@ module gw_core_egress
       end
     end
 
-    gw_ram_2p #(
-        .DEPTH(SLOT_ROWS),
+    // Beat arrays, one per beat, read without a register so that beat 0
+    // passes the bank select into the core's output register in the cycle
+    // its message starts, one cycle after the slot completes.
+    gw_regfile #(
+        .DEPTH(RSP_BUF_LINES),
         .WIDTH(BEAT_WIDTH)
-    ) u_beat0 (
+    ) u_beat0_mem (
         .i_clk    (i_clk),
-        .i_rd_en  (read0),
-        .i_rd_addr(read0_slot),
-        .o_rd_data(beat0_data[b]),
         .i_wr_en  (i_rsp_wr_valid[b] && !i_rsp_wr_beat[b]),
         .i_wr_addr(i_rsp_wr_slot[b]),
-        .i_wr_data(i_rsp_wr_data[b])
+        .i_wr_data(i_rsp_wr_data[b]),
+        .i_rd_addr(read0_slot),
+        .o_rd_data(beat0_read[b])
     );
 
-    gw_ram_2p #(
-        .DEPTH(SLOT_ROWS),
+    gw_regfile #(
+        .DEPTH(RSP_BUF_LINES),
         .WIDTH(BEAT_WIDTH)
-    ) u_beat1 (
+    ) u_beat1_mem (
         .i_clk    (i_clk),
-        .i_rd_en  (read1_r),
-        .i_rd_addr(read1_slot_r),
-        .o_rd_data(beat1_data[b]),
         .i_wr_en  (i_rsp_wr_valid[b] && i_rsp_wr_beat[b]),
         .i_wr_addr(i_rsp_wr_slot[b]),
-        .i_wr_data(i_rsp_wr_data[b])
+        .i_wr_data(i_rsp_wr_data[b]),
+        .i_rd_addr(read1_slot_r),
+        .o_rd_data(beat1_read[b])
     );
 
     // Take slots on reservation and free them as beat 1 is read
@@ -381,11 +379,12 @@ module gw_core_egress
   logic       [NUM_CORES-1:0]                    start_data;
   logic       [NUM_CORES-1:0]                    start_nodata;
   logic       [NUM_CORES-1:0]                    start_fwd;
+  logic       [NUM_CORES-1:0][    NUM_BANKS-1:0] second_bank_r;
   logic       [NUM_CORES-1:0]                    rspdn_valid_r;
-  logic       [NUM_CORES-1:0]                    rspdn_nodata_r;
-  logic       [NUM_CORES-1:0]                    rspdn_beat_r;
-  logic       [NUM_CORES-1:0][BANK_ID_WIDTH-1:0] rspdn_bank_r;
   rspdn_hdr_t [NUM_CORES-1:0]                    rspdn_hdr_r;
+  logic       [NUM_CORES-1:0]                    rspdn_data_load;
+  beat_t      [NUM_CORES-1:0]                    rspdn_data_next;
+  beat_t      [NUM_CORES-1:0]                    rspdn_data_r;
   rspdn_hdr_t [NUM_CORES-1:0]                    start_hdr;
   logic       [NUM_CORES-1:0][BANK_ID_WIDTH-1:0] start_bank;
   logic       [NUM_CORES-1:0]                    fwd_valid_r;
@@ -460,9 +459,8 @@ module gw_core_egress
       fwd_last_r      <= '0;
       prefer_nodata_r <= '0;
       data_last_r     <= '0;
+      second_bank_r   <= '0;
       rspdn_valid_r   <= '0;
-      rspdn_nodata_r  <= '0;
-      rspdn_beat_r    <= '0;
       fwd_valid_r     <= '0;
     end else begin
       for (int c = 0; c < NUM_CORES; c++) begin
@@ -472,10 +470,11 @@ module gw_core_egress
                               - CREDIT_WIDTH'(start_fwd[c]);
         second_beat_r[c] <= start_data[c];
         rspdn_valid_r[c] <= start_data[c] || start_nodata[c] || second_beat_r[c];
-        rspdn_beat_r[c] <= second_beat_r[c];
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          second_bank_r[c][b] <= data_start[b][c];
+        end
         if (start_data[c] || start_nodata[c]) begin
           rspdn_last_r[c] <= start_bank[c];
-          rspdn_nodata_r[c] <= start_nodata[c];
           prefer_nodata_r[c][start_bank[c]] <= start_data[c];
         end
         fwd_valid_r[c] <= start_fwd[c];
@@ -495,11 +494,29 @@ module gw_core_egress
     end
   end
 
+  // Select the beat for each core ahead of its output register. Beat 0 is
+  // taken from the bank the core picked before the bank grants it, so the
+  // late grant only gates the valid and header. A data request that loses its
+  // bank grant loads a beat that is never valid.
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      rspdn_data_load[c] = second_beat_r[c] || (|rspdn_pick[c]);
+      rspdn_data_next[c] = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (second_beat_r[c] ? second_bank_r[c][b] : want_data[c][b]) begin
+          rspdn_data_next[c] |= second_beat_r[c] ? beat1_read[b] : beat0_read[b];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       if (start_data[c] || start_nodata[c]) begin
-        rspdn_hdr_r[c]  <= start_hdr[c];
-        rspdn_bank_r[c] <= start_bank[c];
+        rspdn_hdr_r[c] <= start_hdr[c];
+      end
+      if (rspdn_data_load[c]) begin
+        rspdn_data_r[c] <= rspdn_data_next[c];
       end
       if (start_fwd[c]) begin
         fwd_r[c] <= fwd_next[c];
@@ -507,21 +524,13 @@ module gw_core_egress
     end
   end
 
-  // Drive the core channels
-  always_comb begin
-    for (int c = 0; c < NUM_CORES; c++) begin
-      o_rspdn_valid[c] = rspdn_valid_r[c];
-      o_rspdn[c].hdr   = rspdn_hdr_r[c];
-      if (rspdn_nodata_r[c]) begin
-        o_rspdn[c].data = '0;
-      end else if (rspdn_beat_r[c]) begin
-        o_rspdn[c].data = beat1_data[rspdn_bank_r[c]];
-      end else begin
-        o_rspdn[c].data = beat0_data[rspdn_bank_r[c]];
-      end
-      o_fwd_valid[c] = fwd_valid_r[c];
-      o_fwd[c]       = fwd_r[c];
-    end
+  // Drive the core channels straight from their registers
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_out
+    assign o_rspdn_valid[c] = rspdn_valid_r[c];
+    assign o_rspdn[c].hdr   = rspdn_hdr_r[c];
+    assign o_rspdn[c].data  = rspdn_data_r[c];
+    assign o_fwd_valid[c]   = fwd_valid_r[c];
+    assign o_fwd[c]         = fwd_r[c];
   end
 
   // ---------------------------------------------------------------------
@@ -554,10 +563,22 @@ module gw_core_egress
     // A data message is two consecutive beats with one header
     a_beat_pairing :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rspdn_valid[c] && !rspdn_beat_r[c] && !rspdn_nodata_r[c] |=>
-        o_rspdn_valid[c] && rspdn_beat_r[c] && $stable(
+      second_beat_r[c] |-> o_rspdn_valid[c] ##1 o_rspdn_valid[c] && !second_beat_r[c] && $stable(
         o_rspdn[c].hdr
     ));
+
+    // Beat 0 comes from the bank that granted the message
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_first_bank
+      a_first_bank :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        start_data[c] |-> rspdn_data_load[c] && want_data[c][b] == data_start[b][c]);
+    end
+
+    // Beat 1 comes from the bank that sent beat 0
+    a_second_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) second_beat_r[c] |-> $onehot(
+        second_bank_r[c]
+    ) && !start_data[c] && !start_nodata[c]);
   end
 `endif
 

@@ -55,33 +55,72 @@ module tb;
   rspdn_msg_t [NUM_CORES-1:0]                     rspdn;
   logic       [NUM_CORES-1:0]                     rspdn_credit;
 
+  // Inputs as the DUT sees them, INPUT_SKEW after the edge that set them
+  logic       [NUM_BANKS-1:0]                     dut_bank_fwd_valid;
+  logic       [NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] dut_bank_fwd_core;
+  fwd_msg_t   [NUM_BANKS-1:0]                     dut_bank_fwd;
+  logic       [NUM_BANKS-1:0]                     dut_rsp_slot_alloc;
+  logic       [NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] dut_rsp_slot_core;
+  rspdn_hdr_t [NUM_BANKS-1:0]                     dut_rsp_slot_hdr;
+  logic       [NUM_BANKS-1:0]                     dut_rsp_wr_valid;
+  logic       [NUM_BANKS-1:0][RSP_SLOT_WIDTH-1:0] dut_rsp_wr_slot;
+  logic       [NUM_BANKS-1:0]                     dut_rsp_wr_beat;
+  beat_t      [NUM_BANKS-1:0]                     dut_rsp_wr_data;
+  logic       [NUM_BANKS-1:0]                     dut_rsp_wr_err;
+  logic       [NUM_BANKS-1:0]                     dut_nodata_valid;
+  logic       [NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] dut_nodata_core;
+  rspdn_hdr_t [NUM_BANKS-1:0]                     dut_nodata_hdr;
+  logic       [NUM_CORES-1:0]                     dut_fwd_credit;
+  logic       [NUM_CORES-1:0]                     dut_rspdn_credit;
+
+  // Delay every input past the edge, so that a path from an input to a core
+  // channel moves the channel between edges, where the edge check sees it
+  localparam int INPUT_SKEW = 2;
+
+  assign #INPUT_SKEW dut_bank_fwd_valid = bank_fwd_valid;
+  assign #INPUT_SKEW dut_bank_fwd_core = bank_fwd_core;
+  assign #INPUT_SKEW dut_bank_fwd = bank_fwd;
+  assign #INPUT_SKEW dut_rsp_slot_alloc = rsp_slot_alloc;
+  assign #INPUT_SKEW dut_rsp_slot_core = rsp_slot_core;
+  assign #INPUT_SKEW dut_rsp_slot_hdr = rsp_slot_hdr;
+  assign #INPUT_SKEW dut_rsp_wr_valid = rsp_wr_valid;
+  assign #INPUT_SKEW dut_rsp_wr_slot = rsp_wr_slot;
+  assign #INPUT_SKEW dut_rsp_wr_beat = rsp_wr_beat;
+  assign #INPUT_SKEW dut_rsp_wr_data = rsp_wr_data;
+  assign #INPUT_SKEW dut_rsp_wr_err = rsp_wr_err;
+  assign #INPUT_SKEW dut_nodata_valid = nodata_valid;
+  assign #INPUT_SKEW dut_nodata_core = nodata_core;
+  assign #INPUT_SKEW dut_nodata_hdr = nodata_hdr;
+  assign #INPUT_SKEW dut_fwd_credit = fwd_credit;
+  assign #INPUT_SKEW dut_rspdn_credit = rspdn_credit;
+
   gw_core_egress u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_bank_fwd_valid(bank_fwd_valid),
-      .i_bank_fwd_core (bank_fwd_core),
-      .i_bank_fwd      (bank_fwd),
+      .i_bank_fwd_valid(dut_bank_fwd_valid),
+      .i_bank_fwd_core (dut_bank_fwd_core),
+      .i_bank_fwd      (dut_bank_fwd),
       .o_bank_fwd_ready(bank_fwd_ready),
       .o_rsp_slot_avail(rsp_slot_avail),
       .o_rsp_slot_id   (rsp_slot_id),
-      .i_rsp_slot_alloc(rsp_slot_alloc),
-      .i_rsp_slot_core (rsp_slot_core),
-      .i_rsp_slot_hdr  (rsp_slot_hdr),
-      .i_rsp_wr_valid  (rsp_wr_valid),
-      .i_rsp_wr_slot   (rsp_wr_slot),
-      .i_rsp_wr_beat   (rsp_wr_beat),
-      .i_rsp_wr_data   (rsp_wr_data),
-      .i_rsp_wr_err    (rsp_wr_err),
-      .i_nodata_valid  (nodata_valid),
-      .i_nodata_core   (nodata_core),
-      .i_nodata_hdr    (nodata_hdr),
+      .i_rsp_slot_alloc(dut_rsp_slot_alloc),
+      .i_rsp_slot_core (dut_rsp_slot_core),
+      .i_rsp_slot_hdr  (dut_rsp_slot_hdr),
+      .i_rsp_wr_valid  (dut_rsp_wr_valid),
+      .i_rsp_wr_slot   (dut_rsp_wr_slot),
+      .i_rsp_wr_beat   (dut_rsp_wr_beat),
+      .i_rsp_wr_data   (dut_rsp_wr_data),
+      .i_rsp_wr_err    (dut_rsp_wr_err),
+      .i_nodata_valid  (dut_nodata_valid),
+      .i_nodata_core   (dut_nodata_core),
+      .i_nodata_hdr    (dut_nodata_hdr),
       .o_nodata_ready  (nodata_ready),
       .o_fwd_valid     (fwd_valid),
       .o_fwd           (fwd),
-      .i_fwd_credit    (fwd_credit),
+      .i_fwd_credit    (dut_fwd_credit),
       .o_rspdn_valid   (rspdn_valid),
       .o_rspdn         (rspdn),
-      .i_rspdn_credit  (rspdn_credit)
+      .i_rspdn_credit  (dut_rspdn_credit)
   );
 
   initial clk = 1'b0;
@@ -477,6 +516,49 @@ module tb;
   end
 
   // ---------------------------------------------------------------------
+  // Core channels change only at a clock edge, from registers
+
+  realtime                    edge_time;
+  realtime                    edge_copy_time;
+  int                         edge_changes;
+  int                         between_changes;
+  logic       [NUM_CORES-1:0] rspdn_valid_copy;
+  rspdn_msg_t [NUM_CORES-1:0] rspdn_copy;
+  logic       [NUM_CORES-1:0] fwd_valid_copy;
+  fwd_msg_t   [NUM_CORES-1:0] fwd_copy;
+
+  // Copy the channels one step after the edge
+  always @(posedge clk) begin
+    edge_time = $realtime;
+    #1;
+    edge_copy_time = $realtime;
+    rspdn_valid_copy = rspdn_valid;
+    rspdn_copy = rspdn;
+    fwd_valid_copy = fwd_valid;
+    fwd_copy = fwd;
+  end
+
+  // Flag any change away from the edge, and any later difference to the copy
+  always @(rspdn_valid or rspdn or fwd_valid or fwd) begin
+    if (rst_n && checks_on) begin
+      if ($realtime != edge_time) begin
+        fail($sformatf("core channel changed at %0t, between clock edges", $realtime));
+        between_changes++;
+      end else begin
+        edge_changes++;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && checks_on && edge_copy_time > edge_time &&
+        (rspdn_valid != rspdn_valid_copy || rspdn != rspdn_copy ||
+         fwd_valid != fwd_valid_copy || fwd != fwd_copy)) begin
+      fail("core channel differs from its copy taken after the edge");
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Sequence
 
   task automatic wait_cycles(int n);
@@ -544,6 +626,8 @@ module tb;
     int seed;
     errors = 0;
     cycle = 0;
+    edge_changes = 0;
+    between_changes = 0;
     lat_min = 1000;
     lat_max = 0;
     lat_ones = 0;
@@ -673,6 +757,9 @@ module tb;
 
     $display("egress test: %0d data, %0d no-data, %0d snoops delivered", n_data, n_nodata, n_fwd);
     $display("egress test: slot to channel latency %0d to %0d cycles", lat_min, lat_max);
+    $display("egress test: core channels changed at %0d clock edges and %0d times between",
+             edge_changes, between_changes);
+    if (edge_changes < 1000) fail("too few core channel changes seen by the edge check");
     if (n_data < 2000 || n_nodata < 1000 || n_fwd < 1000) fail("too little traffic");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
