@@ -1,0 +1,5 @@
+rtl/gw_pkg.sv
+-f rtl/common/common.f
+-f rtl/common/macro_models.f
+-f rtl/bank/bank.f
+dv/unit/bank/tb.sv

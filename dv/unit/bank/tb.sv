@@ -1,0 +1,1396 @@
+// Bank testbench
+
+module tb;
+
+  import gw_pkg::*;
+
+  parameter int SETS = 4;
+
+  localparam int SET_BITS = $clog2(SETS);
+  localparam int TAG_WIDTH = LINE_ADDR_WIDTH - BANK_ID_WIDTH - SET_BITS;
+  localparam int TAG_DATA_WIDTH = TAG_WIDTH + PART_WIDTH;
+  localparam int WAY_TAG_WIDTH = TAG_DATA_WIDTH + secded_check_bits(TAG_DATA_WIDTH);
+  localparam int STATE_WIDTH = $bits(way_state_t);
+  localparam int MEM_LATENCY = 24;
+  localparam int WATCHDOG = 20000;
+
+  typedef enum int {
+    L_I,
+    L_S,
+    L_E,
+    L_M
+  } l1_e;
+
+  // ---------------------------------------------------------------------
+  // Clock, reset and the bank
+
+  logic clk;
+  logic rst_n;
+  int   cyc;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  logic                                  init_done;
+  part_t      [NUM_CORES-1:0]            core_part;
+  way_mask_t  [NUM_PARTS-1:0]            way_mask;
+  logic       [NUM_PARTS-1:0][QUOTA_WIDTH-1:0] slot_quota;
+  logic       [31:0]                     trk_timeout;
+  logic       [NUM_PARTS-1:0]            tok_avail;
+  logic                                  tok_spend;
+  part_t                                 tok_part;
+  logic       [NUM_CORES-1:0]            adm_valid;
+  adm_msg_t   [NUM_CORES-1:0]            adm_msg;
+  logic       [NUM_CORES-1:0]            adm_grant;
+  logic                                  adm_io_grant;
+  logic                                  adm_maint_grant;
+  logic                                  adm_maint_valid;
+  adm_msg_t                              adm_maint;
+  trk_id_t                               adm_entry;
+  logic                                  putm_valid;
+  trk_id_t                               putm_entry;
+  logic                                  putm_beat;
+  beat_t                                 putm_data;
+  logic                                  putm_ready;
+  logic                                  rspup_valid;
+  logic       [CORE_ID_WIDTH-1:0]        rspup_core;
+  rspup_msg_t                            rspup;
+  logic                                  rspup_beat;
+  logic                                  rspup_ready;
+  logic                                  fwd_valid;
+  logic       [CORE_ID_WIDTH-1:0]        fwd_core;
+  fwd_msg_t                              fwd;
+  logic                                  fwd_ready;
+  logic       [NUM_CORES-1:0]            rsp_slot_avail;
+  logic       [RSP_SLOT_WIDTH-1:0]       rsp_slot_id;
+  logic                                  rsp_slot_alloc;
+  logic       [CORE_ID_WIDTH-1:0]        rsp_slot_core;
+  rspdn_hdr_t                            rsp_slot_hdr;
+  logic                                  rsp_wr_valid;
+  logic       [RSP_SLOT_WIDTH-1:0]       rsp_wr_slot;
+  logic                                  rsp_wr_beat;
+  beat_t                                 rsp_wr_data;
+  logic                                  rsp_wr_err;
+  logic                                  nodata_valid;
+  logic       [CORE_ID_WIDTH-1:0]        nodata_core;
+  rspdn_hdr_t                            nodata_hdr;
+  logic                                  nodata_ready;
+  logic                                  rd_valid;
+  trk_id_t                               rd_entry;
+  line_addr_t                            rd_addr;
+  part_t                                 rd_part;
+  logic                                  fill_valid;
+  trk_id_t                               fill_entry;
+  logic                                  fill_beat;
+  beat_t                                 fill_data;
+  logic                                  fill_err;
+  logic                                  fill_ready;
+  logic                                  wb_slot_avail;
+  logic       [WB_SLOT_WIDTH-1:0]        wb_slot_id;
+  logic                                  wb_slot_alloc;
+  logic                                  wbd_valid;
+  logic       [WB_SLOT_WIDTH-1:0]        wbd_slot;
+  logic                                  wbd_beat;
+  beat_t                                 wbd_data;
+  logic                                  wb_commit_valid;
+  logic       [WB_SLOT_WIDTH-1:0]        wb_commit_slot;
+  logic                                  wb_commit_drop;
+  line_addr_t                            wb_commit_addr;
+  part_t                                 wb_commit_part;
+  logic                                  err_valid;
+  err_evt_t                              err;
+  logic                                  occ_inc;
+  part_t                                 occ_inc_part;
+  logic                                  occ_dec;
+  part_t                                 occ_dec_part;
+  logic                                  miss;
+  part_t                                 miss_part;
+
+  gw_bank #(
+    .SETS   (SETS),
+    .BANK_ID(0)
+  ) u_dut (
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .o_init_done      (init_done),
+    .i_core_part      (core_part),
+    .i_io_part        ('0),
+    .i_way_mask       (way_mask),
+    .i_slot_quota     (slot_quota),
+    .i_trk_timeout    (trk_timeout),
+    .i_tok_avail      (tok_avail),
+    .o_tok_spend      (tok_spend),
+    .o_tok_part       (tok_part),
+    .i_adm_core_valid (adm_valid),
+    .i_adm_core       (adm_msg),
+    .o_adm_core_grant (adm_grant),
+    .i_adm_io_valid   (1'b0),
+    .i_adm_io         ('0),
+    .o_adm_io_grant   (adm_io_grant),
+    .i_adm_maint_valid(adm_maint_valid),
+    .i_adm_maint      (adm_maint),
+    .o_adm_maint_grant(adm_maint_grant),
+    .o_adm_entry      (adm_entry),
+    .i_putm_valid     (putm_valid),
+    .i_putm_entry     (putm_entry),
+    .i_putm_beat      (putm_beat),
+    .i_putm_data      (putm_data),
+    .o_putm_ready     (putm_ready),
+    .i_rspup_valid    (rspup_valid),
+    .i_rspup_core     (rspup_core),
+    .i_rspup          (rspup),
+    .i_rspup_beat     (rspup_beat),
+    .o_rspup_ready    (rspup_ready),
+    .o_fwd_valid      (fwd_valid),
+    .o_fwd_core       (fwd_core),
+    .o_fwd            (fwd),
+    .i_fwd_ready      (fwd_ready),
+    .i_rsp_slot_avail (rsp_slot_avail),
+    .i_rsp_slot_id    (rsp_slot_id),
+    .o_rsp_slot_alloc (rsp_slot_alloc),
+    .o_rsp_slot_core  (rsp_slot_core),
+    .o_rsp_slot_hdr   (rsp_slot_hdr),
+    .o_rsp_wr_valid   (rsp_wr_valid),
+    .o_rsp_wr_slot    (rsp_wr_slot),
+    .o_rsp_wr_beat    (rsp_wr_beat),
+    .o_rsp_wr_data    (rsp_wr_data),
+    .o_rsp_wr_err     (rsp_wr_err),
+    .o_nodata_valid   (nodata_valid),
+    .o_nodata_core    (nodata_core),
+    .o_nodata_hdr     (nodata_hdr),
+    .i_nodata_ready   (nodata_ready),
+    .o_rd_valid       (rd_valid),
+    .o_rd_entry       (rd_entry),
+    .o_rd_addr        (rd_addr),
+    .o_rd_part        (rd_part),
+    .i_fill_valid     (fill_valid),
+    .i_fill_entry     (fill_entry),
+    .i_fill_beat      (fill_beat),
+    .i_fill_data      (fill_data),
+    .i_fill_err       (fill_err),
+    .o_fill_ready     (fill_ready),
+    .i_wb_slot_avail  (wb_slot_avail),
+    .i_wb_slot_id     (wb_slot_id),
+    .o_wb_slot_alloc  (wb_slot_alloc),
+    .o_wbd_valid      (wbd_valid),
+    .o_wbd_slot       (wbd_slot),
+    .o_wbd_beat       (wbd_beat),
+    .o_wbd_data       (wbd_data),
+    .o_wb_commit_valid(wb_commit_valid),
+    .o_wb_commit_slot (wb_commit_slot),
+    .o_wb_commit_drop (wb_commit_drop),
+    .o_wb_commit_addr (wb_commit_addr),
+    .o_wb_commit_part (wb_commit_part),
+    .o_err_valid      (err_valid),
+    .o_err            (err),
+    .o_occ_inc        (occ_inc),
+    .o_occ_inc_part   (occ_inc_part),
+    .o_occ_dec        (occ_dec),
+    .o_occ_dec_part   (occ_dec_part),
+    .o_miss           (miss),
+    .o_miss_part      (miss_part)
+  );
+
+  // ---------------------------------------------------------------------
+  // Model state
+
+  // Memory and the latest stored value of each line
+  longint unsigned memory  [line_addr_t];
+  longint unsigned gold    [line_addr_t];
+  bit              no_check[line_addr_t];
+
+  // L1 of each core
+  l1_e             l1_state [NUM_CORES][line_addr_t];
+  longint unsigned l1_data  [NUM_CORES][line_addr_t];
+  bit              pend     [NUM_CORES][line_addr_t];
+  bit              putm_pend[NUM_CORES][line_addr_t];
+  bit              upg_lost [NUM_CORES][line_addr_t];
+  line_addr_t      txn_addr [NUM_CORES][16];
+  req_op_e         txn_op   [NUM_CORES][16];
+  int              txn_start[NUM_CORES][16];
+  bit              txn_busy [NUM_CORES][16];
+  bit              txn_putm [NUM_CORES][16];
+
+  // Messages waiting for admission per core
+  adm_msg_t        core_q   [NUM_CORES][$];
+  longint unsigned core_val_q[NUM_CORES][$];
+  int              present_cyc[NUM_CORES];
+
+  typedef struct {
+    trk_id_t entry;
+    longint unsigned value;
+    line_addr_t addr;
+  } putm_t;
+  putm_t putm_q[$];
+  int    putm_beat_n;
+
+  typedef struct {
+    logic [CORE_ID_WIDTH-1:0] core;
+    rspup_op_e op;
+    l2_txn_t txn;
+    longint unsigned value;
+    line_addr_t addr;
+  } rspup_t;
+  rspup_t rspup_q[$];
+  int     rspup_beat_n;
+
+  // Egress response slots
+  bit                       slot_busy [RSP_BUF_LINES];
+  logic [CORE_ID_WIDTH-1:0] slot_core [RSP_BUF_LINES];
+  rspdn_hdr_t               slot_hdr  [RSP_BUF_LINES];
+  int                       slot_beats[RSP_BUF_LINES];
+  beat_t                    slot_data [RSP_BUF_LINES][2];
+  bit                       slot_err  [RSP_BUF_LINES];
+  int                       slot_first[RSP_BUF_LINES];
+  int                       slot_block;
+
+  // Memory interface
+  typedef struct {
+    int due;
+    trk_id_t entry;
+    line_addr_t addr;
+    bit err;
+    longint unsigned value;
+  } fill_t;
+  fill_t fill_q[$];
+  int    fill_beat_n;
+  bit    wbs_busy [WB_BUF_LINES];
+  int    wbs_beats[WB_BUF_LINES];
+  beat_t wbs_data [WB_BUF_LINES][2];
+  bit    fill_err_next;
+
+  // Counters and settings
+  int    errors;
+  int    err_events[err_kind_e];
+  int    grants;
+  int    snoops_seen;
+  int    last_grant_op[NUM_CORES];
+  int    last_grant_err[NUM_CORES];
+  int    last_activity;
+  int    hit_latency;
+  int    fwd_block;
+  int    nodata_block;
+  int    random_evictions;
+  longint unsigned value_seq;
+  string test_name;
+
+  // ---------------------------------------------------------------------
+  // Data helpers
+
+  function automatic beat_t make_beat(line_addr_t addr, longint unsigned value, int beat);
+    beat_t data;
+    for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+      data[w*64+:64] = value ^ (64'(addr) << 8) ^ 64'(beat * WORDS_PER_BEAT + w) * 64'h9e37;
+    end
+    return data;
+  endfunction
+
+  function automatic longint unsigned beat_value(line_addr_t addr, beat_t data, int beat,
+                                                 output bit ok);
+    longint unsigned value;
+    value = data[63:0] ^ (64'(addr) << 8) ^ 64'(beat * WORDS_PER_BEAT) * 64'h9e37;
+    ok = data == make_beat(addr, value, beat);
+    return value;
+  endfunction
+
+  function automatic longint unsigned mem_value(line_addr_t addr);
+    if (!memory.exists(addr)) begin
+      memory[addr] = {32'h6d656d00, 32'(addr)};
+    end
+    return memory[addr];
+  endfunction
+
+  function automatic longint unsigned gold_value(line_addr_t addr);
+    if (!gold.exists(addr)) begin
+      gold[addr] = mem_value(addr);
+    end
+    return gold[addr];
+  endfunction
+
+  function automatic line_addr_t line(int set, int tag);
+    return line_addr_t'({34'(tag), SET_BITS'(set), 2'b00});
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("[%0d] %s: %s", cyc, test_name, msg);
+  endfunction
+
+  function automatic l1_e state_of(int c, line_addr_t addr);
+    return l1_state[c].exists(addr) ? l1_state[c][addr] : L_I;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Core side: requests, PutM, CompAck and snoop answers
+
+  function automatic int free_txn(int c);
+    for (int t = 0; t < 16; t++) begin
+      if (!txn_busy[c][t]) return t;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit send_req(int c, req_op_e op, line_addr_t addr);
+    adm_msg_t msg;
+    int t;
+    if (op != REQ_EVICT) begin
+      t = free_txn(c);
+      if (t < 0) return 0;
+      txn_busy[c][t] = 1;
+      txn_putm[c][t] = 0;
+      txn_addr[c][t] = addr;
+      txn_op[c][t]   = op;
+      pend[c][addr]  = 1;
+    end else begin
+      t = 0;
+      l1_state[c][addr] = L_I;
+    end
+    msg        = '0;
+    msg.op     = bank_op_e'(op);
+    msg.addr   = addr;
+    msg.txn    = core_txn_t'(t);
+    core_q[c].push_back(msg);
+    core_val_q[c].push_back(0);
+    return 1;
+  endfunction
+
+  function automatic void send_putm(int c, line_addr_t addr);
+    adm_msg_t msg;
+    int t;
+    t = free_txn(c);
+    if (t < 0) begin
+      fail("no free transaction id for PutM");
+      return;
+    end
+    txn_busy[c][t] = 1;
+    txn_putm[c][t] = 1;
+    txn_addr[c][t] = addr;
+    msg      = '0;
+    msg.op   = OP_PUTM;
+    msg.addr = addr;
+    msg.txn  = core_txn_t'(t);
+    core_q[c].push_back(msg);
+    core_val_q[c].push_back(l1_data[c][addr]);
+    putm_pend[c][addr] = 1;
+    l1_state[c][addr]  = L_I;
+  endfunction
+
+  function automatic void queue_rspup(int c, rspup_op_e op, l2_txn_t txn, longint unsigned value,
+                                      line_addr_t addr);
+    rspup_t r;
+    r.core  = CORE_ID_WIDTH'(c);
+    r.op    = op;
+    r.txn   = txn;
+    r.value = value;
+    r.addr  = addr;
+    rspup_q.push_back(r);
+  endfunction
+
+  // Answer a snoop from the L1 state
+  function automatic void take_snoop(int c, fwd_msg_t msg);
+    l1_e st;
+    line_addr_t addr;
+    addr = msg.addr;
+    st   = state_of(c, addr);
+    snoops_seen++;
+    if (putm_pend[c].exists(addr) && putm_pend[c][addr]) begin
+      queue_rspup(c, RSPUP_SNP_RESP_DATA_I, msg.l2_txn, l1_data[c][addr], addr);
+      return;
+    end
+    if (msg.op == FWD_SNP_INV) begin
+      if (st == L_M) begin
+        queue_rspup(c, RSPUP_SNP_RESP_DATA_I, msg.l2_txn, l1_data[c][addr], addr);
+      end else begin
+        queue_rspup(c, RSPUP_SNP_RESP_I, msg.l2_txn, 0, addr);
+      end
+      if (st == L_S && pend[c].exists(addr) && pend[c][addr]) begin
+        upg_lost[c][addr] = 1;
+      end
+      l1_state[c][addr] = L_I;
+    end else begin
+      if (st == L_M) begin
+        queue_rspup(c, RSPUP_SNP_RESP_DATA_S, msg.l2_txn, l1_data[c][addr], addr);
+        l1_state[c][addr] = L_S;
+      end else if (st == L_E || st == L_S) begin
+        queue_rspup(c, RSPUP_SNP_RESP_S, msg.l2_txn, 0, addr);
+        l1_state[c][addr] = L_S;
+      end else begin
+        queue_rspup(c, RSPUP_SNP_RESP_I, msg.l2_txn, 0, addr);
+      end
+    end
+  endfunction
+
+  // Store a new value while holding M
+  function automatic void store(int c, line_addr_t addr);
+    value_seq++;
+    l1_data[c][addr] = {8'(c), 56'(value_seq)};
+    if (!no_check.exists(addr)) begin
+      gold[addr] = l1_data[c][addr];
+    end
+  endfunction
+
+  // Take a grant at the core
+  function automatic void take_grant(int c, rspdn_hdr_t hdr, bit has_data, beat_t data0,
+                                     beat_t data1);
+    int t;
+    line_addr_t addr;
+    longint unsigned v0, v1;
+    bit ok0, ok1;
+    t = int'(hdr.txn);
+    last_activity = cyc;
+    if (hdr.op == RSPDN_WB_ACK) begin
+      if (!txn_busy[c][t] || !txn_putm[c][t]) begin
+        fail($sformatf("core %0d WbAck for txn %0d with no PutM", c, t));
+        return;
+      end
+      putm_pend[c][txn_addr[c][t]] = 0;
+      txn_busy[c][t] = 0;
+      txn_putm[c][t] = 0;
+      return;
+    end
+    if (!txn_busy[c][t] || txn_putm[c][t]) begin
+      fail($sformatf("core %0d grant for idle txn %0d", c, t));
+      return;
+    end
+    addr = txn_addr[c][t];
+    grants++;
+    last_grant_op[c]  = int'(hdr.op);
+    last_grant_err[c] = int'(hdr.err);
+    txn_busy[c][t] = 0;
+    pend[c][addr]  = 0;
+    queue_rspup(c, RSPUP_COMP_ACK, hdr.l2_txn, 0, addr);
+    if (hdr.err) begin
+      l1_state[c][addr] = L_I;
+      upg_lost[c][addr] = 0;
+      return;
+    end
+    if (has_data) begin
+      v0 = beat_value(addr, data0, 0, ok0);
+      v1 = beat_value(addr, data1, 1, ok1);
+      if (!ok0 || !ok1 || v0 != v1) begin
+        fail($sformatf("core %0d line %h data beats corrupt", c, addr));
+      end else if (!no_check.exists(addr) && v0 != gold_value(addr)) begin
+        fail($sformatf("core %0d line %h got %h expected %h", c, addr, v0, gold_value(addr)));
+      end
+      l1_data[c][addr] = v0;
+    end else if (upg_lost[c].exists(addr) && upg_lost[c][addr]) begin
+      fail($sformatf("core %0d GrantM after its copy of %h was invalidated", c, addr));
+    end else if (state_of(c, addr) != L_S) begin
+      fail($sformatf("core %0d GrantM without a shared copy of %h", c, addr));
+    end
+    upg_lost[c][addr] = 0;
+    case (hdr.op)
+      RSPDN_DATA_S: l1_state[c][addr] = L_S;
+      RSPDN_DATA_E: l1_state[c][addr] = L_E;
+      default: l1_state[c][addr] = L_M;
+    endcase
+    if (txn_op[c][t] != REQ_READ_SHARED) begin
+      if (hdr.op != RSPDN_DATA_M && hdr.op != RSPDN_GRANT_M) begin
+        fail($sformatf("core %0d store request got op %0d", c, hdr.op));
+      end
+      store(c, addr);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Drive the bank inputs between clock edges
+
+  always @(negedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      adm_valid[c] = init_done && core_q[c].size() != 0;
+      adm_msg[c]   = (core_q[c].size() != 0) ? core_q[c][0] : '0;
+    end
+    putm_valid = putm_q.size() != 0;
+    putm_entry = putm_valid ? putm_q[0].entry : '0;
+    putm_beat  = 1'(putm_beat_n);
+    putm_data  = putm_valid ? make_beat(putm_q[0].addr, putm_q[0].value, putm_beat_n) : '0;
+    rspup_valid = rspup_q.size() != 0;
+    rspup       = '0;
+    rspup_core  = '0;
+    rspup_beat  = 1'(rspup_beat_n);
+    if (rspup_valid) begin
+      rspup_core    = rspup_q[0].core;
+      rspup.op      = rspup_q[0].op;
+      rspup.l2_txn  = rspup_q[0].txn;
+      rspup.data    = make_beat(rspup_q[0].addr, rspup_q[0].value, rspup_beat_n);
+    end
+    fill_valid = fill_q.size() != 0 && fill_q[0].due <= cyc;
+    fill_entry = (fill_q.size() != 0) ? fill_q[0].entry : '0;
+    fill_beat  = 1'(fill_beat_n);
+    fill_data  = (fill_q.size() != 0) ?
+        make_beat(fill_q[0].addr, fill_q[0].value, fill_beat_n) : '0;
+    fill_err   = (fill_q.size() != 0) ? fill_q[0].err : 1'b0;
+  end
+
+  // Response slots and writeback slots as the egress and memory see them
+  always @(negedge clk) begin
+    int used;
+    int per_core[NUM_CORES];
+    used = 0;
+    rsp_slot_id = '0;
+    for (int c = 0; c < NUM_CORES; c++) per_core[c] = 0;
+    for (int s = RSP_BUF_LINES - 1; s >= 0; s--) begin
+      if (slot_busy[s]) begin
+        used++;
+        per_core[slot_core[s]]++;
+      end else begin
+        rsp_slot_id = RSP_SLOT_WIDTH'(s);
+      end
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      rsp_slot_avail[c] = used < RSP_BUF_LINES && per_core[c] < RSP_LINES_PER_CORE &&
+          slot_block == 0;
+    end
+    wb_slot_avail = 1'b0;
+    wb_slot_id    = '0;
+    for (int s = WB_BUF_LINES - 1; s >= 0; s--) begin
+      if (!wbs_busy[s]) begin
+        wb_slot_avail = 1'b1;
+        wb_slot_id    = WB_SLOT_WIDTH'(s);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    fwd_ready    <= fwd_block == 0;
+    nodata_ready <= nodata_block == 0;
+  end
+
+  // ---------------------------------------------------------------------
+  // One clock of the environment
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cyc <= 0;
+    end else begin
+      cyc <= cyc + 1;
+
+      // Admission
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (adm_valid[c] && present_cyc[c] < 0) begin
+          present_cyc[c] = cyc;
+        end
+        if (adm_valid[c] && adm_grant[c]) begin
+          if (core_q[c][0].op == OP_PUTM) begin
+            putm_q.push_back('{adm_entry, core_val_q[c][0], core_q[c][0].addr});
+          end else if (core_q[c][0].op != OP_EVICT) begin
+            txn_start[c][core_q[c][0].txn] = present_cyc[c];
+          end
+          void'(core_q[c].pop_front());
+          void'(core_val_q[c].pop_front());
+          present_cyc[c] = -1;
+          last_activity = cyc;
+        end
+      end
+
+      // PutM data
+      if (putm_valid && putm_ready) begin
+        if (putm_beat_n == 1) begin
+          putm_beat_n = 0;
+          void'(putm_q.pop_front());
+        end else begin
+          putm_beat_n = 1;
+        end
+      end
+
+      // Responses up
+      if (rspup_valid && rspup_ready) begin
+        if ((rspup_q[0].op == RSPUP_SNP_RESP_DATA_I || rspup_q[0].op == RSPUP_SNP_RESP_DATA_S) &&
+            rspup_beat_n == 0) begin
+          rspup_beat_n = 1;
+        end else begin
+          rspup_beat_n = 0;
+          void'(rspup_q.pop_front());
+        end
+      end
+
+      // Snoops
+      if (fwd_valid && fwd_ready) begin
+        take_snoop(int'(fwd_core), fwd);
+      end
+
+      // Responses without data
+      if (nodata_valid && nodata_ready) begin
+        take_grant(int'(nodata_core), nodata_hdr, 0, '0, '0);
+      end
+
+      // Response slots fill and drain
+      for (int s = 0; s < RSP_BUF_LINES; s++) begin
+        if (slot_busy[s] && slot_beats[s] == 2) begin
+          take_grant(int'(slot_core[s]), slot_hdr[s] | rspdn_hdr_t'(slot_err[s]), 1,
+                     slot_data[s][0], slot_data[s][1]);
+          slot_busy[s] = 0;
+        end
+      end
+      if (rsp_slot_alloc) begin
+        if (slot_busy[rsp_slot_id] || !rsp_slot_avail[rsp_slot_core]) begin
+          fail("response slot taken while unavailable");
+        end
+        slot_busy[rsp_slot_id]  = 1;
+        slot_core[rsp_slot_id]  = rsp_slot_core;
+        slot_hdr[rsp_slot_id]   = rsp_slot_hdr;
+        slot_beats[rsp_slot_id] = 0;
+        slot_err[rsp_slot_id]   = rsp_slot_hdr.err;
+      end
+      if (rsp_wr_valid) begin
+        if (!slot_busy[rsp_wr_slot]) fail("response beat into a free slot");
+        slot_data[rsp_wr_slot][rsp_wr_beat] = rsp_wr_data;
+        slot_err[rsp_wr_slot] |= rsp_wr_err;
+        slot_beats[rsp_wr_slot]++;
+        if (rsp_wr_beat == 1'b0) begin
+          int c;
+          int t;
+          c = int'(slot_core[rsp_wr_slot]);
+          t = int'(slot_hdr[rsp_wr_slot].txn);
+          // The first beat leaves the egress one cycle after this write
+          hit_latency = cyc + 1 - (txn_start[c][t] - 1);
+        end
+      end
+
+      // Memory reads and refills
+      if (rd_valid) begin
+        fill_q.push_back('{cyc + MEM_LATENCY, rd_entry, rd_addr, fill_err_next, mem_value(rd_addr)});
+        fill_err_next = 0;
+      end
+      if (fill_valid && fill_ready) begin
+        if (fill_beat_n == 1) begin
+          fill_beat_n = 0;
+          void'(fill_q.pop_front());
+        end else begin
+          fill_beat_n = 1;
+        end
+      end
+
+      // Writeback buffer
+      if (wb_slot_alloc) begin
+        if (wbs_busy[wb_slot_id]) fail("writeback slot taken twice");
+        wbs_busy[wb_slot_id]  = 1;
+        wbs_beats[wb_slot_id] = 0;
+      end
+      if (wbd_valid) begin
+        if (!wbs_busy[wbd_slot]) fail("writeback beat into a free slot");
+        wbs_data[wbd_slot][wbd_beat] = wbd_data;
+        wbs_beats[wbd_slot]++;
+      end
+      if (wb_commit_valid) begin
+        if (!wbs_busy[wb_commit_slot]) fail("commit of a free writeback slot");
+        if (!wb_commit_drop) begin
+          longint unsigned v0, v1;
+          bit ok0, ok1;
+          if (wbs_beats[wb_commit_slot] < 2) fail("writeback committed before its data");
+          v0 = beat_value(wb_commit_addr, wbs_data[wb_commit_slot][0], 0, ok0);
+          v1 = beat_value(wb_commit_addr, wbs_data[wb_commit_slot][1], 1, ok1);
+          if (!ok0 || !ok1 || v0 != v1) begin
+            fail($sformatf("writeback of %h corrupt", wb_commit_addr));
+          end else if (!no_check.exists(wb_commit_addr) && v0 != gold_value(wb_commit_addr)) begin
+            fail($sformatf("writeback of %h has %h, latest is %h", wb_commit_addr, v0,
+                           gold_value(wb_commit_addr)));
+          end
+          memory[wb_commit_addr] = v0;
+        end
+        wbs_busy[wb_commit_slot] = 0;
+      end
+
+      // Error events
+      if (err_valid) begin
+        if (err_events.exists(err.kind)) err_events[err.kind]++;
+        else err_events[err.kind] = 1;
+        $display("[%0d] error event %s addr %h info %h", cyc, err.kind.name(), err.addr, err.info);
+      end
+
+      if (slot_block > 0) slot_block--;
+      if (fwd_block > 0) fwd_block--;
+      if (nodata_block > 0) nodata_block--;
+    end
+  end
+
+  // Trace pass results
+  bit trace;
+  initial trace = $test$plusargs("TRACE");
+
+  always @(posedge clk) begin
+    if (trace && rst_n && u_dut.u_pipe.s6_valid_r) begin
+      $display("[%0d] pass e%0d %s %s %h -> %s %s claim %0d way %0d set %0d busy %h", cyc,
+               u_dut.u_pipe.s6_res_r.entry, u_dut.u_pipe.s6_op_r.pass.name(),
+               u_dut.u_pipe.s6_op_r.op.name(), u_dut.u_pipe.s6_op_r.addr,
+               u_dut.u_pipe.s6_res_r.kind.name(), u_dut.u_pipe.s6_res_r.next.name(),
+               u_dut.u_pipe.s6_res_r.claim, u_dut.u_pipe.s6_res_r.way,
+               u_dut.u_pipe.s6_res_r.set, u_dut.u_pipe.s5_busy_r);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trace && rst_n && u_dut.u_tracker.steal_found) begin
+      $display("[%0d] steal e%0d by e%0d line %h phase %0d fu %0d", cyc, u_dut.u_tracker.steal_head,
+               u_dut.u_tracker.i_res.entry, u_dut.u_tracker.vic_reg_addr,
+               u_dut.u_tracker.phase_r[u_dut.u_tracker.steal_head],
+               u_dut.u_tracker.fu_pend_r[u_dut.u_tracker.steal_head]);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (trace && rst_n && u_dut.u_tracker.hand_found) begin
+      $display("[%0d] hand e%0d (%h succ %0d/%0d) to e%0d (succ %0d/%0d)", cyc,
+               u_dut.u_tracker.free_pick, u_dut.u_tracker.addr_r[u_dut.u_tracker.free_pick],
+               u_dut.u_tracker.req_succ_v_r[u_dut.u_tracker.free_pick],
+               u_dut.u_tracker.req_succ_r[u_dut.u_tracker.free_pick],
+               u_dut.u_tracker.hand_holder,
+               u_dut.u_tracker.vic_succ_v_r[u_dut.u_tracker.hand_holder],
+               u_dut.u_tracker.vic_succ_r[u_dut.u_tracker.hand_holder]);
+    end
+    if (trace && rst_n && u_dut.u_tracker.cam_valid) begin
+      $display("[%0d] cam e%0d %h link %0d vic %0d tail e%0d head %0d tovic %0d", cyc,
+               u_dut.u_tracker.cam_entry, u_dut.u_tracker.cam_line, u_dut.u_tracker.cam_link,
+               u_dut.u_tracker.tail_vic, u_dut.u_tracker.tail, u_dut.u_tracker.cam_head,
+               u_dut.u_tracker.cam_to_victim);
+    end
+  end
+
+  // Single writer or many readers across the L1 models
+  always @(negedge clk) begin
+    if (rst_n && init_done) begin
+      line_addr_t seen[$];
+      seen.delete();
+      for (int c = 0; c < NUM_CORES; c++) begin
+        l1_e states[line_addr_t];
+        states = l1_state[c];
+        foreach (states[a]) begin
+          if (states[a] != L_I) seen.push_back(a);
+        end
+      end
+      foreach (seen[i]) begin
+        int writers;
+        int readers;
+        writers = 0;
+        readers = 0;
+        for (int c = 0; c < NUM_CORES; c++) begin
+          case (state_of(c, seen[i]))
+            L_E, L_M: writers++;
+            L_S: readers++;
+            default: ;
+          endcase
+        end
+        if (writers > 1 || (writers == 1 && readers > 0)) begin
+          fail($sformatf("line %h has %0d writers and %0d readers", seen[i], writers, readers));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Directory as stored in the arrays
+
+  function automatic way_state_t dir_state(int set, int way);
+    return u_dut.u_pipe.u_state_ram.g_flop.mem[set][way*STATE_WIDTH+:STATE_WIDTH];
+  endfunction
+
+  function automatic sharers_t dir_sharers(int set, int way);
+    return u_dut.u_pipe.u_sharer_ram.g_flop.mem[set][way*NUM_CORES+:NUM_CORES];
+  endfunction
+
+  function automatic logic [TAG_WIDTH-1:0] dir_tag(int set, int way);
+    return u_dut.u_pipe.u_tag_ram.g_flop.mem[set][way*WAY_TAG_WIDTH+:TAG_WIDTH];
+  endfunction
+
+  function automatic int find_way(line_addr_t addr);
+    int set;
+    set = int'(addr[2+:SET_BITS]);
+    for (int w = 0; w < WAYS; w++) begin
+      if (dir_state(set, w).valid && dir_tag(set, w) == addr[LINE_ADDR_WIDTH-1-:TAG_WIDTH]) begin
+        return w;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Flip tag bits of a way in the tag RAM model
+  task automatic inject_tag_error(line_addr_t addr, int bits);
+    int set;
+    int way;
+    set = int'(addr[2+:SET_BITS]);
+    way = find_way(addr);
+    if (way < 0) begin
+      fail($sformatf("no way holds %h for error injection", addr));
+      return;
+    end
+    for (int b = 0; b < bits; b++) begin
+      u_dut.u_pipe.u_tag_ram.g_flop.mem[set][way*WAY_TAG_WIDTH+3+b*5] =
+          !u_dut.u_pipe.u_tag_ram.g_flop.mem[set][way*WAY_TAG_WIDTH+3+b*5];
+    end
+    $display("[%0d] injected %0d-bit tag error at set %0d way %0d (%h)", cyc, bits, set, way, addr);
+  endtask
+
+  // Compare the directory with the L1 models once the bank is idle
+  task automatic check_directory();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      l1_e states[line_addr_t];
+      states = l1_state[c];
+      foreach (states[a]) begin
+        int way;
+        int set;
+        if (l1_state[c][a] == L_I || no_check.exists(a)) continue;
+        way = find_way(a);
+        set = int'(a[2+:SET_BITS]);
+        if (way < 0) begin
+          fail($sformatf("core %0d holds %h, absent from the bank", c, a));
+          continue;
+        end
+        if (!dir_sharers(set, way)[c]) begin
+          fail($sformatf("core %0d holds %h, not listed", c, a));
+        end
+        if ((l1_state[c][a] == L_M || l1_state[c][a] == L_E) &&
+            (dir_state(set, way).dir != DIR_X || dir_sharers(set, way) != sharers_t'(1 << c))) begin
+          fail($sformatf("core %0d owns %h, directory state %0d sharers %b", c, a,
+                         dir_state(set, way).dir, dir_sharers(set, way)));
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Test steps
+
+  task automatic reset_env();
+    rst_n = 1'b0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      l1_state[c].delete();
+      l1_data[c].delete();
+      pend[c].delete();
+      putm_pend[c].delete();
+      upg_lost[c].delete();
+      core_q[c].delete();
+      core_val_q[c].delete();
+      present_cyc[c] = -1;
+      for (int t = 0; t < 16; t++) txn_busy[c][t] = 0;
+      core_part[c] = '0;
+    end
+    memory.delete();
+    gold.delete();
+    no_check.delete();
+    putm_q.delete();
+    rspup_q.delete();
+    fill_q.delete();
+    putm_beat_n  = 0;
+    rspup_beat_n = 0;
+    fill_beat_n  = 0;
+    for (int s = 0; s < RSP_BUF_LINES; s++) slot_busy[s] = 0;
+    for (int s = 0; s < WB_BUF_LINES; s++) wbs_busy[s] = 0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      way_mask[p]   = '1;
+      slot_quota[p] = QUOTA_WIDTH'(16);
+    end
+    tok_avail       = '1;
+    trk_timeout     = '0;
+    adm_maint_valid = 1'b0;
+    adm_maint       = '0;
+    slot_block      = 0;
+    fwd_block       = 0;
+    nodata_block    = 0;
+    fill_err_next   = 0;
+    err_events.delete();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (!init_done) @(posedge clk);
+    $display("[%0d] %s: initialization done", cyc, test_name);
+  endtask
+
+  function automatic bit idle();
+    if (putm_q.size() != 0 || rspup_q.size() != 0 || fill_q.size() != 0) return 0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (core_q[c].size() != 0) return 0;
+      for (int t = 0; t < 16; t++) if (txn_busy[c][t]) return 0;
+    end
+    for (int s = 0; s < RSP_BUF_LINES; s++) if (slot_busy[s]) return 0;
+    if (u_dut.u_tracker.valid_r != '0) return 0;
+    return 1;
+  endfunction
+
+  task automatic wait_idle();
+    int start;
+    start = cyc;
+    last_activity = cyc;
+    while (!idle()) begin
+      @(posedge clk);
+      if (cyc - last_activity > WATCHDOG) begin
+        fail("watchdog: no progress");
+        $display("tracker valid %h putm_q %0d rspup_q %0d fill_q %0d", u_dut.u_tracker.valid_r,
+                 putm_q.size(), rspup_q.size(), fill_q.size());
+        for (int c = 0; c < NUM_CORES; c++) begin
+          for (int t = 0; t < 16; t++) begin
+            if (txn_busy[c][t]) $display("core %0d txn %0d busy line %h putm %0d", c, t,
+                                         txn_addr[c][t], txn_putm[c][t]);
+          end
+          if (core_q[c].size() != 0) $display("core %0d queue %0d", c, core_q[c].size());
+        end
+        $fatal(1, "%s: hung", test_name);
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic req(int c, req_op_e op, line_addr_t addr);
+    if (!send_req(c, op, addr)) fail("no free transaction id");
+  endtask
+
+  task automatic load(int c, line_addr_t addr);
+    req(c, REQ_READ_SHARED, addr);
+  endtask
+
+  task automatic expect_grant(int c, rspdn_op_e op);
+    if (last_grant_op[c] != int'(op)) begin
+      fail($sformatf("core %0d expected %s, got %0d", c, op.name(), last_grant_op[c]));
+    end
+  endtask
+
+  task automatic expect_state(int c, line_addr_t addr, l1_e st);
+    if (state_of(c, addr) != st) begin
+      fail($sformatf("core %0d line %h in %s, expected %s", c, addr, state_of(c, addr).name(),
+                     st.name()));
+    end
+  endtask
+
+  task automatic finish_test();
+    wait_idle();
+    check_directory();
+    $display("[%0d] %s: done, %0d grants, %0d snoops, %0d errors so far", cyc, test_name,
+             grants, snoops_seen, errors);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Directed tests
+
+  task automatic t_read_miss_hit();
+    line_addr_t a;
+    test_name = "read_miss_hit";
+    reset_env();
+    a = line(1, 5);
+    load(0, a);
+    wait_idle();
+    expect_grant(0, RSPDN_DATA_E);
+    expect_state(0, a, L_E);
+    $display("[%0d] %s: miss latency %0d cycles", cyc, test_name, hit_latency);
+    send_req(0, REQ_EVICT, a);
+    wait_idle();
+    load(1, a);
+    wait_idle();
+    expect_grant(1, RSPDN_DATA_E);
+    $display("[%0d] %s: unloaded hit latency %0d cycles (limit 14)", cyc, test_name, hit_latency);
+    if (hit_latency > 14) fail($sformatf("hit latency %0d over 14", hit_latency));
+    load(2, a);
+    wait_idle();
+    expect_grant(2, RSPDN_DATA_S);
+    expect_state(1, a, L_S);
+    expect_state(2, a, L_S);
+    finish_test();
+  endtask
+
+  task automatic t_read_unique_sharers();
+    line_addr_t a;
+    int snoops_before;
+    test_name = "read_unique_sharers";
+    reset_env();
+    a = line(2, 9);
+    load(0, a);
+    wait_idle();
+    load(1, a);
+    load(2, a);
+    wait_idle();
+    snoops_before = snoops_seen;
+    req(3, REQ_READ_UNIQUE, a);
+    wait_idle();
+    expect_grant(3, RSPDN_DATA_M);
+    if (snoops_seen - snoops_before != 3) fail($sformatf("%0d SnpInv, expected 3", snoops_seen - snoops_before));
+    for (int c = 0; c < 3; c++) expect_state(c, a, L_I);
+    expect_state(3, a, L_M);
+    load(0, a);
+    wait_idle();
+    expect_grant(0, RSPDN_DATA_S);
+    finish_test();
+  endtask
+
+  task automatic t_upgrade();
+    line_addr_t a;
+    test_name = "upgrade";
+    reset_env();
+    a = line(0, 3);
+    load(0, a);
+    load(1, a);
+    wait_idle();
+    req(1, REQ_UPGRADE, a);
+    wait_idle();
+    expect_grant(1, RSPDN_GRANT_M);
+    expect_state(1, a, L_M);
+    expect_state(0, a, L_I);
+    finish_test();
+  endtask
+
+  task automatic t_two_upgrades();
+    line_addr_t a;
+    test_name = "two_upgrades";
+    reset_env();
+    a = line(3, 4);
+    load(0, a);
+    load(1, a);
+    wait_idle();
+    req(0, REQ_UPGRADE, a);
+    req(1, REQ_UPGRADE, a);
+    wait_idle();
+    if (!((last_grant_op[0] == RSPDN_GRANT_M && last_grant_op[1] == RSPDN_DATA_M) ||
+          (last_grant_op[1] == RSPDN_GRANT_M && last_grant_op[0] == RSPDN_DATA_M))) begin
+      fail($sformatf("grants %0d and %0d", last_grant_op[0], last_grant_op[1]));
+    end
+    finish_test();
+  endtask
+
+  task automatic t_putm_cross_snoop();
+    line_addr_t a;
+    test_name = "putm_cross_snoop";
+    reset_env();
+    a = line(1, 7);
+    req(0, REQ_READ_UNIQUE, a);
+    wait_idle();
+    // Hold the snoop until the PutM is on its way
+    fwd_block = 6;
+    req(1, REQ_READ_UNIQUE, a);
+    repeat (2) @(posedge clk);
+    send_putm(0, a);
+    wait_idle();
+    expect_grant(1, RSPDN_DATA_M);
+    expect_state(1, a, L_M);
+    finish_test();
+  endtask
+
+  task automatic t_evict_cross_snoop();
+    line_addr_t a;
+    test_name = "evict_cross_snoop";
+    reset_env();
+    a = line(2, 11);
+    load(0, a);
+    load(1, a);
+    wait_idle();
+    fwd_block = 6;
+    req(2, REQ_READ_UNIQUE, a);
+    repeat (2) @(posedge clk);
+    send_req(0, REQ_EVICT, a);
+    wait_idle();
+    expect_grant(2, RSPDN_DATA_M);
+    load(0, a);
+    wait_idle();
+    expect_grant(0, RSPDN_DATA_S);
+    finish_test();
+  endtask
+
+  // Fill a set so the next miss in a two-way partition evicts
+  task automatic t_victims();
+    line_addr_t a0, a1, a2, a3;
+    int snoops_before;
+    test_name = "victims";
+    reset_env();
+    way_mask[0] = 16'h0003;
+    a0 = line(1, 20);
+    a1 = line(1, 21);
+    a2 = line(1, 22);
+    a3 = line(1, 23);
+    req(0, REQ_READ_UNIQUE, a0);
+    load(1, a1);
+    load(2, a1);
+    wait_idle();
+    // Dirty victim with its owner in M, and shared victims: recalls
+    snoops_before = snoops_seen;
+    load(3, a2);
+    wait_idle();
+    load(3, a3);
+    wait_idle();
+    if (snoops_seen == snoops_before) fail("no recall snoops");
+    for (int c = 0; c < 3; c++) begin
+      expect_state(c, a0, L_I);
+      expect_state(c, a1, L_I);
+    end
+    // Dirty victim with no L1 copy
+    req(4, REQ_READ_UNIQUE, a0);
+    wait_idle();
+    send_putm(4, a0);
+    wait_idle();
+    load(5, a1);
+    wait_idle();
+    load(5, a2);
+    wait_idle();
+    load(6, a0);
+    wait_idle();
+    expect_grant(6, RSPDN_DATA_E);
+    finish_test();
+  endtask
+
+  // A recall reaching a line whose owner has an Upgrade pending
+  task automatic t_recall_upgrade();
+    line_addr_t a0, a1, a2;
+    test_name = "recall_upgrade";
+    reset_env();
+    way_mask[0] = 16'h0003;
+    a0 = line(2, 30);
+    a1 = line(2, 31);
+    a2 = line(2, 32);
+    load(0, a0);
+    load(1, a0);
+    wait_idle();
+    load(2, a1);
+    wait_idle();
+    // The miss on a2 recalls a0 while core 0 upgrades it
+    load(3, a2);
+    @(posedge clk);
+    req(0, REQ_UPGRADE, a0);
+    wait_idle();
+    expect_grant(0, RSPDN_DATA_M);
+    expect_state(0, a0, L_M);
+    finish_test();
+  endtask
+
+  // Design review 1 and the second review's first case
+  task automatic t_hit_on_victim();
+    line_addr_t a0, a1, a2;
+    test_name = "hit_on_victim";
+    reset_env();
+    way_mask[0] = 16'h0003;
+    for (int round = 0; round < 6; round++) begin
+      a0 = line(3, 40 + 3 * round);
+      a1 = line(3, 41 + 3 * round);
+      a2 = line(3, 42 + 3 * round);
+      load(0, a0);
+      wait_idle();
+      send_req(0, REQ_EVICT, a0);
+      load(1, a1);
+      wait_idle();
+      send_req(1, REQ_EVICT, a1);
+      wait_idle();
+      // Miss on a2 and hits on a0 and a1 issued in consecutive cycles
+      load(2, a2);
+      load(3, a0);
+      load(4, a1);
+      wait_idle();
+      check_directory();
+      for (int c = 2; c < 5; c++) begin
+        l1_e states[line_addr_t];
+        states = l1_state[c];
+        foreach (states[a]) begin
+          if (states[a] == L_E || states[a] == L_S) void'(send_req(c, REQ_EVICT, a));
+        end
+      end
+      wait_idle();
+    end
+    // Two misses to one set back to back
+    load(5, line(3, 90));
+    load(6, line(3, 91));
+    load(7, line(3, 92));
+    finish_test();
+  endtask
+
+  // Requests to the request line and the victim line of one miss
+  task automatic t_chains();
+    line_addr_t a0, a1, a2;
+    test_name = "chains";
+    reset_env();
+    way_mask[0] = 16'h0001;
+    a0 = line(0, 50);
+    a1 = line(0, 51);
+    load(0, a0);
+    wait_idle();
+    load(1, a1);
+    @(posedge clk);
+    load(2, a0);
+    load(3, a1);
+    @(posedge clk);
+    load(4, a0);
+    load(5, a1);
+    wait_idle();
+    // A request in the cycle its blocker frees
+    a2 = line(0, 52);
+    for (int d = 0; d < 12; d++) begin
+      load(6, a2);
+      repeat (d) @(posedge clk);
+      load(7, a2);
+      wait_idle();
+      for (int c = 6; c < 8; c++) begin
+        if (state_of(c, a2) != L_I) void'(send_req(c, REQ_EVICT, a2));
+      end
+      wait_idle();
+    end
+    finish_test();
+  endtask
+
+  // A set full of busy ways
+  task automatic t_set_full();
+    test_name = "set_full";
+    reset_env();
+    way_mask[0] = 16'h0003;
+    slot_block = 200;
+    for (int c = 0; c < 6; c++) load(c, line(1, 60 + c));
+    wait_idle();
+    finish_test();
+  endtask
+
+  // Double-bit tag errors
+  task automatic t_tag_errors();
+    line_addr_t a0, a1, a2, a3;
+    int fatal;
+    test_name = "tag_errors";
+    reset_env();
+    a0 = line(2, 70);
+    a1 = line(2, 71);
+    a2 = line(2, 72);
+    a3 = line(2, 73);
+    // Single-bit error is corrected
+    load(0, a0);
+    wait_idle();
+    send_req(0, REQ_EVICT, a0);
+    wait_idle();
+    inject_tag_error(a0, 1);
+    load(1, a0);
+    wait_idle();
+    expect_grant(1, RSPDN_DATA_E);
+    send_req(1, REQ_EVICT, a0);
+    wait_idle();
+    // Clean way with no L1 copy: invalidated, later refilled
+    inject_tag_error(a0, 2);
+    load(2, a1);
+    wait_idle();
+    load(2, a0);
+    wait_idle();
+    expect_grant(2, RSPDN_DATA_E);
+    if (last_grant_err[2] != 0) fail("clean invalidated way gave an error grant");
+    // Dirty way owned by a core: retired, misses get error grants
+    req(3, REQ_READ_UNIQUE, a2);
+    wait_idle();
+    no_check[a2] = 1;
+    inject_tag_error(a2, 2);
+    load(4, a3);
+    wait_idle();
+    if (last_grant_err[4] != 1) fail("miss in a set with a retired way got no error grant");
+    expect_state(4, a3, L_I);
+    send_putm(3, a2);
+    wait_idle();
+    fatal = err_events.exists(ERR_TAG_FATAL) ? err_events[ERR_TAG_FATAL] : 0;
+    if (fatal < 2) fail($sformatf("%0d fatal tag errors logged", fatal));
+    if (!err_events.exists(ERR_TAG_CORR)) fail("corrected tag error not logged");
+    finish_test();
+  endtask
+
+  // Memory read error: error grant, nothing installed
+  task automatic t_mem_error();
+    line_addr_t a;
+    test_name = "mem_error";
+    reset_env();
+    a = line(0, 80);
+    fill_err_next = 1;
+    load(0, a);
+    wait_idle();
+    if (last_grant_err[0] != 1) fail("memory read error gave a clean grant");
+    if (find_way(a) >= 0) fail("line installed after a memory read error");
+    load(0, a);
+    wait_idle();
+    expect_grant(0, RSPDN_DATA_E);
+    finish_test();
+  endtask
+
+  // Random mix on a few lines
+  task automatic t_random(int seed, int ops, int lines);
+    int done;
+    int rng;
+    test_name = $sformatf("random_%0d", seed);
+    reset_env();
+    rng = seed;
+    done = 0;
+    while (done < ops) begin
+      @(posedge clk);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        line_addr_t a;
+        int r;
+        r = $urandom(rng) % 100;
+        rng = rng * 1103515245 + 12345;
+        if (core_q[c].size() > 2 || r > 30) continue;
+        a = line(($urandom(rng) >> 3) % SETS, 100 + ($urandom(rng) >> 5) % lines);
+        rng = rng + c * 7 + 1;
+        if ((pend[c].exists(a) && pend[c][a]) || (putm_pend[c].exists(a) && putm_pend[c][a])) begin
+          continue;
+        end
+        done++;
+        case (state_of(c, a))
+          L_I: begin
+            if (r % 3 == 0) void'(send_req(c, REQ_READ_UNIQUE, a));
+            else void'(send_req(c, REQ_READ_SHARED, a));
+          end
+          L_S: begin
+            if (l1_data[c][a] != gold_value(a)) fail($sformatf("core %0d stale S copy of %h", c, a));
+            if (r % 3 == 0) void'(send_req(c, REQ_UPGRADE, a));
+            else if (r % 3 == 1) void'(send_req(c, REQ_EVICT, a));
+          end
+          L_E: begin
+            if (r % 2 == 0) begin
+              l1_state[c][a] = L_M;
+              store(c, a);
+            end else begin
+              void'(send_req(c, REQ_EVICT, a));
+            end
+          end
+          default: begin
+            if (r % 2 == 0) store(c, a);
+            else send_putm(c, a);
+          end
+        endcase
+      end
+      if ($urandom(rng) % 16 == 0) slot_block = 3;
+      if ($urandom(rng) % 16 == 1) fwd_block = 2;
+      if ($urandom(rng) % 16 == 2) nodata_block = 2;
+    end
+    finish_test();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Run
+
+  initial begin
+    string which;
+    rst_n = 1'b0;
+    errors = 0;
+    grants = 0;
+    snoops_seen = 0;
+    value_seq = 0;
+    test_name = "reset";
+    if (!$value$plusargs("TEST=%s", which)) which = "all";
+    $display("bank testbench, SETS=%0d, test %s", SETS, which);
+    if (which == "all" || which == "read_miss_hit") t_read_miss_hit();
+    if (which == "all" || which == "read_unique_sharers") t_read_unique_sharers();
+    if (which == "all" || which == "upgrade") t_upgrade();
+    if (which == "all" || which == "two_upgrades") t_two_upgrades();
+    if (which == "all" || which == "putm_cross_snoop") t_putm_cross_snoop();
+    if (which == "all" || which == "evict_cross_snoop") t_evict_cross_snoop();
+    if (which == "all" || which == "victims") t_victims();
+    if (which == "all" || which == "recall_upgrade") t_recall_upgrade();
+    if (which == "all" || which == "hit_on_victim") t_hit_on_victim();
+    if (which == "all" || which == "chains") t_chains();
+    if (which == "all" || which == "set_full") t_set_full();
+    if (which == "all" || which == "tag_errors") t_tag_errors();
+    if (which == "all" || which == "mem_error") t_mem_error();
+    if (which == "seed") begin
+      int seed;
+      if (!$value$plusargs("RSEED=%d", seed)) seed = 4;
+      t_random(seed, 4000, 4 + seed % 40);
+    end
+    if (which == "all" || which == "random") begin
+      t_random(1, 3000, 6);
+      t_random(2, 3000, 24);
+      t_random(3, 3000, 64);
+      t_random(19, 4000, 23);
+    end
+    if (errors == 0) $display("PASS: bank tests (%s), %0d grants", which, grants);
+    else $display("FAIL: bank tests (%s), %0d errors", which, errors);
+    $finish;
+  end
+
+  // Global cycle limit
+  initial begin
+    #20000000;
+    $fatal(1, "global cycle limit reached");
+  end
+
+endmodule

@@ -1,0 +1,10 @@
+rtl/bank/gw_bank_pkg.sv
+rtl/bank/gw_data_ecc.sv
+rtl/bank/gw_data_array.sv
+rtl/bank/gw_tag_ecc.sv
+rtl/bank/gw_repl.sv
+rtl/bank/gw_protocol.sv
+rtl/bank/gw_tracker.sv
+rtl/bank/gw_bank_pipe.sv
+rtl/bank/gw_bank_errors.sv
+rtl/bank/gw_bank.sv

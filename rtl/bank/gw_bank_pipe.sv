@@ -1,0 +1,826 @@
+// Bank lookup pipeline
+
+module gw_bank_pipe
+  import gw_pkg::*;
+  import gw_bank_pkg::*;
+#(
+    parameter int SETS = DEFAULT_SETS,
+    parameter int BANK_ID = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    output logic o_init_done,
+
+    input way_mask_t [NUM_PARTS-1:0] i_way_mask,
+
+    // Issue from the tracker
+    input  logic   i_issue_valid,
+    input  issue_t i_issue,
+    output logic   o_issue_take,
+
+    // Busy ways of the set in the second stage
+    output logic      [MAX_SET_BITS-1:0] o_busy_set,
+    output trk_id_t                      o_busy_entry,
+    input  way_mask_t                    i_busy_mask,
+    input  logic                         i_release_valid,
+    input  logic      [MAX_SET_BITS-1:0] i_release_set,
+
+    // Pass results to the tracker, and heads that must give up their line
+    output logic                      o_res_valid,
+    output result_t                   o_res,
+    input  logic    [TRK_ENTRIES-1:0] i_stolen,
+
+    // Data commands
+    output logic                           o_cmd_valid,
+    output data_cmd_t                      o_cmd,
+    input  logic      [CMD_FREE_WIDTH-1:0] i_cmd_free,
+
+    // Memory tokens
+    input  logic  [NUM_PARTS-1:0] i_tok_avail,
+    output logic                  o_tok_spend,
+    output part_t                 o_tok_part,
+
+    // Response slots
+    input  logic       [     NUM_CORES-1:0] i_rsp_slot_avail,
+    input  logic       [RSP_SLOT_WIDTH-1:0] i_rsp_slot_id,
+    output logic                            o_rsp_slot_alloc,
+    output logic       [ CORE_ID_WIDTH-1:0] o_rsp_slot_core,
+    output rspdn_hdr_t                      o_rsp_slot_hdr,
+
+    // Writeback slots
+    input  logic                     i_wb_slot_avail,
+    input  logic [WB_SLOT_WIDTH-1:0] i_wb_slot_id,
+    output logic                     o_wb_slot_alloc,
+
+    // Refill reads
+    output logic       o_rd_valid,
+    output trk_id_t    o_rd_entry,
+    output line_addr_t o_rd_addr,
+    output part_t      o_rd_part,
+
+    // Events
+    output logic     o_err_valid,
+    output err_evt_t o_err,
+    output logic     o_occ_inc,
+    output part_t    o_occ_inc_part,
+    output logic     o_occ_dec,
+    output part_t    o_occ_dec_part,
+    output logic     o_miss,
+    output part_t    o_miss_part
+);
+
+  localparam int SET_BITS = $clog2(SETS);
+  localparam int TAG_WIDTH = LINE_ADDR_WIDTH - BANK_ID_WIDTH - SET_BITS;
+  localparam int TAG_DATA_WIDTH = TAG_WIDTH + PART_WIDTH;
+  localparam int TAG_CHECK_WIDTH = secded_check_bits(TAG_DATA_WIDTH);
+  localparam int WAY_TAG_WIDTH = TAG_DATA_WIDTH + TAG_CHECK_WIDTH;
+  localparam int NODES = WAYS - 1;
+  localparam int STATE_WIDTH = $bits(way_state_t);
+  localparam int STATE_ROW_WIDTH = WAYS * STATE_WIDTH + NODES;
+  localparam int SHARER_ROW_WIDTH = WAYS * NUM_CORES;
+
+  typedef logic [SET_BITS-1:0] set_t;
+  typedef logic [TAG_WIDTH-1:0] tag_t;
+  typedef logic [TAG_DATA_WIDTH-1:0] tag_data_t;
+  typedef logic [WAYS-1:0][WAY_TAG_WIDTH-1:0] tag_row_t;
+  typedef tag_data_t [WAYS-1:0] tags_t;
+  typedef way_state_t [WAYS-1:0] states_t;
+  typedef sharers_t [WAYS-1:0] sharer_row_t;
+  typedef logic [NODES-1:0] plru_t;
+
+  // Set row as carried through the stages
+  typedef struct packed {
+    tags_t       tags;
+    states_t     states;
+    plru_t       plru;
+    sharer_row_t sharers;
+  } row_t;
+
+  // Each field function reads only its own bits of the line address
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic set_t addr_set(line_addr_t addr);
+    return addr[BANK_ID_WIDTH+:SET_BITS];
+  endfunction
+
+  function automatic tag_t addr_tag(line_addr_t addr);
+    return addr[LINE_ADDR_WIDTH-1-:TAG_WIDTH];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [MAX_SET_BITS-1:0] wide_set(set_t set);
+    return MAX_SET_BITS'(set);
+  endfunction
+
+  function automatic logic [WAY_ID_WIDTH-1:0] way_index(way_mask_t mask);
+    logic [WAY_ID_WIDTH-1:0] idx;
+    idx = '0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (mask[w]) begin
+        idx = WAY_ID_WIDTH'(w);
+      end
+    end
+    return idx;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Initialization sweep and row writes
+
+  logic     init_done_r;
+  set_t     init_set_r;
+  logic     wr_valid;
+  set_t     wr_set;
+  row_t     wr_row;
+  tag_row_t wr_tag_row;
+  logic     wr_prev_valid_r;
+  set_t     wr_prev_set_r;
+  row_t     wr_prev_row_r;
+  tag_row_t wr_prev_tag_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r <= 1'b0;
+      init_set_r  <= '0;
+    end else if (!init_done_r) begin
+      init_set_r <= init_set_r + 1'b1;
+      if (init_set_r == set_t'(SETS - 1)) begin
+        init_done_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // ---------------------------------------------------------------------
+  // Stage registers
+
+  logic                          s2_valid_r;
+  issue_t                        s2_op_r;
+  logic                          s2_rel_r;
+
+  logic                          s3_valid_r;
+  issue_t                        s3_op_r;
+  logic                          s3_rel_r;
+  tag_row_t                      s3_tag_row_r;
+  row_t                          s3_row_r;
+  way_mask_t                     s3_busy_r;
+
+  logic                          s4_valid_r;
+  issue_t                        s4_op_r;
+  logic                          s4_rel_r;
+  row_t                          s4_row_r;
+  way_mask_t                     s4_single_r;
+  way_mask_t                     s4_double_r;
+  way_mask_t                     s4_busy_r;
+
+  logic                          s5_valid_r;
+  issue_t                        s5_op_r;
+  logic                          s5_rel_r;
+  row_t                          s5_row_r;
+  way_mask_t                     s5_busy_r;
+  logic                          s5_ahead_r;
+  action_t                       s5_act_r;
+  logic       [WAY_ID_WIDTH-1:0] s5_way_r;
+  way_mask_t                     s5_unusable_r;
+  way_mask_t                     s5_ded_inval_r;
+  way_mask_t                     s5_ded_retire_r;
+  logic                          s5_single_r;
+
+  logic                          s6_valid_r;
+  // The write stage uses a few fields of the operation and of its decision
+  // verilator lint_off UNUSEDSIGNAL
+  issue_t                        s6_op_r;
+  action_t                       s6_act_r;
+  // verilator lint_on UNUSEDSIGNAL
+  result_t                       s6_res_r;
+  row_t                          s6_row_r;
+  logic                          s6_upd_r;
+  logic       [WAY_ID_WIDTH-1:0] s6_upd_way_r;
+  way_state_t                    s6_upd_state_r;
+  sharers_t                      s6_upd_sharers_r;
+  logic                          s6_install_r;
+  logic                          s6_touch_r;
+  way_mask_t                     s6_ded_inval_r;
+  way_mask_t                     s6_ded_retire_r;
+  logic                          s6_single_r;
+  logic                          s6_occ_dec_r;
+  part_t                         s6_occ_dec_part_r;
+
+  logic                          s6_commit;
+  logic                          s6_claim;
+  way_mask_t                     s6_claim_mask;
+  set_t                          s6_set;
+
+  assign s6_commit     = s6_valid_r && s6_res_r.kind == RES_COMMIT;
+  assign s6_claim      = s6_commit && s6_res_r.claim;
+  assign s6_claim_mask = s6_claim ? way_mask_t'(1) << s6_res_r.way : '0;
+  assign s6_set        = addr_set(s6_op_r.addr);
+
+  // Replace a carried row when an older operation writes its set
+  function automatic row_t bypass(row_t row, set_t set);
+    return (wr_valid && wr_set == set) ? wr_row : row;
+  endfunction
+
+  // Merge the claim made in the cycle before by the operation ahead
+  function automatic way_mask_t merge_claim(way_mask_t busy, set_t set);
+    return (s6_claim && s6_set == set) ? busy | s6_claim_mask : busy;
+  endfunction
+
+  function automatic logic released(set_t set);
+    return i_release_valid && i_release_set == wide_set(set);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Stage 1: issue and array read
+
+  logic [2:0] in_flight;
+
+  assign in_flight = 3'(s2_valid_r) + 3'(s3_valid_r) + 3'(s4_valid_r) + 3'(s5_valid_r);
+
+  // Issue only while the data command queue can take every pass ahead
+  assign o_issue_take = i_issue_valid && init_done_r && (32'(i_cmd_free) > 32'(in_flight));
+
+  tag_row_t ram_tag_rd;
+  logic [STATE_ROW_WIDTH-1:0] ram_state_rd;
+  logic [SHARER_ROW_WIDTH-1:0] ram_sharer_rd;
+  logic [STATE_ROW_WIDTH-1:0] wr_state_data;
+  logic [SHARER_ROW_WIDTH-1:0] wr_sharer_data;
+  set_t rd_set;
+
+  assign rd_set         = addr_set(i_issue.addr);
+  assign wr_state_data  = {wr_row.plru, wr_row.states};
+  assign wr_sharer_data = wr_row.sharers;
+
+  gw_ram_2p #(
+      .DEPTH(SETS),
+      .WIDTH(WAYS * WAY_TAG_WIDTH)
+  ) u_tag_ram (
+      .i_clk    (i_clk),
+      .i_rd_en  (o_issue_take),
+      .i_rd_addr(rd_set),
+      .o_rd_data(ram_tag_rd),
+      .i_wr_en  (wr_valid),
+      .i_wr_addr(wr_set),
+      .i_wr_data(wr_tag_row)
+  );
+
+  gw_ram_2p #(
+      .DEPTH(SETS),
+      .WIDTH(STATE_ROW_WIDTH)
+  ) u_state_ram (
+      .i_clk    (i_clk),
+      .i_rd_en  (o_issue_take),
+      .i_rd_addr(rd_set),
+      .o_rd_data(ram_state_rd),
+      .i_wr_en  (wr_valid),
+      .i_wr_addr(wr_set),
+      .i_wr_data(wr_state_data)
+  );
+
+  gw_ram_2p #(
+      .DEPTH(SETS),
+      .WIDTH(SHARER_ROW_WIDTH)
+  ) u_sharer_ram (
+      .i_clk    (i_clk),
+      .i_rd_en  (o_issue_take),
+      .i_rd_addr(rd_set),
+      .o_rd_data(ram_sharer_rd),
+      .i_wr_en  (wr_valid),
+      .i_wr_addr(wr_set),
+      .i_wr_data(wr_sharer_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= o_issue_take;
+    end
+    s2_op_r  <= i_issue;
+    s2_rel_r <= released(rd_set);
+  end
+
+  // ---------------------------------------------------------------------
+  // Stage 2: array outputs and the busy ways of the set
+
+  set_t     s2_set;
+  row_t     s2_row;
+  tag_row_t s2_tag_row;
+
+  assign s2_set       = addr_set(s2_op_r.addr);
+  assign o_busy_set   = wide_set(s2_set);
+  assign o_busy_entry = s2_op_r.entry;
+
+  // Take rows written since the read
+  always_comb begin
+    s2_tag_row     = ram_tag_rd;
+    s2_row         = '0;
+    s2_row.states  = ram_state_rd[WAYS*STATE_WIDTH-1:0];
+    s2_row.plru    = ram_state_rd[STATE_ROW_WIDTH-1-:NODES];
+    s2_row.sharers = ram_sharer_rd;
+    if (wr_valid && wr_set == s2_set) begin
+      s2_tag_row = wr_tag_row;
+      s2_row     = wr_row;
+    end else if (wr_prev_valid_r && wr_prev_set_r == s2_set) begin
+      s2_tag_row = wr_prev_tag_row_r;
+      s2_row     = wr_prev_row_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+    end else begin
+      s3_valid_r <= s2_valid_r;
+    end
+    s3_op_r      <= s2_op_r;
+    s3_rel_r     <= s2_rel_r || released(s2_set);
+    s3_tag_row_r <= s2_tag_row;
+    s3_row_r     <= s2_row;
+    s3_busy_r    <= merge_claim(i_busy_mask, s2_set);
+  end
+
+  // ---------------------------------------------------------------------
+  // Stage 3: tag correction
+
+  set_t      s3_set;
+  tags_t     s3_tags;
+  way_mask_t s3_single;
+  way_mask_t s3_double;
+  tags_t     enc_tags;
+
+  assign s3_set = addr_set(s3_op_r.addr);
+
+  gw_tag_ecc #(
+      .TAG_DATA_WIDTH(TAG_DATA_WIDTH)
+  ) u_tag_ecc (
+      .i_dec_row   (s3_tag_row_r),
+      .o_dec_tags  (s3_tags),
+      .o_dec_single(s3_single),
+      .o_dec_double(s3_double),
+      .i_enc_tags  (enc_tags),
+      .o_enc_row   (wr_tag_row)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_valid_r <= 1'b0;
+    end else begin
+      s4_valid_r <= s3_valid_r;
+    end
+    s4_op_r   <= s3_op_r;
+    s4_rel_r  <= s3_rel_r || released(s3_set);
+    s4_busy_r <= merge_claim(s3_busy_r, s3_set);
+    if (wr_valid && wr_set == s3_set) begin
+      s4_row_r    <= wr_row;
+      s4_single_r <= '0;
+      s4_double_r <= '0;
+    end else begin
+      s4_row_r      <= s3_row_r;
+      s4_row_r.tags <= s3_tags;
+      s4_single_r   <= s3_single;
+      s4_double_r   <= s3_double;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stage 4: way compare and protocol decision
+
+  set_t                          s4_set;
+  way_mask_t                     s4_busy;
+  way_mask_t                     s4_hit_vec;
+  logic                          s4_hit;
+  logic       [WAY_ID_WIDTH-1:0] s4_way;
+  way_state_t                    s4_state;
+  sharers_t                      s4_sharers;
+  way_mask_t                     s4_retired;
+  way_mask_t                     s4_ded_inval;
+  way_mask_t                     s4_ded_retire;
+  action_t                       s4_act;
+
+  assign s4_set  = addr_set(s4_op_r.addr);
+  assign s4_busy = merge_claim(s4_busy_r, s4_set);
+
+  // Compare tags and pick the target way
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      s4_hit_vec[w] = s4_row_r.states[w].valid && !s4_double_r[w] &&
+          s4_row_r.tags[w][TAG_WIDTH-1:0] == addr_tag(s4_op_r.addr);
+      s4_retired[w] = !s4_row_r.states[w].valid && s4_row_r.states[w].dirty;
+      s4_ded_inval[w] = s4_double_r[w] && s4_row_r.states[w].valid && !s4_busy[w] &&
+          !s4_row_r.states[w].dirty && s4_row_r.states[w].dir == DIR_I &&
+          s4_row_r.sharers[w] == '0;
+      s4_ded_retire[w] = s4_double_r[w] && s4_row_r.states[w].valid && !s4_busy[w] &&
+          !s4_ded_inval[w];
+    end
+    if (s4_op_r.pass != PASS_REQ || s4_op_r.by_way) begin
+      s4_way = s4_op_r.way;
+      s4_hit = s4_op_r.pass != PASS_REQ || (s4_row_r.states[s4_way].valid && !s4_double_r[s4_way]);
+    end else begin
+      s4_way = way_index(s4_hit_vec);
+      s4_hit = s4_hit_vec != '0;
+    end
+    s4_state   = s4_row_r.states[s4_way];
+    s4_sharers = s4_row_r.sharers[s4_way];
+  end
+
+  gw_protocol u_protocol (
+      .i_pass       (s4_op_r.pass),
+      .i_op         (s4_op_r.op),
+      .i_src        (s4_op_r.src),
+      .i_by_way     (s4_op_r.by_way),
+      .i_hit        (s4_hit),
+      .i_state      (s4_state),
+      .i_sharers    (s4_sharers),
+      .i_set_retired((s4_retired | s4_ded_retire) != '0),
+      .i_snoop_data (s4_op_r.snoop_data),
+      .i_owner_kept (s4_op_r.owner_kept),
+      .i_fill_err   (s4_op_r.fill_err),
+      .o_act        (s4_act)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s5_valid_r <= 1'b0;
+    end else begin
+      s5_valid_r <= s4_valid_r;
+    end
+    s5_op_r         <= s4_op_r;
+    s5_rel_r        <= s4_rel_r || released(s4_set);
+    s5_row_r        <= bypass(s4_row_r, s4_set);
+    s5_busy_r       <= s4_busy;
+    s5_ahead_r      <= s5_valid_r && addr_set(s5_op_r.addr) == s4_set;
+    s5_act_r        <= s4_act;
+    s5_way_r        <= s4_way;
+    s5_unusable_r   <= s4_retired | s4_ded_retire | (s4_double_r & ~s4_ded_inval);
+    s5_ded_inval_r  <= s4_ded_inval;
+    s5_ded_retire_r <= s4_ded_retire;
+    s5_single_r     <= s4_single_r != '0;
+  end
+
+  // ---------------------------------------------------------------------
+  // Stage 5: claimed-way check, victim choice and commit
+
+  set_t                           s5_set;
+  way_mask_t                      s5_busy;
+  logic       [CORE_ID_WIDTH-1:0] s5_core;
+  way_mask_t                      s5_invalid;
+  way_mask_t                      s5_cand;
+  logic                           vic_found;
+  logic       [ WAY_ID_WIDTH-1:0] vic_way;
+  way_state_t                     vic_state;
+  sharers_t                       vic_sharers;
+  tag_data_t                      vic_tag;
+  logic                           vic_valid;
+  logic                           vic_need_wb;
+  logic                           vic_read;
+  sharers_t                       vic_recall;
+  line_addr_t                     vic_addr;
+  way_state_t                     tgt_state;
+  tag_data_t                      tgt_tag;
+  logic                           ev_need_wb;
+  logic                           ev_read;
+  line_addr_t                     tgt_line;
+  plru_t                          touched_plru;
+  res_e                           s5_kind;
+  logic                           s5_commit;
+  result_t                        s5_res;
+  data_cmd_t                      s5_cmd;
+
+  assign s5_set  = addr_set(s5_op_r.addr);
+  assign s5_core = s5_op_r.src[CORE_ID_WIDTH-1:0];
+  assign s5_busy = (s5_ahead_r && s6_claim) ? s5_busy_r | s6_claim_mask : s5_busy_r;
+
+  // Choose the victim among unclaimed ways of the partition
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      s5_invalid[w] = !s5_row_r.states[w].valid || s5_ded_inval_r[w];
+    end
+    s5_cand = i_way_mask[s5_op_r.part] & ~s5_busy & ~s5_unusable_r;
+  end
+
+  gw_repl u_repl (
+      .i_cand      (s5_cand),
+      .i_invalid   (s5_invalid),
+      .i_plru      (s5_row_r.plru),
+      .o_found     (vic_found),
+      .o_way       (vic_way),
+      .i_touch     (s6_touch_r),
+      .i_touch_way (s6_upd_way_r),
+      .i_touch_plru(s6_row_r.plru),
+      .o_touch_plru(touched_plru)
+  );
+
+  // Victim fields
+  always_comb begin
+    vic_state   = s5_row_r.states[vic_way];
+    vic_sharers = s5_row_r.sharers[vic_way];
+    vic_tag     = s5_row_r.tags[vic_way];
+    vic_valid   = vic_state.valid && !s5_ded_inval_r[vic_way];
+    vic_need_wb = vic_valid && (vic_state.dirty || vic_state.dir == DIR_X);
+    vic_read    = vic_valid && vic_state.dirty;
+    vic_recall  = (vic_valid && vic_state.dir != DIR_I) ? vic_sharers : '0;
+    vic_addr    = {vic_tag[TAG_WIDTH-1:0], s5_set, BANK_ID_WIDTH'(BANK_ID)};
+  end
+
+  // Target way of a maintenance eviction
+  always_comb begin
+    tgt_state = s5_row_r.states[s5_way_r];
+    tgt_tag = s5_row_r.tags[s5_way_r];
+    ev_need_wb = s5_act_r.evict_data && (tgt_state.dirty || tgt_state.dir == DIR_X);
+    ev_read = s5_act_r.evict_data && tgt_state.dirty;
+    tgt_line   = s5_op_r.by_way ? {tgt_tag[TAG_WIDTH-1:0], s5_set, BANK_ID_WIDTH'(BANK_ID)} :
+        s5_op_r.addr;
+  end
+
+  // Decide the outcome
+  always_comb begin
+    s5_kind = RES_COMMIT;
+    if (s5_op_r.pass == PASS_REQ && i_stolen[s5_op_r.entry]) begin
+      s5_kind = RES_RELINK;
+    end else if (s5_op_r.pass == PASS_REQ && s5_act_r.uses_way && s5_busy[s5_way_r]) begin
+      s5_kind = s5_op_r.by_way ? RES_WAIT_SET : RES_RELINK;
+    end else if (s5_act_r.rsp && !i_rsp_slot_avail[s5_core]) begin
+      s5_kind = RES_WAIT_RSP;
+    end else if (s5_act_r.miss) begin
+      if (!i_tok_avail[s5_op_r.part]) begin
+        s5_kind = RES_WAIT_TOKEN;
+      end else if (!vic_found) begin
+        s5_kind = RES_WAIT_SET;
+      end else if (vic_need_wb && !i_wb_slot_avail) begin
+        s5_kind = RES_WAIT_WB;
+      end
+    end else if (s5_act_r.evict && ev_need_wb && !i_wb_slot_avail) begin
+      s5_kind = RES_WAIT_WB;
+    end
+    s5_commit = s5_valid_r && s5_kind == RES_COMMIT;
+  end
+
+  // Build the result for the tracker
+  always_comb begin
+    s5_res              = '0;
+    s5_res.entry        = s5_op_r.entry;
+    s5_res.kind         = s5_kind;
+    s5_res.next         = s5_act_r.next;
+    s5_res.set          = wide_set(s5_set);
+    s5_res.set_released = s5_rel_r || released(s5_set);
+    s5_res.claim        = s5_act_r.claim || s5_act_r.miss || s5_act_r.evict;
+    s5_res.way          = s5_act_r.miss ? vic_way : s5_way_r;
+    s5_res.data_cmd     = s5_commit && o_cmd_valid;
+    s5_res.nodata       = s5_act_r.nodata;
+    s5_res.nodata_op    = s5_act_r.nodata_op;
+    s5_res.snoop_mask   = s5_act_r.snoop_mask;
+    s5_res.snoop_op     = s5_act_r.snoop_op;
+    s5_res.err_grant    = s5_act_r.err_grant;
+    s5_res.wb_slot      = i_wb_slot_id;
+    s5_res.refill       = s5_act_r.miss;
+    if (s5_act_r.miss) begin
+      s5_res.vic_valid   = vic_valid;
+      s5_res.vic_hold    = vic_valid;
+      s5_res.vic_addr    = vic_addr;
+      s5_res.vic_part    = vic_tag[TAG_DATA_WIDTH-1-:PART_WIDTH];
+      s5_res.vic_read    = vic_read;
+      s5_res.vic_wb      = vic_need_wb;
+      s5_res.recall_mask = vic_recall;
+    end else if (s5_act_r.evict) begin
+      s5_res.vic_valid   = 1'b1;
+      s5_res.vic_hold    = s5_op_r.by_way;
+      s5_res.vic_addr    = tgt_line;
+      s5_res.vic_part    = tgt_tag[TAG_DATA_WIDTH-1-:PART_WIDTH];
+      s5_res.vic_read    = ev_read;
+      s5_res.vic_wb      = ev_need_wb;
+      s5_res.recall_mask = s5_act_r.snoop_mask;
+      s5_res.snoop_mask  = '0;
+    end
+  end
+
+  // Data command of the pass
+  always_comb begin
+    s5_cmd          = '0;
+    s5_cmd.kind     = s5_act_r.dc_kind;
+    s5_cmd.entry    = s5_op_r.entry;
+    s5_cmd.set      = wide_set(s5_set);
+    s5_cmd.way      = s5_way_r;
+    s5_cmd.rsp_en   = s5_act_r.rsp;
+    s5_cmd.rsp_slot = i_rsp_slot_id;
+    s5_cmd.wb_slot  = i_wb_slot_id;
+    s5_cmd.addr     = s5_op_r.addr;
+    o_cmd_valid     = s5_commit && s5_act_r.dc;
+    if (s5_act_r.miss && vic_read) begin
+      s5_cmd.kind = DC_READ_WB;
+      s5_cmd.way  = vic_way;
+      s5_cmd.addr = vic_addr;
+      o_cmd_valid = s5_commit;
+    end else if (s5_act_r.evict && ev_read) begin
+      s5_cmd.kind = DC_READ_WB;
+      s5_cmd.addr = tgt_line;
+      o_cmd_valid = s5_commit;
+    end
+  end
+
+  assign o_cmd = s5_cmd;
+
+  // Claim slots and tokens
+  assign o_tok_spend = s5_commit && s5_act_r.miss;
+  assign o_tok_part = s5_op_r.part;
+  assign o_wb_slot_alloc  = s5_commit &&
+      ((s5_act_r.miss && vic_need_wb) || (s5_act_r.evict && ev_need_wb));
+  assign o_rsp_slot_alloc = s5_commit && s5_act_r.rsp;
+  assign o_rsp_slot_core = s5_core;
+
+  always_comb begin
+    o_rsp_slot_hdr              = '0;
+    o_rsp_slot_hdr.op           = s5_act_r.rsp_op;
+    o_rsp_slot_hdr.txn          = s5_op_r.txn;
+    o_rsp_slot_hdr.l2_txn.bank  = BANK_ID_WIDTH'(BANK_ID);
+    o_rsp_slot_hdr.l2_txn.entry = s5_op_r.entry;
+    o_rsp_slot_hdr.err          = s5_act_r.rsp_err;
+  end
+
+  // Row change carried to the write stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s6_valid_r <= 1'b0;
+    end else begin
+      s6_valid_r <= s5_valid_r;
+    end
+    s6_op_r           <= s5_op_r;
+    s6_res_r          <= s5_res;
+    s6_act_r          <= s5_act_r;
+    s6_row_r          <= bypass(s5_row_r, s5_set);
+    s6_ded_inval_r    <= s5_ded_inval_r & ~s5_busy;
+    s6_ded_retire_r   <= s5_ded_retire_r & ~s5_busy;
+    s6_single_r       <= s5_single_r;
+    s6_install_r      <= s5_act_r.install;
+    s6_touch_r        <= s5_act_r.touch;
+    s6_occ_dec_r      <= 1'b0;
+    s6_occ_dec_part_r <= vic_tag[TAG_DATA_WIDTH-1-:PART_WIDTH];
+    if (s5_act_r.miss) begin
+      s6_upd_r         <= 1'b1;
+      s6_upd_way_r     <= vic_way;
+      s6_upd_state_r   <= '0;
+      s6_upd_sharers_r <= '0;
+      s6_occ_dec_r     <= vic_valid;
+    end else begin
+      s6_upd_r         <= s5_act_r.upd;
+      s6_upd_way_r     <= s5_way_r;
+      s6_upd_state_r   <= s5_act_r.upd_state;
+      s6_upd_sharers_r <= s5_act_r.upd_sharers;
+      if (s5_act_r.evict) begin
+        s6_occ_dec_r      <= s5_act_r.evict_inval && tgt_state.valid;
+        s6_occ_dec_part_r <= tgt_tag[TAG_DATA_WIDTH-1-:PART_WIDTH];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stage 6: set row write and events
+
+  // Apply the pass to its row
+  always_comb begin
+    wr_row.tags    = s6_row_r.tags;
+    wr_row.plru    = touched_plru;
+    wr_row.states  = s6_row_r.states;
+    wr_row.sharers = s6_row_r.sharers;
+    for (int w = 0; w < WAYS; w++) begin
+      if (s6_ded_inval_r[w]) begin
+        wr_row.states[w] = '0;
+      end
+      if (s6_ded_retire_r[w]) begin
+        wr_row.states[w]       = '0;
+        wr_row.states[w].dirty = 1'b1;
+        wr_row.sharers[w]      = '0;
+      end
+    end
+    if (s6_upd_r) begin
+      wr_row.states[s6_upd_way_r]  = s6_upd_state_r;
+      wr_row.sharers[s6_upd_way_r] = s6_upd_sharers_r;
+    end
+    if (s6_install_r) begin
+      wr_row.tags[s6_upd_way_r] = {s6_op_r.part, addr_tag(s6_op_r.addr)};
+    end
+    if (!init_done_r) begin
+      wr_row.tags    = '0;
+      wr_row.plru    = '0;
+      wr_row.states  = '0;
+      wr_row.sharers = '0;
+    end
+    enc_tags = wr_row.tags;
+  end
+
+  assign wr_valid = !init_done_r || s6_commit;
+  assign wr_set   = init_done_r ? s6_set : init_set_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_prev_valid_r <= 1'b0;
+    end else begin
+      wr_prev_valid_r <= wr_valid;
+    end
+    wr_prev_set_r     <= wr_set;
+    wr_prev_row_r     <= wr_row;
+    wr_prev_tag_row_r <= wr_tag_row;
+  end
+
+  // Results and refill reads
+  assign o_res_valid    = s6_valid_r;
+  assign o_res          = s6_res_r;
+
+  assign o_rd_valid     = s6_commit && s6_res_r.refill;
+  assign o_rd_entry     = s6_op_r.entry;
+  assign o_rd_addr      = s6_op_r.addr;
+  assign o_rd_part      = s6_op_r.part;
+  assign o_miss         = o_rd_valid;
+  assign o_miss_part    = s6_op_r.part;
+
+  assign o_occ_inc      = s6_commit && s6_install_r;
+  assign o_occ_inc_part = s6_op_r.part;
+  assign o_occ_dec      = s6_commit && s6_occ_dec_r;
+  assign o_occ_dec_part = s6_occ_dec_part_r;
+
+  // Errors of a committed pass, the most severe first
+  always_comb begin
+    way_mask_t ded;
+    ded         = s6_ded_inval_r | s6_ded_retire_r;
+    o_err_valid = 1'b0;
+    o_err       = '0;
+    o_err.addr  = s6_op_r.addr;
+    if (s6_commit) begin
+      if (ded != '0) begin
+        o_err_valid = 1'b1;
+        o_err.kind  = ERR_TAG_FATAL;
+        o_err.info  = 16'({2'(BANK_ID), wide_set(s6_set), way_index(ded)});
+      end else if (s6_act_r.mem_err) begin
+        o_err_valid = 1'b1;
+        o_err.kind  = ERR_MEM_READ;
+      end else if (s6_act_r.proto_err) begin
+        o_err_valid = 1'b1;
+        o_err.kind  = ERR_PROTOCOL;
+        o_err.info  = 16'({s6_op_r.src, s6_op_r.op});
+      end else if (s6_act_r.putm_lost) begin
+        o_err_valid = 1'b1;
+        o_err.kind  = ERR_TAG_FATAL;
+        o_err.info  = 16'({2'(BANK_ID), wide_set(s6_set), 4'd0});
+      end else if (s6_single_r) begin
+        o_err_valid = 1'b1;
+        o_err.kind  = ERR_TAG_CORR;
+        o_err.info  = 16'({2'(BANK_ID), wide_set(s6_set), 4'd0});
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Assertions
+
+`ifndef SYNTHESIS
+  a_cmd_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid |-> i_cmd_free != '0);
+
+  a_commit_way_unclaimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && s5_op_r.pass == PASS_REQ && s5_act_r.uses_way |-> !s5_busy[s5_way_r]);
+
+  a_victim_unclaimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && s5_act_r.miss |-> !s5_busy[vic_way] && !s5_unusable_r[vic_way]);
+
+  a_victim_in_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && s5_act_r.miss |-> i_way_mask[s5_op_r.part][vic_way]);
+
+  a_rsp_slot_avail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rsp_slot_alloc |-> i_rsp_slot_avail[o_rsp_slot_core]);
+
+  a_wb_slot_avail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_slot_alloc |-> i_wb_slot_avail);
+
+  a_token_avail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tok_spend |-> i_tok_avail[o_tok_part]);
+
+  a_no_issue_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !o_issue_take);
+
+  // Directory of every written way is consistent
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && wr_valid && init_done_r) begin
+      for (int w = 0; w < WAYS; w++) begin
+        a_dir_x_one_owner :
+        assert (!(wr_row.states[w].valid && wr_row.states[w].dir == DIR_X) || $onehot(
+            wr_row.sharers[w]
+        ))
+        else $error("set %0d way %0d in X without one owner", wr_set, w);
+        a_dir_i_no_sharers :
+        assert (!(wr_row.states[w].valid && wr_row.states[w].dir == DIR_I) ||
+                wr_row.sharers[w] == '0)
+        else $error("set %0d way %0d in I with sharers", wr_set, w);
+        a_dir_s_sharers :
+        assert (!(wr_row.states[w].valid && wr_row.states[w].dir == DIR_S) ||
+                wr_row.sharers[w] != '0)
+        else $error("set %0d way %0d in S without sharers", wr_set, w);
+      end
+    end
+  end
+`endif
+
+endmodule

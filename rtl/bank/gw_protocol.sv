@@ -1,0 +1,288 @@
+// Bank protocol engine
+
+module gw_protocol
+  import gw_pkg::*;
+  import gw_bank_pkg::*;
+(
+    input pass_e                          i_pass,
+    input bank_op_e                       i_op,
+    input logic       [ADM_SRC_WIDTH-1:0] i_src,
+    input logic                           i_by_way,
+    input logic                           i_hit,
+    input way_state_t                     i_state,
+    input sharers_t                       i_sharers,
+    input logic                           i_set_retired,
+    input logic                           i_snoop_data,
+    input logic                           i_owner_kept,
+    input logic                           i_fill_err,
+
+    output action_t o_act
+);
+
+  logic                          from_core;
+  logic      [CORE_ID_WIDTH-1:0] core;
+  sharers_t                      requester;
+  sharers_t                      others;
+  logic                          listed;
+  logic                          owned;
+  logic                          retired;
+  logic                          unique_op;
+  rspdn_op_e                     miss_rsp;
+
+  assign from_core = int'(i_src) < NUM_CORES;
+  assign core      = i_src[CORE_ID_WIDTH-1:0];
+  assign requester = from_core ? sharers_t'(1) << core : '0;
+  assign others    = i_sharers & ~requester;
+  assign listed    = i_hit && (i_sharers & requester) != '0;
+  assign owned     = i_hit && i_state.dir == DIR_X;
+  assign retired   = !i_state.valid && i_state.dirty;
+  assign unique_op = i_op == OP_READ_UNIQUE || i_op == OP_UPGRADE;
+  assign miss_rsp  = unique_op ? RSPDN_DATA_M : RSPDN_DATA_E;
+
+  // Grant from the array with a new directory entry
+  function automatic action_t grant_array(action_t act, rspdn_op_e rsp_op, dir_state_e dir,
+                                          sharers_t sharers, logic dirty);
+    action_t result;
+    result                 = act;
+    result.claim           = 1'b1;
+    result.rsp             = 1'b1;
+    result.rsp_op          = rsp_op;
+    result.dc              = 1'b1;
+    result.dc_kind         = DC_READ_RSP;
+    result.upd             = 1'b1;
+    result.upd_state.valid = 1'b1;
+    result.upd_state.dirty = dirty;
+    result.upd_state.dir   = dir;
+    result.upd_sharers     = sharers;
+    result.touch           = 1'b1;
+    result.next            = NX_ACK;
+    return result;
+  endfunction
+
+  always_comb begin
+    o_act             = '0;
+    o_act.rsp_op      = RSPDN_DATA_E;
+    o_act.nodata_op   = RSPDN_WB_ACK;
+    o_act.dc_kind     = DC_READ_RSP;
+    o_act.snoop_op    = FWD_SNP_SHARED;
+    o_act.next        = NX_FREE;
+    o_act.upd_state   = i_state;
+    o_act.upd_sharers = i_sharers;
+
+    case (i_pass)
+
+      // First pass of a request
+      PASS_REQ: begin
+        o_act.uses_way = i_hit;
+        case (i_op)
+          OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE: begin
+            if (!i_hit && i_set_retired) begin
+              o_act.rsp       = 1'b1;
+              o_act.rsp_op    = miss_rsp;
+              o_act.rsp_err   = 1'b1;
+              o_act.err_grant = 1'b1;
+              o_act.dc        = 1'b1;
+              o_act.dc_kind   = DC_LB_RSP;
+              o_act.next      = NX_ACK;
+            end else if (!i_hit) begin
+              o_act.miss = 1'b1;
+              o_act.next = NX_MISS;
+            end else if (owned && listed) begin
+              o_act.proto_err = 1'b1;
+            end else if (owned) begin
+              o_act.claim      = 1'b1;
+              o_act.snoop_mask = i_sharers;
+              o_act.snoop_op   = unique_op ? FWD_SNP_INV : FWD_SNP_SHARED;
+              o_act.next       = NX_SNOOP;
+            end else if (i_state.dir == DIR_S && !unique_op) begin
+              o_act = grant_array(o_act, RSPDN_DATA_S, DIR_S, i_sharers | requester, i_state.dirty);
+            end else if (i_state.dir == DIR_S && others != '0) begin
+              o_act.claim      = 1'b1;
+              o_act.snoop_mask = others;
+              o_act.snoop_op   = FWD_SNP_INV;
+              o_act.next       = NX_SNOOP;
+            end else if (i_state.dir == DIR_S && listed) begin
+              o_act.claim         = 1'b1;
+              o_act.nodata        = 1'b1;
+              o_act.nodata_op     = RSPDN_GRANT_M;
+              o_act.upd           = 1'b1;
+              o_act.upd_state.dir = DIR_X;
+              o_act.upd_sharers   = requester;
+              o_act.touch         = 1'b1;
+              o_act.next          = NX_ACK;
+            end else begin
+              o_act = grant_array(o_act, unique_op ? RSPDN_DATA_M : RSPDN_DATA_E, DIR_X, requester,
+                                  i_state.dirty);
+            end
+          end
+
+          OP_EVICT: begin
+            if (listed) begin
+              o_act.upd         = 1'b1;
+              o_act.upd_sharers = others;
+              if (others == '0) begin
+                o_act.upd_state.dir = DIR_I;
+              end
+            end
+          end
+
+          OP_PUTM: begin
+            o_act.nodata    = 1'b1;
+            o_act.nodata_op = RSPDN_WB_ACK;
+            o_act.next      = NX_FREE;
+            if (owned && listed) begin
+              o_act.claim           = 1'b1;
+              o_act.dc              = 1'b1;
+              o_act.dc_kind         = DC_WRITE;
+              o_act.upd             = 1'b1;
+              o_act.upd_state.dirty = 1'b1;
+              o_act.upd_state.dir   = DIR_I;
+              o_act.upd_sharers     = '0;
+            end else if (!i_hit && i_set_retired) begin
+              o_act.putm_lost = 1'b1;
+            end
+          end
+
+          OP_IO_READ: begin
+            if (owned) begin
+              o_act.claim      = 1'b1;
+              o_act.snoop_mask = i_sharers;
+              o_act.snoop_op   = FWD_SNP_SHARED;
+              o_act.next       = NX_SNOOP;
+            end
+          end
+
+          OP_IO_WRITE_FULL, OP_IO_WRITE_PART: begin
+            if (i_hit && i_sharers != '0) begin
+              o_act.claim      = 1'b1;
+              o_act.snoop_mask = i_sharers;
+              o_act.snoop_op   = FWD_SNP_INV;
+              o_act.next       = NX_SNOOP;
+            end
+          end
+
+          OP_MNT_CLEAN: begin
+            if (owned) begin
+              o_act.claim      = 1'b1;
+              o_act.snoop_mask = i_sharers;
+              o_act.snoop_op   = FWD_SNP_SHARED;
+              o_act.next       = NX_SNOOP;
+            end else if (i_hit && i_state.dirty) begin
+              o_act.claim           = 1'b1;
+              o_act.evict           = 1'b1;
+              o_act.evict_data      = 1'b1;
+              o_act.upd             = 1'b1;
+              o_act.upd_state.dirty = 1'b0;
+              o_act.next            = NX_EVICT;
+            end
+          end
+
+          OP_MNT_INVAL, OP_MNT_FLUSH: begin
+            if (i_hit) begin
+              o_act.claim       = 1'b1;
+              o_act.evict       = 1'b1;
+              o_act.evict_inval = 1'b1;
+              o_act.evict_data  = i_op == OP_MNT_FLUSH;
+              o_act.snoop_mask  = i_state.dir == DIR_I ? '0 : i_sharers;
+              o_act.upd         = 1'b1;
+              o_act.upd_state   = '0;
+              o_act.upd_sharers = '0;
+              o_act.next        = NX_EVICT;
+            end else if (i_by_way && retired) begin
+              o_act.uses_way  = 1'b1;
+              o_act.upd       = 1'b1;
+              o_act.upd_state = '0;
+            end
+          end
+
+          default: begin
+          end
+        endcase
+      end
+
+      // Snoops answered
+      PASS_SNOOP_DONE: begin
+        o_act.upd             = 1'b1;
+        o_act.upd_state.dirty = i_state.dirty || i_snoop_data;
+        case (i_op)
+          OP_READ_SHARED: begin
+            o_act.claim         = 1'b1;
+            o_act.rsp           = 1'b1;
+            o_act.rsp_op        = i_owner_kept ? RSPDN_DATA_S : RSPDN_DATA_E;
+            o_act.dc            = 1'b1;
+            o_act.dc_kind       = i_snoop_data ? DC_FILL : DC_READ_RSP;
+            o_act.upd_state.dir = i_owner_kept ? DIR_S : DIR_X;
+            o_act.upd_sharers   = requester | (i_owner_kept ? i_sharers : '0);
+            o_act.touch         = 1'b1;
+            o_act.next          = NX_ACK;
+          end
+          OP_READ_UNIQUE, OP_UPGRADE: begin
+            o_act.claim         = 1'b1;
+            o_act.upd_state.dir = DIR_X;
+            o_act.upd_sharers   = requester;
+            o_act.touch         = 1'b1;
+            o_act.next          = NX_ACK;
+            if (listed) begin
+              o_act.nodata    = 1'b1;
+              o_act.nodata_op = RSPDN_GRANT_M;
+            end else begin
+              o_act.rsp     = 1'b1;
+              o_act.rsp_op  = RSPDN_DATA_M;
+              o_act.dc      = 1'b1;
+              o_act.dc_kind = i_snoop_data ? DC_FILL : DC_READ_RSP;
+            end
+          end
+          OP_IO_READ, OP_MNT_CLEAN: begin
+            o_act.claim         = i_snoop_data;
+            o_act.dc            = i_snoop_data;
+            o_act.dc_kind       = DC_WRITE;
+            o_act.upd_state.dir = i_owner_kept ? DIR_S : DIR_I;
+            o_act.upd_sharers   = i_owner_kept ? i_sharers : '0;
+            o_act.next          = (i_op == OP_MNT_CLEAN) ? NX_REPLAY : NX_FREE;
+          end
+          default: begin
+            o_act.claim         = i_snoop_data;
+            o_act.dc            = i_snoop_data;
+            o_act.dc_kind       = DC_WRITE;
+            o_act.upd_state.dir = DIR_I;
+            o_act.upd_sharers   = '0;
+          end
+        endcase
+      end
+
+      // Refill in the line buffer, victim gone
+      PASS_FILL: begin
+        o_act.claim  = 1'b1;
+        o_act.rsp    = 1'b1;
+        o_act.rsp_op = miss_rsp;
+        o_act.dc     = 1'b1;
+        o_act.next   = NX_ACK;
+        if (i_fill_err) begin
+          o_act.rsp_err   = 1'b1;
+          o_act.err_grant = 1'b1;
+          o_act.mem_err   = 1'b1;
+          o_act.dc_kind   = DC_LB_RSP;
+        end else begin
+          o_act.dc_kind         = DC_FILL;
+          o_act.install         = 1'b1;
+          o_act.upd             = 1'b1;
+          o_act.upd_state.valid = 1'b1;
+          o_act.upd_state.dirty = 1'b0;
+          o_act.upd_state.dir   = DIR_X;
+          o_act.upd_sharers     = requester;
+          o_act.touch           = 1'b1;
+        end
+      end
+
+      // Error grant taken back from the directory
+      default: begin
+        o_act.upd         = 1'b1;
+        o_act.upd_sharers = others;
+        if (others == '0) begin
+          o_act.upd_state.dir = DIR_I;
+        end
+      end
+    endcase
+  end
+
+endmodule
