@@ -1,0 +1,744 @@
+// L1 agent, one coherent L1 per core port
+
+typedef enum int {
+  PEND_NONE,
+  PEND_READ,
+  PEND_UPGRADE,
+  PEND_PUTM
+} gw_pend_e;
+
+typedef struct {
+  gw_pend_e kind;
+  req_op_e op;
+  line_addr_t addr;
+  int slot;
+  bit lost_copy;
+  bit snooped;
+  bit has_op;
+  tb_op_t op_rec;
+  line_data_t data;
+  longint accept_cycle;
+  bit measure;
+} gw_pend_t;
+
+typedef struct {
+  rspdn_hdr_t hdr;
+  line_data_t data;
+  longint first_beat;
+} gw_rspdn_item_t;
+
+typedef struct {
+  rspup_op_e op;
+  l2_txn_t l2_txn;
+  line_data_t data;
+  line_addr_t addr;
+} gw_rspup_item_t;
+
+typedef struct {
+  req_msg_t msg;
+  int txn;
+} gw_req_item_t;
+
+class gw_tb_l1;
+  gw_tb_cfg cfg;
+  gw_tb_model model;
+  virtual gw_tb_core_if vif;
+  int core;
+
+  // L1 ways, flattened as set * ways + way
+  l1_state_e st[];
+  line_addr_t tag[];
+  line_data_t data[];
+  bit reserved[];
+
+  // Outstanding work by core transaction id
+  gw_pend_t pend[1 << CORE_TXN_WIDTH];
+  int line_txn[line_addr_t];
+  int outstanding;
+
+  // Operations queued by a directed test, and the random stream
+  tb_op_t directed[$];
+  bit random_on;
+  line_addr_t pool[$];
+  bit stream_on;
+  line_addr_t stream_base;
+  int unsigned stream_count;
+  int stream_set = -1;
+  int stream_bank;
+  longint stream_tag;
+  int store_pct_override = -1;
+  int ops_done;
+  int unsigned store_seq;
+
+  // Credits held for the channels into the L2
+  int req_credits;
+  int wb_credits;
+  int rspup_credits;
+
+  // Credits handed to the L2 for the channels into the core
+  int fwd_given;
+  int rspdn_given;
+  longint fwd_ret[$];
+  longint rspdn_ret[$];
+
+  // Receive buffers and send queues
+  fwd_msg_t fwd_buf[$];
+  int snoop_open[line_addr_t];
+  int ack_open[line_addr_t];
+  gw_rspdn_item_t rspdn_buf[$];
+  bit dn_beat1;
+  gw_rspdn_item_t dn_cur;
+  gw_req_item_t req_q[$];
+  wb_msg_t wb_q[$];
+  line_data_t wb_data_q[$];
+  int wb_beat;
+  gw_rspup_item_t rspup_q[$];
+  int up_beat;
+
+  // Cycle of the last Upgrade sent per line
+  longint upgrade_sent[line_addr_t];
+
+  // First request after reset
+  longint first_credit;
+  longint first_send;
+
+  // Latency samples
+  longint lat_samples[$];
+  longint lat_all_sum;
+  longint lat_all_count;
+  longint beats_in;
+
+  // Counts
+  longint n_hits, n_reqs, n_evicts, n_putms, n_snoops, n_grants;
+  longint n_snp_putm, n_snp_upgrade, n_snp_stale, n_snp_shared_keep, n_error_grants;
+  longint n_evict_reload, n_blocked;
+
+  function new(gw_tb_cfg cfg, gw_tb_model model, int core);
+    this.cfg = cfg;
+    this.model = model;
+    this.core = core;
+    vif = core_vif[core];
+    reset();
+  endfunction
+
+  // Back to reset state; credits are handed out again after reset
+  function void reset();
+    int n;
+    n = cfg.l1_sets * cfg.l1_ways;
+    st = new[n];
+    tag = new[n];
+    data = new[n];
+    reserved = new[n];
+    foreach (st[i]) begin
+      st[i] = L1_I;
+      reserved[i] = 0;
+    end
+    foreach (pend[t]) pend[t].kind = PEND_NONE;
+    line_txn.delete();
+    outstanding = 0;
+    directed.delete();
+    req_credits = 0;
+    first_credit = -1;
+    first_send = -1;
+    wb_credits = 0;
+    rspup_credits = 0;
+    fwd_given = 0;
+    rspdn_given = 0;
+    fwd_ret.delete();
+    rspdn_ret.delete();
+    fwd_buf.delete();
+    snoop_open.delete();
+    ack_open.delete();
+    rspdn_buf.delete();
+    dn_beat1 = 0;
+    req_q.delete();
+    wb_q.delete();
+    wb_data_q.delete();
+    wb_beat = 0;
+    rspup_q.delete();
+    up_beat = 0;
+    vif.req_valid <= 1'b0;
+    vif.wb_valid <= 1'b0;
+    vif.rspup_valid <= 1'b0;
+    vif.fwd_credit <= 1'b0;
+    vif.rspdn_credit <= 1'b0;
+    vif.req <= '0;
+    vif.wb <= '0;
+    vif.rspup <= '0;
+  endfunction
+
+  // Hand the full buffer depths to the L2 once out of reset
+  function void start_credits(longint from);
+    for (int i = 0; i < cfg.rspdn_depth; i++) rspdn_ret.push_back(from + longint'(i));
+    for (int i = 0; i < cfg.fwd_depth; i++) fwd_ret.push_back(from + longint'(i));
+  endfunction
+
+  function bit outputs_low();
+    return vif.fwd_valid === 1'b0 && vif.rspdn_valid === 1'b0 && vif.req_credit === 1'b0
+      && vif.wb_credit === 1'b0 && vif.rspup_credit === 1'b0;
+  endfunction
+
+  function bit idle();
+    return outstanding == 0 && directed.size() == 0 && req_q.size() == 0 && wb_q.size() == 0
+      && wb_beat == 0 && rspup_q.size() == 0 && up_beat == 0 && fwd_buf.size() == 0
+      && rspdn_buf.size() == 0 && !dn_beat1;
+  endfunction
+
+  function string status();
+    string s;
+    s = $sformatf("core %0d: outstanding %0d, directed %0d, req queue %0d, credits req %0d wb %0d rspup %0d",
+                  core, outstanding, directed.size(), req_q.size(), req_credits, wb_credits,
+                  rspup_credits);
+    foreach (pend[t])
+      if (pend[t].kind != PEND_NONE)
+        s = {s, $sformatf(", txn %0d %s line 0x%0h", t,
+                          pend[t].kind == PEND_PUTM ? "PutM" : pend[t].op.name(), pend[t].addr)};
+    return s;
+  endfunction
+
+  function int find_way(line_addr_t a);
+    int base;
+    base = (int'(a[15:0]) % cfg.l1_sets) * cfg.l1_ways;
+    for (int w = 0; w < cfg.l1_ways; w++)
+      if (st[base+w] != L1_I && tag[base+w] == a) return base + w;
+    return -1;
+  endfunction
+
+  function int alloc_txn();
+    for (int t = 0; t < (1 << CORE_TXN_WIDTH); t++) if (pend[t].kind == PEND_NONE) return t;
+    return -1;
+  endfunction
+
+  function void set_way(int idx, l1_state_e s);
+    st[idx] = s;
+    model.set_state(core, tag[idx], s);
+  endfunction
+
+  function void schedule_credit(ref longint q[$]);
+    q.push_back(model.cycle + longint'($urandom_range(cfg.credit_delay_max)));
+  endfunction
+
+  // Notify the eviction of a way; false if no transaction id is free
+  function bit evict_way(int idx);
+    line_addr_t a;
+    a = tag[idx];
+    if (st[idx] == L1_M) begin
+      int t;
+      wb_msg_t m;
+      t = alloc_txn();
+      if (t < 0) return 0;
+      pend[t].kind = PEND_PUTM;
+      pend[t].addr = a;
+      pend[t].data = data[idx];
+      pend[t].snooped = 0;
+      pend[t].measure = 0;
+      line_txn[a] = t;
+      outstanding++;
+      m.addr = a;
+      m.txn = core_txn_t'(t);
+      m.data = '0;
+      wb_q.push_back(m);
+      wb_data_q.push_back(data[idx]);
+      model.note_putm(core, a, 1);
+      n_putms++;
+    end else begin
+      gw_req_item_t r;
+      r.msg.op = REQ_EVICT;
+      r.msg.addr = a;
+      r.msg.txn = '0;
+      r.txn = -1;
+      req_q.push_back(r);
+      model.note_evict(core, a);
+      n_evicts++;
+    end
+    set_way(idx, L1_I);
+    return 1;
+  endfunction
+
+  // Send a request for a line, reserving the way given
+  function void send_req(req_op_e op, line_addr_t a, int idx, int t, tb_op_t o, gw_pend_e kind);
+    gw_req_item_t r;
+    pend[t].kind = kind;
+    pend[t].op = op;
+    pend[t].addr = a;
+    pend[t].slot = idx;
+    pend[t].lost_copy = 0;
+    pend[t].has_op = 1;
+    pend[t].op_rec = o;
+    pend[t].measure = o.measure;
+    pend[t].accept_cycle = -1;
+    line_txn[a] = t;
+    outstanding++;
+    reserved[idx] = 1;
+    tag[idx] = a;
+    r.msg.op = op;
+    r.msg.addr = a;
+    r.msg.txn = core_txn_t'(t);
+    r.txn = t;
+    req_q.push_back(r);
+    n_reqs++;
+  endfunction
+
+  function void do_store(int idx, tb_op_t o);
+    word_t v;
+    if (st[idx] == L1_E) set_way(idx, L1_M);
+    store_seq++;
+    v = store_word(core, store_seq, o.addr, o.word);
+    data[idx][o.word*64+:64] = v;
+    model.store(core, o.addr, o.word, v);
+  endfunction
+
+  // Try one operation; 1 when done or issued, 0 when it must wait
+  function bit try_op(tb_op_t o);
+    int idx, t, base, victim;
+    int cand[$];
+    line_addr_t a;
+    a = o.addr;
+    if ($isunknown(a)) $fatal(1, "core %0d: operation on an unknown address (testbench error)", core);
+    idx = find_way(a);
+
+    // Loads hit any valid copy, even with an Upgrade pending
+    if (o.kind == OP_LOAD && idx >= 0) begin
+      model.check_load(core, a, o.word, data[idx][o.word*64+:64]);
+      n_hits++;
+      ops_done++;
+      return 1;
+    end
+    if (line_txn.exists(a)) return 0;
+
+    // Voluntary evictions
+    if (o.kind == OP_EVICT || o.kind == OP_EVICT_RELOAD) begin
+      if (idx < 0) return 1;
+      if (o.kind == OP_EVICT_RELOAD && st[idx] == L1_M) return evict_way(idx);
+      if (!evict_way(idx)) return 0;
+      if (o.kind == OP_EVICT_RELOAD) begin
+        tb_op_t l;
+        l = o;
+        l.kind = OP_LOAD;
+        l.measure = 0;
+        n_evict_reload++;
+        void'(try_op(l));
+      end
+      return 1;
+    end
+
+    // Store hits
+    if (idx >= 0) begin
+      if (st[idx] == L1_M || st[idx] == L1_E) begin
+        do_store(idx, o);
+        n_hits++;
+        ops_done++;
+        return 1;
+      end
+      t = alloc_txn();
+      if (t < 0 || outstanding >= cfg.max_outstanding) return 0;
+      send_req(REQ_UPGRADE, a, idx, t, o, PEND_UPGRADE);
+      return 1;
+    end
+
+    // Miss: take a free way or evict one that nothing is waiting on
+    t = alloc_txn();
+    if (t < 0 || outstanding >= cfg.max_outstanding) return 0;
+    base = (int'(a[15:0]) % cfg.l1_sets) * cfg.l1_ways;
+    victim = -1;
+    for (int w = 0; w < cfg.l1_ways; w++)
+      if (st[base+w] == L1_I && !reserved[base+w]) victim = base + w;
+    if (victim < 0) begin
+      for (int w = 0; w < cfg.l1_ways; w++) if (!reserved[base+w]) cand.push_back(base + w);
+      if (cand.size() == 0) return 0;
+      victim = cand[$urandom_range(cand.size() - 1)];
+      if (!evict_way(victim)) return 0;
+      t = alloc_txn();
+      if (t < 0) return 0;
+    end
+    send_req(o.kind == OP_STORE ? REQ_READ_UNIQUE : REQ_READ_SHARED, a, victim, t, o, PEND_READ);
+    return 1;
+  endfunction
+
+  // Sample the L2 outputs of the cycle that just ended
+  function void sample();
+    if (vif.req_credit === 1'b1) begin
+      if (first_credit < 0) first_credit = model.cycle;
+      req_credits++;
+      if (req_credits > REQ_CREDITS)
+        model.fail($sformatf("core %0d: L2 returned more than %0d request credits", core, REQ_CREDITS));
+    end
+    if (vif.wb_credit === 1'b1) begin
+      wb_credits++;
+      if (wb_credits > WB_CREDITS)
+        model.fail($sformatf("core %0d: L2 returned more than %0d writeback credits", core, WB_CREDITS));
+    end
+    if (vif.rspup_credit === 1'b1) begin
+      rspup_credits++;
+      if (rspup_credits > RSPUP_CREDITS)
+        model.fail($sformatf("core %0d: L2 returned more than %0d rsp up credits", core,
+                             RSPUP_CREDITS));
+    end
+
+    // Response channel, data in two consecutive beats
+    if (vif.rspdn_valid === 1'b1) begin
+      rspdn_hdr_t h;
+      h = vif.rspdn.hdr;
+      if (dn_beat1) begin
+        if (h !== dn_cur.hdr)
+          model.fail($sformatf("core %0d: rsp down header changed between beats", core));
+        dn_cur.data[BEAT_WIDTH+:BEAT_WIDTH] = vif.rspdn.data;
+        dn_beat1 = 0;
+        beats_in++;
+        rspdn_buf.push_back(dn_cur);
+      end else begin
+        if (rspdn_given == 0)
+          model.fail($sformatf("core %0d: rsp down message sent without a credit", core));
+        else rspdn_given--;
+        if (h.op > RSPDN_WB_ACK)
+          model.fail($sformatf("core %0d: rsp down opcode %0d is not defined", core, h.op));
+        if (!is_data_rspdn(h.op) && h.err)
+          model.fail($sformatf("core %0d: error flag on %s", core, h.op.name()));
+        dn_cur.hdr = h;
+        dn_cur.data = '0;
+        dn_cur.first_beat = model.cycle;
+        if (h.op != RSPDN_WB_ACK && pend[h.txn].kind != PEND_NONE && pend[h.txn].kind != PEND_PUTM)
+          ack_open[pend[h.txn].addr] = 1;
+        if (is_data_rspdn(h.op)) begin
+          dn_cur.data[0+:BEAT_WIDTH] = vif.rspdn.data;
+          dn_beat1 = 1;
+          beats_in++;
+        end else rspdn_buf.push_back(dn_cur);
+      end
+    end else if (dn_beat1) begin
+      model.fail($sformatf("core %0d: second beat of a data response missing", core));
+      dn_beat1 = 0;
+    end
+    // Forward channel, at most one snoop per line and none inside a grant
+    if (vif.fwd_valid === 1'b1) begin
+      fwd_msg_t m;
+      m = vif.fwd;
+      if (fwd_given == 0) model.fail($sformatf("core %0d: snoop sent without a fwd credit", core));
+      else fwd_given--;
+      if (snoop_open.exists(m.addr))
+        model.fail($sformatf("core %0d: second snoop for line 0x%0h before the first was answered",
+                             core, m.addr));
+      if (ack_open.exists(m.addr))
+        model.fail($sformatf("core %0d: snoop for line 0x%0h between its grant and the CompAck", core,
+                             m.addr));
+      snoop_open[m.addr] = 1;
+      fwd_buf.push_back(m);
+      n_snoops++;
+    end
+  endfunction
+
+  // Grants and WbAck
+  function void handle_rspdn(gw_rspdn_item_t it);
+    int t, idx;
+    gw_pend_t p;
+    gw_rspup_item_t ack;
+    line_addr_t a;
+    rspdn_op_e op;
+    op = it.hdr.op;
+    t = int'(it.hdr.txn);
+    p = pend[t];
+    model.note($sformatf("core %0d: %s%s txn %0d line 0x%0h", core, op.name(), it.hdr.err ? " error" : "",
+                         t, p.addr));
+    model.count_grant(op, it.hdr.err);
+
+    if (p.kind == PEND_NONE) begin
+      model.fail($sformatf("core %0d: %s for transaction %0d that has nothing outstanding", core,
+                           op.name(), t));
+      return;
+    end
+    a = p.addr;
+
+    // Writeback acknowledgement
+    if (p.kind == PEND_PUTM) begin
+      if (op != RSPDN_WB_ACK) begin
+        model.fail($sformatf("core %0d: %s answers the PutM of line 0x%0h", core, op.name(), a));
+        return;
+      end
+      model.note_putm(core, a, 0);
+      line_txn.delete(a);
+      pend[t].kind = PEND_NONE;
+      outstanding--;
+      return;
+    end
+    if (op == RSPDN_WB_ACK) begin
+      model.fail($sformatf("core %0d: WbAck answers %s of line 0x%0h", core, p.op.name(), a));
+      return;
+    end
+
+    // Every grant gets a CompAck, error grants included
+    n_grants++;
+    ack.op = RSPUP_COMP_ACK;
+    ack.l2_txn = it.hdr.l2_txn;
+    ack.data = '0;
+    ack.addr = a;
+    rspup_q.push_back(ack);
+    model.retire_evict(core, a);
+    line_txn.delete(a);
+    pend[t].kind = PEND_NONE;
+    outstanding--;
+    idx = p.slot;
+    reserved[idx] = 0;
+    if (p.accept_cycle >= 0) begin
+      lat_all_sum += it.first_beat - p.accept_cycle;
+      lat_all_count++;
+      if (p.measure) lat_samples.push_back(it.first_beat - p.accept_cycle);
+    end
+
+    // Error grant: a data message of the request's kind, and no copy
+    if (it.hdr.err) begin
+      n_error_grants++;
+      if (!is_data_rspdn(op)
+          || (p.op == REQ_READ_SHARED && op == RSPDN_DATA_M)
+          || (p.op != REQ_READ_SHARED && op != RSPDN_DATA_M))
+        model.fail($sformatf("core %0d: error grant %s answers %s of line 0x%0h", core, op.name(),
+                             p.op.name(), a));
+      if (st[idx] != L1_I) set_way(idx, L1_I);
+      ops_done++;
+      return;
+    end
+
+    // Grant type against the request
+    case (p.op)
+      REQ_READ_SHARED: begin
+        if (op != RSPDN_DATA_S && op != RSPDN_DATA_E)
+          model.fail($sformatf("core %0d: %s answers ReadShared of line 0x%0h", core, op.name(), a));
+        else if (op == RSPDN_DATA_S && model.others_quiet(core, a))
+          model.fail($sformatf("core %0d: DataS for line 0x%0h that no other core holds (expected DataE)",
+                               core, a));
+      end
+      REQ_READ_UNIQUE: begin
+        if (op != RSPDN_DATA_M)
+          model.fail($sformatf("core %0d: %s answers ReadUnique of line 0x%0h", core, op.name(), a));
+      end
+      default: begin
+        if (!p.lost_copy && op != RSPDN_GRANT_M)
+          model.fail($sformatf("core %0d: %s answers Upgrade of line 0x%0h still held in S (expected GrantM)",
+                               core, op.name(), a));
+        if (p.lost_copy && op != RSPDN_DATA_M)
+          model.fail($sformatf("core %0d: %s answers Upgrade of line 0x%0h after a SnpInv (expected DataM)",
+                               core, op.name(), a));
+      end
+    endcase
+
+    // Install
+    tag[idx] = a;
+    if (is_data_rspdn(op)) begin
+      model.check_line(core, a, it.data, op.name());
+      data[idx] = it.data;
+    end else if (st[idx] != L1_S) begin
+      model.fail($sformatf("core %0d: GrantM for line 0x%0h without a copy to upgrade", core, a));
+      data[idx] = model.value_of(a);
+    end
+    case (op)
+      RSPDN_DATA_S: set_way(idx, L1_S);
+      RSPDN_DATA_E: set_way(idx, L1_E);
+      default: set_way(idx, L1_M);
+    endcase
+
+    // Finish the operation that missed
+    if (p.has_op) begin
+      ops_done++;
+      if (p.op_rec.kind == OP_STORE) begin
+        if (st[idx] == L1_S) model.fail($sformatf("core %0d: store miss granted S", core));
+        else do_store(idx, p.op_rec);
+      end else model.check_load(core, a, p.op_rec.word, data[idx][p.op_rec.word*64+:64]);
+    end
+  endfunction
+
+  // Snoops
+  function void handle_snoop(fwd_msg_t m);
+    gw_rspup_item_t r;
+    line_addr_t a;
+    int idx;
+    a = m.addr;
+    r.addr = a;
+    r.l2_txn = m.l2_txn;
+    r.data = '0;
+    idx = find_way(a);
+    if (line_txn.exists(a) && pend[line_txn[a]].kind == PEND_PUTM) begin
+      int t;
+      t = line_txn[a];
+      r.op = RSPUP_SNP_RESP_DATA_I;
+      r.data = pend[t].data;
+      pend[t].snooped = 1;
+      n_snp_putm++;
+    end else if (idx < 0) begin
+      r.op = RSPUP_SNP_RESP_I;
+      n_snp_stale++;
+    end else begin
+      bit keep;
+      keep = (m.op == FWD_SNP_SHARED) && ($urandom_range(99) < cfg.snp_keep_pct);
+      if (m.op == FWD_SNP_SHARED && st[idx] == L1_S) begin
+        model.fail($sformatf("core %0d: SnpShared for line 0x%0h held in S (the L2 lists it as owner)",
+                             core, a));
+        keep = 1;
+      end
+      if (st[idx] == L1_M) begin
+        r.op = keep ? RSPUP_SNP_RESP_DATA_S : RSPUP_SNP_RESP_DATA_I;
+        r.data = data[idx];
+      end else r.op = keep ? RSPUP_SNP_RESP_S : RSPUP_SNP_RESP_I;
+      if (keep) begin
+        if (st[idx] != L1_S) n_snp_shared_keep++;
+        set_way(idx, L1_S);
+      end else begin
+        if (line_txn.exists(a) && pend[line_txn[a]].kind == PEND_UPGRADE) begin
+          pend[line_txn[a]].lost_copy = 1;
+          n_snp_upgrade++;
+        end
+        set_way(idx, L1_I);
+      end
+    end
+    model.note($sformatf("core %0d: %s line 0x%0h answered %s", core, m.op.name(), a, r.op.name()));
+    rspup_q.push_back(r);
+  endfunction
+
+  // Work through the receive buffers and start new operations
+  function void process();
+    if (rspdn_buf.size() > 0 && $urandom_range(99) >= cfg.proc_hold_pct) begin
+      handle_rspdn(rspdn_buf.pop_front());
+      schedule_credit(rspdn_ret);
+    end
+    if (fwd_buf.size() > 0 && $urandom_range(99) >= cfg.proc_hold_pct) begin
+      handle_snoop(fwd_buf.pop_front());
+      schedule_credit(fwd_ret);
+    end
+
+    // Directed operations go in order
+    if (directed.size() > 0) begin
+      if (try_op(directed[0])) void'(directed.pop_front());
+      else n_blocked++;
+    end else if (random_on && stream_on && $urandom_range(99) < cfg.op_pct) begin
+      tb_op_t o;
+      int unsigned offset;
+      // An odd multiplier permutes the 8 MiB region, so no line repeats
+      offset = (stream_count * 40503) & 32'h1FFFF;
+      o.addr = stream_set >= 0 ? make_line(stream_tag, stream_set, stream_bank) :
+          stream_base + line_addr_t'(offset);
+      o.word = $urandom_range(WORDS_PER_LINE - 1);
+      o.kind = OP_LOAD;
+      o.measure = 0;
+      if (try_op(o)) begin
+        stream_count++;
+        stream_tag++;
+      end else n_blocked++;
+    end else if (random_on && pool.size() > 0 && ops_done < cfg.ops_per_core
+                 && $urandom_range(99) < cfg.op_pct) begin
+      tb_op_t o;
+      o.addr = pool[$urandom_range(pool.size() - 1)];
+      o.word = $urandom_range(WORDS_PER_LINE - 1);
+      o.kind = ($urandom_range(99) < (store_pct_override >= 0 ? store_pct_override : cfg.store_pct)) ?
+          OP_STORE : OP_LOAD;
+      o.measure = 0;
+      if (!try_op(o)) n_blocked++;
+    end
+
+    // Random voluntary evictions
+    if (random_on && $urandom_range(999) < cfg.evict_permille && pool.size() > 0) begin
+      tb_op_t o;
+      o.addr = pool[$urandom_range(pool.size() - 1)];
+      o.word = 0;
+      o.measure = 0;
+      o.kind = ($urandom_range(99) < cfg.evict_reload_pct) ? OP_EVICT_RELOAD : OP_EVICT;
+      void'(try_op(o));
+    end
+  endfunction
+
+  // Drive the next cycle
+  function void drive();
+    // Request channel
+    if (req_q.size() > 0 && req_credits > 0) begin
+      gw_req_item_t r;
+      r = req_q.pop_front();
+      req_credits--;
+      if (first_send < 0) first_send = model.cycle;
+      vif.req_valid <= 1'b1;
+      vif.req <= r.msg;
+      if (r.txn >= 0) pend[r.txn].accept_cycle = model.cycle + 1;
+      if (r.msg.op == REQ_UPGRADE) upgrade_sent[r.msg.addr] = model.cycle;
+      model.note($sformatf("core %0d: %s line 0x%0h txn %0d", core, r.msg.op.name(), r.msg.addr,
+                           r.msg.txn));
+    end else vif.req_valid <= 1'b0;
+
+    // Writeback channel, header held over both beats
+    if (wb_beat == 1) begin
+      wb_msg_t m;
+      m = wb_q.pop_front();
+      m.data = wb_data_q.pop_front()[BEAT_WIDTH+:BEAT_WIDTH];
+      vif.wb_valid <= 1'b1;
+      vif.wb <= m;
+      wb_beat = 0;
+    end else if (wb_q.size() > 0 && wb_credits > 0) begin
+      wb_msg_t m;
+      m = wb_q[0];
+      m.data = wb_data_q[0][0+:BEAT_WIDTH];
+      wb_credits--;
+      model.note($sformatf("core %0d: PutM line 0x%0h txn %0d", core, m.addr, m.txn));
+      vif.wb_valid <= 1'b1;
+      vif.wb <= m;
+      wb_beat = 1;
+    end else vif.wb_valid <= 1'b0;
+
+    // Response channel towards the L2
+    if (up_beat == 1) begin
+      gw_rspup_item_t r;
+      rspup_msg_t m;
+      r = rspup_q.pop_front();
+      m.op = r.op;
+      m.l2_txn = r.l2_txn;
+      m.data = r.data[BEAT_WIDTH+:BEAT_WIDTH];
+      vif.rspup_valid <= 1'b1;
+      vif.rspup <= m;
+      up_beat = 0;
+    end else if (rspup_q.size() > 0 && rspup_credits > 0) begin
+      rspup_msg_t m;
+      m.op = rspup_q[0].op;
+      m.l2_txn = rspup_q[0].l2_txn;
+      m.data = rspup_q[0].data[0+:BEAT_WIDTH];
+      rspup_credits--;
+      vif.rspup_valid <= 1'b1;
+      vif.rspup <= m;
+      if (m.op == RSPUP_COMP_ACK) ack_open.delete(rspup_q[0].addr);
+      else snoop_open.delete(rspup_q[0].addr);
+      if (is_data_rspup(m.op)) up_beat = 1;
+      else void'(rspup_q.pop_front());
+    end else vif.rspup_valid <= 1'b0;
+
+    // Credit returns, one pulse per cycle and channel
+    if (rspdn_ret.size() > 0 && rspdn_ret[0] <= model.cycle
+        && $urandom_range(99) >= cfg.credit_hold_pct) begin
+      void'(rspdn_ret.pop_front());
+      rspdn_given++;
+      vif.rspdn_credit <= 1'b1;
+    end else vif.rspdn_credit <= 1'b0;
+    if (fwd_ret.size() > 0 && fwd_ret[0] <= model.cycle
+        && $urandom_range(99) >= cfg.credit_hold_pct) begin
+      void'(fwd_ret.pop_front());
+      fwd_given++;
+      vif.fwd_credit <= 1'b1;
+    end else vif.fwd_credit <= 1'b0;
+  endfunction
+
+  // Every held line must still match the global value
+  function void summary();
+    $display("core %0d: ops %0d, hits %0d, requests %0d, grants %0d (errors %0d), Evict %0d, PutM %0d, snoops %0d",
+             core, ops_done, n_hits, n_reqs, n_grants, n_error_grants, n_evicts, n_putms, n_snoops);
+    $display("core %0d: snoops on PutM %0d, on Upgrade %0d, stale %0d, owner kept S %0d, Evict then request %0d, blocked %0d",
+             core, n_snp_putm, n_snp_upgrade, n_snp_stale, n_snp_shared_keep, n_evict_reload,
+             n_blocked);
+  endfunction
+
+  function void final_check();
+    foreach (st[i])
+      if (st[i] != L1_I) begin
+        line_data_t exp;
+        exp = model.value_of(tag[i]);
+        if ((st[i] == L1_M || st[i] == L1_E || st[i] == L1_S) && data[i] !== exp)
+          model.fail($sformatf("core %0d: held line 0x%0h differs from the global value at the end",
+                               core, tag[i]));
+      end
+    if (req_credits != REQ_CREDITS || wb_credits != WB_CREDITS || rspup_credits != RSPUP_CREDITS)
+      model.fail($sformatf("core %0d: credits at rest req %0d wb %0d rspup %0d, expected %0d %0d %0d",
+                           core, req_credits, wb_credits, rspup_credits, REQ_CREDITS, WB_CREDITS,
+                           RSPUP_CREDITS));
+  endfunction
+endclass

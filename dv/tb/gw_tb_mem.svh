@@ -1,0 +1,293 @@
+// AXI4 memory model, one per master port
+
+typedef struct {
+  logic [MEM_ID_WIDTH-1:0] id;
+  line_addr_t addr;
+  longint due;
+  bit err;
+} gw_mem_read_t;
+
+typedef struct {
+  logic [MEM_ID_WIDTH-1:0] id;
+  line_addr_t addr;
+} gw_mem_aw_t;
+
+typedef struct {
+  logic [MEM_ID_WIDTH-1:0] id;
+  line_addr_t addr;
+  longint due;
+  bit err;
+} gw_mem_b_t;
+
+class gw_tb_mem;
+  gw_tb_cfg cfg;
+  gw_tb_model model;
+  virtual gw_tb_mem_if vif;
+  int port;
+
+  // Backing store shared by both ports
+  static line_data_t store[line_addr_t];
+
+  gw_mem_read_t reads[$];
+  gw_mem_aw_t aws[$];
+  logic [MEM_DATA_WIDTH-1:0] wbeats[$];
+  bit wlasts[$];
+  gw_mem_b_t bs[$];
+  int writes_open[line_addr_t];
+  int read_ids[int];
+  int write_ids[int];
+  int aw_count;
+  int w_count;
+
+  // R channel state
+  bit r_busy;
+  gw_mem_read_t r_cur;
+  int r_beat;
+  bit b_busy;
+  gw_mem_b_t b_cur;
+
+  // Counts
+  longint reads_done;
+  longint writes_done;
+  longint read_errors;
+  longint write_errors;
+  longint read_beats;
+
+  function new(gw_tb_cfg cfg, gw_tb_model model, int port);
+    this.cfg = cfg;
+    this.model = model;
+    this.port = port;
+    vif = mem_vif[port];
+  endfunction
+
+  static function line_data_t read_line(line_addr_t a);
+    if (store.exists(a)) return store[a];
+    return init_line(a);
+  endfunction
+
+  // Drop everything in flight; the contents stay
+  function void reset();
+    reads.delete();
+    aws.delete();
+    wbeats.delete();
+    wlasts.delete();
+    bs.delete();
+    writes_open.delete();
+    read_ids.delete();
+    write_ids.delete();
+    aw_count = 0;
+    w_count = 0;
+    r_busy = 0;
+    b_busy = 0;
+    vif.awready <= 1'b0;
+    vif.wready <= 1'b0;
+    vif.arready <= 1'b0;
+    vif.rvalid <= 1'b0;
+    vif.bvalid <= 1'b0;
+    vif.rid <= '0;
+    vif.rdata <= '0;
+    vif.rresp <= '0;
+    vif.rlast <= 1'b0;
+    vif.bid <= '0;
+    vif.bresp <= '0;
+  endfunction
+
+  function bit busy();
+    return reads.size() > 0 || aws.size() > 0 || wbeats.size() > 0 || bs.size() > 0 || r_busy
+      || b_busy;
+  endfunction
+
+  function bit check_burst(string ch, logic [PA_WIDTH-1:0] addr, logic [7:0] len, logic [2:0] size,
+                           logic [1:0] burst);
+    bit ok;
+    ok = 1;
+    if (len != 8'd1 || size != 3'd5 || burst != AXI_BURST_INCR) begin
+      model.fail($sformatf("memory port %0d %s: len %0d size %0d burst %0d, expected one line (len 1, size 5, INCR)",
+                           port, ch, len, size, burst));
+      ok = 0;
+    end
+    if (addr[LINE_OFFSET_BITS-1:0] != 0) begin
+      model.fail($sformatf("memory port %0d %s: address 0x%0h not line aligned", port, ch, addr));
+      ok = 0;
+    end
+    if (int'(addr[LINE_OFFSET_BITS+BANK_ID_WIDTH-1]) != port) begin
+      model.fail($sformatf("memory port %0d %s: address 0x%0h belongs to the other port", port, ch,
+                           addr));
+      ok = 0;
+    end
+    return ok;
+  endfunction
+
+  // Sample the handshakes of the cycle that just ended
+  function void sample();
+    line_addr_t a;
+
+    // Read address
+    if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
+      gw_mem_read_t rd;
+      a = vif.araddr[PA_WIDTH-1:LINE_OFFSET_BITS];
+      void'(check_burst("AR", vif.araddr, vif.arlen, vif.arsize, vif.arburst));
+      if (writes_open.exists(a))
+        model.fail($sformatf("memory port %0d: read of line 0x%0h while a write of it is outstanding",
+                             port, a));
+      foreach (reads[i])
+        if (reads[i].addr == a)
+          model.fail($sformatf("memory port %0d: second read of line 0x%0h while the first is outstanding",
+                               port, a));
+      if (r_busy && r_cur.addr == a)
+        model.fail($sformatf("memory port %0d: second read of line 0x%0h while the first is outstanding",
+                             port, a));
+      if (model.any_holder(a))
+        model.fail($sformatf("memory port %0d: refill of line 0x%0h that an L1 still holds (inclusion lost)",
+                             port, a));
+      if (read_ids.exists(int'(vif.arid)))
+        model.fail($sformatf("memory port %0d: read id %0d reused while outstanding", port, vif.arid));
+      read_ids[int'(vif.arid)] = 1;
+      rd.id = vif.arid;
+      rd.addr = a;
+      rd.due = model.cycle + longint'(cfg.mem_latency);
+      rd.err = $urandom_range(99) < cfg.mem_rd_err_pct;
+      reads.push_back(rd);
+      model.note($sformatf("mem%0d AR id %0d line 0x%0h", port, rd.id, a));
+    end
+
+    // Write address
+    if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+      gw_mem_aw_t aw;
+      a = vif.awaddr[PA_WIDTH-1:LINE_OFFSET_BITS];
+      void'(check_burst("AW", vif.awaddr, vif.awlen, vif.awsize, vif.awburst));
+      if (writes_open.exists(a))
+        model.fail($sformatf("memory port %0d: second write of line 0x%0h before the first was answered",
+                             port, a));
+      if (write_ids.exists(int'(vif.awid)))
+        model.fail($sformatf("memory port %0d: write id %0d reused while outstanding", port, vif.awid));
+      write_ids[int'(vif.awid)] = 1;
+      aw_count++;
+      aw.id = vif.awid;
+      aw.addr = a;
+      aws.push_back(aw);
+      writes_open[a] = 1;
+    end
+
+    // Write data
+    if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
+      if (vif.wstrb !== '1) model.fail($sformatf("memory port %0d: partial write strobe", port));
+      w_count++;
+      if (w_count > aw_count * BEATS_PER_LINE)
+        model.fail($sformatf("memory port %0d: write data ahead of its address", port));
+      wbeats.push_back(vif.wdata);
+      wlasts.push_back(vif.wlast);
+    end
+
+    // Complete writes that have their address and both beats
+    while (aws.size() > 0 && wbeats.size() >= BEATS_PER_LINE) begin
+      gw_mem_aw_t aw;
+      gw_mem_b_t b;
+      line_data_t d;
+      aw = aws.pop_front();
+      d[0+:BEAT_WIDTH] = wbeats.pop_front();
+      d[BEAT_WIDTH+:BEAT_WIDTH] = wbeats.pop_front();
+      if (wlasts[0] !== 1'b0 || wlasts[1] !== 1'b1)
+        model.fail($sformatf("memory port %0d: WLAST not on the second beat of line 0x%0h", port,
+                             aw.addr));
+      void'(wlasts.pop_front());
+      void'(wlasts.pop_front());
+      store[aw.addr] = d;
+
+      // A line leaves the L2 only after every L1 copy is recalled, so what
+      // is written must be the latest value in the line's store order
+      if (d !== model.value_of(aw.addr))
+        for (int w = 0; w < WORDS_PER_LINE; w++)
+          if (d[w*64+:64] !== model.value_of(aw.addr)[w*64+:64]) begin
+            model.fail($sformatf("memory port %0d: write of line 0x%0h word %0d carries 0x%016h (%s), latest is 0x%016h (%s)",
+                                 port, aw.addr, w, d[w*64+:64], word_origin(d[w*64+:64]),
+                                 model.value_of(aw.addr)[w*64+:64],
+                                 word_origin(model.value_of(aw.addr)[w*64+:64])));
+            break;
+          end
+      b.id = aw.id;
+      b.addr = aw.addr;
+      b.due = model.cycle + longint'($urandom_range(8, 1));
+      b.err = $urandom_range(99) < cfg.mem_wr_err_pct;
+      bs.push_back(b);
+      writes_done++;
+      model.note($sformatf("mem%0d write line 0x%0h", port, aw.addr));
+    end
+
+    // Read data and write response handshakes
+    if (r_busy && vif.rready === 1'b1) begin
+      read_beats++;
+      r_beat++;
+      if (r_beat == BEATS_PER_LINE) begin
+        r_busy = 0;
+        read_ids.delete(int'(r_cur.id));
+        reads_done++;
+        if (r_cur.err) read_errors++;
+      end
+    end
+    if (b_busy && vif.bready === 1'b1) begin
+      b_busy = 0;
+      writes_open.delete(b_cur.addr);
+      write_ids.delete(int'(b_cur.id));
+      if (b_cur.err) write_errors++;
+    end
+  endfunction
+
+  // Drive the next cycle
+  function void drive();
+    line_data_t d;
+
+    // Ready signals
+    vif.arready <= ($urandom_range(99) < cfg.mem_ready_pct);
+    vif.awready <= ($urandom_range(99) < cfg.mem_ready_pct);
+    vif.wready <= ($urandom_range(99) < cfg.mem_ready_pct);
+
+    // Pick a due read, oldest first within an id, any order across ids
+    if (!r_busy) begin
+      int pick[$];
+      foreach (reads[i]) begin
+        bit older_same_id;
+        older_same_id = 0;
+        for (int j = 0; j < i; j++) if (reads[j].id == reads[i].id) older_same_id = 1;
+        if (!older_same_id && reads[i].due <= model.cycle) pick.push_back(i);
+      end
+      if (pick.size() > 0) begin
+        int k;
+        k = pick[$urandom_range(pick.size() - 1)];
+        r_cur = reads[k];
+        reads.delete(k);
+        r_busy = 1;
+        r_beat = 0;
+      end
+    end
+    if (r_busy) begin
+      d = r_cur.err ? {LINE_WIDTH / 32{32'hDEADBEEF}} : read_line(r_cur.addr);
+      vif.rvalid <= 1'b1;
+      vif.rid <= r_cur.id;
+      vif.rdata <= d[r_beat*BEAT_WIDTH+:BEAT_WIDTH];
+      vif.rresp <= r_cur.err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      vif.rlast <= (r_beat == BEATS_PER_LINE - 1);
+    end else begin
+      vif.rvalid <= 1'b0;
+      vif.rlast <= 1'b0;
+    end
+
+    // Write responses in order of completion
+    if (!b_busy && bs.size() > 0 && bs[0].due <= model.cycle) begin
+      b_cur = bs.pop_front();
+      b_busy = 1;
+    end
+    vif.bvalid <= b_busy;
+    vif.bid <= b_cur.id;
+    vif.bresp <= b_cur.err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  endfunction
+
+  function bit outputs_low();
+    return vif.arvalid === 1'b0 && vif.awvalid === 1'b0 && vif.wvalid === 1'b0;
+  endfunction
+
+  function void summary();
+    $display("memory port %0d: reads %0d (errors %0d), writes %0d (errors %0d)", port, reads_done,
+             read_errors, writes_done, write_errors);
+  endfunction
+endclass

@@ -1,0 +1,6 @@
+-f rtl/gw_l2.f
+-f rtl/common/macro_models.f
++incdir+dv/tb
+dv/tb/gw_tb_ifs.sv
+dv/tb/gw_tb_pkg.sv
+dv/tb/tb.sv

@@ -1,0 +1,262 @@
+// Gromwell-L2 top-level testbench
+
+`ifndef GW_TB_SETS
+`define GW_TB_SETS 16
+`endif
+
+module tb;
+  import gw_pkg::*;
+  import gw_tb_pkg::*;
+
+  localparam int SETS = `GW_TB_SETS;
+
+  logic clk;
+
+  // Clock
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  gw_tb_sys_if sys_if (.clk(clk));
+  gw_tb_core_if core_if[NUM_CORES] (.clk(clk));
+  gw_tb_mem_if mem_if[NUM_MEM_PORTS] (.clk(clk));
+  gw_tb_apb_if apb_if (.clk(clk));
+
+  // Flattened DUT buses
+  logic       [NUM_CORES-1:0] req_valid;
+  req_msg_t   [NUM_CORES-1:0] req;
+  logic       [NUM_CORES-1:0] req_credit;
+  logic       [NUM_CORES-1:0] wb_valid;
+  wb_msg_t    [NUM_CORES-1:0] wb;
+  logic       [NUM_CORES-1:0] wb_credit;
+  logic       [NUM_CORES-1:0] rspup_valid;
+  rspup_msg_t [NUM_CORES-1:0] rspup;
+  logic       [NUM_CORES-1:0] rspup_credit;
+  logic       [NUM_CORES-1:0] fwd_valid;
+  fwd_msg_t   [NUM_CORES-1:0] fwd;
+  logic       [NUM_CORES-1:0] fwd_credit;
+  logic       [NUM_CORES-1:0] rspdn_valid;
+  rspdn_msg_t [NUM_CORES-1:0] rspdn;
+  logic       [NUM_CORES-1:0] rspdn_credit;
+
+  logic [NUM_MEM_PORTS-1:0]                     mem_awvalid;
+  logic [NUM_MEM_PORTS-1:0]                     mem_awready;
+  logic [NUM_MEM_PORTS-1:0][  MEM_ID_WIDTH-1:0] mem_awid;
+  logic [NUM_MEM_PORTS-1:0][      PA_WIDTH-1:0] mem_awaddr;
+  logic [NUM_MEM_PORTS-1:0][               7:0] mem_awlen;
+  logic [NUM_MEM_PORTS-1:0][               2:0] mem_awsize;
+  logic [NUM_MEM_PORTS-1:0][               1:0] mem_awburst;
+  logic [NUM_MEM_PORTS-1:0][               3:0] mem_awcache;
+  logic [NUM_MEM_PORTS-1:0][               2:0] mem_awprot;
+  logic [NUM_MEM_PORTS-1:0]                     mem_wvalid;
+  logic [NUM_MEM_PORTS-1:0]                     mem_wready;
+  logic [NUM_MEM_PORTS-1:0][MEM_DATA_WIDTH-1:0] mem_wdata;
+  logic [NUM_MEM_PORTS-1:0][MEM_STRB_WIDTH-1:0] mem_wstrb;
+  logic [NUM_MEM_PORTS-1:0]                     mem_wlast;
+  logic [NUM_MEM_PORTS-1:0]                     mem_bvalid;
+  logic [NUM_MEM_PORTS-1:0]                     mem_bready;
+  logic [NUM_MEM_PORTS-1:0][  MEM_ID_WIDTH-1:0] mem_bid;
+  logic [NUM_MEM_PORTS-1:0][               1:0] mem_bresp;
+  logic [NUM_MEM_PORTS-1:0]                     mem_arvalid;
+  logic [NUM_MEM_PORTS-1:0]                     mem_arready;
+  logic [NUM_MEM_PORTS-1:0][  MEM_ID_WIDTH-1:0] mem_arid;
+  logic [NUM_MEM_PORTS-1:0][      PA_WIDTH-1:0] mem_araddr;
+  logic [NUM_MEM_PORTS-1:0][               7:0] mem_arlen;
+  logic [NUM_MEM_PORTS-1:0][               2:0] mem_arsize;
+  logic [NUM_MEM_PORTS-1:0][               1:0] mem_arburst;
+  logic [NUM_MEM_PORTS-1:0][               3:0] mem_arcache;
+  logic [NUM_MEM_PORTS-1:0][               2:0] mem_arprot;
+  logic [NUM_MEM_PORTS-1:0]                     mem_rvalid;
+  logic [NUM_MEM_PORTS-1:0]                     mem_rready;
+  logic [NUM_MEM_PORTS-1:0][  MEM_ID_WIDTH-1:0] mem_rid;
+  logic [NUM_MEM_PORTS-1:0][MEM_DATA_WIDTH-1:0] mem_rdata;
+  logic [NUM_MEM_PORTS-1:0][               1:0] mem_rresp;
+  logic [NUM_MEM_PORTS-1:0]                     mem_rlast;
+
+  // Core ports
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    assign req_valid[c]            = core_if[c].req_valid;
+    assign req[c]                  = core_if[c].req;
+    assign core_if[c].req_credit   = req_credit[c];
+    assign wb_valid[c]             = core_if[c].wb_valid;
+    assign wb[c]                   = core_if[c].wb;
+    assign core_if[c].wb_credit    = wb_credit[c];
+    assign rspup_valid[c]          = core_if[c].rspup_valid;
+    assign rspup[c]                = core_if[c].rspup;
+    assign core_if[c].rspup_credit = rspup_credit[c];
+    assign core_if[c].fwd_valid    = fwd_valid[c];
+    assign core_if[c].fwd          = fwd[c];
+    assign fwd_credit[c]           = core_if[c].fwd_credit;
+    assign core_if[c].rspdn_valid  = rspdn_valid[c];
+    assign core_if[c].rspdn        = rspdn[c];
+    assign rspdn_credit[c]         = core_if[c].rspdn_credit;
+
+    initial core_vif[c] = core_if[c];
+  end
+
+  // Memory ports
+  for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_mem
+    assign mem_if[p].awvalid = mem_awvalid[p];
+    assign mem_awready[p]    = mem_if[p].awready;
+    assign mem_if[p].awid    = mem_awid[p];
+    assign mem_if[p].awaddr  = mem_awaddr[p];
+    assign mem_if[p].awlen   = mem_awlen[p];
+    assign mem_if[p].awsize  = mem_awsize[p];
+    assign mem_if[p].awburst = mem_awburst[p];
+    assign mem_if[p].wvalid  = mem_wvalid[p];
+    assign mem_wready[p]     = mem_if[p].wready;
+    assign mem_if[p].wdata   = mem_wdata[p];
+    assign mem_if[p].wstrb   = mem_wstrb[p];
+    assign mem_if[p].wlast   = mem_wlast[p];
+    assign mem_bvalid[p]     = mem_if[p].bvalid;
+    assign mem_if[p].bready  = mem_bready[p];
+    assign mem_bid[p]        = mem_if[p].bid;
+    assign mem_bresp[p]      = mem_if[p].bresp;
+    assign mem_if[p].arvalid = mem_arvalid[p];
+    assign mem_arready[p]    = mem_if[p].arready;
+    assign mem_if[p].arid    = mem_arid[p];
+    assign mem_if[p].araddr  = mem_araddr[p];
+    assign mem_if[p].arlen   = mem_arlen[p];
+    assign mem_if[p].arsize  = mem_arsize[p];
+    assign mem_if[p].arburst = mem_arburst[p];
+    assign mem_rvalid[p]     = mem_if[p].rvalid;
+    assign mem_if[p].rready  = mem_rready[p];
+    assign mem_rid[p]        = mem_if[p].rid;
+    assign mem_rdata[p]      = mem_if[p].rdata;
+    assign mem_rresp[p]      = mem_if[p].rresp;
+    assign mem_rlast[p]      = mem_if[p].rlast;
+
+    initial mem_vif[p] = mem_if[p];
+  end
+
+  initial begin
+    sys_vif = sys_if;
+    apb_vif = apb_if;
+  end
+
+  gw_l2 #(
+    .SETS(SETS)
+  ) u_dut (
+    .i_clk         (clk),
+    .i_rst_n       (sys_if.rst_n),
+    .i_req_valid   (req_valid),
+    .i_req         (req),
+    .o_req_credit  (req_credit),
+    .i_wb_valid    (wb_valid),
+    .i_wb          (wb),
+    .o_wb_credit   (wb_credit),
+    .i_rspup_valid (rspup_valid),
+    .i_rspup       (rspup),
+    .o_rspup_credit(rspup_credit),
+    .o_fwd_valid   (fwd_valid),
+    .o_fwd         (fwd),
+    .i_fwd_credit  (fwd_credit),
+    .o_rspdn_valid (rspdn_valid),
+    .o_rspdn       (rspdn),
+    .i_rspdn_credit(rspdn_credit),
+    .o_mem_awvalid (mem_awvalid),
+    .i_mem_awready (mem_awready),
+    .o_mem_awid    (mem_awid),
+    .o_mem_awaddr  (mem_awaddr),
+    .o_mem_awlen   (mem_awlen),
+    .o_mem_awsize  (mem_awsize),
+    .o_mem_awburst (mem_awburst),
+    .o_mem_awcache (mem_awcache),
+    .o_mem_awprot  (mem_awprot),
+    .o_mem_wvalid  (mem_wvalid),
+    .i_mem_wready  (mem_wready),
+    .o_mem_wdata   (mem_wdata),
+    .o_mem_wstrb   (mem_wstrb),
+    .o_mem_wlast   (mem_wlast),
+    .i_mem_bvalid  (mem_bvalid),
+    .o_mem_bready  (mem_bready),
+    .i_mem_bid     (mem_bid),
+    .i_mem_bresp   (mem_bresp),
+    .o_mem_arvalid (mem_arvalid),
+    .i_mem_arready (mem_arready),
+    .o_mem_arid    (mem_arid),
+    .o_mem_araddr  (mem_araddr),
+    .o_mem_arlen   (mem_arlen),
+    .o_mem_arsize  (mem_arsize),
+    .o_mem_arburst (mem_arburst),
+    .o_mem_arcache (mem_arcache),
+    .o_mem_arprot  (mem_arprot),
+    .i_mem_rvalid  (mem_rvalid),
+    .o_mem_rready  (mem_rready),
+    .i_mem_rid     (mem_rid),
+    .i_mem_rdata   (mem_rdata),
+    .i_mem_rresp   (mem_rresp),
+    .i_mem_rlast   (mem_rlast),
+    .i_io_awvalid  (1'b0),
+    .o_io_awready  (),
+    .i_io_awid     ('0),
+    .i_io_awaddr   ('0),
+    .i_io_awlen    ('0),
+    .i_io_awsize   ('0),
+    .i_io_awburst  ('0),
+    .i_io_awlock   (1'b0),
+    .i_io_awcache  ('0),
+    .i_io_awprot   ('0),
+    .i_io_wvalid   (1'b0),
+    .o_io_wready   (),
+    .i_io_wdata    ('0),
+    .i_io_wstrb    ('0),
+    .i_io_wlast    (1'b0),
+    .o_io_bvalid   (),
+    .i_io_bready   (1'b1),
+    .o_io_bid      (),
+    .o_io_bresp    (),
+    .i_io_arvalid  (1'b0),
+    .o_io_arready  (),
+    .i_io_arid     ('0),
+    .i_io_araddr   ('0),
+    .i_io_arlen    ('0),
+    .i_io_arsize   ('0),
+    .i_io_arburst  ('0),
+    .i_io_arlock   (1'b0),
+    .i_io_arcache  ('0),
+    .i_io_arprot   ('0),
+    .o_io_rvalid   (),
+    .i_io_rready   (1'b1),
+    .o_io_rid      (),
+    .o_io_rdata    (),
+    .o_io_rresp    (),
+    .o_io_rlast    (),
+    .i_apb_psel    (apb_if.psel),
+    .i_apb_penable (apb_if.penable),
+    .i_apb_pwrite  (apb_if.pwrite),
+    .i_apb_paddr   (apb_if.paddr),
+    .i_apb_pwdata  (apb_if.pwdata),
+    .i_apb_pstrb   (apb_if.pstrb),
+    .i_apb_pprot   (apb_if.pprot),
+    .o_apb_prdata  (apb_if.prdata),
+    .o_apb_pready  (apb_if.pready),
+    .o_apb_pslverr (apb_if.pslverr),
+    .o_irq         (apb_if.irq)
+  );
+
+  // Run the test selected by +TEST
+  // Start after the interface handles are set at time zero
+  initial begin
+    gw_tb_env env;
+    #1;
+    env = new(SETS);
+    env.run();
+  end
+
+  // AXI master handshakes: valid held with a stable payload until ready
+  for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_axi_sva
+    a_ar_stable :
+    assert property (@(posedge clk) disable iff (!sys_if.rst_n)
+      mem_arvalid[p] && !mem_arready[p] |=> mem_arvalid[p] && $stable(mem_araddr[p]) && $stable(mem_arid[p]))
+    else $error("memory port %0d: AR dropped or changed before ARREADY", p);
+    a_aw_stable :
+    assert property (@(posedge clk) disable iff (!sys_if.rst_n)
+      mem_awvalid[p] && !mem_awready[p] |=> mem_awvalid[p] && $stable(mem_awaddr[p]) && $stable(mem_awid[p]))
+    else $error("memory port %0d: AW dropped or changed before AWREADY", p);
+    a_w_stable :
+    assert property (@(posedge clk) disable iff (!sys_if.rst_n)
+      mem_wvalid[p] && !mem_wready[p] |=> mem_wvalid[p] && $stable(mem_wdata[p]) && $stable(mem_wlast[p]))
+    else $error("memory port %0d: W dropped or changed before WREADY", p);
+  end
+
+endmodule
