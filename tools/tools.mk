@@ -10,6 +10,11 @@ export GATESYN LAYPNR POPPY EQCHECK TOOL_THREADS
 # Simulator command prefix; assertions are on unless --no-assert is given
 SIM := $(POPPY) sim --threads $(TOOL_THREADS)
 
+# Options that start the design from random register state, for the test
+# list's @RANDOM_INIT marker
+RANDOM_INIT := --two-state=random:7 --two-state-module gw_l2
+export RANDOM_INIT
+
 # Full design for synthesis, one bank at reduced size for layout
 SYNTH_TOP ?= gw_l2
 SYNTH_PARAMS ?= SETS=512
