@@ -970,7 +970,7 @@ module tb;
     expect_grant(0, RSPDN_DATA_E);
     expect_state(0, a, L_E);
     $display("[%0d] %s: miss latency %0d cycles", cyc, test_name, hit_latency);
-    send_req(0, REQ_EVICT, a);
+    void'(send_req(0, REQ_EVICT, a));
     wait_idle();
     load(1, a);
     wait_idle();
@@ -1036,8 +1036,8 @@ module tb;
     req(0, REQ_UPGRADE, a);
     req(1, REQ_UPGRADE, a);
     wait_idle();
-    if (!((last_grant_op[0] == RSPDN_GRANT_M && last_grant_op[1] == RSPDN_DATA_M) ||
-          (last_grant_op[1] == RSPDN_GRANT_M && last_grant_op[0] == RSPDN_DATA_M))) begin
+    if (!((last_grant_op[0] == int'(RSPDN_GRANT_M) && last_grant_op[1] == int'(RSPDN_DATA_M)) ||
+          (last_grant_op[1] == int'(RSPDN_GRANT_M) && last_grant_op[0] == int'(RSPDN_DATA_M)))) begin
       fail($sformatf("grants %0d and %0d", last_grant_op[0], last_grant_op[1]));
     end
     finish_test();
@@ -1072,7 +1072,7 @@ module tb;
     fwd_block = 6;
     req(2, REQ_READ_UNIQUE, a);
     repeat (2) @(posedge clk);
-    send_req(0, REQ_EVICT, a);
+    void'(send_req(0, REQ_EVICT, a));
     wait_idle();
     expect_grant(2, RSPDN_DATA_M);
     load(0, a);
@@ -1158,10 +1158,10 @@ module tb;
       a2 = line(3, 42 + 3 * round);
       load(0, a0);
       wait_idle();
-      send_req(0, REQ_EVICT, a0);
+      void'(send_req(0, REQ_EVICT, a0));
       load(1, a1);
       wait_idle();
-      send_req(1, REQ_EVICT, a1);
+      void'(send_req(1, REQ_EVICT, a1));
       wait_idle();
       // Miss on a2 and hits on a0 and a1 issued in consecutive cycles
       load(2, a2);
@@ -1242,13 +1242,13 @@ module tb;
     // Single-bit error is corrected
     load(0, a0);
     wait_idle();
-    send_req(0, REQ_EVICT, a0);
+    void'(send_req(0, REQ_EVICT, a0));
     wait_idle();
     inject_tag_error(a0, 1);
     load(1, a0);
     wait_idle();
     expect_grant(1, RSPDN_DATA_E);
-    send_req(1, REQ_EVICT, a0);
+    void'(send_req(1, REQ_EVICT, a0));
     wait_idle();
     // Clean way with no L1 copy: invalidated, later refilled
     inject_tag_error(a0, 2);
@@ -1382,7 +1382,7 @@ module tb;
       t_random(3, 3000, 64);
       t_random(19, 4000, 23);
     end
-    if (errors == 0) $display("PASS: bank tests (%s), %0d grants", which, grants);
+    if (errors == 0) $display("bank: %s, %0d grants, TEST PASSED", which, grants);
     else $display("FAIL: bank tests (%s), %0d errors", which, errors);
     $finish;
   end

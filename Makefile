@@ -1,0 +1,50 @@
+# Gromwell-L2
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+RTL_LIST := rtl/gw_l2.f
+TOP := gw_l2
+
+include tools/tools.mk
+
+.PHONY: all lint test elab model formal coverage mutants synth pnr gls clean
+
+all: lint test elab
+
+# Verilator and slang on each shipped file list
+lint:
+	@echo "lint: verilator -Wall on $(RTL_LIST)"
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -f $(RTL_LIST) \
+	  -f rtl/common/macro_models.f
+	@echo "lint: slang on $(RTL_LIST)"
+	slang --top $(TOP) -f $(RTL_LIST) -f rtl/common/macro_models.f
+
+# Self-checking unit and top-level tests on fixed seeds
+test:
+	bash dv/run_tests.sh "$(SIM)" dv/tests.list $(BUILD)/test $(JOBS)
+
+# Protocol models, outside CI
+model:
+	bash dv/model/run_models.sh $(BUILD)/model
+
+# Proofs of the age arbiter's grant rules and wait bound
+formal:
+	cd dv/formal/age_arbiter && sby -f --prefix $(abspath $(BUILD))/formal/age_arbiter age_arbiter.sby
+
+# Line, branch and cover-point coverage of every test in Verilator
+coverage:
+	bash dv/coverage.sh dv/tests.list $(BUILD)/coverage $(JOBS)
+
+clean:
+	rm -rf $(BUILD)
+
+# One-line RTL faults of the table, each on a copy, against its own test.
+# A unit joins this list in the landing where its own tests first pass.
+MUTANT_UNITS := common data_array mem_if ingress egress ctrl
+
+mutants:
+	python3 dv/mutants/mutate.py run --sim "$(SIM)" --lint "$(SIM) --lint-only --top tb" \
+	  --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_UNITS)
+
+# What CI runs on every landing
+ci: lint test elab formal mutants
