@@ -47,19 +47,22 @@ Protocol engine           ``gw_protocol``                                       
 Replacement, partitioning ``gw_repl``                                            in the design
 Data array                ``gw_data_array``, ``gw_data_ecc``                     in the design
 Memory interface          ``gw_mem_if``, ``gw_wb_buffer``                        in the design
-Bandwidth regulator       ``gw_bw_regulator``                                    not built yet
+Bandwidth regulator       ``gw_bw_regulator``                                    in the design
+Control block             ``gw_ctrl_regs``                                       in the design
 I/O-coherent port         ``gw_io_port``                                         not built yet
 Maintenance engine        ``gw_maint``                                           not built yet
-Control block             ``gw_ctrl_regs``                                       not built yet
-Common blocks             ``gw_pkg``, ``gw_ram_1p``, ``gw_ram_2p``, ``gw_fifo``, in the design
-                          ``gw_secded_enc``, ``gw_secded_dec``,
-                          ``gw_age_arbiter``
+Common blocks             ``gw_pkg``, ``gw_ram_1p``, ``gw_ram_2p``,              in the design
+                          ``gw_regfile``, ``gw_fifo``, ``gw_secded_enc``,
+                          ``gw_secded_dec``, ``gw_age_arbiter``
 ========================= ====================================================== =============
 
-The units marked "not built yet" are specified here and in the interface
-specification but are still to be written. Until then the top level ties their
-ports to the reset configuration, as the interface specification describes
-under "Not yet built".
+The I/O port and the maintenance engine are specified here and in the
+interface specification but are still to be written. Until then the top level
+holds the ready signals of the I/O slave low and answers nothing, keeps the
+banks' I/O and maintenance admission requests low, and completes every
+maintenance command that the control block accepts in the cycle after it
+starts, with no effect on any line. The interface specification describes
+what you see under "Not yet built".
 
 
 Geometry
@@ -87,12 +90,15 @@ per cycle per bank under round-robin, so they never wait on requests.
 The egress has, per bank, a response buffer of sixteen lines for data
 responses and a queue for responses without data (GrantM, WbAck). A bank
 reserves a response slot at its commit stage and writes the two beats as the
-data array delivers them. At most eight of a bank's slots may belong to one
-core, so a core that returns credits slowly cannot fill the buffer. Slots
-drain out of order by destination. For each core, one round-robin arbiter over
-the four banks feeds rsp down and another feeds fwd, and every message waits
-for a credit from the core. Snoops are queued per bank and per core, so one
-core's missing credits never hold another core's snoops.
+data array delivers them. Each bank's buffer is two flop arrays of 16 x 256,
+one for each beat, behind the ``gw_regfile`` wrapper. They are read without a
+register, and ``o_rspdn``, ``o_fwd`` and their valids are driven straight from
+flops. At most eight of a bank's slots may belong to one core, so a core that
+returns credits slowly cannot fill the buffer. Slots drain out of order by
+destination. For each core, one round-robin arbiter over the four banks feeds
+rsp down and another feeds fwd, and every message waits for a credit from the
+core. Snoops are queued per bank and per core, so one core's missing credits
+never hold another core's snoops.
 
 Credits into the L2 are returned only after every bank has finished its
 initialization sweep.
@@ -124,32 +130,40 @@ tracker, new work is never starved.
 
 The tag, state and sharer arrays have one read and one write port, since every
 operation reads its set and writes it back later and the pipeline must issue
-every cycle. The macros have no write mask, so each write is a whole set row
-built from the row as read plus the operation's changes. An operation that
-reads a set with an older write still in flight takes the newer row by bypass.
+every cycle. Each write is a whole set row built from the row as read plus
+the operation's changes, and the wrapper ties the macros' write mask high. An
+operation that reads a set with an older write still in flight takes the newer
+row by bypass.
 
 The pipeline never stalls after issue. An operation that needs data movement
 puts a command into the data command queue at its commit stage, with a
 response or writeback slot reserved at the same point, and the data array
 serves the queue one beat per cycle. Issue pauses only while the queue cannot
 take the worst case of the operations already between issue and commit. An
-operation that finds a resource missing at its decision is returned to the
-tracker and replayed later.
+operation that finds a resource missing at its commit stage is returned to
+the tracker and replayed later.
 
-Operations on one line or one way are ordered at the decision stage. The
-tracker's busy-way mask for the set is registered a stage earlier, and the
-ways claimed by operations still ahead in the pipeline are merged in by
-bypass. A hit on a claimed way, and a set and way maintenance operation on a
-claimed way, is linked behind the claiming entry as if its line had matched
-in the CAM, and victim choice excludes the same ways. A miss chooses its
-victim in the stage after the decision, so a hit one or two operations behind
-it cannot see that choice at its own decision. The hit is therefore committed
-one stage later, after its way has been compared with the registered victims
-of the operations ahead, and a hit on such a way is linked behind the miss.
+Operations on one line or one way are ordered at the commit stage (cycle 7).
+The tracker's busy-way mask for the set is read in cycle 4. A claim reaches
+the tracker only from the write stage (cycle 8), so every stage from cycle 4
+to cycle 7 merges the claim of the operation in the write stage when it is for
+the same set. An operation therefore reaches cycle 7 with every way claimed by
+the operations ahead of it, including the victim that the operation one ahead
+chose in the previous cycle. A hit and a miss both commit in cycle 7. The miss
+excludes the claimed ways from its victim choice. A hit on a claimed way is
+returned to the tracker and waits behind the entry that claimed it (see the
+transaction tracker). A set and way operation on a claimed way waits on the
+set instead.
+
+The pipeline model reaches the same result in another form. It registers the
+mask in cycle 6 and merges only the claim in cycle 8. The form used in the RTL
+has not been model-checked.
 
 The plan below is for an unloaded ReadShared hit, counted from the cycle the
-core's request is accepted. The first data beat leaves in cycle 13, and the
-specification's limit is cycle 14. Every stage must close timing at 480 MHz.
+core's request is accepted. It puts the first data beat in cycle 13, against
+the specification's limit of 14. The latency test (``top_latency`` in ``make
+test``) measures 14 cycles on the RTL, and the cycle it spends beyond the plan
+has not been traced. Every stage must close timing at 480 MHz.
 
 ===== ===========================================================================
 Cycle Work
@@ -158,12 +172,12 @@ Cycle Work
 1     Bank admission arbiter grants and allocates the tracker entry
 2     Bank input, tracker CAM match and chaining
 3     Issue, tag, state and sharer arrays read
-4     Array outputs and the set's busy-way mask registered
-5     Tag SECDED correction, way compare, claims of operations ahead merged
-6     Hit and directory decision, memory token spent by a miss
-7     Hit committed after the victim compare, data command and response slot
-      queued. Victim choice for a miss.
-8     Data array read of beat 0, set row written
+4     Array outputs registered, busy-way mask of the set read
+5     Tag SECDED correction
+6     Way compare, hit and directory decision
+7     Claimed-way check, token check and victim choice for a miss, commit
+      with its data command and response or writeback slot
+8     Set row written, result to the tracker, data array read of beat 0
 9     Macro outputs registered
 10    Macro output select
 11    Data SECDED correction
@@ -175,7 +189,7 @@ Tag errors
 ----------
 
 Each way's tag entry holds the 23-bit tag and the line's 3-bit partition
-under six SECDED check bits. A single-bit error is corrected in stage 5, and
+under six SECDED check bits. A single-bit error is corrected in cycle 5, and
 the corrected row goes back with the operation's own write. A double-bit
 error on a way that is clean and has no L1 copy invalidates the way, because
 the state and sharer arrays show that nothing is lost. On any other way the
@@ -206,8 +220,17 @@ into the replay queue, and linking and freeing happen in one step, so a
 message that matches an entry in the cycle it releases its line goes straight
 to replay. The replay queue holds entry numbers only and can never overflow.
 
+A request can pass the CAM before another entry's miss chooses its line as
+the victim. When the miss's result reaches the tracker, the miss takes over
+such a request as the successor of its victim line, together with the
+request's own successors. If the request is still in the pipeline, it finds
+its way claimed at cycle 7, returns and waits in that chain. If the victim
+line has already been released by then, the request simply runs again.
+
 A miss that finds no eligible victim waits on its set, and the wait is checked
-again whenever any entry of that set releases a way, so no wake-up is lost.
+again whenever any entry of that set releases a way, including a release
+during its own pass, so no wake-up is lost. At most one entry is freed per
+cycle, so at most one way of a set is released per cycle.
 Snoop responses and CompAcks are absorbed by the tracker without a pipeline
 pass, with snoop data written into the entry's line buffer slot or, for a
 recall, into the victim's writeback slot. An entry whose line buffer slot is
@@ -227,7 +250,11 @@ engine decides each transaction from the request, these fields and the
 tracker, as the protocol table of the interface specification gives. A grant
 leaves the line busy until its CompAck arrives, which keeps any snoop from
 overtaking a grant on its way to a core. A PutM or Evict that reaches a busy
-line waits like any request. Because the core answers snoops without waiting
+line waits like any request. A PutM entry is freed once its data is written
+to the array and its WbAck has been handed to the egress queue for responses
+without data, and an Evict entry is freed after its decision. Neither waits
+for an rsp down credit, so such an entry never keeps its line busy without
+holding the way. Because the core answers snoops without waiting
 for WbAck, a crossing writeback always ends as a snoop answered from the
 core's writeback buffer followed by a stale PutM. A grant sent with the error
 flag removes the requester from the directory before the entry is freed.
@@ -235,13 +262,13 @@ flag removes the requester from the directory before the entry is freed.
 Misses, victims and recalls
 ---------------------------
 
-A miss first spends a memory token of its partition at the decision stage. A
-miss without a token claims neither a victim nor a writeback slot and waits in
-its entry until its bank's stock for that partition refills, so a throttled
-partition never holds another partition's line. A miss with a token chooses
-its victim in the next stage among the ways of its partition's way mask that
-no entry holds. An invalid way is taken first, and otherwise tree pseudo-LRU
-over the candidates picks one.
+A miss checks for a memory token of its partition in cycle 7, before it
+chooses a victim. A miss without a token claims neither a victim nor a
+writeback slot and waits in its entry until its bank's stock for that
+partition refills, so a throttled partition never holds another partition's
+line. A miss with a token spends it and chooses its victim in the same cycle,
+among the ways of its partition's way mask that no entry holds. An invalid way
+is taken first, and otherwise tree pseudo-LRU over the candidates picks one.
 
 The refill read goes to the memory interface at once, in parallel with the
 eviction. If the victim has L1 copies, the entry sends SnpInv to every listed
@@ -281,13 +308,46 @@ six kinds of command.
   memory.
 
 The read path registers the macro outputs, selects the macro and corrects
-each 64-bit word in separate stages. A single-bit error is corrected, counted
-and followed by a scrub that rewrites the corrected beat, which the data array
-inserts into its own queue ahead of any later command. A double-bit error
-sends the beat with the error flag and leaves the row as it is. When a partial
-I/O write is merged, a word that was read with a double-bit error and is not
-completely overwritten is written back with uncorrectable check bits, so the
-error stays visible.
+each 64-bit word in separate stages. A single-bit error is corrected and
+counted, and the data array then rewrites the corrected beat by itself, ahead
+of every later command. The rewrite is skipped when a newer write to the same
+row is already in flight, because that write replaces the row. The pipeline
+never issues a scrub. A double-bit error sends the beat with the error flag and
+leaves the row as it is.
+
+When a partial I/O write is merged, a word that was read with a double-bit
+error and is not completely overwritten is to be written back with
+uncorrectable check bits, so the error stays visible. The encoder
+``gw_data_ecc`` already takes a poison bit per word for this, which flips two
+data bits before encoding. It is tied off until the I/O port is built.
+
+Open points
+-----------
+
+The bank RTL does not yet follow every decision of the protocol models, and
+these tests fail on it today:
+
+* A request whose line becomes another entry's victim while it waits or is in
+  flight can be issued again before the eviction ends, so two entries can own
+  one line. The takeover described under the transaction tracker does not yet
+  cover every case of the first model decision (``tracker``).
+* A hit on a line just chosen as a victim can lose the data of a crossing
+  PutM and issue a second refill of the line (``top_dr1_victim_hit``).
+* A recall that meets an Upgrade can leave a stale line written to memory and
+  two refills of one line in flight (``top_recall_upgrade``).
+* With every way of a set busy, a dirty line can be written back with old
+  data (``top_dr6_busy_set``).
+* After a memory read error, a tracker assertion fires when the line is handed
+  to a waiting successor (``top_mem_err``).
+
+A PutM entry is freed after its array write rather than at its decision, as
+the model decided. It still never waits for an rsp down credit, which is what
+the decision is for, but it holds its way for the few cycles of the write.
+The directed cases written from the model counterexamples
+(``model_victim_undecided``, ``model_putm_wback_credit``,
+``model_claimed_way_chain``, ``model_two_misses_adjacent`` and
+``model_two_misses_two_apart``) are descriptions in ``dv/tests/cases`` and
+are not yet run by any testbench.
 
 
 Memory interface
@@ -314,8 +374,17 @@ would gain to a shared spare pool, and spare tokens go to partitions with
 misses waiting after those partitions have used their own. Writebacks are
 never held, because a held writeback would fill the shared buffer and stall
 every partition. They charge their line's partition and may drive its bucket
-into debt. At reset every budget is unlimited. Until the regulator lands the
-banks see every partition's stock as never empty.
+into debt. At reset every budget is unlimited. The stock of an unlimited
+partition is never needed, because its misses never wait, and its gain does
+not go to the spare pool. Its bucket is held full, so a partition switched to
+a rate starts with a full bucket.
+Budgets are registered at the regulator's input, so a change reaches the
+bucket one cycle after the register write.
+
+The banks do not yet report which partitions have a miss waiting for a token.
+Until they do, the regulator treats every empty stock of a regulated partition
+as waiting, so spare tokens can be lent to a partition with nothing to spend
+them on.
 
 
 I/O-coherent port
@@ -364,7 +433,9 @@ Control block
 The control block is an APB slave holding the partition map, the per-partition
 way masks, slot quotas and bandwidth budgets, the maintenance registers, the
 tracker timeout, the per-partition occupancy and miss counters, the error
-logs and the interrupt status and enable. Banks, the memory interface and the
+logs and the interrupt status and enable. It also keeps the maintenance
+command registers and status, which the top level completes at once until the
+maintenance engine is built. Banks, the memory interface and the
 ingress report events to it (error kind, line address and a short info field),
 and it keeps the logs and counters. Configuration values are sampled by work
 at admission, so a write never changes work already in flight. The register
@@ -384,13 +455,17 @@ before writing them.
 RAMs
 ====
 
-Every RAM sits behind ``gw_ram_1p`` (single port) or ``gw_ram_2p`` (one read
-and one write port). An array of up to 4,096 bits is built from flops. A
-larger one is tiled onto the ASAP7 macro shape that gives the smallest area,
-``fakeram7`` macros for single-port arrays and ``fakeregfile`` macros for
-two-port arrays. The project has its own simulation models of those macros,
-in which the storage array is named ``mem``. The counts below are per bank at
-the default of 512 sets.
+Every RAM sits behind ``gw_ram_1p`` (single port), ``gw_ram_2p`` (one read
+and one write port) or ``gw_regfile`` (a flop array of up to 4,096 bits with an
+unregistered read). In ``gw_ram_1p`` and ``gw_ram_2p`` an array of up to 4,096
+bits is built from flops. A larger one is tiled onto the ASAP7 macro shape
+that gives the smallest area, ``fakeram7`` macros for single-port arrays and
+``fakeregfile`` macros for two-port arrays. The ``fakeregfile`` macros have a
+per-bit write mask (``wmask_in``), which the wrappers tie high because every
+write is a whole row. Only the ``fakeram7`` macros lack a write mask. The
+project has its own simulation models of those macros, in which the storage
+array is named ``mem``. The counts below are per bank at the default of 512
+sets.
 
 ===================== ============= ====== =======================================
 Array                 Size          Ports  Implementation
@@ -402,7 +477,7 @@ Data                  16,384 x 256  single 64 fakeram7 256x256
 Data check bits       16,384 x 32   single 8 fakeram7 2048x39
 Line buffer           64 x 256      1R1W   4 fakeregfile 64x64
 Writeback buffer      32 x 256      1R1W   6 fakeregfile 32x46
-Response buffer       2 x 16 x 256  1R1W   flops, one array per beat
+Response buffer       2 x 16 x 256  1R1W   2 ``gw_regfile`` flop arrays
 ===================== ============= ====== =======================================
 
 A tag row holds 16 ways of 32 bits (23 tag, 3 partition, 6 check). A state
@@ -459,4 +534,6 @@ Protocol models
 
 The protocol and the bank pipeline were model-checked with two Murphi models
 before the bank was written, as described in *Gromwell-L2 protocol models*.
-Each counterexample found there became a directed test case.
+Each counterexample found there was written up as a directed test case, and
+the open points of the bank section list the model decisions that the RTL
+does not yet follow.

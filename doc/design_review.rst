@@ -10,9 +10,11 @@ reported only faults they could show with a failing case.
 
 Every finding below was accepted, and the fix is part of the architecture
 described in *Gromwell-L2 architecture* and of the rules in *Gromwell-L2
-interface specification*. The last column names the test or run that covers
-each one. An entry marked "planned" names a test that has not yet passed on
-the design.
+interface specification*. The last column names the tests and runs that
+cover each one and gives their status on the design today. A failing test
+stays in the suite and is listed among the known issues of the repository.
+"Not built" names a test that cannot be written until the block it needs
+exists, or that has not been written yet.
 
 First review
 ============
@@ -37,22 +39,24 @@ First review
        of operations still ahead are merged by bypass. A hit on a claimed way,
        and a set and way operation on one, is linked behind the claiming
        entry. Victim choice excludes the same ways.
-     - planned: bank tests of a hit just after its way is chosen as victim,
-       two misses to one set back to back, and a set and way flush on a live
-       way. Top-level test ``dr1_victim_hit``. Pipeline model (``make
-       model``).
+     - Bank case ``hit_on_victim`` (a hit just after its way is chosen as
+       victim, two misses to one set back to back), passing.
+       ``top_dr1_victim_hit``, failing. Pipeline model in ``make model``,
+       passing. Not built: a set and way flush on a live way, which needs the
+       maintenance engine.
    * - 2
      - An I/O write of 16 bytes to a line held in M by a core is placed in the
        entry's line buffer slot. The owner's snoop data then overwrites the
-       whole slot, because the macro has no write mask, and the I/O bytes are
+       whole slot, because the slot is written in whole beats, and the I/O bytes are
        lost while OKAY is returned. A partial-write miss loses its bytes to the
        refill the same way.
      - High
      - Write data and strobes stay in the I/O port. The merge is a
        read-modify-write in the bank's data path once the base line is
        complete, and the check bits of the line are re-encoded.
-     - planned: I/O tests of a partial write to a line in M in an L1, to an L2
-       hit and to a miss, each checked byte by byte.
+     - Not built: I/O tests of a partial write to a line in M in an L1, to an
+       L2 hit and to a miss, each checked byte by byte. They need the I/O
+       port.
    * - 3
      - Banks published only an "admissible" flag, so two sources seeing one
        free shared entry both sent, and one message found no entry. With every
@@ -64,10 +68,11 @@ First review
        port and the maintenance engine) grants only when an entry is free and
        allocates it in the same cycle. The I/O port may always hold one shared
        entry per bank.
-     - planned: top-level test ``dr3_bank_saturate`` with I/O reads, I/O
-       writes and a maintenance range running, and with the I/O partition's
-       quota at zero. Formal proof of the arbiter's wait bound (``make
-       formal``).
+     - ``top_dr3_bank_saturate`` (every core on one bank), passing. Its I/O
+       reads, I/O writes, maintenance range and I/O quota of zero do not run,
+       because the I/O port and the maintenance engine are not built.
+       ``age_arbiter`` and the proof of the arbiter's wait bound in ``make
+       formal``, passing.
    * - 4
      - A partition with a low rate misses on a set holding another
        partition's hot line V, claims V as victim, recalls it and then waits
@@ -78,9 +83,10 @@ First review
        decision stage before a victim or writeback slot is claimed. A miss
        without a token waits holding nothing. Every read queued at the memory
        interface already holds its token. A zero rate is refused.
-     - planned: regulator test of a throttled partition missing on sets that
-       hold another partition's hot lines, with that partition's latency
-       checked. Top-level test ``isolation`` with budgets.
+     - Not built: a top-level test of a throttled partition missing on sets
+       that hold another partition's hot lines, with that partition's latency
+       checked. ``bw_regulator`` (rates, bursts, spare lending and writeback
+       debt), passing. ``top_isolation`` passes with budgets unlimited.
    * - 5
      - A double-bit tag error hits a way holding a dirty line owned in M by a
        core. Treated as a miss, the owner's PutM is dropped as stale, another
@@ -91,8 +97,8 @@ First review
        way. Any other way is retired, misses in its set get error grants, a
        PutM finding no line in the set is logged and dropped, and a set and
        way invalidate clears the way. Both cases log a fatal error.
-     - planned: bank tests injecting double-bit tag errors on a clean unshared
-       way and on a dirty way owned by a core.
+     - Bank case ``tag_errors`` (double-bit tag errors on a clean unshared way
+       and on a dirty way owned by a core), passing.
    * - 6
      - Entry E0 misses on A with victim V and has a single successor field. A
        request for V links behind E0, a request for A then also finds E0 as
@@ -104,10 +110,10 @@ First review
        released when the eviction ends. Link and free are one atomic step, and
        a match on a freeing entry goes straight to replay. Set-waits are
        re-checked on every way release in the set.
-     - planned: bank tests of requests to the request line and the victim line
-       of one miss, a request in the cycle its blocker frees, and a set full
-       of busy ways. Top-level test ``dr6_busy_set``. Formal proof that every
-       entry is freed within a bound.
+     - Bank cases ``chains`` (requests to the request line and the victim
+       line of one miss, a request in the cycle its blocker frees) and
+       ``set_full``, passing. ``top_dr6_busy_set`` and ``tracker``, failing.
+       Not built: the formal proof that every entry is freed within a bound.
    * - 7
      - With one in-order bank input and a data pair reserved at issue, a read
        cannot issue right after another read and the Evict behind it cannot
@@ -117,8 +123,7 @@ First review
      - A data command queue fed from the decision stage serves the data array,
        so issue runs at one operation per cycle and tag-only operations issue
        while the data array is busy.
-     - planned: hit bandwidth measurement in ``make test`` (top-level test
-       ``bandwidth``).
+     - ``top_bandwidth`` in ``make test``, passing.
    * - 8
      - Every lookup reserved a data pair at issue in case it hit, so a
        streaming miss used four data cycles. At memory saturation that filled
@@ -128,8 +133,8 @@ First review
      - Data is scheduled at the decision stage only for operations that move
        data, so a miss costs only its fill, 50% of the data array at memory
        saturation. The isolation arithmetic is part of the budgets.
-     - planned: isolation measurement in ``make test`` (top-level test
-       ``isolation``), with its partition configuration stated.
+     - ``top_isolation`` in ``make test``, passing, with its partition
+       configuration printed.
    * - 9
      - The egress budget counted 6.4 beats per cycle as lines. Acknowledgements
        of clean evictions doubled the rsp down load, an eight-line response
@@ -142,9 +147,9 @@ First review
        lines reserved at the decision stage, with a separate queue for
        responses without data. Targets are measured with eight rsp down and
        four fwd credits per core.
-     - planned: ``bandwidth`` at the stated credits, and top-level test
-       ``evict_race`` (Evict followed at once by a request for the same line,
-       and Evict crossing a snoop).
+     - ``top_bandwidth`` at eight rsp down and four fwd credits per core,
+       ``top_evict_race`` (Evict followed at once by a request for the same
+       line, and Evict crossing a snoop) and ``top_credits_min``, passing.
    * - 10
      - The decision stage of a miss had the set-row bypass, the busy-way mask,
        the way mask, invalid-first selection, pseudo-LRU under the mask, the
@@ -154,8 +159,9 @@ First review
      - The busy-way mask is registered a stage earlier, victim choice has its
        own stage after the hit decision, and the set row is written a stage
        later with the bypass extended to match.
-     - planned: ``make synth`` timing of the full design at 480 MHz, and the
-       bank's stages in ``make pnr``.
+     - ``make synth`` of the full design missed 480 MHz by 2046 ps, and
+       ``make pnr`` of one bank missed slow-corner setup by 621 ps. Both
+       figures are from before the current round of fixes.
 
 Second review
 =============
@@ -180,8 +186,8 @@ Second review
        after its way is compared with the registered victims of the
        operations ahead. A hit on such a way waits behind the miss. The first
        beat then leaves in cycle 13, within the limit of 14.
-     - planned: bank test of a hit one cycle behind a miss in the same set on
-       a clean way with no L1 copy. Pipeline model (``make model``).
+     - Bank case ``hit_on_victim`` (hits one cycle behind a miss in the same
+       set), passing. Pipeline model in ``make model``, passing.
    * - 2
      - A core has two L1 caches behind one port and one sharer bit. Its data
        cache evicts line A, still held by its instruction cache, and the Evict
@@ -193,9 +199,9 @@ Second review
      - New core rules. Evict or PutM is sent only when neither L1 keeps the
        line, a snoop acts on both L1 caches, and a miss on a line held by the
        other L1 is resolved inside the core.
-     - planned: top-level test with L1 agents that model separate instruction
-       and data caches per core. The current agents model one cache per port
-       and cannot show this case.
+     - Not built: L1 agents that model separate instruction and data caches
+       per core, and a top-level test with them. The current agents model one
+       cache per core and cannot show this case.
    * - 3
      - A core reads a line with a double-bit data error and gets DataE with
        the error flag, and the directory lists it as owner. If it discards the
@@ -207,8 +213,9 @@ Second review
      - A grant with the error flag leaves the requester without a copy, and
        the L2 removes the requester from the directory before the transaction
        ends.
-     - planned: top-level test ``mem_err``, and a test reading a line with a
-       double-bit data error twice from one core and then from another.
+     - ``top_mem_err``, failing. Bank case ``mem_error``, passing. Not built:
+       a test that reads a line with a double-bit data error twice from one
+       core and then from another.
    * - 4
      - Software starts a whole-cache flush before power-down. An eviction
        counts as ended once the data is in a writeback slot, so the last line
@@ -220,8 +227,8 @@ Second review
      - A Clean or Flush completes only after the write responses of its own
        writebacks, and of every earlier writeback still buffered for the lines
        it covers, have arrived.
-     - planned: maintenance test of a whole-cache flush with slow write
-       responses, checking memory at the completion interrupt.
+     - Not built: a whole-cache flush with slow write responses, checking
+       memory at the completion interrupt. It needs the maintenance engine.
    * - 5
      - A line has a double-bit error in word 0 and an I/O master writes four
        bytes of word 1. The merge re-encodes the check bits of the whole line,
@@ -231,8 +238,9 @@ Second review
      - The merge writes uncorrectable check bits for every word that was read
        with a double-bit error, unless the write replaces all eight of its
        bytes.
-     - planned: I/O test of a partial write into a line with a double-bit
-       error in another word, then a core read of both words.
+     - Not built: a partial I/O write into a line with a double-bit error in
+       another word, then a core read of both words. It needs the I/O port,
+       and the poison input of the data encoder is tied off until then.
    * - 6
      - Way 5 holds dirty line A and its tag takes a double-bit error. The
        pipeline rule retires the way, but the error table said it is the first
@@ -243,5 +251,62 @@ Second review
      - The error table now follows the pipeline rule. A clean way with no L1
        copy is invalidated, and any other way is retired and never chosen as
        a victim.
-     - planned: bank test injecting a double-bit tag error on a dirty owned
-       way, then misses in that set, checking that the way is never a victim.
+     - Bank case ``tag_errors`` (a dirty owned way is retired and misses in
+       its set get error grants), passing.
+
+Protocol models
+===============
+
+The protocol models checked the plan before the bank was written. Each
+counterexample below held for the plan and changed it. The directed cases
+written from them are descriptions that no testbench runs yet. The model runs
+passed in the one recorded run of ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A miss chose as its victim the way of a line whose request had passed
+       the CAM but not yet decided, so two entries were active on the line.
+     - High
+     - The undecided request is taken over as the successor of the miss's
+       victim line.
+     - ``make model``, passing. ``tracker``, failing. Case
+       ``model_victim_undecided``, not run.
+   * - 2
+     - A PutM entry waiting for an rsp down credit kept its line busy without
+       holding a way, so a miss could choose the line as its victim.
+     - High
+     - The WbAck leaves through the queue for responses without data, so a
+       PutM or Evict entry never waits for a credit.
+     - ``make model``, passing. ``top_credits_min``, passing. Case
+       ``model_putm_wback_credit``, not run.
+   * - 3
+     - A hit on a claimed way, linked behind the last entry of its line,
+       became the successor of its own successor, and neither was replayed.
+     - High
+     - The hit waits directly behind the claiming entry and keeps its own
+       successors.
+     - ``make model``, passing. Bank case ``chains``, passing. Case
+       ``model_claimed_way_chain``, not run.
+   * - 4
+     - With the busy-way mask registered at cycle 4 and merged only at cycle
+       5, two misses in consecutive cycles chose the same way.
+     - High
+     - Every claim made after the mask is read is merged before the commit
+       in cycle 7.
+     - ``make model``, passing. Bank case ``hit_on_victim``, passing. Case
+       ``model_two_misses_adjacent``, not run.
+   * - 5
+     - With the hit committed at cycle 7 but only the claim in cycle 8
+       compared, a claim made two cycles ahead was missed.
+     - High
+     - As for case 4.
+     - ``make model``, passing. Bank case ``hit_on_victim``, passing. Case
+       ``model_two_misses_two_apart``, not run.

@@ -642,6 +642,8 @@ for an access to an unmapped or unaligned offset, a write with PSTRB other
 than 4'b1111, a write to a read-only register, and each refused write named in
 the tables. A read that gets PSLVERR returns zero. Reserved bits read as zero
 and ignore writes. The register block works from the first cycle after reset.
+A transfer whose setup phase was sampled while ``i_rst_n`` was low completes
+with PSLVERR and changes nothing.
 
 Access types: RO is read-only, RW is read and write, W1C clears the bits
 written as one, WC clears the register on any write, and W1S starts an action
@@ -750,8 +752,16 @@ that bit from zero and then holds its value. Further events of the same kind,
 while the bit is set, set the bit of the same number in ERR_OVERFLOW instead.
 Clearing the status bit clears its ERR_OVERFLOW bit and arms the log again.
 When several events of one kind arrive in one cycle, which of them is logged is
-free and ERR_OVERFLOW is set. The correctable counters count every event,
-saturate at 0xFFFFFFFF, and are cleared by any write. Address logs hold a
+free and ERR_OVERFLOW is set. TAG_CORR and MNT_DONE have no log, so bits 0
+and 8 of ERR_OVERFLOW are never set.
+
+A write of one to an IRQ_STATUS bit in the same cycle as an event of that kind
+clears the bit first. The event then finds the bit clear, so it is logged and
+the bit stays set.
+
+The correctable counters count every event, saturate at 0xFFFFFFFF, and are
+cleared by any write. Events that arrive in the cycle of that write are
+counted after the clear, so the counter reads their number. Address logs hold a
 line address, with PA[31:6] in bits [31:6] of the _LO register (bits [5:0]
 read zero) and PA[39:32] in bits [7:0] of the _HI register.
 
@@ -812,7 +822,11 @@ victim. Tokens a partition would gain while its bucket is full go to a shared
 spare pool, from which partitions with misses waiting draw after their own
 tokens run out. Writebacks are never held. They charge their line's partition
 and can drive its bucket negative. A partition with UNLIMITED set neither
-waits nor charges.
+waits nor charges, and its gain does not go to the spare pool. A partition
+switched from UNLIMITED to a rate starts with a full bucket.
+
+The spare pool holds at most 16 lines. After an idle spell a partition can
+take at most BURST + 20 lines before its rate limits it.
 
 Maintenance registers
 ---------------------
@@ -862,9 +876,10 @@ WAY_MASKp            Applies from the next victim choice of a miss admitted
                      after the write. Lines outside the new mask stay valid.
 SLOT_QUOTAp          Applies to admissions after the write. Entries already
                      held above a lowered quota are kept until they are freed.
-BW_RATEp, BW_BURSTp  The bucket fills at the new rate from the next cycle. A
-                     bucket above a lowered burst is cut to it. Tokens already
-                     handed to a bank are kept.
+BW_RATEp, BW_BURSTp  The new rate and burst reach the bucket one cycle after
+                     the register takes the write. A bucket above a lowered
+                     burst is cut to it. Tokens already handed to a bank are
+                     kept.
 TRK_TIMEOUT          Applies at once to every entry, measured from its
                      allocation. Each entry is logged at most once.
 IRQ_ENABLE           Applies at once.
@@ -959,8 +974,19 @@ is part of this specification.
 Not yet built
 =============
 
-The I/O port, the memory bandwidth regulator, the maintenance engine and the
-register block are specified here but not yet built. Until they are, the I/O
-slave holds all its ready signals low and sends no response, every APB
-transfer completes at once with PSLVERR and PRDATA zero, ``o_irq`` stays low,
-every partition setting keeps its reset value and no miss waits for tokens.
+The I/O port and the maintenance engine are specified here but not yet built.
+Until they are, the following holds:
+
+* The I/O slave holds AWREADY, WREADY and ARREADY low and never asserts BVALID
+  or RVALID.
+* A write to MNT_CTRL with START set is checked and refused as described
+  under the maintenance registers. An accepted command ends one cycle after
+  the write, without touching any line. MNT_STATUS.BUSY clears,
+  MNT_STATUS.DONE and IRQ_STATUS.MNT_DONE are set, and MNT_COUNT stays zero.
+* The banks do not yet tell the bandwidth regulator which partitions have a
+  miss waiting for a token. The regulator takes every empty bank stock of a
+  regulated partition as waiting, so spare tokens can go to a partition that
+  has no miss waiting.
+
+The register block and the bandwidth regulator are built, and every register,
+partition setting and budget acts as this document describes.
