@@ -76,6 +76,11 @@ module gw_data_array
   localparam int STAGE_DEPTH = 4;
   localparam int STAGE_COUNT_BITS = $clog2(STAGE_DEPTH + 1);
 
+  // Copies of the scrub select, one for each word of write data and one for
+  // the row and enables
+  localparam int SCRUB_COPIES = WORDS_PER_BEAT + 1;
+  localparam int WORD_WIDTH = BEAT_WIDTH / WORDS_PER_BEAT;
+
   typedef logic [ROW_BITS-1:0] row_t;
   typedef logic [TILE_BITS-1:0] tile_t;
   typedef logic [BEAT_CHECK_WIDTH-1:0] check_t;
@@ -182,6 +187,8 @@ module gw_data_array
   logic                             stage_full;
   logic      [STAGE_COUNT_BITS-1:0] stage_count;
   beat_t                            stage_data;
+  check_t                           stage_check;
+  check_t                           lb_rd_check;
   logic                             stage_pop;
 
   logic                             scrub_write;
@@ -262,18 +269,20 @@ module gw_data_array
 
   assign o_cmd_free = cmd_free_r;
 
-  // Stage line buffer beats for issue
+  // Stage line buffer beats with their check bits for issue
+  // Encode as the beat leaves the line buffer to keep the encoder out of the
+  // cycle that selects and writes the macro.
   gw_fifo #(
-      .WIDTH(BEAT_WIDTH),
+      .WIDTH(BEAT_WIDTH + BEAT_CHECK_WIDTH),
       .DEPTH(STAGE_DEPTH)
   ) u_stage (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (lb_rd_pending_r),
-      .i_data (lb_rd_data),
+      .i_data ({lb_rd_check, lb_rd_data}),
       .o_full (stage_full),
       .i_pop  (stage_pop),
-      .o_data (stage_data),
+      .o_data ({stage_check, stage_data}),
       .o_empty(stage_empty),
       .o_count(stage_count)
   );
@@ -284,12 +293,12 @@ module gw_data_array
   logic                            array_we;
   row_t                            array_row;
   tile_t                           array_tile;
-  beat_t                           enc_data;
-  check_t                          enc_check;
-  beat_t                           macro_data    [TILES];
-  check_t                          macro_check   [TILES];
-  beat_t                           tile_data_r   [TILES];
-  check_t                          tile_check_r  [TILES];
+  beat_t                           array_data;
+  check_t                          array_check;
+  beat_t                           macro_data      [TILES];
+  check_t                          macro_check     [TILES];
+  beat_t                           tile_data_r     [TILES];
+  check_t                          tile_check_r    [TILES];
 
   beat_ctl_t                       mac_ctl_r;
   beat_ctl_t                       sel_ctl_r;
@@ -303,6 +312,7 @@ module gw_data_array
   logic                            cor_valid_r;
   logic                            out_valid_r;
   beat_t                           out_data_r;
+  check_t                          out_check_r;
 
   beat_ctl_t                       issue_ctl;
   beat_t                           mac_lb_data_r;
@@ -310,6 +320,7 @@ module gw_data_array
   beat_t                           cor_data_r;
   check_t                          cor_check_r;
   beat_t                           dec_data;
+  check_t                          dec_check;
   logic      [ WORDS_PER_BEAT-1:0] dec_single;
   logic      [ WORDS_PER_BEAT-1:0] dec_double;
   logic      [WORD_INDEX_BITS-1:0] dec_word;
@@ -318,22 +329,34 @@ module gw_data_array
   logic      [WORD_INDEX_BITS-1:0] out_word_r;
   logic                            done_err_r;
   logic                            younger_write;
+  logic                            scrub_early;
+  logic                            scrub_write_nxt;
+  logic      [   SCRUB_COPIES-1:0] scrub_copy_r;
 
   // Drive the array port
   assign array_en   = scrub_write || (issue && (head_reads_array || head_writes_array));
   assign array_we   = scrub_write || (issue && head_writes_array);
-  assign array_row  = scrub_write ? out_ctl_r.row : head_row;
+  assign array_row  = scrub_copy_r[WORDS_PER_BEAT] ? out_ctl_r.row : head_row;
   assign array_tile = row_tile(array_row);
-  assign enc_data   = scrub_write ? out_data_r : stage_data;
 
-  // Encode write data and correct read data
+  // Select write data by word, each word under its own copy of the select
+  for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_write_word
+    assign array_data[word*WORD_WIDTH+:WORD_WIDTH] = scrub_copy_r[word] ?
+        out_data_r[word*WORD_WIDTH+:WORD_WIDTH] : stage_data[word*WORD_WIDTH+:WORD_WIDTH];
+    assign array_check[word*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH] = scrub_copy_r[word] ?
+        out_check_r[word*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH] :
+        stage_check[word*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH];
+  end
+
+  // Encode line buffer beats and correct read data
   gw_data_ecc u_ecc (
-      .i_enc_data  (enc_data),
+      .i_enc_data  (lb_rd_data),
       .i_enc_poison('0),
-      .o_enc_check (enc_check),
+      .o_enc_check (lb_rd_check),
       .i_dec_data  (cor_data_r),
       .i_dec_check (cor_check_r),
       .o_dec_data  (dec_data),
+      .o_dec_check (dec_check),
       .o_dec_single(dec_single),
       .o_dec_double(dec_double)
   );
@@ -351,7 +374,7 @@ module gw_data_array
         .i_en   (tile_en),
         .i_we   (array_we),
         .i_addr (array_row[MACRO_ADDR_BITS-1:0]),
-        .i_wdata(enc_data),
+        .i_wdata(array_data),
         .o_rdata(macro_data[tile])
     );
 
@@ -363,7 +386,7 @@ module gw_data_array
         .i_en   (tile_en),
         .i_we   (array_we),
         .i_addr (array_row[MACRO_ADDR_BITS-1:0]),
-        .i_wdata(enc_check),
+        .i_wdata(array_check),
         .o_rdata(macro_check[tile])
     );
 
@@ -443,8 +466,9 @@ module gw_data_array
   end
 
   always_ff @(posedge i_clk) begin
-    out_data_r <= cor_ctl_r.from_array ? dec_data : cor_data_r;
-    out_word_r <= dec_word;
+    out_data_r  <= cor_ctl_r.from_array ? dec_data : cor_data_r;
+    out_check_r <= dec_check;
+    out_word_r  <= dec_word;
   end
 
   always_ff @(posedge i_clk) begin
@@ -457,16 +481,36 @@ module gw_data_array
     end
   end
 
+  // Decide a scrub one stage early
+  // The rewrite is decided while the beat is still in the correction stage,
+  // against the beats one stage behind where they will be, so the select of
+  // the array port comes straight from a register.
+  assign scrub_early =
+      (issue && head_writes_array && head_row == cor_ctl_r.row) ||
+      (mac_valid_r && mac_ctl_r.writes_array && mac_ctl_r.row == cor_ctl_r.row) ||
+      (sel_valid_r && sel_ctl_r.writes_array && sel_ctl_r.row == cor_ctl_r.row);
+
+  // Rewrite a corrected beat; a beat with any uncorrectable word is left as it is
+  assign scrub_write_nxt = cor_valid_r && cor_ctl_r.from_array && (|dec_single) &&
+      !(|dec_double) && !scrub_early;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_copy_r <= '0;
+    end else begin
+      scrub_copy_r <= {SCRUB_COPIES{scrub_write_nxt}};
+    end
+  end
+
+  assign scrub_write = scrub_copy_r[WORDS_PER_BEAT];
+
   // Output stage
 
-  // Skip a scrub when a younger beat already rewrote the row
+  // Note a scrub skipped because a younger beat already rewrote the row
   assign younger_write =
       (mac_valid_r && mac_ctl_r.writes_array && mac_ctl_r.row == out_ctl_r.row) ||
       (sel_valid_r && sel_ctl_r.writes_array && sel_ctl_r.row == out_ctl_r.row) ||
       (cor_valid_r && cor_ctl_r.writes_array && cor_ctl_r.row == out_ctl_r.row);
-
-  // Rewrite a corrected beat; a beat with any uncorrectable word is left as it is
-  assign scrub_write = out_valid_r && out_single_r && !out_double_r && !younger_write;
 
   assign o_rsp_wr_valid = out_valid_r && out_ctl_r.to_rsp;
   assign o_rsp_wr_slot = out_ctl_r.rsp_slot;
@@ -531,6 +575,13 @@ module gw_data_array
 
   a_one_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rsp_wr_valid && o_wbd_valid));
+
+  a_scrub_decided_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   scrub_write == (out_valid_r && out_single_r && !out_double_r && !younger_write));
+
+  a_scrub_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_copy_r == '0 || &scrub_copy_r);
 
   a_scrub_has_array_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_write |-> out_ctl_r.from_array);

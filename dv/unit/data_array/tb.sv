@@ -729,6 +729,25 @@ module tb;
   beat_t poison_out;
   logic [WORDS_PER_BEAT-1:0] poison_single;
   logic [WORDS_PER_BEAT-1:0] poison_double;
+  logic [BEAT_CHECK_WIDTH-1:0] poison_fixed_check;
+  beat_t word_flip_data;
+  logic [BEAT_CHECK_WIDTH-1:0] word_flip_check;
+  beat_t flip_out;
+  logic [BEAT_CHECK_WIDTH-1:0] flip_fixed_check;
+  logic [WORDS_PER_BEAT-1:0] flip_single;
+  logic [WORDS_PER_BEAT-1:0] flip_double;
+
+  gw_data_ecc u_flip_ecc (
+    .i_enc_data  ('0),
+    .i_enc_poison('0),
+    .o_enc_check (),
+    .i_dec_data  (word_flip_data),
+    .i_dec_check (word_flip_check),
+    .o_dec_data  (flip_out),
+    .o_dec_check (flip_fixed_check),
+    .o_dec_single(flip_single),
+    .o_dec_double(flip_double)
+  );
 
   gw_data_ecc u_poison_ecc (
     .i_enc_data  (poison_data),
@@ -737,6 +756,7 @@ module tb;
     .i_dec_data  (poison_data),
     .i_dec_check (poison_check),
     .o_dec_data  (poison_out),
+    .o_dec_check (poison_fixed_check),
     .o_dec_single(poison_single),
     .o_dec_double(poison_double)
   );
@@ -749,6 +769,32 @@ module tb;
       #1;
       check(poison_double == poison_mask && poison_single == '0,
             "poisoned words decode as double-bit errors, others clean");
+    end
+  endtask
+
+  // Check the corrected check bits after one flip in every word
+  task automatic test_check_correction();
+    int flip_bit;
+    $display("[%0d] check correction: corrected check bits match the clean code", cycle);
+    for (int i = 0; i < 64; i++) begin
+      poison_data = random_beat();
+      poison_mask = '0;
+      #1;
+      word_flip_data  = poison_data;
+      word_flip_check = poison_check;
+      for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+        flip_bit = $urandom_range(BEAT_WIDTH / WORDS_PER_BEAT + DATA_CHECK_WIDTH - 1);
+        if (flip_bit < BEAT_WIDTH / WORDS_PER_BEAT) begin
+          word_flip_data[w*(BEAT_WIDTH/WORDS_PER_BEAT)+flip_bit] ^= 1'b1;
+        end else begin
+          word_flip_check[w*DATA_CHECK_WIDTH+flip_bit-BEAT_WIDTH/WORDS_PER_BEAT] ^= 1'b1;
+        end
+      end
+      #1;
+      check(flip_single == '1 && flip_double == '0 && flip_out == poison_data &&
+            flip_fixed_check == poison_check,
+            "one flip per word corrects data and check bits");
+      check(poison_fixed_check == poison_check, "a clean beat keeps its check bits");
     end
   endtask
 
@@ -779,6 +825,7 @@ module tb;
     i_rst_n = 1'b1;
 
     test_poison();
+    test_check_correction();
     test_kinds();
     test_same_row();
     test_errors();
