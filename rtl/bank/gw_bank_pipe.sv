@@ -185,6 +185,7 @@ module gw_bank_pipe
   way_mask_t                     s5_ded_inval_r;
   way_mask_t                     s5_ded_retire_r;
   logic                          s5_single_r;
+  way_mask_t                     s5_way_mask_r;
 
   logic                          s6_valid_r;
   // The write stage uses a few fields of the operation and of its decision
@@ -217,17 +218,20 @@ module gw_bank_pipe
   assign s6_set        = addr_set(s6_op_r.addr);
 
   // Replace a carried row when an older operation writes its set
-  function automatic row_t bypass(row_t row, set_t set);
-    return (wr_valid && wr_set == set) ? wr_row : row;
+  function automatic row_t bypass(row_t row, set_t set, logic write, set_t write_set,
+                                  row_t write_row);
+    return (write && write_set == set) ? write_row : row;
   endfunction
 
   // Merge the claim made in the cycle before by the operation ahead
-  function automatic way_mask_t merge_claim(way_mask_t busy, set_t set);
-    return (s6_claim && s6_set == set) ? busy | s6_claim_mask : busy;
+  function automatic way_mask_t merge_claim(way_mask_t busy, set_t set, logic claim,
+                                            set_t claim_set, way_mask_t claim_mask);
+    return (claim && claim_set == set) ? busy | claim_mask : busy;
   endfunction
 
-  function automatic logic released(set_t set);
-    return i_release_valid && i_release_set == wide_set(set);
+  function automatic logic released(set_t set, logic release_valid,
+                                    logic [MAX_SET_BITS-1:0] release_set);
+    return release_valid && release_set == wide_set(set);
   endfunction
 
   // ---------------------------------------------------------------------
@@ -297,7 +301,7 @@ module gw_bank_pipe
       s2_valid_r <= o_issue_take;
     end
     s2_op_r  <= i_issue;
-    s2_rel_r <= released(rd_set);
+    s2_rel_r <= released(rd_set, i_release_valid, i_release_set);
   end
 
   // ---------------------------------------------------------------------
@@ -334,10 +338,10 @@ module gw_bank_pipe
       s3_valid_r <= s2_valid_r;
     end
     s3_op_r      <= s2_op_r;
-    s3_rel_r     <= s2_rel_r || released(s2_set);
+    s3_rel_r     <= s2_rel_r || released(s2_set, i_release_valid, i_release_set);
     s3_tag_row_r <= s2_tag_row;
     s3_row_r     <= s2_row;
-    s3_busy_r    <= merge_claim(i_busy_mask, s2_set);
+    s3_busy_r    <= merge_claim(i_busy_mask, s2_set, s6_claim, s6_set, s6_claim_mask);
   end
 
   // ---------------------------------------------------------------------
@@ -369,8 +373,8 @@ module gw_bank_pipe
       s4_valid_r <= s3_valid_r;
     end
     s4_op_r   <= s3_op_r;
-    s4_rel_r  <= s3_rel_r || released(s3_set);
-    s4_busy_r <= merge_claim(s3_busy_r, s3_set);
+    s4_rel_r  <= s3_rel_r || released(s3_set, i_release_valid, i_release_set);
+    s4_busy_r <= merge_claim(s3_busy_r, s3_set, s6_claim, s6_set, s6_claim_mask);
     if (wr_valid && wr_set == s3_set) begin
       s4_row_r    <= wr_row;
       s4_single_r <= '0;
@@ -399,7 +403,7 @@ module gw_bank_pipe
   action_t                       s4_act;
 
   assign s4_set  = addr_set(s4_op_r.addr);
-  assign s4_busy = merge_claim(s4_busy_r, s4_set);
+  assign s4_busy = merge_claim(s4_busy_r, s4_set, s6_claim, s6_set, s6_claim_mask);
 
   // Compare tags and pick the target way
   always_comb begin
@@ -446,8 +450,8 @@ module gw_bank_pipe
       s5_valid_r <= s4_valid_r;
     end
     s5_op_r         <= s4_op_r;
-    s5_rel_r        <= s4_rel_r || released(s4_set);
-    s5_row_r        <= bypass(s4_row_r, s4_set);
+    s5_rel_r        <= s4_rel_r || released(s4_set, i_release_valid, i_release_set);
+    s5_row_r        <= bypass(s4_row_r, s4_set, wr_valid, wr_set, wr_row);
     s5_busy_r       <= s4_busy;
     s5_ahead_r      <= s5_valid_r && addr_set(s5_op_r.addr) == s4_set;
     s5_act_r        <= s4_act;
@@ -456,6 +460,7 @@ module gw_bank_pipe
     s5_ded_inval_r  <= s4_ded_inval;
     s5_ded_retire_r <= s4_ded_retire;
     s5_single_r     <= s4_single_r != '0;
+    s5_way_mask_r   <= i_way_mask[s4_op_r.part];
   end
 
   // ---------------------------------------------------------------------
@@ -496,7 +501,7 @@ module gw_bank_pipe
     for (int w = 0; w < WAYS; w++) begin
       s5_invalid[w] = !s5_row_r.states[w].valid || s5_ded_inval_r[w];
     end
-    s5_cand = i_way_mask[s5_op_r.part] & ~s5_busy & ~s5_unusable_r;
+    s5_cand = s5_way_mask_r & ~s5_busy & ~s5_unusable_r;
   end
 
   gw_repl u_repl (
@@ -563,7 +568,7 @@ module gw_bank_pipe
     s5_res.kind         = s5_kind;
     s5_res.next         = s5_act_r.next;
     s5_res.set          = wide_set(s5_set);
-    s5_res.set_released = s5_rel_r || released(s5_set);
+    s5_res.set_released = s5_rel_r || released(s5_set, i_release_valid, i_release_set);
     s5_res.claim        = s5_act_r.claim || s5_act_r.miss || s5_act_r.evict;
     s5_res.way          = s5_act_r.miss ? vic_way : s5_way_r;
     s5_res.data_cmd     = s5_commit && o_cmd_valid;
@@ -647,7 +652,7 @@ module gw_bank_pipe
     s6_op_r           <= s5_op_r;
     s6_res_r          <= s5_res;
     s6_act_r          <= s5_act_r;
-    s6_row_r          <= bypass(s5_row_r, s5_set);
+    s6_row_r          <= bypass(s5_row_r, s5_set, wr_valid, wr_set, wr_row);
     s6_ded_inval_r    <= s5_ded_inval_r & ~s5_busy;
     s6_ded_retire_r   <= s5_ded_retire_r & ~s5_busy;
     s6_single_r       <= s5_single_r;
@@ -755,12 +760,12 @@ module gw_bank_pipe
         o_err.kind  = ERR_MEM_READ;
       end else if (s6_act_r.proto_err) begin
         o_err_valid = 1'b1;
-        o_err.kind  = ERR_PROTOCOL;
-        o_err.info  = 16'({s6_op_r.src, s6_op_r.op});
+        o_err.kind = ERR_PROTOCOL;
+        o_err.info = proto_info(s6_op_r.src[CORE_ID_WIDTH-1:0], PROTO_CHANNEL_REQ, s6_op_r.op[2:0],
+                                PROTO_CAUSE_OWNER);
       end else if (s6_act_r.putm_lost) begin
         o_err_valid = 1'b1;
-        o_err.kind  = ERR_TAG_FATAL;
-        o_err.info  = 16'({2'(BANK_ID), wide_set(s6_set), 4'd0});
+        o_err.kind  = ERR_DATA_UNCORR;
       end else if (s6_single_r) begin
         o_err_valid = 1'b1;
         o_err.kind  = ERR_TAG_CORR;
@@ -786,7 +791,7 @@ module gw_bank_pipe
 
   a_victim_in_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s5_commit && s5_act_r.miss |-> i_way_mask[s5_op_r.part][vic_way]);
+    s5_commit && s5_act_r.miss |-> s5_way_mask_r[vic_way]);
 
   a_rsp_slot_avail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -106,6 +106,18 @@ package gw_bank_pkg;
     logic mem_err;
   } action_t;
 
+  // Protocol error info fields
+  localparam logic [1:0] PROTO_CHANNEL_REQ = 2'd0;
+  localparam logic [1:0] PROTO_CHANNEL_RSPUP = 2'd2;
+  localparam logic [1:0] PROTO_CAUSE_NO_TXN = 2'd1;
+  localparam logic [1:0] PROTO_CAUSE_OWNER = 2'd2;
+
+  // Pack core, channel, opcode and cause into their info bits
+  function automatic logic [15:0] proto_info(logic [CORE_ID_WIDTH-1:0] core, logic [1:0] channel,
+                                             logic [2:0] opcode, logic [1:0] cause);
+    return {2'b00, cause, 1'b0, opcode, 2'b00, channel, 1'b0, core};
+  endfunction
+
   // Line address fields for a bank of a given set count
   function automatic logic [MAX_SET_BITS-1:0] line_set(line_addr_t addr, int set_bits);
     logic [MAX_SET_BITS-1:0] set;

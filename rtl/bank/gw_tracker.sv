@@ -285,6 +285,8 @@ module gw_tracker
   logic                                              adm_go;
   logic       [ADM_SRC_WIDTH-1:0]                    adm_src;
   trk_id_t                                           adm_entry;
+  adm_msg_t                                          adm_sel_msg;
+  part_t                                             adm_sel_part;
   logic                                              adm_quota;
   logic       [TRK_POOL_SIZE-1:0]                    pool_free;
   logic                                              pool_any;
@@ -292,6 +294,8 @@ module gw_tracker
 
   logic                                              cam_adm_r;
   trk_id_t                                           cam_adm_entry_r;
+  line_addr_t                                        cam_line_r;
+  logic       [            N-1:0]                    cam_onehot_r;
 
   // Gather the sources
   always_comb begin
@@ -347,10 +351,14 @@ module gw_tracker
 
   // Choose the entry for the granted source
   always_comb begin
-    adm_src = '0;
+    adm_src      = '0;
+    adm_sel_msg  = '0;
+    adm_sel_part = '0;
     for (int s = ADM_SOURCES - 1; s >= 0; s--) begin
       if (adm_grant[s]) begin
-        adm_src = ADM_SRC_WIDTH'(s);
+        adm_src      = ADM_SRC_WIDTH'(s);
+        adm_sel_msg  = adm_msg[s];
+        adm_sel_part = adm_part[s];
       end
     end
     adm_entry = pool_pick;
@@ -409,14 +417,16 @@ module gw_tracker
 
   assign cam_valid = cam_adm_r;
   assign cam_entry = cam_adm_entry_r;
-  assign cam_line = addr_r[cam_entry];
+  // Take the line from a copy made at admission, to keep the entry mux off
+  // the compare path
+  assign cam_line = cam_line_r;
 
   // Compare with every request line and victim line; a request chain of the
   // line comes first, so a victim holder takes at most one chain
   always_comb begin
     for (int e = 0; e < N; e++) begin
       match_req[e] = valid_r[e] && in_chain_r[e] && !req_succ_v_r[e] &&
-          addr_r[e] == cam_line && trk_id_t'(e) != cam_entry;
+          addr_r[e] == cam_line && !cam_onehot_r[e];
       match_vic[e] = valid_r[e] && vic_hold_r[e] && !vic_succ_v_r[e] && vic_addr_r[e] == cam_line;
     end
     // A tail that releases its line this cycle is passed over
@@ -1126,7 +1136,7 @@ module gw_tracker
     pool_count_nxt = pool_count_r;
     io_count_nxt   = io_count_r;
     if (adm_go && adm_quota) begin
-      pool_count_nxt[adm_part[adm_src]] = pool_count_nxt[adm_part[adm_src]] + 1'b1;
+      pool_count_nxt[adm_sel_part] = pool_count_nxt[adm_sel_part] + 1'b1;
     end
     if (adm_go && adm_grant[ADM_SRC_IO]) begin
       io_count_nxt = io_count_nxt + 1'b1;
@@ -1232,15 +1242,17 @@ module gw_tracker
 
   // Entry data, written at allocation and by pass results
   always_ff @(posedge i_clk) begin
+    cam_line_r   <= adm_sel_msg.addr;
+    cam_onehot_r <= N'(1) << adm_entry;
     if (adm_go) begin
       src_r[adm_entry]    <= adm_src;
       quota_r[adm_entry]  <= adm_quota;
-      part_r[adm_entry]   <= adm_part[adm_src];
-      op_r[adm_entry]     <= adm_msg[adm_src].op;
-      addr_r[adm_entry]   <= adm_msg[adm_src].addr;
-      txn_r[adm_entry]    <= adm_msg[adm_src].txn;
-      by_way_r[adm_entry] <= adm_msg[adm_src].by_way;
-      mway_r[adm_entry]   <= adm_msg[adm_src].way;
+      part_r[adm_entry]   <= adm_sel_part;
+      op_r[adm_entry]     <= adm_sel_msg.op;
+      addr_r[adm_entry]   <= adm_sel_msg.addr;
+      txn_r[adm_entry]    <= adm_sel_msg.txn;
+      by_way_r[adm_entry] <= adm_sel_msg.by_way;
+      mway_r[adm_entry]   <= adm_sel_msg.way;
       stamp_r[adm_entry]  <= now_r;
     end
     req_succ_r <= req_succ_nxt;
@@ -1259,7 +1271,7 @@ module gw_tracker
     if (proto_err) begin
       o_err.kind = ERR_PROTOCOL;
       o_err.addr = '0;
-      o_err.info = 16'({i_rspup_core, 1'b0, i_rspup.op});
+      o_err.info = proto_info(i_rspup_core, PROTO_CHANNEL_RSPUP, i_rspup.op, PROTO_CAUSE_NO_TXN);
     end else begin
       o_err.kind = ERR_TRK_TIMEOUT;
       o_err.addr = addr_r[sweep_r];
