@@ -90,6 +90,7 @@ module gw_mem_if
   localparam int WJOB_DEPTH = 4;
   localparam int WJOB_WIDTH = LOCAL_BITS + WB_SLOT_WIDTH;
   localparam int WDATA_DEPTH = 4;
+  localparam int AW_OPEN_BITS = $clog2(WJOB_DEPTH + WDATA_DEPTH + 1);
   localparam int WDATA_WIDTH = 1 + BEAT_WIDTH;
   localparam int WDATA_COUNT_BITS = $clog2(WDATA_DEPTH + 1);
   localparam int BANK_BITS = $clog2(NUM_BANKS);
@@ -292,6 +293,8 @@ module gw_mem_if
     logic   [         WDATA_WIDTH-1:0] wdata_head;
     logic   [    WDATA_COUNT_BITS-1:0] wdata_count;
 
+    logic   [        AW_OPEN_BITS-1:0] aw_open_r;
+
     logic                              bready_r;
     logic                              b_accept;
     local_t                            b_local;
@@ -485,8 +488,18 @@ module gw_mem_if
         .o_count(wdata_count)
     );
 
-    // Drive the write data channel
-    assign o_mem_wvalid[port] = !wdata_empty;
+    // Count addresses accepted whose data has not ended
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        aw_open_r <= '0;
+      end else begin
+        aw_open_r <= aw_open_r + AW_OPEN_BITS'(o_mem_awvalid[port] && i_mem_awready[port]) -
+            AW_OPEN_BITS'(o_mem_wvalid[port] && i_mem_wready[port] && o_mem_wlast[port]);
+      end
+    end
+
+    // Drive the write data channel, never ahead of its address
+    assign o_mem_wvalid[port] = !wdata_empty && aw_open_r != '0;
     assign {o_mem_wlast[port], o_mem_wdata[port]} = wdata_head;
     assign o_mem_wstrb[port] = '1;
 
