@@ -356,7 +356,6 @@ module gw_core_ingress
   logic     [NUM_BANKS-1:0]                rspup_take;
 
   always_comb begin
-    rspup_pop = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int c = 0; c < NUM_CORES; c++) begin
         rspup_req[b][c] = rspup_valid[c] && rspup[c].l2_txn.bank == BANK_ID_WIDTH'(b);
@@ -378,7 +377,15 @@ module gw_core_ingress
       o_bank_rspup_core[b]  = rspup_core[b];
       o_bank_rspup[b]       = rspup[rspup_core[b]];
       o_bank_rspup_beat[b]  = rspup_beat[rspup_core[b]];
-      rspup_take[b]         = o_bank_rspup_valid[b] && i_bank_rspup_ready[b];
+    end
+  end
+
+  // Take beats in a block of their own, because the bank ready depends on
+  // the selected core
+  always_comb begin
+    rspup_pop = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rspup_take[b] = o_bank_rspup_valid[b] && i_bank_rspup_ready[b];
       for (int c = 0; c < NUM_CORES; c++) begin
         rspup_pop[c] = rspup_pop[c] | (rspup_sel[b][c] && i_bank_rspup_ready[b]);
       end
