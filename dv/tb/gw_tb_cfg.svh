@@ -32,6 +32,7 @@ class gw_tb_cfg;
   longint max_cycles = 400000;
   int max_errors = 10;
   bit verbose;
+  bit log_events;
 
   // Read overrides from plusargs
   function void read_plusargs();

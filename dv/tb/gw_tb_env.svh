@@ -100,6 +100,18 @@ class gw_tb_env;
         cfg.ops_per_core = 1 << 30;
         cfg.max_cycles = 2000000;
       end
+      "model_two_misses_adjacent", "model_two_misses_two_apart", "model_victim_undecided",
+          "model_claimed_way_chain": begin
+        cfg.snp_keep_pct = 100;
+        cfg.evict_permille = 0;
+        cfg.log_events = 1;
+      end
+      "model_putm_wback_credit": begin
+        cfg.snp_keep_pct = 100;
+        cfg.evict_permille = 0;
+        cfg.rspdn_depth = 2;
+        cfg.log_events = 1;
+      end
       default: ;
     endcase
   endfunction
@@ -135,6 +147,11 @@ class gw_tb_env;
       "bandwidth": test_bandwidth();
       "fairness": test_fairness();
       "isolation": test_isolation();
+      "model_two_misses_adjacent": test_model_two_misses_adjacent();
+      "model_two_misses_two_apart": test_model_two_misses_two_apart();
+      "model_victim_undecided": test_model_victim_undecided();
+      "model_claimed_way_chain": test_model_claimed_way_chain();
+      "model_putm_wback_credit": test_model_putm_wback_credit();
       default: model.fail($sformatf("unknown test %s", cfg.test));
     endcase
     finish();
@@ -778,6 +795,8 @@ class gw_tb_env;
     model.summary();
     foreach (results[i]) $display("%s", results[i]);
   endfunction
+
+  `include "gw_tb_cases.svh"
 
   task finish();
     if (model.errors == 0) foreach (l1[c]) if (cfg.active[c]) l1[c].final_check();

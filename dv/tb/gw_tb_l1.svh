@@ -95,6 +95,13 @@ class gw_tb_l1;
   gw_rspup_item_t rspup_q[$];
   int up_beat;
 
+  // Grants and snoops seen at the port, kept when log_events is set
+  tb_event_t dn_log[$];
+  tb_event_t fwd_log[$];
+
+  // Rsp down credits kept back by a directed test
+  bit hold_rspdn;
+
   // Cycle of the last Upgrade sent per line
   longint upgrade_sent[line_addr_t];
 
@@ -134,6 +141,7 @@ class gw_tb_l1;
       reserved[i] = 0;
     end
     foreach (pend[t]) pend[t].kind = PEND_NONE;
+    hold_rspdn = 0;
     line_txn.delete();
     outstanding = 0;
     directed.delete();
@@ -394,6 +402,14 @@ class gw_tb_l1;
           model.fail($sformatf("core %0d: rsp down opcode %0d is not defined", core, h.op));
         if (!is_data_rspdn(h.op) && h.err)
           model.fail($sformatf("core %0d: error flag on %s", core, h.op.name()));
+        if (cfg.log_events) begin
+          tb_event_t e;
+          e.cycle = model.cycle;
+          e.op = int'(h.op);
+          e.addr = pend[h.txn].addr;
+          e.err = h.err;
+          dn_log.push_back(e);
+        end
         dn_cur.hdr = h;
         dn_cur.data = '0;
         dn_cur.first_beat = model.cycle;
@@ -422,6 +438,14 @@ class gw_tb_l1;
         model.fail($sformatf("core %0d: snoop for line 0x%0h between its grant and the CompAck", core,
                              m.addr));
       snoop_open[m.addr] = 1;
+      if (cfg.log_events) begin
+        tb_event_t e;
+        e.cycle = model.cycle;
+        e.op = int'(m.op);
+        e.addr = m.addr;
+        e.err = 0;
+        fwd_log.push_back(e);
+      end
       fwd_buf.push_back(m);
       n_snoops++;
     end
@@ -704,7 +728,7 @@ class gw_tb_l1;
     end else vif.rspup_valid <= 1'b0;
 
     // Credit returns, one pulse per cycle and channel
-    if (rspdn_ret.size() > 0 && rspdn_ret[0] <= model.cycle
+    if (rspdn_ret.size() > 0 && rspdn_ret[0] <= model.cycle && !hold_rspdn
         && $urandom_range(99) >= cfg.credit_hold_pct) begin
       void'(rspdn_ret.pop_front());
       rspdn_given++;

@@ -39,6 +39,10 @@ class gw_tb_mem;
   int aw_count;
   int w_count;
 
+  // Read and write addresses seen, kept when log_events is set
+  tb_event_t ar_log[$];
+  tb_event_t aw_log[$];
+
   // R channel state
   bit r_busy;
   gw_mem_read_t r_cur;
@@ -148,6 +152,14 @@ class gw_tb_mem;
       rd.due = model.cycle + longint'(cfg.mem_latency);
       rd.err = $urandom_range(99) < cfg.mem_rd_err_pct;
       reads.push_back(rd);
+      if (cfg.log_events) begin
+        tb_event_t e;
+        e.cycle = model.cycle;
+        e.op = 0;
+        e.addr = a;
+        e.err = 0;
+        ar_log.push_back(e);
+      end
       model.note($sformatf("mem%0d AR id %0d line 0x%0h", port, rd.id, a));
     end
 
@@ -167,6 +179,14 @@ class gw_tb_mem;
       aw.addr = a;
       aws.push_back(aw);
       writes_open[a] = 1;
+      if (cfg.log_events) begin
+        tb_event_t e;
+        e.cycle = model.cycle;
+        e.op = 1;
+        e.addr = a;
+        e.err = 0;
+        aw_log.push_back(e);
+      end
     end
 
     // Write data

@@ -28,6 +28,14 @@ package gw_tb_pkg;
     bit measure;
   } tb_op_t;
 
+  // One message seen at a port, for the directed checks
+  typedef struct {
+    longint cycle;
+    int op;
+    line_addr_t addr;
+    bit err;
+  } tb_event_t;
+
   virtual gw_tb_core_if core_vif[NUM_CORES];
   virtual gw_tb_mem_if mem_vif[NUM_MEM_PORTS];
   virtual gw_tb_sys_if sys_vif;
