@@ -324,21 +324,16 @@ data bits before encoding. It is tied off until the I/O port is built.
 Open points
 -----------
 
-The bank RTL does not yet follow every decision of the protocol models, and
-these tests fail on it today:
+Two tests fail on the bank today:
 
-* A request whose line becomes another entry's victim while it waits or is in
-  flight can be issued again before the eviction ends, so two entries can own
-  one line. The takeover described under the transaction tracker does not yet
-  cover every case of the first model decision (``tracker``).
-* A hit on a line just chosen as a victim can lose the data of a crossing
-  PutM and issue a second refill of the line (``top_dr1_victim_hit``).
-* A recall that meets an Upgrade can leave a stale line written to memory and
-  two refills of one line in flight (``top_recall_upgrade``).
-* With every way of a set busy, a dirty line can be written back with old
-  data (``top_dr6_busy_set``).
-* After a memory read error, a tracker assertion fires when the line is handed
-  to a waiting successor (``top_mem_err``).
+* The tracker's own testbench reports a claimed way missing from the busy-way
+  mask around an unlist pass, and the I/O source passed over twice in
+  admission (``tracker``). Its check that every entry older than a newly set
+  timeout is reported within three cycles is stricter than the rule of one
+  report per entry, and accounts for most of its errors.
+* The top-level test of a recall meeting a pending Upgrade never reaches that
+  corner, so it fails on its cover check (``top_recall_upgrade``). Its data
+  checks pass.
 
 A PutM entry is freed after its array write rather than at its decision, as
 the model decided. It still never waits for an rsp down credit, which is what

@@ -41,7 +41,7 @@ First review
        entry. Victim choice excludes the same ways.
      - Bank case ``hit_on_victim`` (a hit just after its way is chosen as
        victim, two misses to one set back to back), passing.
-       ``top_dr1_victim_hit``, failing. Pipeline model in ``make model``,
+       ``top_dr1_victim_hit``, passing. Pipeline model in ``make model``,
        passing. Not built: a set and way flush on a live way, which needs the
        maintenance engine.
    * - 2
@@ -112,7 +112,7 @@ First review
        re-checked on every way release in the set.
      - Bank cases ``chains`` (requests to the request line and the victim
        line of one miss, a request in the cycle its blocker frees) and
-       ``set_full``, passing. ``top_dr6_busy_set`` and ``tracker``, failing.
+       ``set_full``, passing. ``top_dr6_busy_set``, passing. ``tracker``, failing.
        Not built: the formal proof that every entry is freed within a bound.
    * - 7
      - With one in-order bank input and a data pair reserved at issue, a read
@@ -213,7 +213,7 @@ Second review
      - A grant with the error flag leaves the requester without a copy, and
        the L2 removes the requester from the directory before the transaction
        ends.
-     - ``top_mem_err``, failing. Bank case ``mem_error``, passing. Not built:
+     - ``top_mem_err`` and bank case ``mem_error``, passing. Not built:
        a test that reads a line with a double-bit data error twice from one
        core and then from another.
    * - 4

@@ -100,17 +100,13 @@ fixes, and they were not repeated after it.
 Each test named here fails today and stays in the suite. The test runner
 reports it as a known issue without failing the run.
 
-- `tracker`: a request whose line becomes another entry's victim while it waits
-  or is in flight is issued again before the eviction ends, so two entries can
-  own one line.
-- `top_recall_upgrade`: a recall that meets an Upgrade can leave a stale line
-  written to memory and two refills of one line in flight.
-- `top_dr1_victim_hit`: a hit on a line just chosen as a victim can lose the
-  data of a crossing PutM and issue a second refill of the line.
-- `top_dr6_busy_set`: with every way of a set busy, a dirty line can be written
-  back with old data.
-- `top_mem_err`: after a memory read error, a tracker assertion fires on the
-  hand-over to a waiting successor.
+- `tracker`: the tracker's own testbench reports a claimed way missing from the
+  busy-way mask around an unlist pass, and the I/O source passed over twice in
+  admission. Most of its remaining errors come from its check that every entry
+  older than a newly set timeout is reported within three cycles, which is
+  stricter than the specification, and the testbench has not been changed yet.
+- `top_recall_upgrade`: the test never reaches its corner of a recall finding
+  an Upgrade pending, so it fails on its cover check. Its data checks pass.
 
 Other known issues:
 
