@@ -1272,6 +1272,7 @@ module tb;
     fatal = err_events.exists(ERR_TAG_FATAL) ? err_events[ERR_TAG_FATAL] : 0;
     if (fatal < 2) fail($sformatf("%0d fatal tag errors logged", fatal));
     if (!err_events.exists(ERR_TAG_CORR)) fail("corrected tag error not logged");
+    if (!err_events.exists(ERR_DATA_UNCORR)) fail("PutM lost to a retired way not logged");
     finish_test();
   endtask
 
