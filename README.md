@@ -128,3 +128,10 @@ Other known issues:
   separate instruction and data caches behind one port is not tested.
 - The banks report no tokens waiting to the bandwidth regulator, so every empty
   token stock counts as waiting for spare tokens.
+- The bank's share of the mutation table (rows 17 to 31) is drawn but stays out
+  of `make mutants` until the tracker's own test passes. Its last run killed 11
+  rows and left 4 survivors without a test that catches them: rows 21 and 23
+  (shared-pool accounting of the I/O source and of a freed entry, which no test
+  exercises with a slot quota below 16), row 22 (the chain flag of a freed
+  entry) and row 27 (the retired-way check of set and way maintenance, which
+  cannot be reached until the maintenance engine lands).
