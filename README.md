@@ -82,7 +82,7 @@ Each figure names the make target that measured it.
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.16 times (16.3 against 14.0 cycles) | `make test` (`top_isolation`) |
 | Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.7% (three windows) | `make test` (`top_fairness`) |
-| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack -1823 ps by the layout estimate (-2831 ps with an ideal clock), missed | `make synth` |
+| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack -1826 ps by the layout estimate (-2523 ps with an ideal clock), missed | `make synth` |
 | One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -621 ps, missed | `make pnr` |
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +37, +164 and +9 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met | `make pnr` |
@@ -92,8 +92,9 @@ The memory model behind the measurements has a fixed 60-cycle read latency.
 The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
 cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
 unlimited and slot quotas at their reset value of 16. The timing and layout
-figures are from one run of each target on the design before the last round of
-fixes, and they were not repeated after it.
+synthesis figure is from the design as committed. The layout figures are from
+one run on the design before the last round of fixes, and that run was not
+repeated.
 
 ## Known issues
 
@@ -113,10 +114,10 @@ Other known issues:
 - The I/O-coherent AXI4 slave (`gw_io_port`) and the maintenance engine
   (`gw_maint`) are not built. The I/O slave accepts nothing, and a maintenance
   command completes at once without effect.
-- The full design misses 480 MHz by 1823 ps in synthesis, and one bank misses
-  it by 621 ps after layout. The worst paths run from the tracker's admission
-  CAM register to its victim successor field, and from the data array's output
-  control through the check-bit encoder into the check-bit macros.
+- The full design misses 480 MHz by 1826 ps in synthesis (the best of two
+  attempts was 1823 ps), and one bank missed it by 621 ps after layout. The
+  worst path runs from the tracker's entry state through the chain logic into
+  its victim successor fields.
 - The proof of the tracker's one-entry-per-line rule is not written. Only the
   age arbiter's proofs run under `make formal`.
 - `make coverage` runs but is not part of CI yet, and branch coverage is below
