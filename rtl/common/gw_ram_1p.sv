@@ -1,6 +1,8 @@
 // Single-port RAM wrapper
 
-module gw_ram_1p #(
+module gw_ram_1p
+  import gw_ram_pkg::*;
+#(
     parameter int DEPTH = 64,
     parameter int WIDTH = 32,
     localparam int ADDR_WIDTH = $clog2(DEPTH)
@@ -12,105 +14,6 @@ module gw_ram_1p #(
     input  logic [     WIDTH-1:0] i_wdata,
     output logic [     WIDTH-1:0] o_rdata
 );
-
-  localparam int FLOP_MAX_BITS = 4096;
-
-  // List the macro shapes
-  localparam int SHAPES = 9;
-  localparam longint HALO_NM = 2000;
-
-  function automatic int shape_depth(int shape);
-    case (shape)
-      0: return 256;
-      1: return 256;
-      2: return 256;
-      3: return 64;
-      4: return 128;
-      5: return 2048;
-      6: return 64;
-      7: return 64;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int shape_width(int shape);
-    case (shape)
-      0: return 256;
-      1: return 32;
-      2: return 34;
-      3: return 256;
-      4: return 64;
-      5: return 39;
-      6: return 21;
-      7: return 25;
-      default: return 28;
-    endcase
-  endfunction
-
-  // Footprint in nm squared, with the placement halo on every side
-  function automatic longint shape_area(int shape);
-    longint x_nm;
-    longint y_nm;
-    case (shape)
-      0: begin
-        x_nm = 33250;
-        y_nm = 84000;
-      end
-      1: begin
-        x_nm = 8360;
-        y_nm = 42000;
-      end
-      2: begin
-        x_nm = 8930;
-        y_nm = 42000;
-      end
-      3: begin
-        x_nm = 33250;
-        y_nm = 46800;
-      end
-      4: begin
-        x_nm = 16720;
-        y_nm = 21600;
-      end
-      5: begin
-        x_nm = 20330;
-        y_nm = 166600;
-      end
-      6: begin
-        x_nm = 5510;
-        y_nm = 11200;
-      end
-      7: begin
-        x_nm = 13110;
-        y_nm = 6000;
-      end
-      default: begin
-        x_nm = 14630;
-        y_nm = 6000;
-      end
-    endcase
-    return (x_nm + 2 * HALO_NM) * (y_nm + 2 * HALO_NM);
-  endfunction
-
-  // Pick the shape that tiles the array in the least area
-  function automatic int best_shape();
-    longint best_cost;
-    longint cost;
-    int     tiles;
-    int     best;
-    best = 0;
-    best_cost = 0;
-    for (int shape = 0; shape < SHAPES; shape++) begin
-      tiles = ((DEPTH + shape_depth(shape) - 1) / shape_depth(shape)) *
-          ((WIDTH + shape_width(shape) - 1) / shape_width(shape));
-      cost = longint'(tiles) * shape_area(shape);
-      if (shape == 0 || cost < best_cost) begin
-        best = shape;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flop
 
@@ -130,9 +33,9 @@ module gw_ram_1p #(
 
   end else begin : g_macro
 
-    localparam int SHAPE = best_shape();
-    localparam int MACRO_DEPTH = shape_depth(SHAPE);
-    localparam int MACRO_WIDTH = shape_width(SHAPE);
+    localparam int SHAPE = best_shape(RAM_1P, DEPTH, WIDTH);
+    localparam int MACRO_DEPTH = shape_depth(RAM_1P, SHAPE);
+    localparam int MACRO_WIDTH = shape_width(RAM_1P, SHAPE);
     localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
     localparam int DEPTH_TILES = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int WIDTH_TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;

@@ -1,6 +1,8 @@
 // One-read one-write RAM wrapper
 
-module gw_ram_2p #(
+module gw_ram_2p
+  import gw_ram_pkg::*;
+#(
     parameter int DEPTH = 64,
     parameter int WIDTH = 32,
     localparam int ADDR_WIDTH = $clog2(DEPTH)
@@ -16,69 +18,6 @@ module gw_ram_2p #(
 
   // A read of the row written in the same cycle returns the old row, in the
   // flops and in the macro models. Callers bypass the new row themselves.
-
-  localparam int FLOP_MAX_BITS = 4096;
-
-  // List the register file shapes
-  localparam int SHAPES = 3;
-  localparam longint HALO_NM = 2000;
-
-  function automatic int shape_depth(int shape);
-    case (shape)
-      0: return 128;
-      1: return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  function automatic int shape_width(int shape);
-    case (shape)
-      0: return 64;
-      1: return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  // Footprint in nm squared, with the placement halo on every side
-  function automatic longint shape_area(int shape);
-    longint x_nm;
-    longint y_nm;
-    case (shape)
-      0: begin
-        x_nm = 8360;
-        y_nm = 33600;
-      end
-      1: begin
-        x_nm = 8360;
-        y_nm = 28000;
-      end
-      default: begin
-        x_nm = 6080;
-        y_nm = 16800;
-      end
-    endcase
-    return (x_nm + 2 * HALO_NM) * (y_nm + 2 * HALO_NM);
-  endfunction
-
-  // Pick the shape that tiles the array in the least area
-  function automatic int best_shape();
-    longint best_cost;
-    longint cost;
-    int     tiles;
-    int     best;
-    best = 0;
-    best_cost = 0;
-    for (int shape = 0; shape < SHAPES; shape++) begin
-      tiles = ((DEPTH + shape_depth(shape) - 1) / shape_depth(shape)) *
-          ((WIDTH + shape_width(shape) - 1) / shape_width(shape));
-      cost = longint'(tiles) * shape_area(shape);
-      if (shape == 0 || cost < best_cost) begin
-        best = shape;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flop
 
@@ -98,9 +37,9 @@ module gw_ram_2p #(
 
   end else begin : g_macro
 
-    localparam int SHAPE = best_shape();
-    localparam int MACRO_DEPTH = shape_depth(SHAPE);
-    localparam int MACRO_WIDTH = shape_width(SHAPE);
+    localparam int SHAPE = best_shape(RAM_2P, DEPTH, WIDTH);
+    localparam int MACRO_DEPTH = shape_depth(RAM_2P, SHAPE);
+    localparam int MACRO_WIDTH = shape_width(RAM_2P, SHAPE);
     localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
     localparam int DEPTH_TILES = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int WIDTH_TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;

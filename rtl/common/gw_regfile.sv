@@ -1,6 +1,8 @@
 // Flop register file
 
-module gw_regfile #(
+module gw_regfile
+  import gw_ram_pkg::*;
+#(
     parameter int DEPTH = 16,
     parameter int WIDTH = 32,
     localparam int ADDR_WIDTH = $clog2(DEPTH)
@@ -26,8 +28,8 @@ module gw_regfile #(
   assign o_rd_data = mem[i_rd_addr];
 
   // Keep macro-sized arrays in gw_ram_1p or gw_ram_2p
-  if (DEPTH * WIDTH > 4096) begin : g_size_check
-    $error("gw_regfile holds at most 4096 bits, use gw_ram_2p");
+  if (DEPTH * WIDTH > FLOP_MAX_BITS) begin : g_size_check
+    $error("gw_regfile holds at most FLOP_MAX_BITS bits, use gw_ram_2p");
   end
 
 endmodule

@@ -1,5 +1,6 @@
 rtl/gw_pkg.sv
 -f rtl/common/macro_models.f
+rtl/common/gw_ram_pkg.sv
 rtl/common/gw_ram_1p.sv
 rtl/common/gw_ram_2p.sv
 rtl/common/gw_fifo.sv
