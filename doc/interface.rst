@@ -881,7 +881,11 @@ BW_RATEp, BW_BURSTp  The new rate and burst reach the bucket one cycle after
                      burst is cut to it. Tokens already handed to a bank are
                      kept.
 TRK_TIMEOUT          Applies at once to every entry, measured from its
-                     allocation. Each entry is logged at most once.
+                     allocation. Each entry is logged at most once, never
+                     before its age reaches the timeout, and no later than
+                     64 cycles after the later of the write and the cycle
+                     its age reaches the timeout, when its bank reports no
+                     other error in that time.
 IRQ_ENABLE           Applies at once.
 ==================== ===========================================================
 
