@@ -385,22 +385,228 @@ them on.
 I/O-coherent port
 =================
 
-The I/O port is an AXI4 slave with 128-bit data and 8-bit ids that accepts 16
-read and 16 write bursts. It splits INCR and WRAP bursts into line
-operations, which enter the banks through the shared tracker entries, and
-answers FIXED bursts with SLVERR and exclusive accesses with OKAY. A read
-snoops a line held in E or M with SnpShared and does not allocate on a miss. A
-full-line write invalidates every L1 copy and overwrites the line if it is
-present, and otherwise goes to memory through the writeback buffer. A partial
-write takes any L1 copy back with SnpInv, merges into the L2 line and
-allocates on a miss in the I/O partition.
+The I/O port (``gw_io_port``) is an AXI4 slave with 128-bit data and 8-bit
+ids. Its read side (``gw_io_rd``) and write side (``gw_io_wr``) each keep a
+table of 16 bursts, split INCR and WRAP bursts into line operations at
+64-byte boundaries, and hand them to the four banks through each bank's I/O
+admission source. Line operations of any bursts run in all four banks at
+once, because each bank has a queue, buffers and an admission offer of its
+own. The port is built but not yet connected in ``gw_l2``, because the
+banks do not yet serve the line operations. Until they do, the top level
+holds the I/O slave closed as the interface specification describes under
+"Not yet built".
 
-Write data and strobes stay in the I/O port until the merge. The merge is a
-read-modify-write in the bank's data path, done once the base line (from the
-data array, the snoop data or the refill) is complete, and it encodes the
-check bits of the whole line again. This keeps a snoop answer or a refill
-from overwriting the I/O bytes. Read data returns in order per id, and writes
-with the same id are performed and answered in order.
+Read side
+---------
+
+Read bursts are taken into any free row of the table, and their rows are
+queued in acceptance order for the splitter. The splitter takes the oldest
+burst that still has line operations to issue and issues one line operation
+per cycle. Before a line operation is queued for its bank, the splitter
+reserves one line of that bank's read buffer, so read data from the bank can
+always be taken. A line operation whose bank has no free buffer line waits,
+and the splitter with it. Each bank's queue offers its oldest line operation
+for admission, and the grant returns the tracker entry that the port keeps
+as the operation's tag. Read data is written into the buffer line of its
+entry.
+
+Bursts are answered one at a time, and the beats of two bursts never
+interleave. A burst may start once every older burst of its id has sent its
+last beat and the bank has reported its first line operation done. The
+oldest open burst may then start at once. A younger burst must also have all
+its line operations in buffer lines, because it could otherwise hold the R
+channel while waiting for a buffer line that only the oldest burst can free.
+An age arbiter chooses among the bursts that may start, one burst ahead of
+the one being sent, so bursts follow each other without a gap. A read whose
+bank is slow therefore holds back later reads of its own id, and reads of
+other ids only while the splitter waits for a buffer line.
+
+Within a burst, each line is sent once the bank has reported it done. All
+beats of a line carry SLVERR if either of its bank beats or its done report
+carried an error. A FIXED burst issues no line operation and returns AxLEN +
+1 beats of SLVERR once its turn comes. The read data leaves through a
+three-entry queue, so RVALID, RDATA and the other R signals come from flops.
+
+Because buffer lines are reserved in acceptance order, the oldest open burst
+always holds a buffer line or gets the next one freed in its bank, so the
+read side cannot deadlock on its buffers.
+
+Write side
+----------
+
+Write bursts are taken into any free row of the table, and their rows are
+queued in acceptance order for the write data. WREADY is held low until the
+address of the burst that the next beat belongs to has been accepted. Each
+beat is merged into a line assembly register under its strobes, masked to
+the byte lanes that its address and size allow. The beat that ends a line
+(the last beat of the burst, or the last beat before the burst leaves the
+line) writes the whole line, data and strobes, into a free line of the
+write buffer of the line's bank and queues the line operation there, as
+``OP_IO_WRITE_FULL`` if all 64 strobes are set and ``OP_IO_WRITE_PART``
+otherwise. That beat is held off with WREADY low while its bank has no free
+write buffer line. A WRAP burst that starts inside a line and wraps back to
+it writes that line in two line operations. Beats of a FIXED burst are taken
+and dropped.
+
+Each burst records the older bursts of the same id that were open when it
+was accepted. Its line operations stay in their queues until each of those
+bursts has all its line operations done, so writes with one id are
+performed in acceptance order. A bank's queue keeps write data order, so a
+line operation held for an older burst blocks only younger ones, and the
+older burst never waits behind it. Younger line operations of other ids in
+the same bank wait as well. A burst is complete when all its beats are in
+and all its line operations are done. Complete bursts whose older same-id
+bursts have been answered are answered oldest first through an age arbiter,
+with SLVERR for a FIXED burst or when any line operation reported an error.
+A write buffer line is freed when its operation is done.
+
+Admission and sizes
+-------------------
+
+Each bank offers a read and a write line operation to the admission arbiter
+in turn. An offer that is not granted is held unchanged until it is, so the
+bank always sees a stable message. A line operation's message carries the
+line address, with the transaction and way fields zero.
+
+========================== ======================================================
+Resource                   Size
+========================== ======================================================
+Read burst table           16 bursts (``IO_MAX_READS``)
+Write burst table          16 bursts (``IO_MAX_WRITES``)
+Read buffer                8 lines per bank (``IO_RD_LINES``), 16 x 256 flops
+Write buffer               4 lines per bank (``IO_WR_LINES``), data and strobes,
+                           2 x 4 x 288 flops
+Line assembly register     64 bytes and 64 strobes
+R output queue             3 beats
+========================== ======================================================
+
+AWREADY and ARREADY rise two cycles after ``i_init_done`` is first seen high,
+and WREADY follows the first accepted write address. All three are low in
+reset. A burst that breaks the AXI4 rules is walked with its size clamped to
+16 bytes and an illegal WRAP length taken as INCR, and an INCR burst that
+crosses 4 KiB simply runs on. Both sides then split it alike and nothing
+hangs, although its result is undefined.
+
+Interface to the banks
+----------------------
+
+Bank ``b`` connects to element ``b`` of these packed arrays.
+``IO_WD_LATENCY`` and ``beat_strb_t`` are in ``gw_pkg``. The port also takes
+``i_init_done``, which the top level will drive high once every bank has
+finished its sweep.
+
+================= ==== ================ ====================================================
+Port on the port  Dir  Type             Description
+================= ==== ================ ====================================================
+o_adm_io_valid    out  logic            Line operation offered to the I/O admission source
+o_adm_io          out  adm_msg_t        Op (``OP_IO_READ``, ``OP_IO_WRITE_FULL`` or
+                                        ``OP_IO_WRITE_PART``) and line address. The
+                                        transaction, ``by_way`` and way fields are zero.
+i_adm_io_grant    in   logic            Granted, and a tracker entry allocated in this cycle
+i_adm_entry       in   trk_id_t         Entry allocated with any grant of this cycle
+i_io_rd_valid     in   logic            Read data beat, never refused
+i_io_rd_entry     in   trk_id_t         Entry of the read line operation
+i_io_rd_beat      in   logic            0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63
+i_io_rd_data      in   beat_t           Data
+i_io_rd_err       in   logic            The beat's line operation met an error (SLVERR)
+i_io_wd_req_valid in   logic            Write data fetch
+i_io_wd_req_entry in   trk_id_t         Entry of the write line operation
+i_io_wd_req_beat  in   logic            Beat to fetch
+o_io_wd_data      out  beat_t           Data, exactly ``IO_WD_LATENCY`` (2) cycles after
+                                        the fetch
+o_io_wd_strb      out  beat_strb_t      Byte strobes with that data, all ones for
+                                        ``OP_IO_WRITE_FULL``
+i_io_done_valid   in   logic            Line operation done, never refused
+i_io_done_entry   in   trk_id_t         Entry of the line operation
+i_io_done_err     in   logic            Not performed or met an error (SLVERR)
+================= ==== ================ ====================================================
+
+The bank must observe these rules:
+
+* A read line operation delivers both beats, and reports done with or
+  after its second beat.
+* A write line operation fetches its beats between its grant and its done
+  report. It may fetch a beat more than once. The fetch has no handshake,
+  and the port answers each fetch.
+* A write is reported done only when it is performed, so that every later
+  access from any agent sees its bytes.
+* An entry may be used again after its done report.
+
+The port checks these rules with assertions, together with the AXI handshake
+rules on both sides and the stability of the admission offers.
+
+Serving line operations in the bank
+-----------------------------------
+
+The banks do not serve I/O line operations yet. The plan below is how they
+will, built from the paths the bank already has.
+
+A granted line operation takes a shared tracker entry and enters the lookup
+pipeline like a core request. The address CAM serializes it against all
+other transaction on the line, so each line operation is atomic. An I/O entry
+has no CompAck phase and is freed when its done report is sent.
+
+A read line operation that hits a line with no L1 owner commits a data
+command that reads the line from the data array and sends both beats to the
+port. If an L1 holds the line in E or M, the protocol engine sends SnpShared
+first. When the snoop answer carries data, the snoop pass writes the line
+buffer into the data array with the line dirty and sends the same line buffer
+to the port. A read miss spends a memory token of the I/O partition, but it
+claims no victim and installs nothing. The refill goes into the entry's line
+buffer, and the fill pass sends it to the port without writing the array. A
+memory read error, a double-bit data error or a miss in a set with a retired
+way sets the error flag on the beats and in the done report.
+
+A full-line write that hits sends SnpInv to every sharer and ignores any data
+that comes back. Once the snoops are answered, a data command fetches both
+beats from the port and writes them into the data array with new check bits,
+and the line is left dirty with directory I. A full-line write miss claims no
+victim. It reserves a writeback slot at commit instead, fetches both beats
+from the port into that slot and commits the slot to memory. The writeback
+buffer already holds back a later refill of the same line until the write is
+out, so the write is performed once the slot is committed.
+
+A partial write sends SnpInv to all sharers. Its base line is the owner's
+snoop data in the line buffer if an owner answered with data, and otherwise
+the line in the data array. A partial write miss allocates like a core miss,
+with a victim from the I/O partition's way mask, and its base line is the
+refill in the line buffer. The merge starts only when the base line is
+complete. It reads the base beat by beat, fetches the matching beat from the
+port, replaces the bytes whose strobes are set, encodes new check bits and
+writes the beat into the data array. A 64-bit word that was read with a
+double-bit error and whose eight strobes are not all set is written with the
+poison bit of ``gw_data_ecc``, so later reads still see the error. A refill
+error or a miss in a set with a retired way leaves the line unchanged and
+reports done with an error.
+
+A write reports done once its last array or writeback-slot write has left
+the data command queue, because every later access to the line reads behind
+it.
+
+The units need the following additions:
+
+=================== ==========================================================
+Unit                Addition
+=================== ==========================================================
+Tracker             An I/O entry kind that skips CompAck and is freed with its
+                    done report. A read-miss fill that installs nothing and
+                    claims no victim. A writeback slot held by a full-line
+                    write miss. The done report, one per bank per cycle.
+Lookup pipeline     Token check without victim choice for read misses,
+                    writeback slot reservation at commit for full-line write
+                    misses, the retired-way error for I/O misses, and the new
+                    data commands.
+Protocol engine     Decisions for the three operations in the request, snoop
+                    and fill passes, including the no-owner hit paths that
+                    today end without a data command.
+Data array          Commands from the array or the line buffer to the port,
+                    from the port to the array and to a writeback slot, and
+                    the merge. The merge pipeline issues the port fetch
+                    ``IO_WD_LATENCY`` cycles before it needs the beat, keeps
+                    the per-word double-bit flags of the base, and drives the
+                    encoder's poison bits. Read beats go out on
+                    ``o_io_rd_*`` in order per entry.
+=================== ==========================================================
 
 
 Maintenance engine

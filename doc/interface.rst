@@ -537,6 +537,12 @@ AxCACHE, AxPROT                  ignored. Every access is coherent.
 A burst that breaks the AXI4 rules (AxSIZE above 4, a WRAP length other than
 2, 4, 8 or 16, an INCR burst crossing 4 KiB) has an undefined result.
 
+The port takes write data only for a burst whose address it has accepted, so
+WREADY stays low until the AW handshake of the burst that the next beat
+belongs to. A write strobe outside the byte lanes of its beat's address and
+size is ignored. A WRAP burst that wraps over more than one line and starts
+inside a line touches that line twice, as two line operations.
+
 Line operations
 ---------------
 

@@ -249,4 +249,115 @@ package gw_pkg;
     logic [15:0] info;
   } err_evt_t;
 
+  // I/O port and its bank interface
+  localparam int IO_WD_LATENCY = 2;
+  localparam int BEAT_STRB_WIDTH = BEAT_WIDTH / 8;
+  localparam int LINE_BYTES = LINE_WIDTH / 8;
+  localparam int IO_BURST_WIDTH = 4;
+  localparam int IO_RD_LINES = 8;
+  localparam int IO_RD_SLOT_WIDTH = 3;
+  localparam int IO_WR_LINES = 4;
+  localparam int IO_WR_SLOT_WIDTH = 2;
+  localparam int IO_OPS_WIDTH = 7;
+
+  typedef logic [BEAT_STRB_WIDTH-1:0] beat_strb_t;
+  typedef logic [PA_WIDTH-1:0] pa_t;
+
+  // Accepted I/O burst, with its size clamped to the bus and an illegal WRAP
+  // length walked as INCR, so both sides of the port split it alike
+  typedef struct packed {
+    logic [IO_ID_WIDTH-1:0]  id;
+    pa_t                     addr;
+    logic [7:0]              len;
+    logic [2:0]              size;
+    logic [1:0]              burst;
+    logic [IO_OPS_WIDTH-1:0] ops;
+    logic [1:0]              wrap_lines;
+  } io_burst_t;
+
+  // The helpers below take whole bursts and addresses and use only some fields
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Decode an AXI burst into the port's form
+  function automatic io_burst_t io_burst_decode(
+      logic [IO_ID_WIDTH-1:0] id, pa_t addr, logic [7:0] len, logic [2:0] size, logic [1:0] burst);
+    io_burst_t result;
+    pa_t step;
+    pa_t bytes;
+    pa_t last_byte;
+    logic wrap_legal;
+
+    result.id = id;
+    result.addr = addr;
+    result.len = len;
+    result.size = (size > 3'd4) ? 3'd4 : size;
+    wrap_legal = len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15;
+    result.burst = (burst == AXI_BURST_WRAP && !wrap_legal) ? AXI_BURST_INCR : burst;
+
+    step = pa_t'(1) << result.size;
+    bytes = (pa_t'(len) + 1'b1) << result.size;
+    last_byte = (addr & ~(step - 1'b1)) + bytes - 1'b1;
+    result.wrap_lines = '0;
+    result.ops = '0;
+    if (result.burst == AXI_BURST_INCR) begin
+      result.ops = IO_OPS_WIDTH'(last_byte[PA_WIDTH-1:LINE_OFFSET_BITS] -
+                                 addr[PA_WIDTH-1:LINE_OFFSET_BITS] + 1'b1);
+    end else if (result.burst == AXI_BURST_WRAP) begin
+      if (bytes <= pa_t'(LINE_BYTES)) begin
+        result.ops = IO_OPS_WIDTH'(1);
+      end else begin
+        result.wrap_lines = 2'(bytes[PA_WIDTH-1:LINE_OFFSET_BITS] - 1'b1);
+        result.ops = IO_OPS_WIDTH'(bytes[PA_WIDTH-1:LINE_OFFSET_BITS]) +
+            IO_OPS_WIDTH'(addr[LINE_OFFSET_BITS-1:0] != '0);
+      end
+    end
+    return result;
+  endfunction
+
+  // Step to the address of the next beat
+  function automatic pa_t io_next_addr(io_burst_t burst, pa_t addr);
+    pa_t step;
+    pa_t aligned;
+    pa_t wrap_mask;
+    step = pa_t'(1) << burst.size;
+    aligned = addr & ~(step - 1'b1);
+    wrap_mask = ((pa_t'(burst.len) + 1'b1) << burst.size) - 1'b1;
+    case (burst.burst)
+      AXI_BURST_INCR: io_next_addr = aligned + step;
+      AXI_BURST_WRAP: io_next_addr = (addr & ~wrap_mask) | ((aligned + step) & wrap_mask);
+      default: io_next_addr = addr;
+    endcase
+  endfunction
+
+  // Tell whether the walk leaves the line after the beat at addr
+  function automatic logic io_line_end(io_burst_t burst, pa_t addr);
+    logic [LINE_OFFSET_BITS-1:0] last_byte;
+    last_byte = addr[LINE_OFFSET_BITS-1:0] | ((LINE_OFFSET_BITS'(1) << burst.size) - 1'b1);
+    io_line_end = last_byte == '1 && (burst.burst == AXI_BURST_INCR ||
+                                      (burst.burst == AXI_BURST_WRAP && burst.wrap_lines != '0));
+  endfunction
+
+  // Step to the line of the next line operation
+  function automatic line_addr_t io_next_line(logic [1:0] wrap_lines, line_addr_t line);
+    logic [1:0] low;
+    low = line[1:0] + 2'd1;
+    io_next_line = line + 1'b1;
+    if (wrap_lines != '0) begin
+      io_next_line = {line[LINE_ADDR_WIDTH-1:2], (low & wrap_lines) | (line[1:0] & ~wrap_lines)};
+    end
+  endfunction
+
+  // Byte lanes of one beat
+  function automatic logic [IO_STRB_WIDTH-1:0] io_lane_mask(io_burst_t burst, pa_t addr);
+    logic [4:0] first;
+    logic [4:0] limit;
+    first = {1'b0, addr[3:0]};
+    limit = ({1'b0, addr[3:0]} & ~((5'd1 << burst.size) - 5'd1)) + (5'd1 << burst.size);
+    for (int lane = 0; lane < IO_STRB_WIDTH; lane++) begin
+      io_lane_mask[lane] = 5'(lane) >= first && 5'(lane) < limit;
+    end
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

@@ -6,3 +6,6 @@ rtl/top/gw_mem_if.sv
 rtl/top/gw_ctrl_regs.sv
 rtl/top/gw_bw_regulator.sv
 rtl/top/gw_l2.sv
+rtl/top/gw_io_rd.sv
+rtl/top/gw_io_wr.sv
+rtl/top/gw_io_port.sv
