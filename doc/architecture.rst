@@ -406,21 +406,55 @@ with the same id are performed and answered in order.
 Maintenance engine
 ==================
 
-The maintenance engine runs one command at a time alongside traffic. It walks
-an address range, a set and way range or the whole cache, and sends each line
-or way to its bank as single-line work through the shared pool, at the rate
-set in its register, so traffic keeps running. Clean takes dirty L1 data with
-SnpShared and writes dirty lines back. Invalidate recalls L1 copies and drops
-the line. Flush does both.
+The maintenance engine (``gw_maint``) runs one command at a time alongside
+traffic. The control block starts it and holds the command registers stable
+while it runs. The engine walks the range and offers each line operation to
+one bank through the maintenance source of that bank's admission arbiter,
+where it takes a shared tracker entry like any other work. An offer is held
+until the bank takes it, and the next offer is made once MNT_RATE.INTERVAL
+cycles have passed since the last one was taken. Because the engine does not
+wait for an operation to end before offering the next, operations run in
+several banks at once, up to the 16 shared entries of each bank.
 
-A line's eviction ends when its data is in a writeback slot, well before the
-memory write completes. At the end of a Clean or Flush the engine therefore
-records which writeback slots of every bank are occupied and completes only
-once each of those slots has received its write response. This covers the
-command's own writebacks and every earlier writeback of its lines, at the cost
-of also waiting for unrelated ones, and it cannot be starved by later traffic.
-Status and the completion interrupt are raised only then.
+An address range is offered line by line, each to the bank of its address.
+A set and way range, and the whole cache, is offered set by set and way by
+way, and each way goes to every selected bank in turn.
 
+A set and way operation has no line address of its own. It carries its set
+in the address, with the bank bits of the next bank and a zero tag, and
+names its way separately. No line of its own bank has that address, so in
+the tracker's line CAM it is chained only behind set and way operations of
+the same set, and the lookup pipeline uses only the set. The operations of
+one set therefore run one after another in each bank, while the banks work
+in parallel. Because it is not chained with the work on the line its way
+holds, the pipeline protects it in two ways. It finds its way claimed
+whenever a live entry holds a claim on it, whether or not the way holds a
+valid line, and then waits on the set until a way of the set is released.
+And when an operation just ahead of it in the pipeline changes that way
+after its decision read the row (an Evict removing a sharer, for example),
+it is replayed. It then acts on whatever the way holds. Invalidate and Flush
+clear a retired way, and Clean leaves it.
+
+Clean sends SnpShared to an L1 owner, takes any modified data into the line
+and writes the dirty line to a writeback slot, leaving it valid and clean.
+Invalidate recalls every L1 copy and drops the line. Flush recalls, writes
+dirty data back and drops the line. A set and way Clean of a line owned by an
+L1 is done as a Flush, because the snoop of a request pass carries the
+entry's line address, which a set and way entry does not have. The recall of
+an eviction carries the victim line and reaches the owner correctly.
+
+Each bank pulses a done signal when an entry of the maintenance source is
+freed, and the engine counts operations taken against operations ended. A
+line operation takes its writeback slot when it commits, long before its
+entry is freed and before the memory write completes. The engine therefore
+follows every writeback slot of every bank from its allocation to its write
+response (routed by write id as in the memory interface) or its release
+unwritten. When the last operation of a Clean or Flush has ended, it records
+the slots then open and completes once each of them has closed. This covers
+the command's own writebacks and every earlier writeback of its lines, at
+the cost of also waiting for unrelated ones, and later traffic cannot delay
+it. An Invalidate completes when its last operation ends. Status and the
+completion interrupt are raised only then.
 
 Control block
 =============

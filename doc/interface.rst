@@ -616,21 +616,31 @@ Whole cache  Every way of every set of every bank.
 ============ ==================================================================
 
 The engine issues at most one line operation every MNT_RATE.INTERVAL cycles,
-and its operations go through the shared tracker entries like any other work.
+counted between the cycles in which banks take them, and its operations go
+through the shared tracker entries like any other work. An address range
+sends each line to the bank that PA[7:6] selects. A set and way range is
+walked set by set, within a set way by way, and each way is sent to every
+selected bank in turn. The engine does not wait for one operation to end
+before it issues the next, so operations run in several banks at once.
 MNT_STATUS.BUSY is set while a command runs and MNT_COUNT counts its line
-operations.
+operations as the banks take them.
 
-A command completes when every one of its line operations has ended and,
-for Clean and Flush, when every memory write that it caused, and every
-earlier writeback still buffered for a line it covers, has received its write
-response. Only then is MNT_STATUS.BUSY cleared and MNT_STATUS.DONE and
-IRQ_STATUS.MNT_DONE set. After a whole-cache Flush with no traffic running,
-memory therefore holds every line that was dirty, and you can remove power.
-A memory write error during a command is logged as usual and does not stop
-the command.
+A command completes when every one of its line operations has ended and, for
+Clean and Flush, when every writeback that was buffered at the moment its
+last line operation ended has received its write response or was dropped
+unwritten. A writeback counts as buffered from the cycle its bank decides
+the eviction. Those writebacks include every memory write the command caused
+and every earlier writeback still buffered for a line it covers, and they
+can include writebacks of other lines too. Writebacks buffered after that
+moment are not waited for. When the command completes, MNT_STATUS.BUSY is
+cleared and MNT_STATUS.DONE and IRQ_STATUS.MNT_DONE are set. After a whole-
+cache Flush with no traffic running, memory therefore holds every line that
+was dirty, and you can remove power. A memory write error during a command
+is logged as usual and does not stop the command.
 
 On a retired way (see errors), a set and way Invalidate or Flush clears the
-way and discards its data, and a Clean leaves it retired.
+way and discards its data, and a Clean leaves it retired. A whole-cache
+command acts way by way, so it does the same.
 
 
 Registers
@@ -816,14 +826,17 @@ always hold one shared entry in each bank, even when its partition's quota is
 zero or used up.
 
 Memory reads are regulated per partition by a token bucket that gains RATE
-tokens per 1024 cycles up to BURST tokens. Every refill read spends one token
-of the requester's partition, and a miss waits for a token before it claims a
-victim. Tokens a partition would gain while its bucket is full go to a shared
-spare pool, from which partitions with misses waiting draw after their own
-tokens run out. Writebacks are never held. They charge their line's partition
-and can drive its bucket negative. A partition with UNLIMITED set neither
-waits nor charges, and its gain does not go to the spare pool. A partition
-switched from UNLIMITED to a rate starts with a full bucket.
+tokens per 1024 cycles up to BURST tokens. Every refill read spends one
+token of the requester's partition, and a miss waits for a token before it
+claims a victim. Tokens a partition would gain while its bucket is full go
+to a shared spare pool, from which partitions with misses waiting draw after
+their own tokens run out. A partition has a miss waiting in a bank from the
+moment a miss of it finds no token there until a token reaches that bank,
+and spare tokens go only to such banks. Writebacks are never held. They
+charge their line's partition and can drive its bucket negative. A partition
+with UNLIMITED set neither waits nor charges, and its gain does not go to
+the spare pool. A partition switched from UNLIMITED to a rate starts with a
+full bucket.
 
 The spare pool holds at most 16 lines. After an idle spell a partition can
 take at most BURST + 20 lines before its rate limits it.
@@ -974,19 +987,13 @@ is part of this specification.
 Not yet built
 =============
 
-The I/O port and the maintenance engine are specified here but not yet built.
-Until they are, the following holds:
+The I/O port is specified here but not yet built. Until it is, the I/O slave
+holds AWREADY, WREADY and ARREADY low and never asserts BVALID or RVALID.
 
-* The I/O slave holds AWREADY, WREADY and ARREADY low and never asserts BVALID
-  or RVALID.
-* A write to MNT_CTRL with START set is checked and refused as described
-  under the maintenance registers. An accepted command ends one cycle after
-  the write, without touching any line. MNT_STATUS.BUSY clears,
-  MNT_STATUS.DONE and IRQ_STATUS.MNT_DONE are set, and MNT_COUNT stays zero.
-* The banks do not yet tell the bandwidth regulator which partitions have a
-  miss waiting for a token. The regulator takes every empty bank stock of a
-  regulated partition as waiting, so spare tokens can go to a partition that
-  has no miss waiting.
+A set and way Clean, or a whole-cache Clean, of a line that an L1 holds in E
+or M does not yet send SnpShared. It recalls the line with SnpInv, writes any
+dirty data to memory and invalidates the line, as a Flush does. An address
+range Clean behaves as specified.
 
 The register block and the bandwidth regulator are built, and every register,
 partition setting and budget acts as this document describes.

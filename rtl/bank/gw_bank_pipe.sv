@@ -179,6 +179,7 @@ module gw_bank_pipe
   row_t                          s5_row_r;
   way_mask_t                     s5_busy_r;
   logic                          s5_ahead_r;
+  logic                          s5_way_written_r;
   action_t                       s5_act_r;
   logic       [WAY_ID_WIDTH-1:0] s5_way_r;
   way_mask_t                     s5_unusable_r;
@@ -227,6 +228,15 @@ module gw_bank_pipe
   function automatic way_mask_t merge_claim(way_mask_t busy, set_t set, logic claim,
                                             set_t claim_set, way_mask_t claim_mask);
     return (claim && claim_set == set) ? busy | claim_mask : busy;
+  endfunction
+
+  // A set and way operation is not chained with the work on the line its way
+  // holds, so it must see every change that an operation ahead makes to that
+  // way after its decision read the row. Such a change makes it replay.
+  function automatic logic way_written(set_t set, logic [WAY_ID_WIDTH-1:0] way, logic commit,
+                                       set_t write_set, logic upd, logic [WAY_ID_WIDTH-1:0] upd_way,
+                                       way_mask_t cleared);
+    return commit && write_set == set && ((upd && upd_way == way) || cleared[way]);
   endfunction
 
   function automatic logic released(set_t set, logic release_valid,
@@ -459,6 +469,8 @@ module gw_bank_pipe
     s5_unusable_r   <= s4_retired | s4_ded_retire | (s4_double_r & ~s4_ded_inval);
     s5_ded_inval_r  <= s4_ded_inval;
     s5_ded_retire_r <= s4_ded_retire;
+    s5_way_written_r <= way_written(s4_set, s4_way, s6_commit, s6_set, s6_upd_r, s6_upd_way_r,
+                                    s6_ded_inval_r | s6_ded_retire_r);
     s5_single_r     <= s4_single_r != '0;
     s5_way_mask_r   <= i_way_mask[s4_op_r.part];
   end
@@ -545,6 +557,10 @@ module gw_bank_pipe
       s5_kind = RES_RELINK;
     end else if (s5_op_r.pass == PASS_REQ && s5_act_r.uses_way && s5_busy[s5_way_r]) begin
       s5_kind = s5_op_r.by_way ? RES_WAIT_SET : RES_RELINK;
+    end else if (s5_op_r.pass == PASS_REQ && s5_op_r.by_way && (s5_way_written_r ||
+        way_written(s5_set, s5_way_r, s6_commit, s6_set, s6_upd_r, s6_upd_way_r,
+                    s6_ded_inval_r | s6_ded_retire_r))) begin
+      s5_kind = RES_REPLAY;
     end else if (s5_act_r.rsp && !i_rsp_slot_avail[s5_core]) begin
       s5_kind = RES_WAIT_RSP;
     end else if (s5_act_r.miss) begin

@@ -71,9 +71,11 @@ module gw_protocol
 
     case (i_pass)
 
-      // First pass of a request
+      // First pass of a request. A set and way operation waits for a claim
+      // on its way even when the way holds no valid line, because a refill
+      // may be about to install one there.
       PASS_REQ: begin
-        o_act.uses_way = i_hit;
+        o_act.uses_way = i_hit || i_by_way;
         case (i_op)
           OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE: begin
             if (!i_hit && i_set_retired) begin
@@ -162,7 +164,20 @@ module gw_protocol
           end
 
           OP_MNT_CLEAN: begin
-            if (owned) begin
+            // Flush a set and way target that an L1 owns. A snoop of a
+            // request pass carries the entry's own line address, which a set
+            // and way entry does not hold, so only a recall can reach the owner.
+            if (owned && i_by_way) begin
+              o_act.claim       = 1'b1;
+              o_act.evict       = 1'b1;
+              o_act.evict_inval = 1'b1;
+              o_act.evict_data  = 1'b1;
+              o_act.snoop_mask  = i_sharers;
+              o_act.upd         = 1'b1;
+              o_act.upd_state   = '0;
+              o_act.upd_sharers = '0;
+              o_act.next        = NX_EVICT;
+            end else if (owned) begin
               o_act.claim      = 1'b1;
               o_act.snoop_mask = i_sharers;
               o_act.snoop_op   = FWD_SNP_SHARED;

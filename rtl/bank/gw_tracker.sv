@@ -108,6 +108,11 @@ module gw_tracker
     output logic                    o_release_valid,
     output logic [MAX_SET_BITS-1:0] o_release_set,
 
+    // Partitions with a miss waiting for a memory token
+    output logic [NUM_PARTS-1:0] o_tok_wait,
+    // A maintenance line operation has ended
+    output logic                 o_mnt_done,
+
     // Errors
     output logic     o_err_valid,
     output err_evt_t o_err
@@ -756,6 +761,29 @@ module gw_tracker
 
   assign o_release_valid = free_go && claim_r[free_pick];
   assign o_release_set   = set_r[free_pick];
+
+  // Report the partitions whose misses wait for a token
+  always_comb begin
+    o_tok_wait = '0;
+    for (int e = 0; e < N; e++) begin
+      if (valid_r[e] && phase_r[e] == PH_WAIT && wait_r[e] == W_TOKEN) begin
+        o_tok_wait[part_r[e]] = 1'b1;
+      end
+    end
+  end
+
+  // Report a freed maintenance entry a cycle later
+  logic mnt_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mnt_done_r <= 1'b0;
+    end else begin
+      mnt_done_r <= free_go && int'(src_r[free_pick]) == ADM_SRC_MAINT;
+    end
+  end
+
+  assign o_mnt_done = mnt_done_r;
 
   // ---------------------------------------------------------------------
   // Timeout sweep

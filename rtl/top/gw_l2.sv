@@ -221,11 +221,10 @@ module gw_l2
   logic                                                    mem_err_valid;
   err_evt_t                                                mem_err;
 
-  // Maintenance command fields, consumed once the maintenance engine lands
+  // Maintenance command, line operations and token waits
   logic                                                    mnt_start;
   logic                                                    mnt_issue;
   logic                                                    mnt_done;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic       [                   1:0]                     mnt_op;
   logic       [                   1:0]                     mnt_range;
   line_addr_t                                              mnt_addr_start;
@@ -236,8 +235,15 @@ module gw_l2
   logic       [      WAY_ID_WIDTH-1:0]                     mnt_way_last;
   logic       [         NUM_BANKS-1:0]                     mnt_banks;
   logic       [MNT_INTERVAL_WIDTH-1:0]                     mnt_interval;
-  logic       [         NUM_BANKS-1:0]                     adm_io_grant;
+  logic       [         NUM_BANKS-1:0]                     adm_maint_valid;
+  adm_msg_t                                                adm_maint;
   logic       [         NUM_BANKS-1:0]                     adm_maint_grant;
+  logic       [         NUM_BANKS-1:0]                     mnt_line_done;
+  logic       [         NUM_BANKS-1:0]                     wb_resp_valid;
+  logic       [         NUM_BANKS-1:0][ WB_SLOT_WIDTH-1:0] wb_resp_slot;
+  logic       [         NUM_BANKS-1:0][     NUM_PARTS-1:0] tok_wait;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [         NUM_BANKS-1:0]                     adm_io_grant;
   logic       [         NUM_BANKS-1:0]                     wb_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -264,8 +270,8 @@ module gw_l2
         .i_adm_io_valid   (1'b0),
         .i_adm_io         ('0),
         .o_adm_io_grant   (adm_io_grant[b]),
-        .i_adm_maint_valid(1'b0),
-        .i_adm_maint      ('0),
+        .i_adm_maint_valid(adm_maint_valid[b]),
+        .i_adm_maint      (adm_maint),
         .o_adm_maint_grant(adm_maint_grant[b]),
         .o_adm_entry      (adm_entry[b]),
         .i_putm_valid     (putm_valid[b]),
@@ -325,7 +331,9 @@ module gw_l2
         .o_occ_dec        (occ_dec[b]),
         .o_occ_dec_part   (occ_dec_part[b]),
         .o_miss           (miss[b]),
-        .o_miss_part      (miss_part[b])
+        .o_miss_part      (miss_part[b]),
+        .o_tok_wait       (tok_wait[b]),
+        .o_mnt_done       (mnt_line_done[b])
     );
   end
 
@@ -524,13 +532,56 @@ module gw_l2
       .o_irq              (o_irq)
   );
 
-  // Complete a maintenance command at once until the maintenance engine
-  // lands, so its busy status clears. The command has no effect yet.
-  assign mnt_issue = 1'b0;
-  assign mnt_done  = mnt_start;
+  // Route each write response to the bank and slot of its write id, as the
+  // memory interface does
+  always_comb begin
+    wb_resp_valid = '0;
+    wb_resp_slot  = '0;
+    for (int port = 0; port < NUM_MEM_PORTS; port++) begin
+      for (int local_bank = 0; local_bank < NUM_BANKS / NUM_MEM_PORTS; local_bank++) begin
+        wb_resp_slot[port*(NUM_BANKS/NUM_MEM_PORTS)+local_bank] =
+            i_mem_bid[port][WB_SLOT_WIDTH-1:0];
+        wb_resp_valid[port*(NUM_BANKS/NUM_MEM_PORTS)+local_bank] =
+            i_mem_bvalid[port] && o_mem_bready[port] &&
+            32'(i_mem_bid[port][WB_SLOT_WIDTH]) == local_bank;
+      end
+    end
+  end
 
-  // Memory bandwidth regulator. Every empty stock counts as waiting until the
-  // banks report their token waits.
+  // Maintenance engine
+  gw_maint #(
+      .SETS              (SETS),
+      .MNT_INTERVAL_WIDTH(MNT_INTERVAL_WIDTH)
+  ) u_maint (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (mnt_start),
+      .i_op             (mnt_op),
+      .i_range          (mnt_range),
+      .i_addr_start     (mnt_addr_start),
+      .i_addr_end       (mnt_addr_end),
+      .i_set_first      (mnt_set_first),
+      .i_set_last       (mnt_set_last),
+      .i_way_first      (mnt_way_first),
+      .i_way_last       (mnt_way_last),
+      .i_banks          (mnt_banks),
+      .i_interval       (mnt_interval),
+      .o_issue          (mnt_issue),
+      .o_done           (mnt_done),
+      .o_adm_valid      (adm_maint_valid),
+      .o_adm            (adm_maint),
+      .i_adm_grant      (adm_maint_grant),
+      .i_line_done      (mnt_line_done),
+      .i_wb_slot_alloc  (wb_slot_alloc),
+      .i_wb_slot_id     (wb_slot_id),
+      .i_wb_commit_valid(wb_commit_valid),
+      .i_wb_commit_slot (wb_commit_slot),
+      .i_wb_commit_drop (wb_commit_drop),
+      .i_wb_resp_valid  (wb_resp_valid),
+      .i_wb_resp_slot   (wb_resp_slot)
+  );
+
+  // Memory bandwidth regulator
   gw_bw_regulator #(
       .BW_WIDTH(BW_WIDTH)
   ) u_bw_regulator (
@@ -542,7 +593,7 @@ module gw_l2
       .o_tok_avail      (tok_avail),
       .i_tok_spend      (tok_spend),
       .i_tok_part       (tok_part),
-      .i_tok_wait       ('1),
+      .i_tok_wait       (tok_wait),
       .i_wb_commit_valid(wb_commit_valid),
       .i_wb_commit_drop (wb_commit_drop),
       .i_wb_commit_part (wb_commit_part)

@@ -5,4 +5,5 @@ rtl/top/gw_wb_buffer.sv
 rtl/top/gw_mem_if.sv
 rtl/top/gw_ctrl_regs.sv
 rtl/top/gw_bw_regulator.sv
+rtl/top/gw_maint.sv
 rtl/top/gw_l2.sv
