@@ -395,6 +395,11 @@ module tb;
     if (rst_n && issue) issues <= issues + 1;
   end
 
+  // Check that every issue pulse belongs to a running command
+  always @(posedge clk) begin
+    if (rst_n && issue && !cmd_running) fail("issue pulse with no command running");
+  end
+
   task automatic run_cmd(cmd_t c, string what);
     longint t0;
     build_expected(c);
