@@ -20,12 +20,17 @@ class gw_tb_cfg;
   int evict_reload_pct = 30;
   int snp_keep_pct = 50;
   int ops_per_core = 200;
+  bit split_l1;
+  int fetch_pct = 40;
 
   // Memory
   int mem_ready_pct = 80;
   int mem_rd_err_pct = 0;
   int mem_wr_err_pct = 0;
   int mem_latency = 60;
+  int mem_jitter = 60;
+  int mem_b_delay_max = 120;
+  int hazard_window = 16;
 
   // Watchdog
   int watchdog_cycles = 4000;
@@ -50,9 +55,11 @@ class gw_tb_cfg;
   function void show();
     $display("cfg: test %s, SETS %0d, L1 %0d sets x %0d ways, credits rsp down %0d fwd %0d",
              test, sets, l1_sets, l1_ways, rspdn_depth, fwd_depth);
+    if (split_l1)
+      $display("cfg: instruction and data L1 per core, %0d%% of reads are fetches", fetch_pct);
     $display("cfg: ops %0d per core, op %0d%%, store %0d%%, evict %0d per mille, credit hold %0d%%",
              ops_per_core, op_pct, store_pct, evict_permille, credit_hold_pct);
-    $display("cfg: memory latency %0d, ready %0d%%, read errors %0d%%, write errors %0d%%",
-             mem_latency, mem_ready_pct, mem_rd_err_pct, mem_wr_err_pct);
+    $display("cfg: memory latency %0d plus up to %0d, write response within %0d, ready %0d%%, read errors %0d%%, write errors %0d%%",
+             mem_latency, mem_jitter, mem_b_delay_max, mem_ready_pct, mem_rd_err_pct, mem_wr_err_pct);
   endfunction
 endclass

@@ -54,22 +54,37 @@ class gw_tb_env;
         cfg.op_pct = 100;
         cfg.store_pct = 60;
       end
+      "evict_mix", "evict_dirty", "evict_shared", "evict_hazard": begin
+        cfg.ops_per_core = cfg.test == "evict_hazard" ? 120 : cfg.test == "evict_dirty" ? 400 : 600;
+        cfg.l1_ways = 4;
+        cfg.evict_permille = cfg.test == "evict_dirty" ? 30 : 10;
+        cfg.store_pct = cfg.test == "evict_dirty" ? 70 : cfg.test == "evict_shared" ? 10 : 40;
+        cfg.mem_b_delay_max = cfg.test == "evict_hazard" ? 200 : 120;
+      end
+      "split_l1": begin
+        cfg.split_l1 = 1;
+        cfg.snp_keep_pct = 100;
+        cfg.ops_per_core = 600;
+        cfg.l1_ways = 4;
+        cfg.evict_permille = 20;
+        cfg.log_events = 1;
+      end
       "mem_err": begin
         cfg.ops_per_core = 300;
         cfg.mem_rd_err_pct = 5;
         cfg.mem_wr_err_pct = 5;
       end
-      "recall_upgrade": begin
-        cfg.ops_per_core = 300;
-        cfg.store_pct = 50;
-        cfg.op_pct = 30;
+      "recall_upgrade", "data_error": begin
+        cfg.snp_keep_pct = 100;
         cfg.evict_permille = 0;
+        cfg.log_events = 1;
       end
       "putm_snoop", "dual_upgrade", "evict_race": begin
         cfg.snp_keep_pct = 100;
         cfg.evict_permille = 0;
       end
       "latency": begin
+        cfg.mem_jitter = 0;
         cfg.credit_hold_pct = 0;
         cfg.proc_hold_pct = 0;
         cfg.credit_delay_max = 0;
@@ -77,6 +92,7 @@ class gw_tb_env;
         cfg.evict_permille = 0;
       end
       "bandwidth": begin
+        cfg.mem_jitter = 0;
         cfg.l1_sets = 64;
         cfg.credit_hold_pct = 20;
         cfg.proc_hold_pct = 0;
@@ -89,6 +105,7 @@ class gw_tb_env;
         cfg.ops_per_core = 1 << 30;
       end
       "fairness", "isolation": begin
+        cfg.mem_jitter = 0;
         cfg.credit_hold_pct = 0;
         cfg.proc_hold_pct = 0;
         cfg.credit_delay_max = 0;
@@ -138,10 +155,13 @@ class gw_tb_env;
       "dr3_bank_saturate": test_bank_saturate();
       "dr6_busy_set": test_random(set_pool(24, 2, 9));
       "mem_err": test_mem_err();
+      "evict_mix", "evict_dirty", "evict_shared", "evict_hazard": test_evict(cfg.test);
       "putm_snoop": test_putm_snoop();
       "dual_upgrade": test_dual_upgrade();
       "evict_race": test_evict_race();
       "recall_upgrade": test_recall_upgrade();
+      "data_error": test_data_error();
+      "split_l1": test_split_l1();
       "reset_mid": test_reset_mid();
       "latency": test_latency();
       "bandwidth": test_bandwidth();
@@ -477,35 +497,6 @@ class gw_tb_env;
     if (sum_count("stale") == 0) model.fail("corner not reached: no snoop crossed an Evict");
   endtask
 
-  // A recall reaching a line whose sharer has an Upgrade pending. Core 1
-  // only reads, so every SnpInv that meets an Upgrade of core 0 is a recall
-  // caused by the streams of cores 2 to 7 into the same set.
-  task test_recall_upgrade();
-    pool_t hot;
-    wait_idle();
-    check_first_access();
-    hot = set_pool(4, 1, 33);
-    l1[0].pool = hot;
-    l1[1].pool = hot;
-    for (int c = 0; c < 2; c++) begin
-      l1[c].ops_done = 0;
-      l1[c].random_on = 1;
-    end
-    l1[1].store_pct_override = 0;
-    for (int c = 2; c < NUM_CORES; c++) begin
-      l1[c].stream_set = 33;
-      l1[c].stream_bank = 1;
-      l1[c].stream_tag = longint'(c) << 20;
-      l1[c].stream_on = 1;
-      l1[c].random_on = 1;
-    end
-    do wait_cycles(100); while (l1[0].ops_done < cfg.ops_per_core || l1[1].ops_done < cfg.ops_per_core);
-    drain();
-    $display("tb: Upgrades of core 0 that met a recall: %0d", l1[0].n_snp_upgrade);
-    if (l1[0].n_snp_upgrade == 0)
-      model.fail("corner not reached: no recall found an Upgrade pending");
-  endtask
-
   // Reset in the middle of traffic, then a clean restart
   task test_reset_mid();
     pool_t pool;
@@ -797,6 +788,8 @@ class gw_tb_env;
   endfunction
 
   `include "gw_tb_cases.svh"
+  `include "gw_tb_evict_cases.svh"
+  `include "gw_tb_data_cases.svh"
 
   task finish();
     if (model.errors == 0) foreach (l1[c]) if (cfg.active[c]) l1[c].final_check();

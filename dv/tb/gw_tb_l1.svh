@@ -1,4 +1,4 @@
-// L1 agent, one coherent L1 per core port
+// L1 agent, one coherent L1 per core port, or an instruction and a data L1
 
 typedef enum int {
   PEND_NONE,
@@ -45,7 +45,10 @@ class gw_tb_l1;
   virtual gw_tb_core_if vif;
   int core;
 
-  // L1 ways, flattened as set * ways + way
+  // L1 ways, flattened as set * ways + way; with split caches the
+  // instruction L1 follows the data L1. Both copies of a line held by both
+  // caches always have the same state and data.
+  int side_ways;
   l1_state_e st[];
   line_addr_t tag[];
   line_data_t data[];
@@ -99,8 +102,9 @@ class gw_tb_l1;
   tb_event_t dn_log[$];
   tb_event_t fwd_log[$];
 
-  // Rsp down credits kept back by a directed test
+  // Rsp down credits and snoop handling kept back by a directed test
   bit hold_rspdn;
+  bit hold_fwd;
 
   // Cycle of the last Upgrade sent per line
   longint upgrade_sent[line_addr_t];
@@ -113,12 +117,14 @@ class gw_tb_l1;
   longint lat_samples[$];
   longint lat_all_sum;
   longint lat_all_count;
+  longint lat_max;
   longint beats_in;
 
   // Counts
   longint n_hits, n_reqs, n_evicts, n_putms, n_snoops, n_grants;
   longint n_snp_putm, n_snp_upgrade, n_snp_stale, n_snp_shared_keep, n_error_grants;
   longint n_evict_reload, n_blocked;
+  longint n_fetches, n_inner_fills, n_silent_drops;
 
   function new(gw_tb_cfg cfg, gw_tb_model model, int core);
     this.cfg = cfg;
@@ -131,7 +137,8 @@ class gw_tb_l1;
   // Back to reset state; credits are handed out again after reset
   function void reset();
     int n;
-    n = cfg.l1_sets * cfg.l1_ways;
+    side_ways = cfg.l1_sets * cfg.l1_ways;
+    n = cfg.split_l1 ? 2 * side_ways : side_ways;
     st = new[n];
     tag = new[n];
     data = new[n];
@@ -142,6 +149,7 @@ class gw_tb_l1;
     end
     foreach (pend[t]) pend[t].kind = PEND_NONE;
     hold_rspdn = 0;
+    hold_fwd = 0;
     line_txn.delete();
     outstanding = 0;
     directed.delete();
@@ -204,12 +212,22 @@ class gw_tb_l1;
     return s;
   endfunction
 
-  function int find_way(line_addr_t a);
+  function int set_base(line_addr_t a, int side = 0);
+    return side * side_ways + (int'(a[15:0]) % cfg.l1_sets) * cfg.l1_ways;
+  endfunction
+
+  function int find_way(line_addr_t a, int side = 0);
     int base;
-    base = (int'(a[15:0]) % cfg.l1_sets) * cfg.l1_ways;
+    base = set_base(a, side);
     for (int w = 0; w < cfg.l1_ways; w++)
       if (st[base+w] != L1_I && tag[base+w] == a) return base + w;
     return -1;
+  endfunction
+
+  // The copy of a way's line in the other L1 of a split core
+  function int twin(int idx);
+    if (!cfg.split_l1) return -1;
+    return find_way(tag[idx], idx >= side_ways ? 0 : 1);
   endfunction
 
   function int alloc_txn();
@@ -217,9 +235,22 @@ class gw_tb_l1;
     return -1;
   endfunction
 
+  // Change the core's state for a way's line, in both L1s
   function void set_way(int idx, l1_state_e s);
+    int j;
+    j = twin(idx);
     st[idx] = s;
+    if (j >= 0) begin
+      st[j] = s;
+      data[j] = data[idx];
+    end
     model.set_state(core, tag[idx], s);
+  endfunction
+
+  // Drop one L1's copy while the other L1 keeps the line, which the L2 never sees
+  function void drop_way(int idx);
+    st[idx] = L1_I;
+    n_silent_drops++;
   endfunction
 
   function void schedule_credit(ref longint q[$]);
@@ -293,7 +324,101 @@ class gw_tb_l1;
     store_seq++;
     v = store_word(core, store_seq, o.addr, o.word);
     data[idx][o.word*64+:64] = v;
+    if (twin(idx) >= 0) data[twin(idx)] = data[idx];
     model.store(core, o.addr, o.word, v);
+  endfunction
+
+  // Make room in one L1 of a split core; a line the other L1 keeps goes silently
+  function int split_victim(line_addr_t a, int side);
+    int base, victim;
+    int cand[$];
+    base = set_base(a, side);
+    victim = -1;
+    for (int w = 0; w < cfg.l1_ways; w++)
+      if (st[base+w] == L1_I && !reserved[base+w]) victim = base + w;
+    if (victim >= 0) return victim;
+    for (int w = 0; w < cfg.l1_ways; w++)
+      if (!reserved[base+w] && !line_txn.exists(tag[base+w])) cand.push_back(base + w);
+    if (cand.size() == 0) return -1;
+    victim = cand[$urandom_range(cand.size() - 1)];
+    if (twin(victim) >= 0) drop_way(victim);
+    else if (!evict_way(victim)) return -1;
+    return victim;
+  endfunction
+
+  // One operation of a core with an instruction and a data L1
+  function bit try_op_split(tb_op_t o);
+    int side, idx, jdx, t, victim;
+    line_addr_t a;
+    a = o.addr;
+    side = (o.kind == OP_FETCH || o.kind == OP_IEVICT) ? 1 : 0;
+    idx = find_way(a, side);
+    jdx = find_way(a, 1 - side);
+
+    // Reads hit their own L1, even with an Upgrade pending
+    if ((o.kind == OP_LOAD || o.kind == OP_FETCH) && idx >= 0) begin
+      model.check_load(core, a, o.word, data[idx][o.word*64+:64]);
+      n_hits++;
+      ops_done++;
+      if (o.kind == OP_FETCH) n_fetches++;
+      return 1;
+    end
+    if (line_txn.exists(a)) return 0;
+
+    // Evictions from one L1 are notified only when the other keeps nothing
+    if (o.kind == OP_EVICT || o.kind == OP_EVICT_RELOAD || o.kind == OP_IEVICT) begin
+      if (idx < 0) return 1;
+      if (jdx >= 0) begin
+        drop_way(idx);
+        return 1;
+      end
+      return evict_way(idx);
+    end
+
+    // A miss on a line the other L1 holds is filled inside the core
+    if (idx < 0 && jdx >= 0) begin
+      victim = split_victim(a, side);
+      if (victim < 0) return 0;
+      jdx = find_way(a, 1 - side);
+      if (jdx < 0) return 0;
+      tag[victim] = a;
+      st[victim] = st[jdx];
+      data[victim] = data[jdx];
+      n_inner_fills++;
+      idx = victim;
+      if (o.kind != OP_STORE) begin
+        model.check_load(core, a, o.word, data[idx][o.word*64+:64]);
+        n_hits++;
+        ops_done++;
+        if (o.kind == OP_FETCH) n_fetches++;
+        return 1;
+      end
+    end
+
+    // Store hits, or an Upgrade from S
+    if (idx >= 0) begin
+      if (st[idx] == L1_M || st[idx] == L1_E) begin
+        do_store(idx, o);
+        n_hits++;
+        ops_done++;
+        return 1;
+      end
+      t = alloc_txn();
+      if (t < 0 || outstanding >= cfg.max_outstanding) return 0;
+      send_req(REQ_UPGRADE, a, idx, t, o, PEND_UPGRADE);
+      return 1;
+    end
+
+    // Miss in both L1s
+    t = alloc_txn();
+    if (t < 0 || outstanding >= cfg.max_outstanding) return 0;
+    victim = split_victim(a, side);
+    if (victim < 0) return 0;
+    t = alloc_txn();
+    if (t < 0) return 0;
+    if (o.kind == OP_FETCH) n_fetches++;
+    send_req(o.kind == OP_STORE ? REQ_READ_UNIQUE : REQ_READ_SHARED, a, victim, t, o, PEND_READ);
+    return 1;
   endfunction
 
   // Try one operation; 1 when done or issued, 0 when it must wait
@@ -303,6 +428,7 @@ class gw_tb_l1;
     line_addr_t a;
     a = o.addr;
     if ($isunknown(a)) $fatal(1, "core %0d: operation on an unknown address (testbench error)", core);
+    if (cfg.split_l1) return try_op_split(o);
     idx = find_way(a);
 
     // Loads hit any valid copy, even with an Upgrade pending
@@ -413,8 +539,10 @@ class gw_tb_l1;
         dn_cur.hdr = h;
         dn_cur.data = '0;
         dn_cur.first_beat = model.cycle;
-        if (h.op != RSPDN_WB_ACK && pend[h.txn].kind != PEND_NONE && pend[h.txn].kind != PEND_PUTM)
+        if (h.op != RSPDN_WB_ACK && pend[h.txn].kind != PEND_NONE && pend[h.txn].kind != PEND_PUTM) begin
           ack_open[pend[h.txn].addr] = 1;
+          model.note_grant(h.l2_txn, pend[h.txn].addr);
+        end
         if (is_data_rspdn(h.op)) begin
           dn_cur.data[0+:BEAT_WIDTH] = vif.rspdn.data;
           dn_beat1 = 1;
@@ -497,6 +625,7 @@ class gw_tb_l1;
     ack.addr = a;
     rspup_q.push_back(ack);
     model.retire_evict(core, a);
+    model.note_request_done(a);
     line_txn.delete(a);
     pend[t].kind = PEND_NONE;
     outstanding--;
@@ -505,6 +634,7 @@ class gw_tb_l1;
     if (p.accept_cycle >= 0) begin
       lat_all_sum += it.first_beat - p.accept_cycle;
       lat_all_count++;
+      if (it.first_beat - p.accept_cycle > lat_max) lat_max = it.first_beat - p.accept_cycle;
       if (p.measure) lat_samples.push_back(it.first_beat - p.accept_cycle);
     end
 
@@ -579,6 +709,7 @@ class gw_tb_l1;
     r.l2_txn = m.l2_txn;
     r.data = '0;
     idx = find_way(a);
+    if (idx < 0 && cfg.split_l1) idx = find_way(a, 1);
     if (line_txn.exists(a) && pend[line_txn[a]].kind == PEND_PUTM) begin
       int t;
       t = line_txn[a];
@@ -586,11 +717,20 @@ class gw_tb_l1;
       r.data = pend[t].data;
       pend[t].snooped = 1;
       n_snp_putm++;
+      model.note_snoop(core, m, RECALL_PUTM);
     end else if (idx < 0) begin
       r.op = RSPUP_SNP_RESP_I;
       n_snp_stale++;
+      model.note_snoop(core, m, RECALL_I);
     end else begin
       bit keep;
+      case (st[idx])
+        L1_S:
+        model.note_snoop(core, m, (line_txn.exists(a) && pend[line_txn[a]].kind == PEND_UPGRADE) ?
+                         RECALL_UPGRADE : RECALL_S);
+        L1_E: model.note_snoop(core, m, RECALL_E);
+        default: model.note_snoop(core, m, RECALL_M);
+      endcase
       keep = (m.op == FWD_SNP_SHARED) && ($urandom_range(99) < cfg.snp_keep_pct);
       if (m.op == FWD_SNP_SHARED && st[idx] == L1_S) begin
         model.fail($sformatf("core %0d: SnpShared for line 0x%0h held in S (the L2 lists it as owner)",
@@ -622,7 +762,7 @@ class gw_tb_l1;
       handle_rspdn(rspdn_buf.pop_front());
       schedule_credit(rspdn_ret);
     end
-    if (fwd_buf.size() > 0 && $urandom_range(99) >= cfg.proc_hold_pct) begin
+    if (fwd_buf.size() > 0 && !hold_fwd && $urandom_range(99) >= cfg.proc_hold_pct) begin
       handle_snoop(fwd_buf.pop_front());
       schedule_credit(fwd_ret);
     end
@@ -652,6 +792,7 @@ class gw_tb_l1;
       o.word = $urandom_range(WORDS_PER_LINE - 1);
       o.kind = ($urandom_range(99) < (store_pct_override >= 0 ? store_pct_override : cfg.store_pct)) ?
           OP_STORE : OP_LOAD;
+      if (cfg.split_l1 && o.kind == OP_LOAD && $urandom_range(99) < cfg.fetch_pct) o.kind = OP_FETCH;
       o.measure = 0;
       if (!try_op(o)) n_blocked++;
     end
@@ -663,6 +804,7 @@ class gw_tb_l1;
       o.word = 0;
       o.measure = 0;
       o.kind = ($urandom_range(99) < cfg.evict_reload_pct) ? OP_EVICT_RELOAD : OP_EVICT;
+      if (cfg.split_l1) o.kind = $urandom_range(1) ? OP_IEVICT : OP_EVICT;
       void'(try_op(o));
     end
   endfunction
@@ -677,7 +819,10 @@ class gw_tb_l1;
       if (first_send < 0) first_send = model.cycle;
       vif.req_valid <= 1'b1;
       vif.req <= r.msg;
-      if (r.txn >= 0) pend[r.txn].accept_cycle = model.cycle + 1;
+      if (r.txn >= 0) begin
+        pend[r.txn].accept_cycle = model.cycle + 1;
+        model.note_request(r.msg.addr);
+      end
       if (r.msg.op == REQ_UPGRADE) upgrade_sent[r.msg.addr] = model.cycle;
       model.note($sformatf("core %0d: %s line 0x%0h txn %0d", core, r.msg.op.name(), r.msg.addr,
                            r.msg.txn));
@@ -696,6 +841,7 @@ class gw_tb_l1;
       m = wb_q[0];
       m.data = wb_data_q[0][0+:BEAT_WIDTH];
       wb_credits--;
+      model.note_putm_sent(m.addr, wb_data_q[0]);
       model.note($sformatf("core %0d: PutM line 0x%0h txn %0d", core, m.addr, m.txn));
       vif.wb_valid <= 1'b1;
       vif.wb <= m;
@@ -746,12 +892,19 @@ class gw_tb_l1;
   function void summary();
     $display("core %0d: ops %0d, hits %0d, requests %0d, grants %0d (errors %0d), Evict %0d, PutM %0d, snoops %0d",
              core, ops_done, n_hits, n_reqs, n_grants, n_error_grants, n_evicts, n_putms, n_snoops);
-    $display("core %0d: snoops on PutM %0d, on Upgrade %0d, stale %0d, owner kept S %0d, Evict then request %0d, blocked %0d",
+    $display("core %0d: snoops on PutM %0d, on Upgrade %0d, stale %0d, owner kept S %0d, Evict then request %0d, blocked %0d, longest request %0d cycles",
              core, n_snp_putm, n_snp_upgrade, n_snp_stale, n_snp_shared_keep, n_evict_reload,
-             n_blocked);
+             n_blocked, lat_max);
+    if (cfg.split_l1)
+      $display("core %0d: fetches %0d, misses filled from the other L1 %0d, copies dropped silently %0d",
+               core, n_fetches, n_inner_fills, n_silent_drops);
   endfunction
 
   function void final_check();
+    foreach (st[i])
+      if (st[i] != L1_I && twin(i) >= 0 && (st[twin(i)] != st[i] || data[twin(i)] !== data[i]))
+        model.fail($sformatf("core %0d: the two L1 copies of line 0x%0h differ (testbench error)", core,
+                             tag[i]));
     foreach (st[i])
       if (st[i] != L1_I) begin
         line_data_t exp;

@@ -15,6 +15,7 @@ typedef struct {
 typedef struct {
   logic [MEM_ID_WIDTH-1:0] id;
   line_addr_t addr;
+  line_data_t data;
   longint due;
   bit err;
 } gw_mem_b_t;
@@ -39,6 +40,9 @@ class gw_tb_mem;
   int aw_count;
   int w_count;
 
+  // Last write response per line, for the hazard counts
+  longint last_b[line_addr_t];
+
   // Read and write addresses seen, kept when log_events is set
   tb_event_t ar_log[$];
   tb_event_t aw_log[$];
@@ -56,6 +60,10 @@ class gw_tb_mem;
   longint read_errors;
   longint write_errors;
   longint read_beats;
+  longint reads_reordered;
+  longint writes_reordered;
+  longint hazard_reads;
+  longint hazard_writes;
 
   function new(gw_tb_cfg cfg, gw_tb_model model, int port);
     this.cfg = cfg;
@@ -77,6 +85,7 @@ class gw_tb_mem;
     wlasts.delete();
     bs.delete();
     writes_open.delete();
+    last_b.delete();
     read_ids.delete();
     write_ids.delete();
     aw_count = 0;
@@ -144,12 +153,22 @@ class gw_tb_mem;
       if (model.any_holder(a))
         model.fail($sformatf("memory port %0d: refill of line 0x%0h that an L1 still holds (inclusion lost)",
                              port, a));
+
+      // A refill asked for while a write of its line was buffered or unanswered
+      if (last_b.exists(a) && (last_b[a] >= model.request_cycle(a)
+                               || model.cycle - last_b[a] <= longint'(cfg.hazard_window))) begin
+        hazard_reads++;
+        model.note($sformatf("mem%0d read of line 0x%0h %0d cycles after its write response", port, a,
+                             model.cycle - last_b[a]));
+      end
       if (read_ids.exists(int'(vif.arid)))
         model.fail($sformatf("memory port %0d: read id %0d reused while outstanding", port, vif.arid));
       read_ids[int'(vif.arid)] = 1;
+      model.note_mem_read(a);
       rd.id = vif.arid;
       rd.addr = a;
       rd.due = model.cycle + longint'(cfg.mem_latency);
+      if (cfg.mem_jitter > 0) rd.due += longint'($urandom_range(cfg.mem_jitter));
       rd.err = $urandom_range(99) < cfg.mem_rd_err_pct;
       reads.push_back(rd);
       if (cfg.log_events) begin
@@ -171,8 +190,16 @@ class gw_tb_mem;
       if (writes_open.exists(a))
         model.fail($sformatf("memory port %0d: second write of line 0x%0h before the first was answered",
                              port, a));
+      foreach (reads[i])
+        if (reads[i].addr == a)
+          model.fail($sformatf("memory port %0d: write of line 0x%0h while a read of it is outstanding",
+                               port, a));
+      if (r_busy && r_cur.addr == a)
+        model.fail($sformatf("memory port %0d: write of line 0x%0h while a read of it is outstanding",
+                             port, a));
       if (write_ids.exists(int'(vif.awid)))
         model.fail($sformatf("memory port %0d: write id %0d reused while outstanding", port, vif.awid));
+      if (last_b.exists(a) && model.cycle - last_b[a] <= longint'(cfg.hazard_window)) hazard_writes++;
       write_ids[int'(vif.awid)] = 1;
       aw_count++;
       aw.id = vif.awid;
@@ -212,7 +239,6 @@ class gw_tb_mem;
                              aw.addr));
       void'(wlasts.pop_front());
       void'(wlasts.pop_front());
-      store[aw.addr] = d;
 
       // A line leaves the L2 only after every L1 copy is recalled, so what
       // is written must be the latest value in the line's store order
@@ -227,10 +253,12 @@ class gw_tb_mem;
           end
       b.id = aw.id;
       b.addr = aw.addr;
-      b.due = model.cycle + longint'($urandom_range(8, 1));
+      b.data = d;
+      b.due = model.cycle + longint'($urandom_range(cfg.mem_b_delay_max, 1));
       b.err = $urandom_range(99) < cfg.mem_wr_err_pct;
       bs.push_back(b);
       writes_done++;
+      model.note_mem_write(aw.addr, d !== read_line(aw.addr));
       model.note($sformatf("mem%0d write line 0x%0h", port, aw.addr));
     end
 
@@ -249,7 +277,14 @@ class gw_tb_mem;
       b_busy = 0;
       writes_open.delete(b_cur.addr);
       write_ids.delete(int'(b_cur.id));
-      if (b_cur.err) write_errors++;
+      last_b[b_cur.addr] = model.cycle;
+
+      // A write answered with an error loses its data, so the line's latest
+      // value is what memory held before
+      if (b_cur.err) begin
+        write_errors++;
+        model.lose_write(b_cur.addr, read_line(b_cur.addr));
+      end else store[b_cur.addr] = b_cur.data;
     end
   endfunction
 
@@ -274,6 +309,7 @@ class gw_tb_mem;
       if (pick.size() > 0) begin
         int k;
         k = pick[$urandom_range(pick.size() - 1)];
+        if (k != 0) reads_reordered++;
         r_cur = reads[k];
         reads.delete(k);
         r_busy = 1;
@@ -292,10 +328,23 @@ class gw_tb_mem;
       vif.rlast <= 1'b0;
     end
 
-    // Write responses in order of completion
-    if (!b_busy && bs.size() > 0 && bs[0].due <= model.cycle) begin
-      b_cur = bs.pop_front();
-      b_busy = 1;
+    // Pick a due write response, oldest first within an id, any order across ids
+    if (!b_busy) begin
+      int pick[$];
+      foreach (bs[i]) begin
+        bit older_same_id;
+        older_same_id = 0;
+        for (int j = 0; j < i; j++) if (bs[j].id == bs[i].id) older_same_id = 1;
+        if (!older_same_id && bs[i].due <= model.cycle) pick.push_back(i);
+      end
+      if (pick.size() > 0) begin
+        int k;
+        k = pick[$urandom_range(pick.size() - 1)];
+        if (k != 0) writes_reordered++;
+        b_cur = bs[k];
+        bs.delete(k);
+        b_busy = 1;
+      end
     end
     vif.bvalid <= b_busy;
     vif.bid <= b_cur.id;
@@ -309,5 +358,7 @@ class gw_tb_mem;
   function void summary();
     $display("memory port %0d: reads %0d (errors %0d), writes %0d (errors %0d)", port, reads_done,
              read_errors, writes_done, write_errors);
+    $display("memory port %0d: reads out of order %0d, write responses out of order %0d, reads behind a write of the line %0d, writes behind a write %0d",
+             port, reads_reordered, writes_reordered, hazard_reads, hazard_writes);
   endfunction
 endclass

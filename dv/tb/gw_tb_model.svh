@@ -28,6 +28,32 @@ class gw_tb_model;
   longint swmr_checks;
   longint data_checks;
 
+  // Snoops by L2 transaction, sorted into recalls when the grant shows its line
+  typedef struct {
+    int core;
+    line_addr_t addr;
+    int kind;
+  } snoop_rec_t;
+  snoop_rec_t snoops_open[int][$];
+  longint recalls[RECALL_KINDS];
+  longint recall_txns;
+  longint shared_recall_txns;
+  longint other_snoops;
+
+  // Requests in flight per line, and the last one sent
+  int req_open[line_addr_t];
+  longint req_sent[line_addr_t];
+  bit replay_wait[line_addr_t];
+  longint victim_replays;
+
+  // PutM data sent per line, until memory takes the line or a snoop finds it
+  line_data_t putm_data[line_addr_t];
+  longint putm_victims;
+
+  // Memory writes
+  longint mem_writes;
+  longint dirty_victims;
+
   function new(gw_tb_cfg cfg);
     this.cfg = cfg;
   endfunction
@@ -57,6 +83,11 @@ class gw_tb_model;
       putm_pending[c].delete();
     end
     touched.delete();
+    snoops_open.delete();
+    req_open.delete();
+    req_sent.delete();
+    replay_wait.delete();
+    putm_data.delete();
     last_progress = cycle;
   endfunction
 
@@ -82,6 +113,92 @@ class gw_tb_model;
     if (!store_count.exists(a)) store_count[a] = 0;
     store_count[a]++;
     stores++;
+  endfunction
+
+  // Requests sent and granted, for the same-line hazard counts
+  function void note_request(line_addr_t a);
+    if (!req_open.exists(a)) req_open[a] = 0;
+    req_open[a]++;
+    req_sent[a] = cycle;
+  endfunction
+
+  function void note_request_done(line_addr_t a);
+    if (!req_open.exists(a)) return;
+    req_open[a]--;
+    if (req_open[a] <= 0) req_open.delete(a);
+  endfunction
+
+  function longint request_cycle(line_addr_t a);
+    if (req_sent.exists(a)) return req_sent[a];
+    return longint'(1) << 62;
+  endfunction
+
+  // A snoop as the core found it
+  function void note_snoop(int core, fwd_msg_t m, int kind);
+    snoop_rec_t r;
+    r.core = core;
+    r.addr = m.addr;
+    r.kind = kind;
+    snoops_open[int'(m.l2_txn)].push_back(r);
+    if (kind == RECALL_PUTM) putm_data.delete(m.addr);
+  endfunction
+
+  // A grant ends its transaction; snoops of another line were recalls
+  function void note_grant(l2_txn_t l2_txn, line_addr_t a);
+    int t;
+    int n;
+    t = int'(l2_txn);
+    if (!snoops_open.exists(t)) return;
+    n = 0;
+    for (int i = 0; i < snoops_open[t].size(); i++) begin
+      snoop_rec_t r;
+      r = snoops_open[t][i];
+      if (r.addr == a) other_snoops++;
+      else begin
+        recalls[r.kind]++;
+        n++;
+        if (req_open.exists(r.addr)) replay_wait[r.addr] = 1;
+      end
+    end
+    if (n > 0) recall_txns++;
+    if (n > 1) shared_recall_txns++;
+    snoops_open.delete(t);
+  endfunction
+
+  function longint recall_count();
+    longint n;
+    n = 0;
+    foreach (recalls[k]) n += recalls[k];
+    return n;
+  endfunction
+
+  function void note_putm_sent(line_addr_t a, line_data_t d);
+    putm_data[a] = d;
+  endfunction
+
+  // Memory took a line; dirty when it differs from what memory held
+  function void note_mem_write(line_addr_t a, bit dirty);
+    mem_writes++;
+    if (dirty) dirty_victims++;
+    if (putm_data.exists(a) && putm_data[a] === value_of(a)) putm_victims++;
+    putm_data.delete(a);
+  endfunction
+
+  function void note_mem_read(line_addr_t a);
+    if (replay_wait.exists(a)) begin
+      victim_replays++;
+      replay_wait.delete(a);
+    end
+  endfunction
+
+  // A write error loses the line's data, so the latest value is memory's
+  function void lose_write(line_addr_t a, line_data_t old);
+    golden[a] = old;
+  endfunction
+
+  // Data that leaves the L2 with an uncorrectable error becomes the line's value
+  function void corrupt(line_addr_t a, line_data_t d);
+    golden[a] = d;
   endfunction
 
   // Compare one word of a load
@@ -180,6 +297,12 @@ class gw_tb_model;
     string s;
     s = "";
     foreach (grants[op]) s = {s, $sformatf(" %s %0d", op.name(), grants[op])};
+    $display("model: evictions recalling more than one core %0d", shared_recall_txns);
+    $display("model: recalls %0d in %0d evictions (core held I %0d, S %0d, E %0d, M %0d, PutM pending %0d, Upgrade pending %0d), other snoops %0d",
+             recall_count(), recall_txns, recalls[RECALL_I], recalls[RECALL_S], recalls[RECALL_E],
+             recalls[RECALL_M], recalls[RECALL_PUTM], recalls[RECALL_UPGRADE], other_snoops);
+    $display("model: memory writes %0d, dirty victims %0d, PutM data evicted without a recall %0d, requests replayed behind their line's eviction %0d",
+             mem_writes, dirty_victims, putm_victims, victim_replays);
     $display("model: loads checked %0d, stores %0d, grant lines checked %0d, one-writer checks %0d",
              loads_checked, stores, data_checks, swmr_checks);
     $display("model: responses down:%s, error grants %0d, lines written %0d",

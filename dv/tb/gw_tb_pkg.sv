@@ -18,7 +18,9 @@ package gw_tb_pkg;
     OP_LOAD,
     OP_STORE,
     OP_EVICT,
-    OP_EVICT_RELOAD
+    OP_EVICT_RELOAD,
+    OP_FETCH,
+    OP_IEVICT
   } tb_op_e;
 
   typedef struct {
@@ -28,6 +30,15 @@ package gw_tb_pkg;
     bit measure;
   } tb_op_t;
 
+  // What a snoop found at the core
+  localparam int RECALL_I = 0;
+  localparam int RECALL_S = 1;
+  localparam int RECALL_E = 2;
+  localparam int RECALL_M = 3;
+  localparam int RECALL_PUTM = 4;
+  localparam int RECALL_UPGRADE = 5;
+  localparam int RECALL_KINDS = 6;
+
   // One message seen at a port, for the directed checks
   typedef struct {
     longint cycle;
@@ -35,6 +46,14 @@ package gw_tb_pkg;
     line_addr_t addr;
     bit err;
   } tb_event_t;
+
+  // Double-bit error injection into the data array macros
+  localparam int INJECT_BIT_A = 5;
+  localparam int INJECT_BIT_B = 41;
+  logic [BEAT_WIDTH-1:0] inject_beat;
+  int inject_word;
+  int inject_request;
+  int inject_rows;
 
   virtual gw_tb_core_if core_vif[NUM_CORES];
   virtual gw_tb_mem_if mem_vif[NUM_MEM_PORTS];

@@ -3,4 +3,5 @@
 +incdir+dv/tb
 dv/tb/gw_tb_ifs.sv
 dv/tb/gw_tb_pkg.sv
+dv/tb/gw_tb_data_probe.sv
 dv/tb/tb.sv

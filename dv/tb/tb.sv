@@ -243,6 +243,9 @@ module tb;
     env.run();
   end
 
+  // Error injection into every data macro
+  bind fakeram7_256x256 gw_tb_data_probe u_tb_probe (.clk(clk));
+
   // AXI master handshakes: valid held with a stable payload until ready
   for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_axi_sva
     a_ar_stable :

@@ -106,8 +106,6 @@ reports it as a known issue without failing the run.
   admission. Most of its remaining errors come from its check that every entry
   older than a newly set timeout is reported within three cycles, which is
   stricter than the specification, and the testbench has not been changed yet.
-- `top_recall_upgrade`: the test never reaches its corner of a recall finding
-  an Upgrade pending, so it fails on its cover check. Its data checks pass.
 
 Other known issues:
 
@@ -125,8 +123,6 @@ Other known issues:
   were added).
 - `make gls` fails because the gate-level test list `dv/tb/gls.f` does not
   exist yet.
-- The L1 agents of the testbench model one coherent cache per core. A core with
-  separate instruction and data caches behind one port is not tested.
 - The banks report no tokens waiting to the bandwidth regulator, so every empty
   token stock counts as waiting for spare tokens.
 - The bank's share of the mutation table (rows 17 to 31) is drawn but stays out
