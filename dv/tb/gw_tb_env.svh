@@ -112,7 +112,7 @@ class gw_tb_env;
         cfg.rspdn_depth = 2;
         cfg.log_events = 1;
       end
-      default: ;
+      default: ctrl_preset();
     endcase
   endfunction
 
@@ -152,7 +152,11 @@ class gw_tb_env;
       "model_victim_undecided": test_model_victim_undecided();
       "model_claimed_way_chain": test_model_claimed_way_chain();
       "model_putm_wback_credit": test_model_putm_wback_credit();
-      default: model.fail($sformatf("unknown test %s", cfg.test));
+      default: begin
+        bit known;
+        run_ctrl(known);
+        if (!known) model.fail($sformatf("unknown test %s", cfg.test));
+      end
     endcase
     finish();
   endtask
@@ -797,6 +801,7 @@ class gw_tb_env;
   endfunction
 
   `include "gw_tb_cases.svh"
+  `include "gw_tb_ctrl_cases.svh"
 
   task finish();
     if (model.errors == 0) foreach (l1[c]) if (cfg.active[c]) l1[c].final_check();

@@ -28,6 +28,14 @@ class gw_tb_mem;
   // Backing store shared by both ports
   static line_data_t store[line_addr_t];
 
+  // Longest write response delay, raised by tests of completion order
+  static int b_delay_max = 8;
+
+  // Lines answered with an error, and the cycle of each write response
+  line_addr_t read_error_lines[$];
+  line_addr_t write_error_lines[$];
+  longint b_done[line_addr_t];
+
   gw_mem_read_t reads[$];
   gw_mem_aw_t aws[$];
   logic [MEM_DATA_WIDTH-1:0] wbeats[$];
@@ -227,7 +235,7 @@ class gw_tb_mem;
           end
       b.id = aw.id;
       b.addr = aw.addr;
-      b.due = model.cycle + longint'($urandom_range(8, 1));
+      b.due = model.cycle + longint'($urandom_range(b_delay_max, 1));
       b.err = $urandom_range(99) < cfg.mem_wr_err_pct;
       bs.push_back(b);
       writes_done++;
@@ -242,14 +250,21 @@ class gw_tb_mem;
         r_busy = 0;
         read_ids.delete(int'(r_cur.id));
         reads_done++;
-        if (r_cur.err) read_errors++;
+        if (r_cur.err) begin
+          read_errors++;
+          read_error_lines.push_back(r_cur.addr);
+        end
       end
     end
     if (b_busy && vif.bready === 1'b1) begin
       b_busy = 0;
       writes_open.delete(b_cur.addr);
       write_ids.delete(int'(b_cur.id));
-      if (b_cur.err) write_errors++;
+      b_done[b_cur.addr] = model.cycle;
+      if (b_cur.err) begin
+        write_errors++;
+        write_error_lines.push_back(b_cur.addr);
+      end
     end
   endfunction
 

@@ -1,5 +1,7 @@
 // Reference model and scoreboard
 
+typedef class gw_tb_mem;
+
 class gw_tb_model;
   gw_tb_cfg cfg;
   longint cycle;
@@ -19,6 +21,12 @@ class gw_tb_model;
 
   // Progress
   longint last_progress;
+
+  // Cycle of the last store per line, and lines an Invalidate may have
+  // discarded, whose next value can be the memory copy instead
+  longint last_store[line_addr_t];
+  bit discard_open[line_addr_t];
+  longint discards_seen;
 
   // Counts
   longint loads_checked;
@@ -57,6 +65,8 @@ class gw_tb_model;
       putm_pending[c].delete();
     end
     touched.delete();
+    last_store.delete();
+    discard_open.delete();
     last_progress = cycle;
   endfunction
 
@@ -79,6 +89,7 @@ class gw_tb_model;
     d = value_of(a);
     d[w*64+:64] = v;
     golden[a] = d;
+    last_store[a] = cycle;
     if (!store_count.exists(a)) store_count[a] = 0;
     store_count[a]++;
     stores++;
@@ -99,6 +110,12 @@ class gw_tb_model;
     line_data_t exp;
     exp = value_of(a);
     data_checks++;
+    if (seen !== exp && discard_open.exists(a) && seen === gw_tb_mem::read_line(a)) begin
+      note($sformatf("line 0x%0h discarded by Invalidate, memory copy taken", a));
+      golden[a] = seen;
+      discards_seen++;
+      exp = seen;
+    end
     if (seen !== exp) begin
       for (int w = 0; w < WORDS_PER_LINE; w++)
         if (seen[w*64+:64] !== exp[w*64+:64]) begin

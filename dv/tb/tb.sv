@@ -243,6 +243,59 @@ module tb;
     env.run();
   end
 
+  // RAM models for the error cases: dump a whole array of one bank into
+  // gw_tb_env::ram_dump, or flip up to two bits of one row
+  if (SETS == 16) begin : g_ram_access
+    localparam int TAG_DEPTH = SETS;
+    localparam int TAG_WIDTH = WAYS * 32;
+    localparam int TAG_SHAPE = gw_ram_pkg::best_shape(gw_ram_pkg::RAM_2P, TAG_DEPTH, TAG_WIDTH);
+    localparam int TAG_MD = gw_ram_pkg::shape_depth(gw_ram_pkg::RAM_2P, TAG_SHAPE);
+    localparam int TAG_MW = gw_ram_pkg::shape_width(gw_ram_pkg::RAM_2P, TAG_SHAPE);
+    localparam int DATA_DEPTH = SETS * WAYS * BEATS_PER_LINE;
+    localparam int DATA_SHAPE = gw_ram_pkg::best_shape(gw_ram_pkg::RAM_1P, DATA_DEPTH, BEAT_WIDTH);
+    localparam int DATA_MD = gw_ram_pkg::shape_depth(gw_ram_pkg::RAM_1P, DATA_SHAPE);
+    localparam int DATA_MW = gw_ram_pkg::shape_width(gw_ram_pkg::RAM_1P, DATA_SHAPE);
+
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+      for (genvar d = 0; d < (TAG_DEPTH + TAG_MD - 1) / TAG_MD; d++) begin : g_tag_depth
+        for (genvar w = 0; w < (TAG_WIDTH + TAG_MW - 1) / TAG_MW; w++) begin : g_tag_width
+          always @(gw_tb_env::ram_ev)
+            if (gw_tb_env::ram_id == 0 && gw_tb_env::ram_bank == b) begin
+              if (gw_tb_env::ram_op == 0) begin
+                for (int r = 0; r < TAG_MD; r++)
+                  gw_tb_env::ram_dump[d*TAG_MD+r][w*TAG_MW+:TAG_MW] =
+                      u_dut.g_bank[b].u_bank.u_pipe.u_tag_ram.g_macro.g_depth[d].g_width[w].g_cell.u_macro.mem[r];
+              end else begin
+                foreach (gw_tb_env::ram_bit[k])
+                  if (gw_tb_env::ram_bit[k] >= 0 && gw_tb_env::ram_row / TAG_MD == d
+                      && gw_tb_env::ram_bit[k] / TAG_MW == w)
+                    u_dut.g_bank[b].u_bank.u_pipe.u_tag_ram.g_macro.g_depth[d].g_width[w].g_cell.u_macro.mem[
+                        gw_tb_env::ram_row%TAG_MD][gw_tb_env::ram_bit[k]%TAG_MW] ^= 1'b1;
+              end
+            end
+        end
+      end
+      for (genvar d = 0; d < (DATA_DEPTH + DATA_MD - 1) / DATA_MD; d++) begin : g_data_depth
+        for (genvar w = 0; w < (BEAT_WIDTH + DATA_MW - 1) / DATA_MW; w++) begin : g_data_width
+          always @(gw_tb_env::ram_ev)
+            if (gw_tb_env::ram_id == 1 && gw_tb_env::ram_bank == b) begin
+              if (gw_tb_env::ram_op == 0) begin
+                for (int r = 0; r < DATA_MD; r++)
+                  gw_tb_env::ram_dump[d*DATA_MD+r][w*DATA_MW+:DATA_MW] =
+                      u_dut.g_bank[b].u_bank.u_data_array.g_tile[0].u_data.g_macro.g_depth[d].g_width[w].g_cell.u_macro.mem[r];
+              end else begin
+                foreach (gw_tb_env::ram_bit[k])
+                  if (gw_tb_env::ram_bit[k] >= 0 && gw_tb_env::ram_row / DATA_MD == d
+                      && gw_tb_env::ram_bit[k] / DATA_MW == w)
+                    u_dut.g_bank[b].u_bank.u_data_array.g_tile[0].u_data.g_macro.g_depth[d].g_width[w].g_cell.u_macro.mem[
+                        gw_tb_env::ram_row%DATA_MD][gw_tb_env::ram_bit[k]%DATA_MW] ^= 1'b1;
+              end
+            end
+        end
+      end
+    end
+  end
+
   // AXI master handshakes: valid held with a stable payload until ready
   for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_axi_sva
     a_ar_stable :
