@@ -29,6 +29,14 @@ class gw_tb_mem;
   // Backing store shared by both ports
   static line_data_t store[line_addr_t];
 
+  // Longest write response delay, raised by tests of completion order
+  static int b_delay_max = 8;
+
+  // Lines answered with an error, and the cycle of each write response
+  line_addr_t read_error_lines[$];
+  line_addr_t write_error_lines[$];
+  longint b_done[line_addr_t];
+
   gw_mem_read_t reads[$];
   gw_mem_aw_t aws[$];
   logic [MEM_DATA_WIDTH-1:0] wbeats[$];
@@ -254,7 +262,9 @@ class gw_tb_mem;
       b.id = aw.id;
       b.addr = aw.addr;
       b.data = d;
-      b.due = model.cycle + longint'($urandom_range(cfg.mem_b_delay_max, 1));
+      // take the longer of the test's and the configuration's delay limit
+      b.due = model.cycle + longint'($urandom_range(
+          b_delay_max > cfg.mem_b_delay_max ? b_delay_max : cfg.mem_b_delay_max, 1));
       b.err = $urandom_range(99) < cfg.mem_wr_err_pct;
       bs.push_back(b);
       writes_done++;
@@ -270,7 +280,10 @@ class gw_tb_mem;
         r_busy = 0;
         read_ids.delete(int'(r_cur.id));
         reads_done++;
-        if (r_cur.err) read_errors++;
+        if (r_cur.err) begin
+          read_errors++;
+          read_error_lines.push_back(r_cur.addr);
+        end
       end
     end
     if (b_busy && vif.bready === 1'b1) begin
@@ -278,11 +291,13 @@ class gw_tb_mem;
       writes_open.delete(b_cur.addr);
       write_ids.delete(int'(b_cur.id));
       last_b[b_cur.addr] = model.cycle;
+      b_done[b_cur.addr] = model.cycle;
 
       // A write answered with an error loses its data, so the line's latest
       // value is what memory held before
       if (b_cur.err) begin
         write_errors++;
+        write_error_lines.push_back(b_cur.addr);
         model.lose_write(b_cur.addr, read_line(b_cur.addr));
       end else store[b_cur.addr] = b_cur.data;
     end

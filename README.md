@@ -107,6 +107,11 @@ reports it as a known issue without failing the run.
   older than a newly set timeout is reported within three cycles, which is
   stricter than the specification, and the testbench has not been changed yet.
 
+- `top_mnt_directed`: a set and way or whole-cache Clean invalidates lines
+  that an L1 held in E or M instead of snooping the owner and keeping the
+  line, so their reloads read memory (the interface specification's "Not yet
+  built" section describes the deviation).
+
 Other known issues:
 
 - The I/O-coherent AXI4 slave (`gw_io_port`) and the maintenance engine
