@@ -11,7 +11,7 @@ proc setting { name { default "" } } {
 
 set top [setting GW_TOP]
 set out [setting GW_OUT]
-file mkdir $out $out/stages
+file mkdir $out
 puts "synth: $top with [setting GW_PARAMS none] into $out"
 
 # Read the cells, their views and the wire values
@@ -67,15 +67,38 @@ read_rtl {*}$rtl_args $files
 link_design
 read_sdc [setting GW_SDC]
 
-# Build for the clock of the constraints
-synthesize -effort [setting GW_EFFORT medium] -stages $out/stages
+# Build for the clock of the constraints. A unit built alone needs only its
+# timing, so it writes no stages and no netlist.
+set alone [expr {[setting GW_ALONE 0] eq "1"}]
+if { $alone } {
+  synthesize -effort [setting GW_EFFORT medium]
+} else {
+  file mkdir $out/stages
+  synthesize -effort [setting GW_EFFORT medium] -stages $out/stages
+}
 
 # Write the results
-write_netlist $out/netlist.v
+if { !$alone } {
+  write_netlist $out/netlist.v
+  report_cell_usage -flat > $out/cells.rpt
+}
 report_results > $out/results.rpt
-report_cell_usage -flat > $out/cells.rpt
 report_design_area > $out/area.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 report_checks -path_count 20 -format full > $out/timing.rpt
 report_worst_slack -max > $out/slack.rpt
-puts "synth: wrote $out/netlist.v"
+
+# Time the paths that end in each unit, and those that start in it. Only
+# registers and macros keep the names of their unit in the flat netlist.
+set units [setting GW_UNITS none]
+if { $units ne "none" } {
+  file mkdir $out/units
+  foreach { name pattern } $units {
+    set cells [get_cells -quiet $pattern]
+    puts "synth: unit $name has [llength $cells] named cells"
+    if { [llength $cells] == 0 } { continue }
+    report_checks -to $cells -path_count 1 -format full > $out/units/$name.to.rpt
+    report_checks -from $cells -path_count 1 -format full > $out/units/$name.from.rpt
+  }
+}
+puts "synth: wrote the reports into $out"

@@ -32,9 +32,9 @@ GLS_SEED ?= 1
 elab:
 	tools/elab.sh $(TOP) $(RTL_LIST) $(BUILD)/elab
 
-# Full design at the slow corner and 480 MHz
+# Full design at the slow corner and 480 MHz, with the worst slack of each unit
 synth:
-	tools/synth.sh $(SYNTH_TOP) $(RTL_LIST) "$(SYNTH_PARAMS)" $(BUILD)/synth
+	tools/synth.sh $(SYNTH_TOP) $(RTL_LIST) "$(SYNTH_PARAMS)" $(BUILD)/synth units
 	python3 tools/synth_report.py $(BUILD)/synth
 
 # One bank through layout and the equivalence check
