@@ -130,12 +130,17 @@ module gw_bank_pipe
   set_t     init_set_r;
   logic     wr_valid;
   set_t     wr_set;
+  logic     byp_valid;
+  set_t     byp_set;
   row_t     wr_row;
   tag_row_t wr_tag_row;
   logic     wr_prev_valid_r;
   set_t     wr_prev_set_r;
   row_t     wr_prev_row_r;
   tag_row_t wr_prev_tag_row_r;
+  set_t     wr_tag_set_r;
+  set_t     wr_state_set_r;
+  set_t     wr_sharer_set_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -195,6 +200,8 @@ module gw_bank_pipe
   // verilator lint_on UNUSEDSIGNAL
   result_t                       s6_res_r;
   row_t                          s6_row_r;
+  tag_row_t                      s6_tag_row_r;
+  logic       [WAY_TAG_WIDTH-1:0] s6_new_tag_r;
   logic                          s6_upd_r;
   logic       [WAY_ID_WIDTH-1:0] s6_upd_way_r;
   way_state_t                    s6_upd_state_r;
@@ -264,7 +271,7 @@ module gw_bank_pipe
       .i_rd_addr(rd_set),
       .o_rd_data(ram_tag_rd),
       .i_wr_en  (wr_valid),
-      .i_wr_addr(wr_set),
+      .i_wr_addr(wr_tag_set_r),
       .i_wr_data(wr_tag_row)
   );
 
@@ -277,7 +284,7 @@ module gw_bank_pipe
       .i_rd_addr(rd_set),
       .o_rd_data(ram_state_rd),
       .i_wr_en  (wr_valid),
-      .i_wr_addr(wr_set),
+      .i_wr_addr(wr_state_set_r),
       .i_wr_data(wr_state_data)
   );
 
@@ -290,7 +297,7 @@ module gw_bank_pipe
       .i_rd_addr(rd_set),
       .o_rd_data(ram_sharer_rd),
       .i_wr_en  (wr_valid),
-      .i_wr_addr(wr_set),
+      .i_wr_addr(wr_sharer_set_r),
       .i_wr_data(wr_sharer_data)
   );
 
@@ -322,7 +329,7 @@ module gw_bank_pipe
     s2_row.states  = ram_state_rd[WAYS*STATE_WIDTH-1:0];
     s2_row.plru    = ram_state_rd[STATE_ROW_WIDTH-1-:NODES];
     s2_row.sharers = ram_sharer_rd;
-    if (wr_valid && wr_set == s2_set) begin
+    if (byp_valid && byp_set == s2_set) begin
       s2_tag_row = wr_tag_row;
       s2_row     = wr_row;
     end else if (wr_prev_valid_r && wr_prev_set_r == s2_set) begin
@@ -351,10 +358,11 @@ module gw_bank_pipe
   tags_t     s3_tags;
   way_mask_t s3_single;
   way_mask_t s3_double;
-  tags_t     enc_tags;
+  tag_row_t  enc_row;
 
   assign s3_set = addr_set(s3_op_r.addr);
 
+  // Correct the row as read, and encode the row of stage 5 for the write
   gw_tag_ecc #(
       .TAG_DATA_WIDTH(TAG_DATA_WIDTH)
   ) u_tag_ecc (
@@ -362,8 +370,8 @@ module gw_bank_pipe
       .o_dec_tags  (s3_tags),
       .o_dec_single(s3_single),
       .o_dec_double(s3_double),
-      .i_enc_tags  (enc_tags),
-      .o_enc_row   (wr_tag_row)
+      .i_enc_tags  (s5_row_r.tags),
+      .o_enc_row   (enc_row)
   );
 
   always_ff @(posedge i_clk) begin
@@ -375,7 +383,7 @@ module gw_bank_pipe
     s4_op_r   <= s3_op_r;
     s4_rel_r  <= s3_rel_r || released(s3_set, i_release_valid, i_release_set);
     s4_busy_r <= merge_claim(s3_busy_r, s3_set, s6_claim, s6_set, s6_claim_mask);
-    if (wr_valid && wr_set == s3_set) begin
+    if (byp_valid && byp_set == s3_set) begin
       s4_row_r    <= wr_row;
       s4_single_r <= '0;
       s4_double_r <= '0;
@@ -451,7 +459,7 @@ module gw_bank_pipe
     end
     s5_op_r         <= s4_op_r;
     s5_rel_r        <= s4_rel_r || released(s4_set, i_release_valid, i_release_set);
-    s5_row_r        <= bypass(s4_row_r, s4_set, wr_valid, wr_set, wr_row);
+    s5_row_r        <= bypass(s4_row_r, s4_set, byp_valid, byp_set, wr_row);
     s5_busy_r       <= s4_busy;
     s5_ahead_r      <= s5_valid_r && addr_set(s5_op_r.addr) == s4_set;
     s5_act_r        <= s4_act;
@@ -642,6 +650,19 @@ module gw_bank_pipe
     o_rsp_slot_hdr.err          = s5_act_r.rsp_err;
   end
 
+  // Encode the tag row and the installed tag a stage ahead of the write
+  tag_data_t                        new_tag;
+  logic      [TAG_CHECK_WIDTH-1:0] new_check;
+
+  assign new_tag = {s5_op_r.part, addr_tag(s5_op_r.addr)};
+
+  gw_secded_enc #(
+      .DATA_WIDTH(TAG_DATA_WIDTH)
+  ) u_new_tag_enc (
+      .i_data (new_tag),
+      .o_check(new_check)
+  );
+
   // Row change carried to the write stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -652,7 +673,9 @@ module gw_bank_pipe
     s6_op_r           <= s5_op_r;
     s6_res_r          <= s5_res;
     s6_act_r          <= s5_act_r;
-    s6_row_r          <= bypass(s5_row_r, s5_set, wr_valid, wr_set, wr_row);
+    s6_row_r          <= bypass(s5_row_r, s5_set, byp_valid, byp_set, wr_row);
+    s6_tag_row_r      <= (byp_valid && byp_set == s5_set) ? wr_tag_row : enc_row;
+    s6_new_tag_r      <= {new_check, new_tag};
     s6_ded_inval_r    <= s5_ded_inval_r & ~s5_busy;
     s6_ded_retire_r   <= s5_ded_retire_r & ~s5_busy;
     s6_single_r       <= s5_single_r;
@@ -710,19 +733,54 @@ module gw_bank_pipe
       wr_row.states  = '0;
       wr_row.sharers = '0;
     end
-    enc_tags = wr_row.tags;
+  end
+
+  // Build the encoded row from the rows encoded in stage 5. A sweep write
+  // is all zeros, which is also its code.
+  always_comb begin
+    wr_tag_row = s6_tag_row_r;
+    if (s6_install_r) begin
+      wr_tag_row[s6_upd_way_r] = s6_new_tag_r;
+    end
+    if (!init_done_r) begin
+      wr_tag_row = '0;
+    end
   end
 
   assign wr_valid = !init_done_r || s6_commit;
-  assign wr_set   = init_done_r ? s6_set : init_set_r;
+  assign wr_set   = wr_tag_set_r;
+
+  // Register the write address a stage early, one copy for each array, so
+  // that no gate drives the address pins of all three
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_tag_set_r    <= '0;
+      wr_state_set_r  <= '0;
+      wr_sharer_set_r <= '0;
+    end else if (init_done_r || init_set_r == set_t'(SETS - 1)) begin
+      wr_tag_set_r    <= s5_set;
+      wr_state_set_r  <= s5_set;
+      wr_sharer_set_r <= s5_set;
+    end else begin
+      wr_tag_set_r    <= init_set_r + 1'b1;
+      wr_state_set_r  <= init_set_r + 1'b1;
+      wr_sharer_set_r <= init_set_r + 1'b1;
+    end
+  end
+
+  // Bypass committed writes alone. No operation issues before the sweep ends,
+  // so the sweep's writes never meet one, and its select stays off the wide
+  // set compares of the bypass.
+  assign byp_valid = s6_commit;
+  assign byp_set   = s6_set;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_prev_valid_r <= 1'b0;
     end else begin
-      wr_prev_valid_r <= wr_valid;
+      wr_prev_valid_r <= byp_valid;
     end
-    wr_prev_set_r     <= wr_set;
+    wr_prev_set_r     <= byp_set;
     wr_prev_row_r     <= wr_row;
     wr_prev_tag_row_r <= wr_tag_row;
   end
@@ -778,6 +836,11 @@ module gw_bank_pipe
   // Assertions
 
 `ifndef SYNTHESIS
+  a_write_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_valid |-> wr_tag_set_r == (init_done_r ? s6_set : init_set_r) &&
+    wr_state_set_r == wr_tag_set_r && wr_sharer_set_r == wr_tag_set_r);
+
   a_cmd_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid |-> i_cmd_free != '0);
 

@@ -76,9 +76,9 @@ module gw_data_array
   localparam int STAGE_DEPTH = 4;
   localparam int STAGE_COUNT_BITS = $clog2(STAGE_DEPTH + 1);
 
-  // Copies of the scrub select, one for each word of write data and one for
-  // the row and enables
-  localparam int SCRUB_COPIES = WORDS_PER_BEAT + 1;
+  // Copies of the scrub select, one for each word of each tile's write data
+  // and one for the row and enables
+  localparam int SCRUB_COPIES = TILES * WORDS_PER_BEAT + 1;
   localparam int WORD_WIDTH = BEAT_WIDTH / WORDS_PER_BEAT;
 
   typedef logic [ROW_BITS-1:0] row_t;
@@ -293,8 +293,8 @@ module gw_data_array
   logic                            array_we;
   row_t                            array_row;
   tile_t                           array_tile;
-  beat_t                           array_data;
-  check_t                          array_check;
+  beat_t                           array_data      [TILES];
+  check_t                          array_check     [TILES];
   beat_t                           macro_data      [TILES];
   check_t                          macro_check     [TILES];
   beat_t                           tile_data_r     [TILES];
@@ -336,17 +336,8 @@ module gw_data_array
   // Drive the array port
   assign array_en   = scrub_write || (issue && (head_reads_array || head_writes_array));
   assign array_we   = scrub_write || (issue && head_writes_array);
-  assign array_row  = scrub_copy_r[WORDS_PER_BEAT] ? out_ctl_r.row : head_row;
+  assign array_row  = scrub_copy_r[SCRUB_COPIES-1] ? out_ctl_r.row : head_row;
   assign array_tile = row_tile(array_row);
-
-  // Select write data by word, each word under its own copy of the select
-  for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_write_word
-    assign array_data[word*WORD_WIDTH+:WORD_WIDTH] = scrub_copy_r[word] ?
-        out_data_r[word*WORD_WIDTH+:WORD_WIDTH] : stage_data[word*WORD_WIDTH+:WORD_WIDTH];
-    assign array_check[word*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH] = scrub_copy_r[word] ?
-        out_check_r[word*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH] :
-        stage_check[word*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH];
-  end
 
   // Encode line buffer beats and correct read data
   gw_data_ecc u_ecc (
@@ -366,6 +357,19 @@ module gw_data_array
 
     assign tile_en = array_en && array_tile == TILE_BITS'(tile);
 
+    // Select write data by word, each word of each tile under its own copy of
+    // the select. One shared select would drive the data pins of every macro
+    // of the bank through a single gate.
+    for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_write_word
+      localparam int COPY = tile * WORDS_PER_BEAT + word;
+
+      assign array_data[tile][word*WORD_WIDTH+:WORD_WIDTH] = scrub_copy_r[COPY] ?
+          out_data_r[word*WORD_WIDTH+:WORD_WIDTH] : stage_data[word*WORD_WIDTH+:WORD_WIDTH];
+      assign array_check[tile][word*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH] = scrub_copy_r[COPY] ?
+          out_check_r[word*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH] :
+          stage_check[word*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH];
+    end
+
     gw_ram_1p #(
         .DEPTH(MACRO_ROWS),
         .WIDTH(BEAT_WIDTH)
@@ -374,7 +378,7 @@ module gw_data_array
         .i_en   (tile_en),
         .i_we   (array_we),
         .i_addr (array_row[MACRO_ADDR_BITS-1:0]),
-        .i_wdata(array_data),
+        .i_wdata(array_data[tile]),
         .o_rdata(macro_data[tile])
     );
 
@@ -386,7 +390,7 @@ module gw_data_array
         .i_en   (tile_en),
         .i_we   (array_we),
         .i_addr (array_row[MACRO_ADDR_BITS-1:0]),
-        .i_wdata(array_check),
+        .i_wdata(array_check[tile]),
         .o_rdata(macro_check[tile])
     );
 
@@ -502,7 +506,7 @@ module gw_data_array
     end
   end
 
-  assign scrub_write = scrub_copy_r[WORDS_PER_BEAT];
+  assign scrub_write = scrub_copy_r[SCRUB_COPIES-1];
 
   // Output stage
 

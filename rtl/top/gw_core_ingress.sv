@@ -70,10 +70,13 @@ module gw_core_ingress
   typedef logic [CORE_ID_WIDTH-1:0] core_id_t;
   typedef logic [WB_ENTRY_WIDTH-1:0] wb_entry_t;
 
+  // A job carries its core also as a one-hot select, which the read request
+  // takes without a compare
   typedef struct packed {
-    core_id_t  core;
-    wb_entry_t slot;
-    trk_id_t   entry;
+    core_id_t             core;
+    logic [NUM_CORES-1:0] core_sel;
+    wb_entry_t            slot;
+    trk_id_t              entry;
   } putm_job_t;
 
   typedef struct packed {
@@ -89,18 +92,15 @@ module gw_core_ingress
     line_addr_t addr;
   } drop_t;
 
-  // Round robin over cores, starting after the last one served
+  // Round robin over cores, starting after the last one served. The lowest
+  // request above the last one wins, else the lowest request, which keeps
+  // the choice to two short priority chains.
   function automatic logic [NUM_CORES-1:0] rr_core(logic [NUM_CORES-1:0] req, core_id_t last);
-    logic [NUM_CORES-1:0] grant;
-    core_id_t idx;
-    grant = '0;
-    for (int step = 1; step <= NUM_CORES; step++) begin
-      idx = last + CORE_ID_WIDTH'(step);
-      if (req[idx] && grant == '0) begin
-        grant[idx] = 1'b1;
-      end
-    end
-    return grant;
+    logic [NUM_CORES-1:0] above;
+    logic [NUM_CORES-1:0] pick;
+    above = req & ~((NUM_CORES'(2) << last) - NUM_CORES'(1));
+    pick  = (above != '0) ? above : req;
+    return pick & (~pick + NUM_CORES'(1));
   endfunction
 
   // Round robin over banks, starting after the last one served
@@ -218,9 +218,12 @@ module gw_core_ingress
       job_in[b]   = '0;
       for (int c = 0; c < NUM_CORES; c++) begin
         if (i_adm_core_grant[b][c] && core_adm_putm[c][b]) begin
-          job_push[b] = 1'b1;
-          job_in[b]   = '{core: core_id_t'(c), slot: core_adm_wb_slot[c][b], entry: i_adm_entry[b]};
+          job_push[b]     = 1'b1;
+          job_in[b].core  = core_id_t'(c);
+          job_in[b].slot  = core_adm_wb_slot[c][b];
+          job_in[b].entry = i_adm_entry[b];
         end
+        job_in[b].core_sel[c] = i_adm_core_grant[b][c] && core_adm_putm[c][b];
       end
     end
   end
@@ -230,7 +233,7 @@ module gw_core_ingress
     for (int b = 0; b < NUM_BANKS; b++) begin
       stream_want[b] = !job_empty[b] && (32'(out_count[b]) + 32'(inflight_r[b]) < PUTM_OUT_DEPTH);
       for (int c = 0; c < NUM_CORES; c++) begin
-        rd_req[c][b] = stream_want[b] && job_head[b].core == core_id_t'(c);
+        rd_req[c][b] = stream_want[b] && job_head[b].core_sel[c];
       end
     end
   end
@@ -354,6 +357,20 @@ module gw_core_ingress
   core_id_t [NUM_BANKS-1:0]                rspup_last_r;
   core_id_t [NUM_BANKS-1:0]                rspup_core;
   logic     [NUM_BANKS-1:0]                rspup_take;
+  logic       [NUM_BANKS-1:0]              offer_valid;
+  logic       [NUM_BANKS-1:0]              offer_beat;
+  rspup_msg_t [NUM_BANKS-1:0]              offer_msg;
+  logic       [NUM_BANKS-1:0]              slice_full;
+  logic       [NUM_CORES-1:0]              opens_pair;
+  logic       [NUM_BANKS-1:0]              offer_opens;
+
+  // Mark the first beats of data messages per core, ahead of the select
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      opens_pair[c] = !rspup_beat[c] &&
+          (rspup[c].op == RSPUP_SNP_RESP_DATA_I || rspup[c].op == RSPUP_SNP_RESP_DATA_S);
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -373,23 +390,53 @@ module gw_core_ingress
           rspup_core[b] = core_id_t'(c);
         end
       end
-      o_bank_rspup_valid[b] = |rspup_sel[b];
-      o_bank_rspup_core[b]  = rspup_core[b];
-      o_bank_rspup[b]       = rspup[rspup_core[b]];
-      o_bank_rspup_beat[b]  = rspup_beat[rspup_core[b]];
+      offer_valid[b] = |rspup_sel[b];
+      offer_msg[b]   = rspup[rspup_core[b]];
+      offer_beat[b]  = rspup_beat[rspup_core[b]];
+      offer_opens[b] = |(rspup_sel[b] & opens_pair);
     end
   end
 
-  // Take beats in a block of their own, because the bank ready depends on
-  // the selected core
+  // Take beats while the bank's queue has room
   always_comb begin
     rspup_pop = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      rspup_take[b] = o_bank_rspup_valid[b] && i_bank_rspup_ready[b];
+      rspup_take[b] = offer_valid[b] && !slice_full[b];
       for (int c = 0; c < NUM_CORES; c++) begin
-        rspup_pop[c] = rspup_pop[c] | (rspup_sel[b][c] && i_bank_rspup_ready[b]);
+        rspup_pop[c] = rspup_pop[c] | (rspup_sel[b][c] && !slice_full[b]);
       end
     end
+  end
+
+  // Queue two beats for each bank. The bank's ready depends on the beat it
+  // is offered, so the beats leave from registers and that ready stops here.
+  localparam int SLICE_DEPTH = 2;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_rspup_slice
+    logic       slice_empty;
+    core_id_t   slice_core;
+    logic       slice_beat;
+    rspup_msg_t slice_msg;
+
+    gw_fifo #(
+        .WIDTH($bits(core_id_t) + 1 + $bits(rspup_msg_t)),
+        .DEPTH(SLICE_DEPTH)
+    ) u_slice (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (rspup_take[b]),
+        .i_data ({rspup_core[b], offer_beat[b], offer_msg[b]}),
+        .o_full (slice_full[b]),
+        .i_pop  (o_bank_rspup_valid[b] && i_bank_rspup_ready[b]),
+        .o_data ({slice_core, slice_beat, slice_msg}),
+        .o_empty(slice_empty),
+        .o_count()
+    );
+
+    assign o_bank_rspup_valid[b] = !slice_empty;
+    assign o_bank_rspup_core[b]  = slice_core;
+    assign o_bank_rspup_beat[b]  = slice_beat;
+    assign o_bank_rspup[b]       = slice_msg;
   end
 
   always_ff @(posedge i_clk) begin
@@ -401,16 +448,14 @@ module gw_core_ingress
       for (int b = 0; b < NUM_BANKS; b++) begin
         // Hold a beat the bank has not taken, and the second beat of a data
         // message behind its first
-        if (o_bank_rspup_valid[b]) begin
+        if (offer_valid[b]) begin
           rspup_lock_core_r[b] <= rspup_core[b];
         end
         if (rspup_take[b]) begin
           rspup_last_r[b] <= rspup_core[b];
-          rspup_lock_r[b] <= !o_bank_rspup_beat[b] &&
-              (o_bank_rspup[b].op == RSPUP_SNP_RESP_DATA_I ||
-               o_bank_rspup[b].op == RSPUP_SNP_RESP_DATA_S);
+          rspup_lock_r[b] <= offer_opens[b];
         end else begin
-          rspup_lock_r[b] <= o_bank_rspup_valid[b];
+          rspup_lock_r[b] <= offer_valid[b];
         end
       end
     end
@@ -554,10 +599,20 @@ module gw_core_ingress
         o_bank_rspup_beat[b]
     ));
 
-    // The second beat of a data response follows its first with no other core
+    // The second beat of a data response follows its first with no other
+    // core, into the queue and out of it
+    a_rspup_offer_pairing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rspup_take[b] && !offer_beat[b] &&
+      (offer_msg[b].op == RSPUP_SNP_RESP_DATA_I ||
+       offer_msg[b].op == RSPUP_SNP_RESP_DATA_S) |=>
+        offer_valid[b] && offer_beat[b] && rspup_core[b] == $past(
+        rspup_core[b]
+    ));
+
     a_rspup_pairing :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rspup_take[b] && !o_bank_rspup_beat[b] &&
+      o_bank_rspup_valid[b] && i_bank_rspup_ready[b] && !o_bank_rspup_beat[b] &&
       (o_bank_rspup[b].op == RSPUP_SNP_RESP_DATA_I ||
        o_bank_rspup[b].op == RSPUP_SNP_RESP_DATA_S) |=>
         o_bank_rspup_valid[b] && o_bank_rspup_beat[b] &&
