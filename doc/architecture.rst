@@ -85,7 +85,9 @@ one to a blocked bank. Every bank sees one candidate per core, and within a
 core the request and writeback channels alternate. PutM data follows its
 grant into the bank's line buffer. Rsp up messages bypass admission and go
 straight to the tracker of the bank named in their L2 transaction id, one beat
-per cycle per bank under round-robin, so they never wait on requests.
+per cycle per bank under round-robin, so they never wait on requests. Each
+bank takes them from a two-entry queue, so that the tracker's ready, which
+depends on the beat, ends at the queue and the beats leave from registers.
 
 The egress has, per bank, a response buffer of sixteen lines for data
 responses and a queue for responses without data (GrantM, WbAck). A bank
@@ -155,15 +157,23 @@ returned to the tracker and waits behind the entry that claimed it (see the
 transaction tracker). A set and way operation on a claimed way waits on the
 set instead.
 
+The write stage takes its tag row ready encoded. Cycle 7 encodes the row as
+carried and the tag that a miss installs, and cycle 8 only places that tag in
+its way. The write address is registered in cycle 7 as well, one copy for
+each array. The bypass into earlier stages takes committed writes alone,
+because no operation issues before the initialization sweep ends.
+
 The pipeline model reaches the same result in another form. It registers the
 mask in cycle 6 and merges only the claim in cycle 8. The form used in the RTL
 has not been model-checked.
 
 The plan below is for an unloaded ReadShared hit, counted from the cycle the
-core's request is accepted. It puts the first data beat in cycle 13, against
-the specification's limit of 14. The latency test (``top_latency`` in ``make
-test``) measures 14 cycles on the RTL, and the cycle it spends beyond the plan
-has not been traced. Every stage must close timing at 480 MHz.
+core's request is accepted. It puts the first data beat in cycle 14, the
+specification's limit, which is what the latency test (``top_latency`` in
+``make test``) measures. A response slot starts only once both beats are in
+the response buffer, so that the two beats leave on consecutive cycles, and
+beat 1 is written a cycle after beat 0. Every stage must close timing at
+480 MHz.
 
 ===== ===========================================================================
 Cycle Work
@@ -176,13 +186,15 @@ Cycle Work
 5     Tag SECDED correction
 6     Way compare, hit and directory decision
 7     Claimed-way check, token check and victim choice for a miss, commit
-      with its data command and response or writeback slot
+      with its data command and response or writeback slot, tag row of the
+      write encoded
 8     Set row written, result to the tracker, data array read of beat 0
 9     Macro outputs registered
 10    Macro output select
 11    Data SECDED correction
-12    Response buffer write and egress arbitration
-13    First beat on the core's rsp down channel
+12    Beat 0 written into the response buffer
+13    Beat 1 written, the slot completes and wins egress arbitration
+14    First beat on the core's rsp down channel
 ===== ===========================================================================
 
 Tag errors
@@ -308,7 +320,10 @@ six kinds of command.
   memory.
 
 The read path registers the macro outputs, selects the macro and corrects
-each 64-bit word in separate stages. A single-bit error is corrected and
+each 64-bit word in separate stages. Each macro tile selects its own write
+data between the line buffer stage and a corrected beat, under its own copies
+of the rewrite select, so that no gate drives the data pins of every macro of
+the bank. A single-bit error is corrected and
 counted, and the data array then rewrites the corrected beat by itself, ahead
 of every later command. The rewrite is skipped when a newer write to the same
 row is already in flight, because that write replaces the row. The pipeline

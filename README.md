@@ -78,11 +78,11 @@ Each figure names the make target that measured it.
 | Measurement | Target | Result | Make target (test) |
 |---|---|---|---|
 | Unloaded hit latency, request accepted to first data beat | at most 14 cycles | 14 cycles | `make test` (`top_latency`) |
-| Sustained hit bandwidth, eight cores, random hits, 20% rsp down backpressure | at least 85% of 128 bytes per cycle | 94.9% | `make test` (`top_bandwidth`) |
+| Sustained hit bandwidth, eight cores, random hits, 20% rsp down backpressure | at least 85% of 128 bytes per cycle | 94.0% | `make test` (`top_bandwidth`) |
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) |
-| Isolation, mean latency of the same core | at most 1.25 times standalone | 1.16 times (16.3 against 14.0 cycles) | `make test` (`top_isolation`) |
-| Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.7% (three windows) | `make test` (`top_fairness`) |
-| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack -1826 ps by the layout estimate (-2523 ps with an ideal clock), missed | `make synth` |
+| Isolation, mean latency of the same core | at most 1.25 times standalone | 1.17 times (16.4 against 14.0 cycles) | `make test` (`top_isolation`) |
+| Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.5% (three windows) | `make test` (`top_fairness`) |
+| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack -2023 ps by the layout estimate (-2551 ps with an ideal clock), missed on a path inside the tracker | `make synth` |
 | One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -621 ps, missed | `make pnr` |
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +37, +164 and +9 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met | `make pnr` |
