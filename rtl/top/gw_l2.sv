@@ -543,7 +543,7 @@ module gw_l2
             i_mem_bid[port][WB_SLOT_WIDTH-1:0];
         wb_resp_valid[port*(NUM_BANKS/NUM_MEM_PORTS)+local_bank] =
             i_mem_bvalid[port] && o_mem_bready[port] &&
-            32'(i_mem_bid[port][WB_SLOT_WIDTH]) == local_bank;
+            32'(i_mem_bid[port][MEM_ID_WIDTH-1]) == local_bank;
       end
     end
   end

@@ -83,6 +83,8 @@ module gw_mem_if
 
   localparam int BANKS_PER_PORT = NUM_BANKS / NUM_MEM_PORTS;
   localparam int LOCAL_BITS = $clog2(BANKS_PER_PORT);
+  // Write ids are {bank bit, zeros, writeback slot}
+  localparam int ID_PAD_BITS = MEM_ID_WIDTH - LOCAL_BITS - WB_SLOT_WIDTH;
   localparam int READ_QUEUE_WIDTH = TRK_ID_WIDTH + LINE_ADDR_WIDTH;
   localparam int FILL_QUEUE_DEPTH = 2;
   localparam int FILL_QUEUE_WIDTH = TRK_ID_WIDTH + 2 + BEAT_WIDTH;
@@ -412,7 +414,7 @@ module gw_mem_if
 
     always_ff @(posedge i_clk) begin
       if (aw_take) begin
-        aw_id_r   <= MEM_ID_WIDTH'({aw_pick, issue_slot[BASE+32'(aw_pick)]});
+        aw_id_r   <= {aw_pick, ID_PAD_BITS'(0), issue_slot[BASE+32'(aw_pick)]};
         aw_addr_r <= {issue_addr[BASE+32'(aw_pick)], LINE_OFFSET_BITS'(0)};
       end
     end
@@ -514,7 +516,7 @@ module gw_mem_if
 
     assign o_mem_bready[port] = bready_r;
     assign b_accept = i_mem_bvalid[port] && bready_r;
-    assign b_local = i_mem_bid[port][WB_SLOT_WIDTH+:LOCAL_BITS];
+    assign b_local = i_mem_bid[port][MEM_ID_WIDTH-1-:LOCAL_BITS];
 
     for (genvar local_bank = 0; local_bank < BANKS_PER_PORT; local_bank++) begin : g_b_route
       assign b_valid[BASE+local_bank] = b_accept && b_local == LOCAL_BITS'(local_bank);
@@ -555,7 +557,7 @@ module gw_mem_if
 
     a_b_id_local :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     i_mem_bvalid[port] |-> i_mem_bid[port][MEM_ID_WIDTH-1:WB_SLOT_WIDTH+LOCAL_BITS] == '0);
+                     i_mem_bvalid[port] |-> i_mem_bid[port][WB_SLOT_WIDTH+:ID_PAD_BITS] == '0);
 `endif
   end
 

@@ -268,11 +268,11 @@ module tb;
         end
         if (o_mem_awvalid[port] && i_mem_awready[port]) begin
           aw_txn_t a;
-          automatic int bank = port * BANKS_PER_PORT + int'(o_mem_awid[port][WB_SLOT_WIDTH]);
+          automatic int bank = port * BANKS_PER_PORT + int'(o_mem_awid[port][MEM_ID_WIDTH-1]);
           if (o_mem_awlen[port] != 8'd1 || o_mem_awsize[port] != 3'd5 ||
               o_mem_awburst[port] != AXI_BURST_INCR || o_mem_awcache[port] != 4'b0011 ||
               o_mem_awprot[port] != 3'd0 || o_mem_awaddr[port][5:0] != 6'd0 ||
-              o_mem_awid[port][MEM_ID_WIDTH-1] != 1'b0) begin
+              o_mem_awid[port][WB_SLOT_WIDTH] != 1'b0) begin
             fail("write address attributes");
           end
           a.id   = int'(o_mem_awid[port]);
@@ -302,7 +302,7 @@ module tb;
         end
         if (i_mem_bvalid[port] && o_mem_bready[port]) begin
           automatic b_txn_t b = b_pending[port][b_active[port]];
-          automatic int bank = port * BANKS_PER_PORT + int'(b.id[WB_SLOT_WIDTH]);
+          automatic int bank = port * BANKS_PER_PORT + int'(b.id[MEM_ID_WIDTH-1]);
           automatic int slot = b.id % WB_BUF_LINES;
           if (!b.err) begin
             memory[b.addr] = b.data;
