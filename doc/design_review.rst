@@ -42,8 +42,10 @@ First review
      - Bank case ``hit_on_victim`` (a hit just after its way is chosen as
        victim, two misses to one set back to back), passing.
        ``top_dr1_victim_hit``, passing. Pipeline model in ``make model``,
-       passing. Not built: a set and way flush on a live way, which needs the
-       maintenance engine.
+       passing. A set and way operation on a claimed way waits behind the
+       claiming entry; random set and way commands under traffic run in
+       ``top_mnt_traffic_s1`` and ``_s2``, passing, but no directed test
+       places a flush on a live way.
    * - 2
      - An I/O write of 16 bytes to a line held in M by a core is placed in the
        entry's line buffer slot. The owner's snoop data then overwrites the
@@ -68,9 +70,11 @@ First review
        port and the maintenance engine) grants only when an entry is free and
        allocates it in the same cycle. The I/O port may always hold one shared
        entry per bank.
-     - ``top_dr3_bank_saturate`` (every core on one bank), passing. Its I/O
-       reads, I/O writes, maintenance range and I/O quota of zero do not run,
-       because the I/O port and the maintenance engine are not built.
+     - ``top_dr3_bank_saturate`` (every core on one bank), passing.
+       ``top_dr3_mnt_saturate`` (address and set and way maintenance
+       commands complete while every core saturates bank 0), passing. The
+       I/O reads, I/O writes and I/O quota of zero do not run, because the
+       banks do not serve I/O line operations yet.
        ``age_arbiter`` and the proof of the arbiter's wait bound in ``make
        formal``, passing.
    * - 4
@@ -200,9 +204,9 @@ Second review
      - New core rules. Evict or PutM is sent only when neither L1 keeps the
        line, a snoop acts on both L1 caches, and a miss on a line held by the
        other L1 is resolved inside the core.
-     - Not built: L1 agents that model separate instruction and data caches
-       per core, and a top-level test with them. The current agents model one
-       cache per core and cannot show this case.
+     - ``top_split_l1_s1`` to ``_s8`` (eight directed rounds of this case,
+       then random traffic, with an instruction and a data cache per core),
+       passing.
    * - 3
      - A core reads a line with a double-bit data error and gets DataE with
        the error flag, and the directory lists it as owner. If it discards the
@@ -214,9 +218,9 @@ Second review
      - A grant with the error flag leaves the requester without a copy, and
        the L2 removes the requester from the directory before the transaction
        ends.
-     - ``top_mem_err`` and bank case ``mem_error``, passing. Not built:
-       a test that reads a line with a double-bit data error twice from one
-       core and then from another.
+     - ``top_mem_err`` and bank case ``mem_error``, passing.
+       ``top_data_error`` (a line with a double-bit data error read twice by
+       one core, then by another, then written), passing.
    * - 4
      - Software starts a whole-cache flush before power-down. An eviction
        counts as ended once the data is in a writeback slot, so the last line
@@ -228,8 +232,10 @@ Second review
      - A Clean or Flush completes only after the write responses of its own
        writebacks, and of every earlier writeback still buffered for the lines
        it covers, have arrived.
-     - Not built: a whole-cache flush with slow write responses, checking
-       memory at the completion interrupt. It needs the maintenance engine.
+     - ``top_mnt_flush_all`` (a whole-cache Flush with write responses
+       delayed up to 200 cycles, memory checked when the interrupt rises),
+       passing. The ``maint`` unit test checks the completion rule against
+       writebacks open at the last line operation, passing.
    * - 5
      - A line has a double-bit error in word 0 and an I/O master writes four
        bytes of word 1. The merge re-encodes the check bits of the whole line,
@@ -260,8 +266,7 @@ Protocol models
 
 The protocol models checked the plan before the bank was written. Each
 counterexample below held for the plan and changed it. The directed cases
-written from them are descriptions that no testbench runs yet. The model runs
-passed in the one recorded run of ``make model``.
+written from them runs as a top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -278,36 +283,31 @@ passed in the one recorded run of ``make model``.
      - High
      - The undecided request is taken over as the successor of the miss's
        victim line.
-     - ``make model``, passing. ``tracker``, failing. Case
-       ``model_victim_undecided``, not run.
+     - ``make model``, passing. ``tracker``, failing. ``top_model_victim_undecided``, passing.
    * - 2
      - A PutM entry waiting for an rsp down credit kept its line busy without
        holding a way, so a miss could choose the line as its victim.
      - High
      - The WbAck leaves through the queue for responses without data, so a
        PutM or Evict entry never waits for a credit.
-     - ``make model``, passing. ``top_credits_min``, passing. Case
-       ``model_putm_wback_credit``, not run.
+     - ``make model``, passing. ``top_credits_min``, passing. ``top_model_putm_wback_credit``, passing.
    * - 3
      - A hit on a claimed way, linked behind the last entry of its line,
        became the successor of its own successor, and neither was replayed.
      - High
      - The hit waits directly behind the claiming entry and keeps its own
        successors.
-     - ``make model``, passing. Bank case ``chains``, passing. Case
-       ``model_claimed_way_chain``, not run.
+     - ``make model``, passing. Bank case ``chains``, passing. ``top_model_claimed_way_chain``, passing.
    * - 4
      - With the busy-way mask registered at cycle 4 and merged only at cycle
        5, two misses in consecutive cycles chose the same way.
      - High
      - Every claim made after the mask is read is merged before the commit
        in cycle 7.
-     - ``make model``, passing. Bank case ``hit_on_victim``, passing. Case
-       ``model_two_misses_adjacent``, not run.
+     - ``make model``, passing. Bank case ``hit_on_victim``, passing. ``top_model_two_misses_adjacent``, passing.
    * - 5
      - With the hit committed at cycle 7 but only the claim in cycle 8
        compared, a claim made two cycles ahead was missed.
      - High
      - As for case 4.
-     - ``make model``, passing. Bank case ``hit_on_victim``, passing. Case
-       ``model_two_misses_two_apart``, not run.
+     - ``make model``, passing. Bank case ``hit_on_victim``, passing. ``top_model_two_misses_two_apart``, passing.
