@@ -65,41 +65,118 @@ The model checks these properties:
 Pipeline model
 --------------
 
-``dv/model/gw_pipe.m`` models one set of one bank, cycle by cycle, from
-admission to the release of the tracker entry. Each cycle takes one
-admission choice, one environment event (CompAck, eviction end or refill)
-and one victim choice among the eligible ways. The model covers the
-following steps:
+``dv/model/gw_pipe.m`` models one set of one bank cycle by cycle, from
+admission to the free of the tracker entry. It follows the relations of the
+transaction tracker in *Gromwell-L2 architecture*, section "Transaction
+tracker", with their timing. In each cycle the model takes at most one
+admission (a read or an Evict of any line), one environment event, one
+follow-up to load into the issue register and one special choice (a missing
+resource, the other victim or an issue pause).
 
-- Admission allocates an entry. The CAM and chaining run the next cycle,
-  linking a request behind the last entry of its line.
-- Issue takes tracker follow-ups and replays ahead of new work.
-- Each lookup takes the set row at issue, including the writes of older
-  operations by the set-row bypass, and compares tags at stage 5.
-- The busy-way mask is registered at stage 6. At stage 7 it is merged with
-  the claim of the operation in stage 8.
-- At stage 7 a hit commits, or, if its way is claimed, it is linked
-  behind the claiming entry. A miss at stage 7 chooses its victim
-  (invalid way first) or waits on the set.
-- Each entry has a successor for its request line and one for its victim
-  line. The victim line is released when the tag invalidate reaches
-  stage 8.
-- Set-waits are replayed on every release of a way.
+The model covers these steps:
 
-The model checks these properties:
+- Admission allocates an entry that was free at the start of the cycle, and
+  the CAM runs in the next cycle. The new entry links behind a request tail,
+  else behind a victim holder without a successor, else it becomes the head.
+  A tail freeing in that cycle and a holder releasing in that cycle are
+  masked out. A head is queued, or loaded into the issue register at once
+  when no follow-up or queued head is waiting.
+- The issue register loads a follow-up first, then the head of the
+  new-work queue, then the head decided by the CAM. The round-robin pick
+  among follow-ups is a free choice in the model. A pause holds the register
+  for a cycle.
+- A lookup reads the set row with the writes of older operations by bypass.
+  The busy-way mask is read in cycle 4 and holds every way claimed by another
+  live entry. Every stage from cycle 4 to cycle 7 merges the claim of the
+  operation in the write stage, and collects way releases into the release
+  flag.
+- In cycle 7 a hit on a claimed way relinks, an Evict is decided without a
+  claim, and a read that finds its resource missing waits. Otherwise a hit
+  claims its way and a miss chooses an invalid way first, else either of the
+  free ways, else it waits on the set.
+- The result reaches the tracker in cycle 8. A commit records the claim. A
+  miss with a victim holds the victim line and registers it, and its match
+  vector covers every entry, including one in its CAM cycle. The next cycle
+  acts on the vector unless the holder releases in that cycle. An
+  uncommitted head is taken over (marked stolen when queued, in flight or
+  loaded in that cycle, otherwise parked on the holder), and a committed
+  head records the holder in ``hand``.
+- The eviction ends with a snoop-end pass. Its tag invalidate reaches younger
+  operations through the bypass, and its result releases the victim line,
+  readies a parked successor, lets a stolen one carry on and clears every
+  ``hand`` that names the holder.
+- The free is picked a cycle ahead among done entries. The free passes the
+  successor to the holder in ``hand``, else to the holder whose registration
+  is acted on when the entry is in its match vector, else readies it. A
+  holder that releases in the same cycle takes nothing. A way release wakes
+  every set wait.
+- CompAck, the end of the snoops, the refill data, a free resource and the
+  free pick are environment events.
 
-- no way is held by two entries;
-- a granted hit is never on a line that another entry is evicting;
-- at most one entry holds a line, by request or as a live victim;
-- the tag of every granted way names the line of its entry;
-- every entry is freed. Because new work may stop at any cycle, a later
-  request cannot hide a lost wake-up.
+The model checks the properties below. A cover statement marks each path of
+the relations (for example a steal of a queued head, a hand-off at free, a
+CAM link behind a victim holder), and a run in which one of them is never
+reached fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ownership
+     - No way is claimed by two entries, and at most one entry owns a line.
+       An entry owns its request line from its commit until it frees,
+       except while it is done without a claimed way (a decided Evict), and
+       its victim line until the release.
+   * - granted tag
+     - The tag of the way of a granted entry names the entry's line.
+   * - relations
+     - A request successor is chained on the same line. A victim successor
+       belongs to an entry that holds the line and is chained or stolen. A
+       ``hand`` names an entry that holds the line. No successor field is
+       overwritten, and no entry frees while it holds a victim line or has a
+       victim successor.
+   * - order
+     - Every chained or stolen entry is named by a successor field, a line
+       has at most one head, and only the head commits. Links are made only
+       at the tail, so entries of a line commit in the order of admission.
+   * - no stranded entry
+     - From every reachable state, a state without a chained, stolen or
+       set-waiting entry can be reached. New work may stop at any cycle, so a
+       later request cannot hide a lost wake-up. A state without an enabled
+       rule is a deadlock.
+   * - drain
+     - From every reachable state, a state in which every entry is free can
+       be reached. Only ``pipe_drain`` checks this.
+
+The two configurations share the model. ``pipe_bank`` has resource waits
+and issue pauses. ``pipe_drain`` leaves both out and adds the drain check,
+which costs about as much run time as the rest of the model.
+
+Where the tracker section leaves the timing open, the model takes these
+readings. A copy of the model changed to the other reading fails as shown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Open point
+     - Reading in the model
+     - Other reading and its failure
+   * - A steal and an issue-register load of one ready head in one cycle
+     - The entry is in flight and is marked stolen.
+     - Parked and loaded, the entry relinks as not stolen and runs again
+       while it is the holder's victim successor.
+   * - The end of an eviction that needs no snoop and no read
+     - Every eviction ends with its own snoop-end pass.
+     - Ending with the result that registers the victim, the registration
+       is acted on in the next cycle and gives a successor to an entry that
+       holds no victim.
 
 Results
 -------
 
 The figures below come from one run of ``make model`` on a shared machine,
-which took about eight minutes with compilation. Run time depends on load.
+which took about eleven minutes with compilation. Run time depends on load.
 
 .. list-table::
    :header-rows: 1
@@ -110,25 +187,30 @@ which took about eight minutes with compilation. Run time depends on load.
      - Time
      - Result
    * - ``pipe_bank``
-     - one set, 2 ways, 3 lines, 3 entries
-     - 33,685
-     - 23 s
+     - one set, 2 ways, 3 lines, 3 entries, resource waits and issue pauses
+     - 119,930
+     - 88 s
+     - pass
+   * - ``pipe_drain``
+     - one set, 2 ways, 3 lines, 3 entries, drain check
+     - 83,719
+     - 150 s
      - pass
    * - ``msg_line``
      - 3 L1 agents, I/O agent, 1 line, no request limit
      - 656,491
-     - 69 s
+     - 61 s
      - pass
    * - ``msg_recall``
      - 2 L1 agents, 2 lines in a one-way set, 2 requests per agent
      - 714,905
-     - 65 s
+     - 57 s
      - pass
    * - ``msg_pool``
      - 3 L1 agents, I/O agent, 2 lines in a one-way set, 1 request per
        agent, a pool of 1 entry
      - 354,556
-     - 62 s
+     - 49 s
      - pass
 
 The full message configuration, with three L1 agents, the I/O agent, two
@@ -153,8 +235,8 @@ case in ``dv/tests/cases``.
      - Test case
    * - A miss chose as victim the way of a line whose request had passed
        the CAM but not yet decided, leaving two entries active on the line.
-     - The undecided request is linked behind the miss as the successor of
-       its victim line.
+     - The miss takes the undecided request over as the successor of its
+       victim line (a steal), and the request waits for the eviction.
      - ``model_victim_undecided``
    * - A PutM entry waiting for rsp down credit kept its line busy without
        holding a way, so the line could be chosen as a victim.
@@ -163,28 +245,27 @@ case in ``dv/tests/cases``.
      - ``model_putm_wback_credit``
    * - A hit on a claimed way, linked behind the last entry of its line,
        became the successor of its own successor, and neither was replayed.
-     - The op is linked directly behind the claiming entry and keeps its
-       own successors behind it.
+     - A stolen op whose pass finds its way claimed relinks directly behind
+       the claiming entry and keeps its own successors behind it.
      - ``model_claimed_way_chain``
    * - With the busy-way mask registered at stage 4 and merged at stage 5,
        two misses in consecutive cycles chose the same way.
-     - The busy-way mask is registered at stage 6, and stage 7 merges the
-       claim of the op in stage 8.
+     - Every stage from cycle 4 to cycle 7 merges the claim of the op in
+       the write stage (cycle 8) into the mask read in cycle 4.
      - ``model_two_misses_adjacent``
    * - With the hit commit at stage 7, the mask still registered at stage 4,
        and only stage 8 compared, a claim made two cycles ahead was missed.
-     - As above. Hits and victims commit at stage 7 against the stage 6
-       mask and the stage 8 claim.
+     - As above, so a hit and a victim choice in cycle 7 see the claim of
+       every op ahead.
      - ``model_two_misses_two_apart``
 
-Moving the mask register to stage 6 adds no cycle to the hit path, because
-the hit already commits at stage 7. That commit puts the first data beat
-at cycle 13, within the limit of 14.
+The merge adds no cycle to the hit path, because the hit commits in cycle 7
+in any case.
 
-The model also showed that no extra check is needed when a request's line
-becomes a victim after the request passed the CAM and then misses. The tag
-invalidate of the victim is issued ahead of the request, so its write at
-stage 8 releases the victim line before the request can commit at stage 7.
+No extra check is needed when a stolen request carries on after the release
+and then misses. The snoop-end pass that invalidates the victim issues ahead
+of the request, so the release reaches the tracker before the result of the
+request's commit.
 
 What the models leave out
 -------------------------
@@ -199,14 +280,30 @@ What the models leave out
   picks the oldest waiter of any source, which includes the chain order
   of the tracker. The pipeline model keeps the exact chains.
 - Partitions, way masks, slot quotas, tokens and the regulator, the
-  maintenance engine, set and way operations and retired ways.
-- The response buffer, the writeback buffer and the data command queue
-  as finite resources, and so replays for a missing resource.
+  maintenance engine, set and way operations and retired ways. The
+  pipeline model has one resource wait that stands for the response slot,
+  writeback slot and token waits, and whether the resource is missing or
+  free is a free choice.
+- In the message model, the response buffer, the writeback buffer and the
+  data command queue as finite resources, and so replays for a missing
+  resource. The pipeline model replaces the data command queue by a free
+  choice of issue pause.
 - I/O burst splitting and AXI ordering per id. The I/O agent has one
   operation outstanding.
-- In the pipeline model, more than one environment event per cycle. Two
-  ways of one set released in the same cycle could leave a set-wait that
-  registered with the older mask unwoken. If the RTL can release two ways
-  of one set in one cycle, it must re-check set-waits against the current
-  mask.
+- In the pipeline model, an eviction that ends with the result that
+  registers its victim. Every eviction ends with its own snoop-end pass,
+  at least six cycles after the registration, so a registration is never
+  dropped for a release in the model.
+- In the pipeline model, PutM heads that wait for their data, I/O and
+  maintenance entries, the timeout check and the hold it puts on frees.
+  The free pick is a free choice among done entries, so a late free is
+  covered.
+- In the pipeline model, more than one environment event per cycle. The
+  free pick shares its cycle's event with CompAck, the end of the snoops,
+  the refill data and a free resource. An issue pause, a missing resource
+  and the choice of the other victim never fall in one cycle.
+- In the pipeline model, more than three entries on one set, and so
+  chains longer than three entries.
+- In ``pipe_bank``, the drain check, and in ``pipe_drain``, resource waits
+  and issue pauses. No configuration has both within the time limit.
 - In the message model, the full configuration described under Results.

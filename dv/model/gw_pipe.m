@@ -7,426 +7,652 @@ type
   Stage: 3..8;
   QIdx: 0..QDEPTH - 1;
 
-  EntryState: enum {
-    E_FREE,      -- not allocated
-    E_CAM,       -- admitted, CAM and chaining next cycle
-    E_WAIT,      -- linked behind another entry of its line
-    E_SETWAIT,   -- a miss with no eligible victim, waiting on its set
-    E_QUEUED,    -- in the bank input queue or the replay queue
-    E_PIPE,      -- in the pipeline
-    E_EVICT,     -- victim claimed, eviction or refill still running
-    E_HOLD       -- granted, holding its way until CompAck
+  Phase: enum {
+    P_FREE,      -- not allocated
+    P_ALLOC,     -- admitted, CAM this cycle
+    P_CHAINED,   -- on the list of a line, behind a request or victim
+    P_QUEUED,    -- head in the new-work queue
+    P_READY,     -- follow-up ready to issue
+    P_FLIGHT,    -- in the issue register or the pipeline
+    P_WAIT_SET,  -- miss with no free way in its set
+    P_WAIT_RES,  -- missing response slot, writeback slot or token
+    P_EVICT,     -- miss committed, victim held, snoops running
+    P_REFILL,    -- miss committed, victim released, refill awaited
+    P_ACK,       -- granted, waiting for CompAck
+    P_DONE       -- work done, waiting for the free pick
   };
-  OpKind: enum {OP_LOOKUP, OP_INVAL, OP_FILL};
+  OpKind: enum {OP_LOOKUP, OP_SNOOP_END, OP_FILL};
+  Result: enum {R_HIT, R_MISS, R_DECIDED, R_RELINK, R_WAIT_SET, R_WAIT_RES, R_RELEASE, R_GRANT};
+  EventKind: enum {EV_ACK, EV_SNOOPED, EV_REFILL, EV_WAKE, EV_PICK};
+  Choice: enum {C_PLAIN, C_MISSING, C_OTHER_VICTIM, C_PAUSE};
+  LoadSource: enum {LD_NONE, LD_FOLLOW_UP, LD_QUEUE, LD_CAM};
 
   EntryRec: record
-    st: EntryState;
+    phase: Phase;
+    op: OpKind;
     line: Line;
+    evict: boolean;
     has_way: boolean;
     way: Way;
-    has_vic: boolean;
+    held: boolean;
     vic: Line;
-    vic_live: boolean;
-    evicted: boolean;
     refilled: boolean;
-    has_succ: boolean;
-    succ: Entry;
-    has_vsucc: boolean;
-    vsucc: Entry;
+    stolen: boolean;
+    has_rs: boolean;
+    rs: Entry;
+    has_vs: boolean;
+    vs: Entry;
+    has_hand: boolean;
+    hand: Entry;
   end;
 
   TagRec: record valid: boolean; line: Line; end;
 
   Slot: record
     valid: boolean;
-    row: array [Way] of TagRec;
     e: Entry;
-    kind: OpKind;
+    op: OpKind;
     hit: boolean;
     hway: Way;
     mask: array [Way] of boolean;
+    released: boolean;
+    res: Result;
     has_claim: boolean;
     claim: Way;
+    has_vic: boolean;
+    vic: Line;
   end;
-
-  Queue: record
-    q: array [QIdx] of Entry;
-    k: array [QIdx] of OpKind;
-    n: 0..QDEPTH;
-  end;
-
-  EventKind: enum {EV_NONE, EV_ACK, EV_EVICTED, EV_REFILL};
 
 var
   ent: array [Entry] of EntryRec;
   pipe: array [Stage] of Slot;
-  newq: Queue;
-  replayq: Queue;
+  newq: array [QIdx] of Entry;
+  newq_n: 0..QDEPTH;
   tags: array [Way] of TagRec;
-  busy_now: array [Way] of boolean;
+
+  -- free pick register
+  free_valid: boolean;
+  free_e: Entry;
+
+  -- victim registration register
+  reg_valid: boolean;
+  reg_holder: Entry;
+  reg_match: array [Entry] of boolean;
+
   closed: boolean;
 
--- Queues
+-- Entry helpers
 
-procedure qpush(var q: Queue; e: Entry; k: OpKind);
+function committed(r: EntryRec): boolean;
 begin
-  if q.n = QDEPTH then error "queue overflow"; end;
-  q.q[q.n] := e;
-  q.k[q.n] := k;
-  q.n := q.n + 1;
+  switch r.phase
+  case P_EVICT, P_REFILL, P_ACK, P_DONE:
+    return true;
+  case P_READY, P_FLIGHT:
+    return r.op != OP_LOOKUP;
+  else
+    return false;
+  endswitch;
 end;
 
-procedure qpop(var q: Queue);
+function live(r: EntryRec): boolean;
 begin
-  for i: QIdx do
-    if i < q.n - 1 then
-      q.q[i] := q.q[i + 1];
-      q.k[i] := q.k[i + 1];
-    end;
-  end;
-  q.n := q.n - 1;
-  undefine q.q[q.n];
-  undefine q.k[q.n];
+  return r.phase != P_FREE & r.phase != P_ALLOC;
 end;
 
--- Entries
-
-procedure clear_entry(e: Entry);
+function is_head(r: EntryRec): boolean;
 begin
-  undefine ent[e];
-  ent[e].st := E_FREE;
-  ent[e].has_way := false;
-  ent[e].has_vic := false;
-  ent[e].vic_live := false;
-  ent[e].evicted := false;
-  ent[e].refilled := false;
-  ent[e].has_succ := false;
-  ent[e].has_vsucc := false;
+  return live(r) & r.phase != P_CHAINED & !r.stolen;
 end;
 
-procedure replay(e: Entry);
+-- A done entry without a claimed way (a decided Evict) owns no line while it waits for its free.
+function owns(r: EntryRec; l: Line): boolean;
 begin
-  ent[e].st := E_QUEUED;
-  qpush(replayq, e, OP_LOOKUP);
+  return (committed(r) & r.line = l & !(r.phase = P_DONE & !r.has_way)) | (r.held & r.vic = l);
 end;
 
--- Ways held by tracker entries
-procedure sample_busy();
+function refill_due(r: EntryRec): boolean;
 begin
-  for w: Way do
-    busy_now[w] := exists e: Entry do ent[e].has_way & ent[e].way = w end;
-  end;
+  return !r.refilled
+       & (r.phase = P_EVICT | r.phase = P_REFILL
+          | ((r.phase = P_READY | r.phase = P_FLIGHT) & r.op = OP_SNOOP_END));
 end;
 
--- The tail of a line's chain is the entry of that line, by request or
--- live victim, that has no successor for it
-function is_tail(x: Entry; l: Line): boolean;
+procedure clear_entry(x: Entry);
 begin
-  return (ent[x].st != E_FREE & ent[x].st != E_CAM & ent[x].line = l & !ent[x].has_succ)
-       | (ent[x].has_vic & ent[x].vic_live & ent[x].vic = l & !ent[x].has_vsucc);
+  undefine ent[x];
+  ent[x].phase := P_FREE;
+  ent[x].has_way := false;
+  ent[x].held := false;
+  ent[x].refilled := false;
+  ent[x].stolen := false;
+  ent[x].has_rs := false;
+  ent[x].has_vs := false;
+  ent[x].has_hand := false;
 end;
 
--- Link behind the tail of the line, or return false if the line is idle
-function link(e: Entry; l: Line): boolean;
-var found: boolean;
+procedure make_ready(x: Entry; k: OpKind);
 begin
-  found := false;
-  for x: Entry do
-    if !found & x != e & is_tail(x, l) then
-      found := true;
-      if ent[x].has_vic & ent[x].vic_live & ent[x].vic = l & !ent[x].has_vsucc then
-        ent[x].has_vsucc := true;
-        ent[x].vsucc := e;
-      else
-        ent[x].has_succ := true;
-        ent[x].succ := e;
-      end;
-      ent[e].st := E_WAIT;
-    end;
-  end;
-  return found;
+  ent[x].phase := P_READY;
+  ent[x].op := k;
 end;
 
--- An op that finds its line claimed as a victim after it passed the CAM
--- goes directly behind the claiming entry and keeps its own successors
-procedure park_behind(e: Entry; x: Entry);
-var t: Entry;
-var more: boolean;
+procedure set_vs(h: Entry; s: Entry);
 begin
-  if ent[x].has_vsucc then
-    t := e;
-    more := ent[t].has_succ;
-    while more do
-      t := ent[t].succ;
-      more := ent[t].has_succ;
-    end;
-    ent[t].has_succ := true;
-    ent[t].succ := ent[x].vsucc;
-  end;
-  ent[x].has_vsucc := true;
-  ent[x].vsucc := e;
-  ent[e].st := E_WAIT;
+  if ent[h].has_vs then error "victim successor overwritten"; end;
+  if !ent[h].held then error "successor given to an entry that holds no victim"; end;
+  ent[h].has_vs := true;
+  ent[h].vs := s;
 end;
 
--- Release the way and the request line; the successor goes to replay
-procedure free_entry(e: Entry);
-var s: Entry;
-var has: boolean;
+procedure clear_slot(s: Stage);
 begin
-  if ent[e].has_vic & ent[e].vic_live then error "entry freed with its victim live"; end;
-  has := ent[e].has_succ;
-  if has then s := ent[e].succ; end;
-  clear_entry(e);
-  if has then replay(s); end;
-  if !SETWAIT_LEVEL then
-    for x: Entry do
-      if ent[x].st = E_SETWAIT then replay(x); end;
-    end;
-  end;
-end;
-
-procedure fill_if_ready(e: Entry);
-begin
-  if ent[e].st = E_EVICT & ent[e].refilled & !ent[e].vic_live then
-    ent[e].st := E_QUEUED;
-    qpush(replayq, e, OP_FILL);
-  end;
+  undefine pipe[s];
+  pipe[s].valid := false;
 end;
 
 -- One bank clock
 
-procedure clock(admit: boolean; al: Line; ev: EventKind; ee: Entry; pick: Way);
-var cm: array [Way] of boolean;
-var any: boolean;
+procedure clock(admit: boolean; al: Line; aev: boolean; has_ev: boolean; ev: EventKind; ee: Entry;
+                has_fu: boolean; fu: Entry; c: Choice);
+var o: array [Entry] of EntryRec;
+var rel: boolean;
+var rel_h: Entry;
+var act: boolean;
+var freeing: boolean;
+var f: Entry;
+var way_rel: boolean;
+var cam: boolean;
+var n: Entry;
+var cam_head: boolean;
+var found: boolean;
+var load: boolean;
+var ld_src: LoadSource;
+var ld: Entry;
+var s: Entry;
+var h: Entry;
+var x: Entry;
 var v: Way;
-var e: Entry;
-var got: boolean;
-var inv: boolean;
+var any: boolean;
+var fr_nxt_valid: boolean;
+var fr_nxt: Entry;
+var rg_nxt_valid: boolean;
+var rg_nxt_holder: Entry;
+var rg_nxt_match: array [Entry] of boolean;
+var seen_wake: boolean;
+var seen_pause: boolean;
+var seen_steal_ready: boolean;
+var seen_steal_waiting: boolean;
 begin
-  sample_busy();
+  o := ent;
+  seen_wake := false;
+  seen_pause := false;
+  seen_steal_ready := false;
+  seen_steal_waiting := false;
 
-  -- stage 8: victim line released when its tag write lands
-  if pipe[8].valid then
-    e := pipe[8].e;
-    switch pipe[8].kind
-    case OP_INVAL:
-      ent[e].vic_live := false;
-      if ent[e].has_vsucc then
-        ent[e].has_vsucc := false;
-        replay(ent[e].vsucc);
-        undefine ent[e].vsucc;
+  -- decode this cycle's release, act and free
+  rel := pipe[8].valid & pipe[8].res = R_RELEASE;
+  if rel then rel_h := pipe[8].e; end;
+  act := reg_valid & !(rel & rel_h = reg_holder);
+  freeing := free_valid;
+  if freeing then f := free_e; end;
+  way_rel := freeing & o[f].has_way;
+
+  -- match the entry admitted last cycle
+  cam := false;
+  cam_head := false;
+  for y: Entry do
+    if o[y].phase = P_ALLOC then cam := true; n := y; end;
+  end;
+  if cam then
+    cam_head := true;
+    for y: Entry do
+      if y != n & live(o[y]) & o[y].line = o[n].line & !o[y].has_rs & !(freeing & y = f) then
+        cam_head := false;
       end;
-      ent[e].st := E_EVICT;
-      fill_if_ready(e);
-    case OP_FILL:
-      ent[e].st := E_HOLD;
-    else
+      if o[y].held & o[y].vic = o[n].line & !o[y].has_vs & !(rel & y = rel_h) then
+        cam_head := false;
+      end;
+      cover freeing & y = f & o[y].line = o[n].line & !o[y].has_rs "CAM masks a freeing tail";
+      cover rel & y = rel_h & o[y].vic = o[n].line & !o[y].has_vs "CAM masks a releasing holder";
+    end;
+  end;
+
+  -- pick the issue register load
+  load := !pipe[3].valid | c != C_PAUSE;
+  ld_src := LD_NONE;
+  if load then
+    if has_fu then
+      ld_src := LD_FOLLOW_UP; ld := fu;
+    elsif newq_n > 0 then
+      ld_src := LD_QUEUE; ld := newq[0];
+    elsif cam_head then
+      ld_src := LD_CAM; ld := n;
+    end;
+  end;
+
+  -- apply the pass result
+  rg_nxt_valid := false;
+  if pipe[8].valid then
+    x := pipe[8].e;
+    -- check order on the line
+    if (pipe[8].res = R_HIT | pipe[8].res = R_MISS | pipe[8].res = R_DECIDED) & !is_head(o[x]) then
+      error "request committed while not the head of its line";
+    end;
+    switch pipe[8].res
+    case R_HIT:
+      ent[x].has_way := true;
+      ent[x].way := pipe[8].claim;
+      ent[x].phase := P_ACK;
+    case R_MISS:
+      ent[x].has_way := true;
+      ent[x].way := pipe[8].claim;
+      if pipe[8].has_vic then
+        ent[x].held := true;
+        ent[x].vic := pipe[8].vic;
+        ent[x].phase := P_EVICT;
+        rg_nxt_valid := true;
+        rg_nxt_holder := x;
+        for y: Entry do
+          rg_nxt_match[y] := o[y].phase != P_FREE & o[y].line = pipe[8].vic;
+        end;
+      else
+        ent[x].phase := P_REFILL;
+      end;
+    case R_DECIDED:
+      ent[x].phase := P_DONE;
+    case R_RELINK:
+      if o[x].stolen then
+        ent[x].phase := P_CHAINED;
+        ent[x].stolen := false;
+        cover true "stolen entry relinks";
+      else
+        make_ready(x, OP_LOOKUP);
+      end;
+    case R_WAIT_SET:
+      if pipe[8].released | way_rel then
+        make_ready(x, OP_LOOKUP);
+        cover pipe[8].released "set wait ready through the release flag";
+        cover way_rel "set wait ready through the release of its result cycle";
+      else
+        ent[x].phase := P_WAIT_SET;
+      end;
+    case R_WAIT_RES:
+      ent[x].phase := P_WAIT_RES;
+    case R_RELEASE:
+      ent[x].held := false;
+      undefine ent[x].vic;
+      if o[x].has_vs then
+        s := o[x].vs;
+        if o[s].phase = P_CHAINED then
+          make_ready(s, OP_LOOKUP);
+        elsif o[s].stolen then
+          -- An entry taken over while queued, waiting or in flight carries on, since its pass sees the line free.
+          ent[s].stolen := false;
+          cover true "stolen entry carries on at the release";
+        else
+          error "victim successor neither chained nor stolen";
+        end;
+        ent[x].has_vs := false;
+        undefine ent[x].vs;
+      end;
+      for y: Entry do
+        if o[y].has_hand & o[y].hand = x then
+          ent[y].has_hand := false;
+          undefine ent[y].hand;
+        end;
+      end;
+      if o[x].refilled then
+        make_ready(x, OP_FILL);
+      else
+        ent[x].phase := P_REFILL;
+      end;
+    case R_GRANT:
+      ent[x].phase := P_ACK;
     endswitch;
   end;
 
-  -- decision stages: merge claims of ops ahead, then commit
-  for s: Stage do
-    if pipe[s].valid & pipe[s].kind = OP_LOOKUP then
-      e := pipe[s].e;
-
-      if s = MASK_STAGE then
-        for w: Way do pipe[s].mask[w] := busy_now[w]; end;
-      end;
-      if s = MASK_STAGE + 1 then
-        for t: Stage do
-          if t > s & pipe[t].valid & pipe[t].has_claim then
-            pipe[s].mask[pipe[t].claim] := true;
-          end;
-        end;
-      end;
-
-      if s = 5 then
-        pipe[s].hit := false;
-        undefine pipe[s].hway;
-        for w: Way do
-          if pipe[s].row[w].valid & pipe[s].row[w].line = ent[e].line then
-            pipe[s].hit := true;
-            pipe[s].hway := w;
-          end;
-        end;
-      end;
-
-      if (pipe[s].hit & s = HIT_STAGE) | (!pipe[s].hit & s = 7) then
-        for w: Way do cm[w] := pipe[s].mask[w]; end;
-        if CHECK_AHEAD then
-          for t: Stage do
-            if t > s & pipe[t].valid & pipe[t].has_claim then cm[pipe[t].claim] := true; end;
-          end;
-        end;
-      end;
-
-      if pipe[s].valid & pipe[s].hit & s = HIT_STAGE then
-        if cm[pipe[s].hway] then
-          -- hit on a claimed way: linked behind the claiming entry
-          got := false;
-          for x: Entry do
-            if !got & x != e & ent[x].has_way & ent[x].way = pipe[s].hway then
-              got := true;
-              if !ent[x].has_vic | !ent[x].vic_live | ent[x].vic != ent[e].line then
-                error "claimed way held for another line";
-              end;
-              park_behind(e, x);
-            end;
-          end;
-          if !got then error "claimed way with no claiming entry"; end;
-          pipe[s].valid := false;
-        else
-          ent[e].has_way := true;
-          ent[e].way := pipe[s].hway;
-          ent[e].st := E_HOLD;
-          pipe[s].has_claim := true;
-          pipe[s].claim := pipe[s].hway;
-        end;
-      elsif pipe[s].valid & !pipe[s].hit & s = 7 then
-        -- victim choice: invalid first, else the picked candidate, else any
-        any := false;
-        inv := false;
-        for w: Way do
-          if !cm[w] & !tags[w].valid & !any then any := true; inv := true; v := w; end;
-        end;
-        if !any & !cm[pick] then any := true; v := pick; end;
-        for w: Way do
-          if !cm[w] & !any then any := true; v := w; end;
-        end;
-        if !any then
-          ent[e].st := E_SETWAIT;
-          pipe[s].valid := false;
-        else
-          ent[e].has_way := true;
-          ent[e].way := v;
-          ent[e].st := E_EVICT;
-          pipe[s].has_claim := true;
-          pipe[s].claim := v;
-          if tags[v].valid then
-            ent[e].has_vic := true;
-            ent[e].vic := tags[v].line;
-            ent[e].vic_live := true;
-          end;
-        end;
-      end;
-    end;
-  end;
-
-  -- environment: CompAck, eviction end, refill
-  switch ev
-  case EV_ACK:
-    if ent[ee].st = E_HOLD then free_entry(ee); end;
-  case EV_EVICTED:
-    if ent[ee].st = E_EVICT & ent[ee].vic_live & !ent[ee].evicted then
-      ent[ee].evicted := true;
-      ent[ee].st := E_QUEUED;
-      qpush(replayq, ee, OP_INVAL);
-    end;
-  case EV_REFILL:
-    if (ent[ee].st = E_EVICT | ((ent[ee].st = E_QUEUED | ent[ee].st = E_PIPE) & ent[ee].evicted)) & !ent[ee].refilled
-       & ent[ee].has_way then
+  -- apply the environment event
+  fr_nxt_valid := false;
+  if has_ev then
+    switch ev
+    case EV_ACK:
+      ent[ee].phase := P_DONE;
+    case EV_SNOOPED:
+      make_ready(ee, OP_SNOOP_END);
+    case EV_REFILL:
       ent[ee].refilled := true;
-      fill_if_ready(ee);
-    end;
-  else
-  endswitch;
+      if o[ee].phase = P_REFILL then make_ready(ee, OP_FILL); end;
+    case EV_WAKE:
+      make_ready(ee, OP_LOOKUP);
+      seen_wake := true;
+    case EV_PICK:
+      fr_nxt_valid := true;
+      fr_nxt := ee;
+    endswitch;
+  end;
 
-  -- set-waits re-checked against the current busy-way mask
-  if SETWAIT_LEVEL then
-    sample_busy();
-    for x: Entry do
-      if ent[x].st = E_SETWAIT & exists w: Way do !busy_now[w] end then replay(x); end;
+  -- free the picked entry
+  if freeing then
+    if o[f].held then error "entry freed with its victim line held"; end;
+    if o[f].has_vs then error "entry freed with a victim successor"; end;
+    if o[f].has_rs then
+      s := o[f].rs;
+      if o[s].phase != P_CHAINED then error "request successor not chained"; end;
+      if o[f].has_hand & !(rel & o[f].hand = rel_h) then
+        set_vs(o[f].hand, s);
+        cover true "hand-off at free";
+      elsif act & reg_match[f] then
+        set_vs(reg_holder, s);
+        cover true "hand-off to the registration being acted on";
+      else
+        make_ready(s, OP_LOOKUP);
+        cover o[f].has_hand "no hand-off to a releasing holder";
+      end;
+    end;
+    clear_entry(f);
+  end;
+
+  -- wake set waits
+  if way_rel then
+    for y: Entry do
+      if o[y].phase = P_WAIT_SET then
+        make_ready(y, OP_LOOKUP);
+        cover true "set wait woken by a way release";
+      end;
     end;
   end;
+
+  -- act on the registered victim line
+  if act then
+    h := reg_holder;
+    for y: Entry do
+      if reg_match[y] & !(freeing & y = f) & o[y].phase != P_FREE then
+        if is_head(o[y]) & !committed(o[y]) then
+          set_vs(h, y);
+          if o[y].phase = P_QUEUED | o[y].phase = P_FLIGHT | (ld_src != LD_NONE & ld = y) then
+            ent[y].stolen := true;
+          else
+            ent[y].phase := P_CHAINED;
+          end;
+          cover o[y].phase = P_QUEUED "steal of a queued head";
+          cover o[y].phase = P_FLIGHT "steal of a head in flight";
+          cover ld_src != LD_NONE & ld = y "steal of a head loaded in the same cycle";
+          if o[y].phase = P_READY & !(ld_src != LD_NONE & ld = y) then seen_steal_ready := true; end;
+          if o[y].phase = P_WAIT_RES | o[y].phase = P_WAIT_SET then seen_steal_waiting := true; end;
+        elsif is_head(o[y]) then
+          if o[y].has_hand then error "hand overwritten"; end;
+          ent[y].has_hand := true;
+          ent[y].hand := h;
+          cover true "hand recorded";
+        end;
+      end;
+    end;
+  end;
+
+  -- link behind a request tail, else a victim holder
+  if cam then
+    found := false;
+    for y: Entry do
+      if y != n & live(o[y]) & o[y].line = o[n].line & !o[y].has_rs & !(freeing & y = f) then
+        if found then error "two request tails on one line"; end;
+        found := true;
+        ent[y].has_rs := true;
+        ent[y].rs := n;
+        ent[n].phase := P_CHAINED;
+      end;
+    end;
+    if !found then
+      for y: Entry do
+        if !found & o[y].held & o[y].vic = o[n].line & !o[y].has_vs & !(rel & y = rel_h) then
+          found := true;
+          set_vs(y, n);
+          ent[n].phase := P_CHAINED;
+          cover true "CAM links behind a victim holder";
+        end;
+      end;
+    end;
+    cover !found & ld_src = LD_CAM "CAM head loaded at once";
+    if !found & ld_src != LD_CAM then
+      if newq_n = QDEPTH then error "new-work queue overflow"; end;
+      newq[newq_n] := n;
+      newq_n := newq_n + 1;
+      ent[n].phase := P_QUEUED;
+    end;
+  end;
+
+  -- read the busy-way mask, merge write-stage claims
+  for st: Stage do
+    if st >= 4 & st <= 7 & pipe[st].valid & pipe[st].op = OP_LOOKUP then
+      if st = 4 then
+        for w: Way do pipe[st].mask[w] := false; end;
+        for y: Entry do
+          if y != pipe[st].e & o[y].has_way then pipe[st].mask[o[y].way] := true; end;
+        end;
+        pipe[st].released := way_rel;
+      elsif way_rel then
+        pipe[st].released := true;
+      end;
+      if pipe[8].valid & pipe[8].has_claim then
+        pipe[st].mask[pipe[8].claim] := true;
+      end;
+    end;
+  end;
+
+  -- commit in cycle 7
+  if pipe[7].valid & pipe[7].op = OP_LOOKUP then
+    pipe[7].has_claim := false;
+    pipe[7].has_vic := false;
+    if pipe[7].hit & pipe[7].mask[pipe[7].hway] then
+      pipe[7].res := R_RELINK;
+    elsif ent[pipe[7].e].evict then
+      -- decide an Evict
+      pipe[7].res := R_DECIDED;
+    elsif c = C_MISSING then
+      pipe[7].res := R_WAIT_RES;
+    elsif pipe[7].hit then
+      pipe[7].res := R_HIT;
+      pipe[7].has_claim := true;
+      pipe[7].claim := pipe[7].hway;
+    else
+      -- choose the victim
+      any := false;
+      for w: Way do
+        if !any & !pipe[7].mask[w] & !tags[w].valid then any := true; v := w; end;
+      end;
+      for w: Way do
+        if !pipe[7].mask[w] & (!any | (c = C_OTHER_VICTIM & tags[v].valid)) then any := true; v := w; end;
+      end;
+      if !any then
+        pipe[7].res := R_WAIT_SET;
+      else
+        pipe[7].res := R_MISS;
+        pipe[7].has_claim := true;
+        pipe[7].claim := v;
+        if tags[v].valid then
+          pipe[7].has_vic := true;
+          pipe[7].vic := tags[v].line;
+        end;
+      end;
+    end;
+  end;
+
 
   -- advance the pipeline
   pipe[8] := pipe[7];
   pipe[7] := pipe[6];
   pipe[6] := pipe[5];
   pipe[5] := pipe[4];
-  pipe[4] := pipe[3];
-  undefine pipe[3];
-  pipe[3].valid := false;
-  pipe[3].has_claim := false;
-
-  -- issue: follow-ups and replays ahead of new work
-  got := false;
-  if replayq.n > 0 then
-    e := replayq.q[0];
-    pipe[3].kind := replayq.k[0];
-    qpop(replayq);
-    got := true;
-  elsif newq.n > 0 then
-    e := newq.q[0];
-    pipe[3].kind := OP_LOOKUP;
-    qpop(newq);
-    got := true;
+  if c = C_PAUSE & pipe[3].valid then
+    clear_slot(4);
+    seen_pause := true;
+  else
+    pipe[4] := pipe[3];
+    if pipe[4].valid then
+      x := pipe[4].e;
+      -- pass the set row to younger ops
+      switch pipe[4].op
+      case OP_SNOOP_END:
+        tags[ent[x].way].valid := false;
+        undefine tags[ent[x].way].line;
+        pipe[4].res := R_RELEASE;
+      case OP_FILL:
+        tags[ent[x].way].valid := true;
+        tags[ent[x].way].line := ent[x].line;
+        pipe[4].res := R_GRANT;
+      case OP_LOOKUP:
+        pipe[4].hit := false;
+        for w: Way do
+          if tags[w].valid & tags[w].line = ent[x].line then
+            pipe[4].hit := true;
+            pipe[4].hway := w;
+          end;
+        end;
+      endswitch;
+      pipe[4].has_claim := false;
+    end;
+    clear_slot(3);
   end;
-  if got then
-    pipe[3].valid := true;
-    pipe[3].e := e;
-    pipe[3].hit := false;
-    for w: Way do pipe[3].mask[w] := false; end;
-    ent[e].st := E_PIPE;
-    -- tag writes reach younger ops through the set-row bypass
-    switch pipe[3].kind
-    case OP_INVAL:
-      tags[ent[e].way].valid := false;
-      undefine tags[ent[e].way].line;
-    case OP_FILL:
-      tags[ent[e].way].valid := true;
-      tags[ent[e].way].line := ent[e].line;
+
+  -- load the issue register
+  if ld_src != LD_NONE then
+    if ld_src = LD_QUEUE then
+      for i: QIdx do
+        if i < newq_n - 1 then newq[i] := newq[i + 1]; end;
+      end;
+      newq_n := newq_n - 1;
+      undefine newq[newq_n];
+    end;
+    if ld_src = LD_FOLLOW_UP then
+      pipe[3].op := o[ld].op;
     else
-    endswitch;
-    if pipe[3].kind = OP_LOOKUP then
-      if ent[e].has_way then error "lookup of an entry holding a way"; end;
-      pipe[3].row := tags;
+      pipe[3].op := OP_LOOKUP;
     end;
+    pipe[3].valid := true;
+    pipe[3].e := ld;
+    pipe[3].released := false;
+    pipe[3].has_claim := false;
+    ent[ld].phase := P_FLIGHT;
+    ent[ld].op := pipe[3].op;
   end;
 
-  -- CAM and chaining; a match on an entry freed this cycle goes straight on
-  for x: Entry do
-    if ent[x].st = E_CAM then
-      if !link(x, ent[x].line) then
-        ent[x].st := E_QUEUED;
-        qpush(newq, x, OP_LOOKUP);
-      end;
-    end;
-  end;
-
-  -- admission allocates an entry
+  -- admit into a free entry
   if admit then
-    got := false;
-    for x: Entry do
-      if !got & ent[x].st = E_FREE then
-        got := true;
-        ent[x].st := E_CAM;
-        ent[x].line := al;
+    found := false;
+    for y: Entry do
+      if !found & o[y].phase = P_FREE then
+        found := true;
+        ent[y].phase := P_ALLOC;
+        ent[y].line := al;
+        ent[y].evict := aev;
       end;
     end;
   end;
 
-  for w: Way do undefine busy_now[w]; end;
+  -- start fills whose refill has arrived
+  for y: Entry do
+    if ent[y].phase = P_REFILL & ent[y].refilled then make_ready(y, OP_FILL); end;
+  end;
+
+  -- undefine idle fields
+  for y: Entry do
+    if ent[y].phase != P_READY & ent[y].phase != P_FLIGHT then undefine ent[y].op; end;
+    if ent[y].phase = P_ACK | ent[y].phase = P_DONE then ent[y].refilled := false; end;
+  end;
+
+  -- cover the paths that need resource waits or pauses
+  cover seen_wake | !RESOURCE_WAITS "resource wait woken";
+  cover seen_steal_waiting | !RESOURCE_WAITS "steal of a waiting head";
+  cover seen_pause | !ISSUE_PAUSE "issue paused";
+  cover seen_steal_ready | !(ISSUE_PAUSE & RESOURCE_WAITS) "steal of a ready head";
+
+  -- register the free pick and the victim line
+  free_valid := fr_nxt_valid;
+  if fr_nxt_valid then free_e := fr_nxt; else undefine free_e; end;
+  reg_valid := rg_nxt_valid;
+  if rg_nxt_valid then
+    reg_holder := rg_nxt_holder;
+    reg_match := rg_nxt_match;
+  else
+    undefine reg_holder;
+    for y: Entry do reg_match[y] := false; end;
+  end;
 end;
 
 startstate
 begin
-  for e: Entry do clear_entry(e); end;
-  for s: Stage do
-    undefine pipe[s];
-    pipe[s].valid := false;
-    pipe[s].has_claim := false;
-  end;
+  for x: Entry do clear_entry(x); end;
+  for st: Stage do clear_slot(st); end;
   undefine newq;
-  newq.n := 0;
-  undefine replayq;
-  replayq.n := 0;
+  newq_n := 0;
   for w: Way do
     undefine tags[w];
     tags[w].valid := false;
-    undefine busy_now[w];
   end;
+  free_valid := false;
+  undefine free_e;
+  reg_valid := false;
+  undefine reg_holder;
+  for x: Entry do reg_match[x] := false; end;
   closed := false;
+end;
+
+-- Choices of one cycle
+
+function event_ok(k: EventKind; x: Entry): boolean;
+begin
+  switch k
+  case EV_ACK:
+    return ent[x].phase = P_ACK;
+  case EV_SNOOPED:
+    return ent[x].phase = P_EVICT;
+  case EV_REFILL:
+    return refill_due(ent[x]);
+  case EV_WAKE:
+    return ent[x].phase = P_WAIT_RES;
+  case EV_PICK:
+    return ent[x].phase = P_DONE & !(free_valid & free_e = x);
+  endswitch;
+end;
+
+function any_ready(): boolean;
+begin
+  return exists x: Entry do ent[x].phase = P_READY end;
+end;
+
+function can_admit(): boolean;
+begin
+  return !closed & exists x: Entry do ent[x].phase = P_FREE end;
+end;
+
+-- Two valid ways free for a victim leave the choice to the replacement pick
+function victim_open(): boolean;
+var free_ways: 0..WAYS;
+begin
+  if !pipe[7].valid | pipe[7].op != OP_LOOKUP | pipe[7].hit | ent[pipe[7].e].evict then return false; end;
+  free_ways := 0;
+  for w: Way do
+    if !pipe[7].mask[w] & !(pipe[8].valid & pipe[8].has_claim & pipe[8].claim = w) then
+      if !tags[w].valid then return false; end;
+      free_ways := free_ways + 1;
+    end;
+  end;
+  return free_ways > 1;
+end;
+
+-- One special choice per cycle: a missing resource, the other victim or a pause
+function choice_ok(c: Choice): boolean;
+begin
+  switch c
+  case C_PLAIN:
+    return true;
+  case C_MISSING:
+    return RESOURCE_WAITS & pipe[7].valid & pipe[7].op = OP_LOOKUP & !ent[pipe[7].e].evict;
+  case C_OTHER_VICTIM:
+    return victim_open();
+  case C_PAUSE:
+    return ISSUE_PAUSE & pipe[3].valid;
+  endswitch;
 end;
 
 -- New work may stop at any point, so no later request can wake a lost waiter
@@ -437,81 +663,153 @@ begin
   closed := true;
 end;
 
--- Every cycle takes one choice of admission, environment event and victim pick
-
-ruleset p: Way do
-  ruleset l: Line do
-    rule "cycle with admission"
-      !closed & exists x: Entry do ent[x].st = E_FREE end
-    ==>
-    var e: Entry;
-    begin
-      clock(true, l, EV_NONE, e, p);
-    end;
-
-    ruleset k: EventKind; e: Entry do
-      rule "cycle with admission and event"
-        k != EV_NONE & !closed & exists x: Entry do ent[x].st = E_FREE end
-      ==>
-      begin
-        clock(true, l, k, e, p);
-      end;
-    end;
+ruleset c: Choice do
+  rule "cycle"
+    choice_ok(c) & !any_ready()
+  ==>
+  var l: Line;
+  var e: Entry;
+  var k: EventKind;
+  begin
+    clock(false, l, false, false, k, e, false, e, c);
   end;
 
-  rule "cycle"
-    true
-  ==>
-  var e: Entry;
-  var l: Line;
-  begin
-    clock(false, l, EV_NONE, e, p);
+  ruleset u: Entry do
+    rule "cycle with follow-up"
+      ent[u].phase = P_READY & choice_ok(c)
+    ==>
+    var l: Line;
+    var e: Entry;
+    var k: EventKind;
+    begin
+      clock(false, l, false, false, k, e, true, u, c);
+    end;
   end;
 
   ruleset k: EventKind; e: Entry do
     rule "cycle with event"
-      k != EV_NONE
+      event_ok(k, e) & choice_ok(c) & !any_ready()
     ==>
     var l: Line;
     begin
-      clock(false, l, k, e, p);
+      clock(false, l, false, true, k, e, false, e, c);
+    end;
+
+    ruleset u: Entry do
+      rule "cycle with event and follow-up"
+        event_ok(k, e) & ent[u].phase = P_READY & choice_ok(c)
+      ==>
+      var l: Line;
+      begin
+        clock(false, l, false, true, k, e, true, u, c);
+      end;
+    end;
+  end;
+
+  ruleset l: Line; ev_req: boolean do
+    rule "cycle with admission"
+      choice_ok(c) & can_admit() & !any_ready()
+    ==>
+    var e: Entry;
+    var k: EventKind;
+    begin
+      clock(true, l, ev_req, false, k, e, false, e, c);
+    end;
+
+    ruleset u: Entry do
+      rule "cycle with admission and follow-up"
+        ent[u].phase = P_READY & choice_ok(c) & can_admit()
+      ==>
+      var e: Entry;
+      var k: EventKind;
+      begin
+        clock(true, l, ev_req, false, k, e, true, u, c);
+      end;
+    end;
+
+    ruleset k: EventKind; e: Entry do
+      rule "cycle with admission and event"
+        event_ok(k, e) & choice_ok(c) & can_admit() & !any_ready()
+      ==>
+      begin
+        clock(true, l, ev_req, true, k, e, false, e, c);
+      end;
+
+      ruleset u: Entry do
+        rule "cycle with admission, event and follow-up"
+          event_ok(k, e) & ent[u].phase = P_READY & choice_ok(c) & can_admit()
+        ==>
+        begin
+          clock(true, l, ev_req, true, k, e, true, u, c);
+        end;
+      end;
     end;
   end;
 end;
 
 -- Invariants
 
-invariant "no way held by two entries"
+invariant "no way claimed by two entries"
   forall a: Entry do
     forall b: Entry do
       (a != b & ent[a].has_way & ent[b].has_way) -> ent[a].way != ent[b].way
     end
   end;
 
-invariant "a hit never on a way being evicted"
-  forall a: Entry do
-    forall b: Entry do
-      (a != b & ent[a].st = E_HOLD & ent[a].has_way & ent[b].has_vic & ent[b].vic_live)
-        -> ent[b].vic != ent[a].line
-    end
-  end;
-
--- Entries past their decision own their line; at most one per line
-invariant "one active entry per line"
+invariant "at most one owner per line"
   forall l: Line do
     forall a: Entry do
       forall b: Entry do
-        (a != b & ent[a].has_way & ent[a].line = l
-         & ((ent[b].has_way & ent[b].line = l) | (ent[b].has_vic & ent[b].vic_live & ent[b].vic = l)))
-          -> false
+        (a != b & owns(ent[a], l)) -> !owns(ent[b], l)
       end
     end
   end;
 
-invariant "tag of a held way"
+invariant "tag of a granted way"
   forall a: Entry do
-    (ent[a].st = E_HOLD & ent[a].has_way) -> (tags[ent[a].way].valid & tags[ent[a].way].line = ent[a].line)
+    ((ent[a].phase = P_ACK | ent[a].phase = P_DONE) & ent[a].has_way)
+      -> (tags[ent[a].way].valid & tags[ent[a].way].line = ent[a].line)
   end;
 
+invariant "request successor chained on the same line"
+  forall a: Entry do
+    ent[a].has_rs
+      -> (ent[ent[a].rs].phase = P_CHAINED & ent[ent[a].rs].line = ent[a].line)
+  end;
+
+invariant "victim successor on the line of a holder"
+  forall a: Entry do
+    ent[a].has_vs
+      -> (ent[a].held & ent[ent[a].vs].line = ent[a].vic
+          & (ent[ent[a].vs].phase = P_CHAINED | ent[ent[a].vs].stolen))
+  end;
+
+invariant "hand names a holder of the line"
+  forall a: Entry do
+    ent[a].has_hand
+      -> (ent[ent[a].hand].held & ent[ent[a].hand].vic = ent[a].line)
+  end;
+
+invariant "every chained or stolen entry has a predecessor"
+  forall a: Entry do
+    (ent[a].phase = P_CHAINED | ent[a].stolen)
+      -> exists b: Entry do
+           (ent[b].has_rs & ent[b].rs = a) | (ent[b].has_vs & ent[b].vs = a)
+         end
+  end;
+
+invariant "one head per line"
+  forall a: Entry do
+    forall b: Entry do
+      (a != b & is_head(ent[a]) & is_head(ent[b])) -> ent[a].line != ent[b].line
+    end
+  end;
+
+liveness "every chained entry runs"
+  forall x: Entry do
+    ent[x].phase != P_CHAINED & !ent[x].stolen & ent[x].phase != P_WAIT_SET
+  end;
+
+-- The drain check costs about as much as the rest of the run, so it has its own configuration
 liveness "every request completes"
-  forall e: Entry do ent[e].st = E_FREE end;
+  !DRAIN | forall x: Entry do ent[x].phase = P_FREE end;

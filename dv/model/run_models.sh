@@ -51,6 +51,7 @@ if ! command -v rumur > /dev/null; then
 fi
 
 check pipe_bank gw_pipe.m || failed=1
+check pipe_drain gw_pipe.m || failed=1
 check msg_line gw_msg.m || failed=1
 check msg_recall gw_msg.m || failed=1
 check msg_pool gw_msg.m || failed=1

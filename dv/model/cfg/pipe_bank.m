@@ -6,11 +6,11 @@ const
   ENTRIES: 3;
   QDEPTH: 3;
 
-  -- busy-way mask registered at stage 6, merged with the claim in stage 8
-  -- and checked at stage 7, where hits commit and victims are chosen
-  MASK_STAGE: 6;
-  HIT_STAGE: 7;
-  CHECK_AHEAD: true;
+  -- replays for a missing response slot, writeback slot or token
+  RESOURCE_WAITS: true;
 
-  -- set-waits replayed on every way release, not on the level of the mask
-  SETWAIT_LEVEL: false;
+  -- issue held while the data command queue is short of room
+  ISSUE_PAUSE: true;
+
+  -- every entry also frees, once new work stops
+  DRAIN: false;

@@ -1,0 +1,14 @@
+-- Bank pipeline, one set, drained to an empty tracker
+
+const
+  LINES: 3;
+  WAYS: 2;
+  ENTRIES: 3;
+  QDEPTH: 3;
+
+  -- no resource waits and no pauses, to leave time for the drain check
+  RESOURCE_WAITS: false;
+  ISSUE_PAUSE: false;
+
+  -- every entry also frees, once new work stops
+  DRAIN: true;
