@@ -49,20 +49,19 @@ Data array                ``gw_data_array``, ``gw_data_ecc``                    
 Memory interface          ``gw_mem_if``, ``gw_wb_buffer``                        in the design
 Bandwidth regulator       ``gw_bw_regulator``                                    in the design
 Control block             ``gw_ctrl_regs``                                       in the design
-I/O-coherent port         ``gw_io_port``                                         not built yet
-Maintenance engine        ``gw_maint``                                           not built yet
+I/O-coherent port         ``gw_io_port``, ``gw_io_rd``, ``gw_io_wr``             built, not in
+                                                                                 the top level
+Maintenance engine        ``gw_maint``                                           in the design
 Common blocks             ``gw_pkg``, ``gw_ram_1p``, ``gw_ram_2p``,              in the design
                           ``gw_regfile``, ``gw_fifo``, ``gw_secded_enc``,
                           ``gw_secded_dec``, ``gw_age_arbiter``
 ========================= ====================================================== =============
 
-The I/O port and the maintenance engine are specified here and in the
-interface specification but are still to be written. Until then the top level
-holds the ready signals of the I/O slave low and answers nothing, keeps the
-banks' I/O and maintenance admission requests low, and completes every
-maintenance command that the control block accepts in the cycle after it
-starts, with no effect on any line. The interface specification describes
-what you see under "Not yet built".
+The I/O port is built and tested on its own, but the banks do not serve its
+line operations yet, so the top level does not instantiate it. Until it does,
+the top level holds the ready signals of the I/O slave low and answers
+nothing, and keeps the banks' I/O admission requests low. The interface
+specification describes what you see under "Not yet built".
 
 
 Geometry
@@ -163,9 +162,8 @@ its way. The write address is registered in cycle 7 as well, one copy for
 each array. The bypass into earlier stages takes committed writes alone,
 because no operation issues before the initialization sweep ends.
 
-The pipeline model reaches the same result in another form. It registers the
-mask in cycle 6 and merges only the claim in cycle 8. The form used in the RTL
-has not been model-checked.
+The pipeline model reads the mask in cycle 4 and merges the write stage's
+claim in cycles 4 to 7, as the RTL does.
 
 The plan below is for an unloaded ReadShared hit, counted from the cycle the
 core's request is accepted. It puts the first data beat in cycle 14, the
@@ -334,7 +332,8 @@ When a partial I/O write is merged, a word that was read with a double-bit
 error and is not completely overwritten is to be written back with
 uncorrectable check bits, so the error stays visible. The encoder
 ``gw_data_ecc`` already takes a poison bit per word for this, which flips two
-data bits before encoding. It is tied off until the I/O port is built.
+data bits before encoding. It is tied off until the banks serve I/O
+merges.
 
 Open points
 -----------
@@ -391,10 +390,9 @@ a rate starts with a full bucket.
 Budgets are registered at the regulator's input, so a change reaches the
 bucket one cycle after the register write.
 
-The banks do not yet report which partitions have a miss waiting for a token.
-Until they do, the regulator treats every empty stock of a regulated partition
-as waiting, so spare tokens can be lent to a partition with nothing to spend
-them on.
+Each bank reports, per partition, whether one of its misses waits for a
+token, and the regulator lends spare tokens only to partitions with a miss
+waiting in some bank.
 
 
 I/O-coherent port
@@ -684,8 +682,7 @@ The control block is an APB slave holding the partition map, the per-partition
 way masks, slot quotas and bandwidth budgets, the maintenance registers, the
 tracker timeout, the per-partition occupancy and miss counters, the error
 logs and the interrupt status and enable. It also keeps the maintenance
-command registers and status, which the top level completes at once until the
-maintenance engine is built. Banks, the memory interface and the
+command registers and status, and starts the maintenance engine. Banks, the memory interface and the
 ingress report events to it (error kind, line address and a short info field),
 and it keeps the logs and counters. Configuration values are sampled by work
 at admission, so a write never changes work already in flight. The register
@@ -768,8 +765,8 @@ Isolation
    takes 0.25 streaming fills per cycle, which keeps its data array 50% busy,
    and its pipeline runs about 75% busy with the lookup, fill and Evict of
    each miss. The chaser's hit then waits about 1.5 cycles at issue and about
-   one cycle at the data array, about 2.5 cycles on a 13-cycle hit, a ratio
-   of about 1.19 against the limit of 1.25. Follow-ups ahead of new work and
+   one cycle at the data array, about 2.5 cycles on a 14-cycle hit, a ratio
+   of about 1.18 against the limit of 1.25. Follow-ups ahead of new work and
    a full data command queue are what can break this, and the isolation test
    reports the measured ratio with the partition configuration it uses.
 
