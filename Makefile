@@ -27,9 +27,11 @@ test:
 model:
 	bash dv/model/run_models.sh $(BUILD)/model
 
-# Proofs of the age arbiter's grant rules and wait bound
+# Proofs of the age arbiter's grant rules and wait bound, and of the
+# tracker's one owner per line
 formal:
 	cd dv/formal/age_arbiter && sby -f --prefix $(abspath $(BUILD))/formal/age_arbiter age_arbiter.sby
+	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker tracker.sby
 
 # Line, branch and cover-point coverage of every test in Verilator
 coverage:

@@ -42,7 +42,8 @@ Core ingress and egress   ``gw_core_ingress``, ``gw_ingress_core``,             
                           ``gw_core_egress``
 Bank                      ``gw_bank``, ``gw_bank_pkg``, ``gw_bank_errors``       in the design
 Bank lookup pipeline      ``gw_bank_pipe``, ``gw_tag_ecc``                       in the design
-Transaction tracker       ``gw_tracker``                                         in the design
+Transaction tracker       ``gw_tracker``, ``gw_trk_admit``, ``gw_trk_chain``,    in the design
+                          ``gw_trk_entry``, ``gw_trk_snoop``, ``gw_trk_wait``
 Protocol engine           ``gw_protocol``                                        in the design
 Replacement, partitioning ``gw_repl``                                            in the design
 Data array                ``gw_data_array``, ``gw_data_ecc``                     in the design
@@ -206,39 +207,282 @@ core, and entries 16 to 31 form a shared pool used by cores beyond their
 reservation, by the I/O port and by the maintenance engine. A partition may
 hold at most its slot quota of shared entries in each bank. The I/O port may
 always hold one shared entry per bank, whatever its partition's quota, so a
-quota of zero cannot hang I/O.
+quota of zero cannot hang I/O. The quota check is registered, so a new slot
+quota applies to admissions from the second cycle after its write.
 
-An entry holds the transient state, the line address, set and way, the victim
-line while an eviction runs, a pending-snoop mask with its response count, and
-the requester. The address CAM matches both the request line and the victim
-line, and at most one entry per line is active. A message for a busy line is
-linked behind the last entry for that line. An entry with a victim covers two
-lines, so it has two successor fields. The victim line and its successor are
-released when the eviction ends (tag invalidated and any data in a writeback
-slot), not when the whole transaction ends. A released successor is pushed
-into the replay queue, and linking and freeing happen in one step, so a
-message that matches an entry in the cycle it releases its line goes straight
-to replay. The replay queue holds entry numbers only and can never overflow.
+Every event that acts on entries is first turned into a flag vector with one
+bit per entry (a one-hot vector for an event that names one entry, a mask for
+one that can act on several). Each entry is a ``gw_trk_entry`` instance, and
+its next state is a short priority over its own flags and the shared fields
+of the event (the pass result, the snoop response). No entry field is written
+through a run-time index, so the logic in front of a field is the same small
+priority for every entry, however many events arrive in one cycle.
 
-A request can pass the CAM before another entry's miss chooses its line as
-the victim. When the miss's result reaches the tracker, the miss takes over
-such a request as the successor of its victim line, together with the
-request's own successors. If the request is still in the pipeline, it finds
-its way claimed at cycle 7, returns and waits in that chain. If the victim
-line has already been released by then, the request simply runs again.
+============== ==================================================================
+Module         Contents
+============== ==================================================================
+gw_tracker     Event vectors, result decode, issue register, new-work queue,
+               error report, the two top-level outputs below
+gw_trk_admit   Admission arbiter (``gw_age_arbiter`` over ten sources), slot
+               quota and I/O counts, entry choice
+gw_trk_chain   Line CAM, link decision, relations of a newly registered victim
+               line, steal and hand-off vectors, busy-way mask
+gw_trk_entry   One entry, instantiated once per entry
+gw_trk_snoop   Rsp up matching, snoop sender, sender of responses without data,
+               writeback slot commits
+gw_trk_wait    Wake-ups of waiting entries, the free pick, the timeout check
+============== ==================================================================
 
-A miss that finds no eligible victim waits on its set, and the wait is checked
-again whenever any entry of that set releases a way, including a release
-during its own pass, so no wake-up is lost. At most one entry is freed per
-cycle, so at most one way of a set is released per cycle.
+The parameter ``ENTRIES`` (32 by default) sets the entry count of all six
+modules, and ``RESERVED`` (two) the entries reserved per core. The formal
+check runs the tracker at four entries with no reserved entries, so every
+entry is then in the shared pool.
+
+Entry state
+~~~~~~~~~~~
+
+================= ===============================================================
+Field             Meaning
+================= ===============================================================
+valid, phase      Entry in use, and its phase: chained, ready to issue, waiting,
+                  snooping, missing, waiting for CompAck, done
+pass, wait        Pass to issue next, and the resource a waiting entry watches
+                  (token, set, response slot, writeback slot)
+request           Source, partition, quota use, operation, line, core
+                  transaction id, way of a set and way operation
+age               Cycles since allocation
+in_chain          The entry is on the list of its line
+req_succ          Successor on the request line (valid and entry)
+victim            Victim line and partition, writeback slot, victim read and
+                  data flags, eviction running, slot commit pending, line held
+vic_succ          Successor on the victim line (valid and entry)
+hand              Holder of this entry's line as a victim (valid and entry)
+claim             Claimed set and way
+follow-up         Waiting for issue, or taken over while queued or in flight
+                  (stolen)
+snoop             Pending and awaited cores, snoop opcode, recall, data taken,
+                  owner kept
+data              Refill and PutM beats, refill error, data commands in flight,
+                  data error, error grant, response without data pending
+timeout seen      The entry has been reported as timed out
+================= ===============================================================
+
+Lines and chains
+~~~~~~~~~~~~~~~~
+
+At most one entry is active on a line. The other entries of the line wait on a
+list behind it, linked through ``req_succ``. An entry with a victim covers two
+lines, and the list of its victim line starts at its ``vic_succ``. The last
+entry of a list is its tail.
+
+In the cycle after admission the CAM compares the new line with the request
+line of every entry that is a tail and with the victim line of every holder
+without a successor. The new entry links behind a request tail first, then
+behind a victim holder, and becomes the head of its line when neither
+matches. A tail that frees and a holder whose victim line is released in the
+same cycle are masked out of the match, so the new entry never links behind
+a line that is being let go. A new entry whose CAM runs in the cycle in which
+its line is registered as a victim becomes a head, and the holder takes it
+over in the next cycle as described below. A head goes into the new-work
+queue, except a PutM head, which waits as a follow-up for its data. The CAM is
+the only address compare that acts in the cycle of its result.
+
+Relations that the free, hand-off and steal paths need are kept as state,
+so none of them compares addresses in the cycle that acts on the result:
+
+* A link writes the new entry into the tail's successor field.
+* When a pass result registers a victim line, the tracker compares that line
+  with the request line of every entry and registers the match vector. In the
+  next cycle it acts on it, unless the holder releases its victim line in
+  that cycle, in which case the vector is dropped. An uncommitted head of the
+  line (one whose request pass has not committed, after any number of
+  replays and waits) is taken over as the successor of the victim line,
+  together with its own list (a steal). A committed head records the victim
+  holder in its ``hand`` field. A holder's eviction end clears every ``hand``
+  that names it.
+* The entry to free is picked a cycle ahead, among entries whose work is
+  done and that owe no timeout report, and frees in the next cycle from that
+  register. A done entry stays done, so the pick never goes stale.
+
+When a head frees, its successor goes to the victim holder named by its
+``hand`` field (a hand-off), or to the holder whose registration is being
+acted on in that cycle when the head is in its match vector, and otherwise
+the successor becomes ready to issue. A holder that releases its victim line
+in the same cycle takes no hand-off, and the successor becomes ready instead.
+The free reads the successor and ``hand`` fields as they are in the cycle of
+the free, so a link made in the cycle of the pick is not lost.
+
+When a victim line is released, at the end of its eviction (tag invalidated
+and any data in a writeback slot), the successor on the victim line becomes
+ready. A successor taken over while queued or in flight carries on instead,
+since its pass sees the line free.
+
+Link and free remain one atomic step. The CAM masks its matches with the
+registered free vector, so a new entry that matches only the entry freeing in
+that cycle becomes the head at once (or links to the victim holder of the
+line), and the freeing entry's successor field is never written as it frees.
+The CAM results and every release are reported as flag vectors and applied
+by the entries in the same cycle.
+
+Issue
+~~~~~
+
+The pipeline addresses the tag, state and sharer arrays from the tracker's
+issue register, which holds the whole ``issue_t`` of one entry. In every cycle
+in which the register is empty or the pipeline takes it, it loads the first
+of the following:
+
+#. a follow-up (snoop end, fill, replay, woken wait), chosen round-robin,
+#. the head of the new-work queue,
+#. a head decided by the CAM in this cycle, straight from the CAM stage.
+
+An entry leaves the follow-up set or the queue when it is loaded into the
+register, and from then on the tracker treats it as in flight. The unloaded
+timing is unchanged. Admission allocates in cycle 1, the CAM decides the head
+in cycle 2 and loads the register at its end, and the pipeline issues in
+cycle 3, so an unloaded hit still sends its first beat 14 cycles after the
+request is accepted (``top_latency``). The register reloads in the cycle it is
+taken, and its pick excludes the entry it holds, so the pipeline can issue in
+every cycle and the hit bandwidth (``top_bandwidth``) is kept.
+
+Pass results
+~~~~~~~~~~~~
+
+A pass result is decoded into a one-hot vector for its entry and a few flags
+of its kind. A commit moves the entry to snooping, missing, waiting for
+CompAck or done, records its claim and counts its data command. A miss with a
+victim holds the victim line until the eviction ends. A wait result sets the
+wait kind, and a set wait checks the way release of the same cycle and the
+release flag that the pipeline collected during the pass, so no wake-up is
+lost. A relink puts a stolen entry back on its chain and lets any other entry
+run again.
+
+Waits, frees and the busy-way mask
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Token, response slot and writeback slot waits are level waits. One waiting
+entry whose resource is available is woken per cycle. A woken entry holds no
+reservation of its resource, so an operation already in the pipeline can take
+it first and the entry waits again. A set wait is woken by every way release
+in its set. At most one entry frees per cycle, so at most one way of a set is
+released per cycle. The release set is driven from the register of the free
+pick.
+
+The busy-way mask for the set that the pipeline names in cycle 4 has a bit
+for every way claimed by another live entry, including an entry on its
+unlisting pass, whose claim stays until it frees.
+
+====================== ==========================================================
+Output                 Meaning
+====================== ==========================================================
+``o_tok_wait[p]``      High while a live entry of partition ``p`` waits for a
+                       memory token of ``p``
+``o_mnt_done``         One-cycle pulse when an entry admitted from the
+                       maintenance source frees, once per entry
+====================== ==========================================================
+
+Timeout check
+~~~~~~~~~~~~~
+
+Every entry counts its own age from its allocation, and the tracker compares
+each age with ``TRK_TIMEOUT`` in every cycle. The compare registers whether the
+entry's age in the next cycle will be at least ``TRK_TIMEOUT``, so the flag is
+exact in the cycle it is used. It is ignored in the cycle after an
+allocation, when it still belongs to the previous owner, and the timeout is
+registered ahead of the compare, so no entry is picked to free in the two
+cycles after a new timeout is written.
+
+An entry that is due and not yet seen owes a report. A pick loads the report
+register (entry, bank and line) with one such entry, which drives the report
+in the next cycle and marks the entry as seen when it goes out. The report is
+checked again against the timeout of the cycle it goes out in and is dropped
+if a new timeout no longer covers the entry, which then owes a report only
+under the new timeout. The report register holds while the tracker reports a
+protocol error in the same cycle. An entry that owes a report is never picked
+to free, so every allocation that reaches its timeout while live is reported,
+and exactly once, even when it is about to free. The pick is round-robin
+within two groups, entries that wait only for their report to free and all
+others, and the groups take turns when both have entries, so neither frees
+nor the reports of live entries stall.
+
+Once ``TRK_TIMEOUT`` is set to a nonzero T, an entry whose age reaches T is
+therefore reported within ``ENTRIES`` + 2 cycles (34 at 32 entries) of the
+later of the write and the cycle its age reached T when no other entry owes a
+report, and within 2 x ``ENTRIES`` cycles (64) when every other entry owes one
+at the same time, unless the tracker reports protocol errors in that time. An
+entry already reported under an earlier setting is not reported again,
+because each entry is logged at most once. With a T shorter than the life of
+an entry every entry is reported once before it frees, so frees are held to
+about one per report cycle while the timeout is that short.
+
+Other behaviour
+~~~~~~~~~~~~~~~
+
 Snoop responses and CompAcks are absorbed by the tracker without a pipeline
 pass, with snoop data written into the entry's line buffer slot or, for a
 recall, into the victim's writeback slot. An entry whose line buffer slot is
 still to be read by a queued data command is freed only after that command is
-done. An entry older than the programmed timeout is reported once.
+done. Every entry owns one line of a 32-line line buffer, which holds its
+refill data, PutM data and snoop data.
 
-Every entry owns one line of a 32-line line buffer, which holds its refill
-data, PutM data and snoop data.
+Worked cases
+~~~~~~~~~~~~
+
+Link and free in one cycle.
+  Entry F is the only entry of line L and frees in cycle t, picked in cycle
+  t-1. The CAM of a new entry N on L in cycle t matches F, masks it with the
+  registered free vector and finds no tail, so N becomes the head and is
+  queued, and nothing is written into F. If F had a successor S, S is the tail
+  and N links behind S, while F's free makes S ready (or hands it to the
+  victim holder of L).
+
+A steal during a release.
+  Miss M registers line V as its victim in cycle t while F, the committed head
+  of V with successor S, frees in t. F has no ``hand`` yet, so S becomes
+  ready in t. In t+1 the registered match vector contains S, S is now an
+  uncommitted head of V, and M takes it over. If S was already in the issue
+  register, it is marked stolen, its pass finds its way claimed by M and
+  relinks, and it waits on M's victim line. If M's eviction ends while S is
+  still stolen and in flight, S keeps running and M's successor field is
+  cleared. If S's relink arrives in the cycle of that release, S runs again.
+
+A hand-off while a victim registers.
+  F is the committed head of V without a claim (an Evict decided and waiting
+  to send nothing more), with successor S, and miss M registers V in cycle t.
+  If F frees in t, the steal above applies. If F frees in t+1, F is in the
+  match vector being acted on, so S goes to M's victim successor. If F frees
+  later, F's ``hand`` names M from t+1 and its free hands S to M. If M's
+  eviction ends first, F's ``hand`` is cleared and S becomes ready when F
+  frees.
+
+A set wait registered as the set's last way frees.
+  Entry W gets a set wait for set s in cycle t, and entry F, which holds the
+  last claimed way of s, frees in t. The release set comes from the free
+  register, so the result decode compares it with W's set and W goes straight
+  back to ready. A release during W's pass arrives as the pipeline's release
+  flag, and a later release wakes W through its own set compare.
+
+Proof and assertions
+~~~~~~~~~~~~~~~~~~~~
+
+Each module ends with concurrent assertions on its handshakes, its one-hot
+picks and its invariants, among them at most one owner per line and at most
+one claim per way. The simulator also checks that every successor and
+``hand`` field names an entry that still holds the line, and that no entry
+frees while it holds a victim line.
+
+An entry owns its request line from the commit of its request pass until it
+frees, except while it is done without a claimed way, and it owns its victim
+line until the eviction ends. ``make formal`` checks with SymbiYosys, at four
+entries, that at most one entry owns a line in every cycle up to 14 cycles
+after reset. This is a bounded check, not an unbounded proof. The harness
+keeps every line in a two-line space and behaves as the pipeline. It takes
+only what is offered, answers only passes in flight, relinks a stolen request
+pass and finishes only counted data commands. The pipeline's claim rules enter
+as assumptions: a request pass does not commit on a line held as another
+entry's victim, and no owned line is chosen as a victim. Cover statements in
+the same run reach a steal, a hand-off and the wake of a victim successor
+within seven cycles of reset.
 
 Protocol engine
 ---------------

@@ -121,7 +121,12 @@ module gw_bank
     output logic     o_occ_dec,
     output part_t    o_occ_dec_part,
     output logic     o_miss,
-    output part_t    o_miss_part
+    output part_t    o_miss_part,
+
+    // Partitions with a miss waiting for a memory token
+    output logic [NUM_PARTS-1:0] o_tok_wait,
+    // A maintenance line operation has ended
+    output logic                 o_mnt_done
 );
 
   // Pipeline and tracker interface
@@ -241,7 +246,9 @@ module gw_bank
       .o_release_valid  (release_valid),
       .o_release_set    (release_set),
       .o_err_valid      (trk_err_valid),
-      .o_err            (trk_err)
+      .o_err            (trk_err),
+      .o_tok_wait       (o_tok_wait),
+      .o_mnt_done       (o_mnt_done)
   );
 
   gw_bank_pipe #(

@@ -1,0 +1,417 @@
+// Tracker entry
+
+module gw_trk_entry
+  import gw_pkg::*;
+  import gw_bank_pkg::*;
+  import gw_trk_pkg::*;
+#(
+    parameter int ENTRIES = TRK_ENTRIES
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input entry_evt_t               i_evt,
+    input entry_bus_t               i_bus,
+    input logic       [ENTRIES-1:0] i_vic_release,
+
+    output entry_t      o_state,
+    output entry_cond_t o_cond
+);
+
+  entry_t s_r;
+  entry_t s_nxt;
+
+  logic   res_commit;
+  logic   res_relink;
+  logic   evict_end;
+  logic   fill_go;
+  logic   snoop_end;
+  logic   set_wake;
+  logic   in_flight;
+  logic   vic_release;
+
+  assign res_commit = i_evt.res && i_bus.res.kind == RES_COMMIT;
+  assign res_relink = i_evt.res && i_bus.res.kind == RES_RELINK;
+
+  // Ends of evictions, refills and snoops
+  assign evict_end = s_r.valid && s_r.evicting && !s_r.wbc_pend && s_r.snp_pend == '0 &&
+      s_r.snp_wait == '0 && !s_r.vic_read;
+  assign fill_go = s_r.valid && s_r.phase == PH_MISS && !s_r.evicting && s_r.refill &&
+      s_r.fill_beats == 2'b11;
+  assign snoop_end = s_r.valid && s_r.phase == PH_SNOOP && s_r.snp_pend == '0 && s_r.snp_wait == '0;
+  assign set_wake = s_r.valid && s_r.phase == PH_WAIT && s_r.wait_kind == W_SET &&
+      i_bus.release_valid && s_r.set == i_bus.release_set;
+  assign vic_release = s_r.vic_hold && (i_evt.wbc_sent || (evict_end && !s_r.vic_wb));
+
+  // A steal reaches a queued or waiting entry at once, and an entry in flight
+  // through the stolen flag
+  assign in_flight = !((s_r.phase == PH_WAIT || s_r.fu_pend) && !i_evt.issue_load) &&
+      !(i_evt.res && i_bus.res.kind != RES_COMMIT);
+
+  // Next state
+  always_comb begin
+    s_nxt = s_r;
+
+    // Leave the follow-up set when loaded for issue
+    if (i_evt.issue_load) begin
+      s_nxt.fu_pend = 1'b0;
+    end
+
+    // Apply a pass result
+    if (i_evt.res) begin
+      case (i_bus.res.kind)
+        RES_RELINK: begin
+          s_nxt.stolen = 1'b0;
+          if ((s_r.stolen && !i_evt.wake_vic) || i_evt.steal) begin
+            s_nxt.phase = PH_CHAIN;
+          end else begin
+            s_nxt.phase   = PH_READY;
+            s_nxt.fu_pend = 1'b1;
+          end
+        end
+        RES_REPLAY: begin
+          s_nxt.phase   = PH_READY;
+          s_nxt.fu_pend = 1'b1;
+        end
+        RES_WAIT_TOKEN: begin
+          s_nxt.phase     = PH_WAIT;
+          s_nxt.wait_kind = W_TOKEN;
+        end
+        RES_WAIT_RSP: begin
+          s_nxt.phase     = PH_WAIT;
+          s_nxt.wait_kind = W_RSP;
+        end
+        RES_WAIT_WB: begin
+          s_nxt.phase     = PH_WAIT;
+          s_nxt.wait_kind = W_WB;
+        end
+        RES_WAIT_SET: begin
+          s_nxt.set = i_bus.res.set;
+          if (i_bus.res_set_now) begin
+            s_nxt.phase   = PH_READY;
+            s_nxt.fu_pend = 1'b1;
+          end else begin
+            s_nxt.phase     = PH_WAIT;
+            s_nxt.wait_kind = W_SET;
+          end
+        end
+        default: begin
+          if (i_bus.res.claim) begin
+            s_nxt.claim = 1'b1;
+            s_nxt.set   = i_bus.res.set;
+            s_nxt.way   = i_bus.res.way;
+          end
+          if (i_bus.res.nodata) begin
+            s_nxt.nodata_pend = 1'b1;
+            s_nxt.nodata_op   = i_bus.res.nodata_op;
+          end
+          s_nxt.err_grant = i_bus.res.err_grant;
+          case (i_bus.res.next)
+            NX_ACK:  s_nxt.phase = PH_ACK;
+            NX_SNOOP: begin
+              s_nxt.phase      = PH_SNOOP;
+              s_nxt.snp_pend   = i_bus.res.snoop_mask;
+              s_nxt.snp_wait   = i_bus.res.snoop_mask;
+              s_nxt.snp_op     = i_bus.res.snoop_op;
+              s_nxt.snp_recall = 1'b0;
+              s_nxt.snp_data   = 1'b0;
+              s_nxt.owner_kept = 1'b0;
+            end
+            NX_MISS, NX_EVICT: begin
+              s_nxt.phase  = PH_MISS;
+              s_nxt.refill = i_bus.res.refill;
+            end
+            NX_REPLAY: begin
+              s_nxt.phase   = PH_READY;
+              s_nxt.fu_pend = 1'b1;
+              s_nxt.pass    = PASS_REQ;
+            end
+            default: s_nxt.phase = PH_DONE;
+          endcase
+          if (i_bus.res.vic_valid) begin
+            s_nxt.evicting   = 1'b1;
+            s_nxt.vic_hold   = i_bus.res.vic_hold;
+            s_nxt.vic_succ_v = 1'b0;
+            s_nxt.vic_addr   = i_bus.res.vic_addr;
+            s_nxt.vic_part   = i_bus.res.vic_part;
+            s_nxt.vic_wb     = i_bus.res.vic_wb;
+            s_nxt.wb_slot    = i_bus.res.wb_slot;
+            s_nxt.vic_read   = i_bus.res.vic_read;
+            s_nxt.vic_data   = i_bus.res.vic_read;
+            s_nxt.snp_pend   = i_bus.res.recall_mask;
+            s_nxt.snp_wait   = i_bus.res.recall_mask;
+            s_nxt.snp_op     = FWD_SNP_INV;
+            s_nxt.snp_recall = 1'b1;
+          end
+        end
+      endcase
+    end
+
+    // Outcome of the line CAM for a new entry
+    if (i_evt.cam_chain) begin
+      s_nxt.in_chain = 1'b1;
+      s_nxt.phase    = PH_CHAIN;
+    end
+    if (i_evt.cam_head) begin
+      s_nxt.in_chain = 1'b1;
+      s_nxt.phase    = PH_READY;
+      if (s_r.op == OP_PUTM) begin
+        s_nxt.fu_pend = 1'b1;
+      end
+    end
+
+    // Take successors
+    if (i_evt.link_req) begin
+      s_nxt.req_succ_v = 1'b1;
+      s_nxt.req_succ   = i_bus.cam_id;
+    end
+    if (i_evt.link_vic_cam) begin
+      s_nxt.vic_succ_v = 1'b1;
+      s_nxt.vic_succ   = i_bus.cam_id;
+    end else if (i_evt.link_vic_steal) begin
+      s_nxt.vic_succ_v = 1'b1;
+      s_nxt.vic_succ   = i_bus.steal_id;
+    end else if (i_evt.link_vic_hand) begin
+      s_nxt.vic_succ_v = 1'b1;
+      s_nxt.vic_succ   = i_bus.hand_succ;
+    end
+
+    // Record or drop the holder of this line as a victim
+    if (i_evt.hand_rec) begin
+      s_nxt.hand_v = 1'b1;
+      s_nxt.hand   = i_bus.holder_id;
+    end else if (s_r.hand_v && i_vic_release[s_r.hand]) begin
+      s_nxt.hand_v = 1'b0;
+    end
+
+    // Count data commands
+    s_nxt.dc_pend = s_r.dc_pend + 2'(res_commit && i_bus.res.data_cmd) - 2'(i_evt.done);
+    if (i_evt.done) begin
+      if (i_bus.done_kind == DC_READ_WB) begin
+        s_nxt.vic_read = 1'b0;
+      end
+      if (i_bus.done_err && i_bus.done_kind == DC_READ_RSP) begin
+        s_nxt.data_err = 1'b1;
+      end
+    end
+
+    // Take line buffer beats
+    if (i_evt.fill) begin
+      s_nxt.fill_beats[i_bus.fill_beat] = 1'b1;
+      s_nxt.fill_err = s_r.fill_err || i_bus.fill_err;
+    end
+    if (i_evt.putm) begin
+      s_nxt.putm_beats[i_bus.putm_beat] = 1'b1;
+    end
+
+    // Absorb snoop responses and CompAck
+    if (i_evt.snp_resp) begin
+      s_nxt.snp_wait = s_r.snp_wait & ~i_bus.rsp_core;
+      if (i_bus.rsp_data) begin
+        if (s_r.snp_recall) begin
+          s_nxt.vic_data = s_r.vic_data || s_r.vic_wb;
+        end else begin
+          s_nxt.snp_data = 1'b1;
+        end
+      end
+      if (i_bus.rsp_keeps && !s_r.snp_recall) begin
+        s_nxt.owner_kept = 1'b1;
+      end
+    end
+    if (i_evt.ack) begin
+      if (s_r.data_err) begin
+        s_nxt.phase   = PH_READY;
+        s_nxt.fu_pend = 1'b1;
+        s_nxt.pass    = PASS_UNLIST;
+      end else begin
+        s_nxt.phase = PH_DONE;
+      end
+    end
+
+    // Clear what the senders took
+    if (i_evt.fwd_sent) begin
+      s_nxt.snp_pend = s_nxt.snp_pend & ~i_bus.fwd_core;
+    end
+    if (i_evt.nodata_sent) begin
+      s_nxt.nodata_pend = 1'b0;
+    end
+
+    // End the eviction: commit the writeback slot, then release the victim
+    if (evict_end && s_r.vic_wb) begin
+      s_nxt.wbc_pend = 1'b1;
+      s_nxt.vic_wb   = 1'b0;
+    end
+    if ((evict_end && !s_r.vic_wb) || i_evt.wbc_sent) begin
+      s_nxt.wbc_pend   = 1'b0;
+      s_nxt.evicting   = 1'b0;
+      s_nxt.vic_hold   = 1'b0;
+      s_nxt.vic_succ_v = 1'b0;
+      if (s_r.phase == PH_MISS && !s_r.refill) begin
+        s_nxt.phase = PH_DONE;
+      end
+    end
+
+    // Run again after a refill or the last snoop response
+    if (fill_go) begin
+      s_nxt.phase   = PH_READY;
+      s_nxt.fu_pend = 1'b1;
+      s_nxt.pass    = PASS_FILL;
+      s_nxt.refill  = 1'b0;
+    end
+    if (snoop_end) begin
+      s_nxt.phase   = PH_READY;
+      s_nxt.fu_pend = 1'b1;
+      s_nxt.pass    = PASS_SNOOP_DONE;
+    end
+
+    // Wake from a wait
+    if (i_evt.wake_level || set_wake) begin
+      s_nxt.phase   = PH_READY;
+      s_nxt.fu_pend = 1'b1;
+    end
+
+    // Run as the new head of the line. A stolen successor in flight keeps
+    // running instead, since its pass now finds the line free.
+    if (i_evt.wake_req || (i_evt.wake_vic && !(s_r.stolen && !res_relink))) begin
+      s_nxt.phase   = PH_READY;
+      s_nxt.fu_pend = 1'b1;
+      s_nxt.pass    = PASS_REQ;
+    end
+    if (i_evt.wake_vic && s_r.stolen) begin
+      s_nxt.stolen = 1'b0;
+    end
+
+    // Taken over by a new victim holder of the line
+    if (i_evt.steal) begin
+      if (in_flight) begin
+        s_nxt.stolen = 1'b1;
+      end else begin
+        s_nxt.phase   = PH_CHAIN;
+        s_nxt.fu_pend = 1'b0;
+      end
+    end
+
+    // Free
+    if (i_evt.free) begin
+      s_nxt.valid      = 1'b0;
+      s_nxt.claim      = 1'b0;
+      s_nxt.in_chain   = 1'b0;
+      s_nxt.req_succ_v = 1'b0;
+      s_nxt.fu_pend    = 1'b0;
+      s_nxt.hand_v     = 1'b0;
+      s_nxt.stolen     = 1'b0;
+    end
+
+    if (i_evt.seen) begin
+      s_nxt.seen = 1'b1;
+    end
+
+    // Count the age, up to its largest value
+    if (s_r.age != '1) begin
+      s_nxt.age = s_r.age + 1'b1;
+    end
+
+    // Allocate, last because a free entry has no other event
+    if (i_evt.alloc) begin
+      s_nxt           = '0;
+      s_nxt.valid     = 1'b1;
+      s_nxt.phase     = PH_READY;
+      s_nxt.pass      = PASS_REQ;
+      s_nxt.snp_op    = FWD_SNP_SHARED;
+      s_nxt.nodata_op = RSPDN_WB_ACK;
+      s_nxt.src       = i_bus.adm_src;
+      s_nxt.quota     = i_bus.adm_quota;
+      s_nxt.part      = i_bus.adm_part;
+      s_nxt.op        = i_bus.adm_msg.op;
+      s_nxt.addr      = i_bus.adm_msg.addr;
+      s_nxt.txn       = i_bus.adm_msg.txn;
+      s_nxt.by_way    = i_bus.adm_msg.by_way;
+      s_nxt.mway      = i_bus.adm_msg.way;
+      s_nxt.age       = 32'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s_r           <= '0;
+      s_r.phase     <= PH_DONE;
+      s_r.snp_op    <= FWD_SNP_SHARED;
+      s_r.nodata_op <= RSPDN_WB_ACK;
+    end else begin
+      s_r <= s_nxt;
+    end
+  end
+
+  assign o_state = s_r;
+
+  // Conditions for the other units
+  always_comb begin
+    o_cond.req_tail = s_r.valid && s_r.in_chain && !s_r.req_succ_v;
+    o_cond.vic_tail = s_r.vic_hold && !s_r.vic_succ_v;
+    o_cond.head = s_r.valid && s_r.in_chain && s_r.phase != PH_CHAIN;
+    o_cond.open_head = o_cond.head && s_r.pass == PASS_REQ &&
+        (s_r.phase == PH_READY || s_r.phase == PH_WAIT);
+    o_cond.owns_req = o_cond.head && !o_cond.open_head && !(s_r.phase == PH_DONE && !s_r.claim);
+    o_cond.fu_ready = s_r.fu_pend && (s_r.op != OP_PUTM || s_r.putm_beats == 2'b11);
+    o_cond.fwd_ready = s_r.valid && s_r.snp_pend != '0 && s_r.dc_pend == '0;
+    o_cond.nodata_ready = s_r.valid && s_r.nodata_pend;
+    o_cond.wbc_ready = s_r.valid && s_r.wbc_pend;
+    o_cond.free_ready = s_r.valid && s_r.phase == PH_DONE && s_r.dc_pend == '0 &&
+        !s_r.nodata_pend && !s_r.wbc_pend && !s_r.evicting;
+    o_cond.vic_release = vic_release;
+    o_cond.wait_token = s_r.valid && s_r.phase == PH_WAIT && s_r.wait_kind == W_TOKEN;
+    o_cond.wait_rsp = s_r.valid && s_r.phase == PH_WAIT && s_r.wait_kind == W_RSP;
+    o_cond.wait_wb = s_r.valid && s_r.phase == PH_WAIT && s_r.wait_kind == W_WB;
+  end
+
+  // ---------------------------------------------------------------------
+  // Assertions
+
+`ifndef SYNTHESIS
+  a_alloc_free_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.alloc |-> !s_r.valid);
+
+  a_res_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.res |-> s_r.valid);
+
+  a_free_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_evt.free |-> o_cond.free_ready && !s_r.vic_hold);
+
+  a_done_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.done |-> s_r.dc_pend != '0);
+
+  a_fill_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.fill |-> s_r.valid && s_r.refill);
+
+  a_relink_first_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_relink |-> s_r.pass == PASS_REQ);
+
+  a_steal_open_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_evt.steal |-> o_cond.open_head && !res_commit);
+
+  a_one_vic_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_evt.link_vic_cam, i_evt.link_vic_steal, i_evt.link_vic_hand}
+  ));
+
+  a_vic_link_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_evt.link_vic_cam || i_evt.link_vic_steal || i_evt.link_vic_hand |->
+    !s_r.vic_succ_v && !vic_release);
+
+  a_req_link_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_evt.link_req |-> !s_r.req_succ_v && !i_evt.free);
+
+  a_vic_succ_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_r.vic_succ_v |-> s_r.vic_hold);
+
+  a_one_wake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_evt.wake_req, i_evt.wake_vic, i_evt.steal}
+  ));
+`endif
+
+endmodule
