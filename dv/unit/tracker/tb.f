@@ -1,5 +1,4 @@
 rtl/gw_pkg.sv
 -f rtl/common/common.f
-rtl/bank/gw_bank_pkg.sv
-rtl/bank/gw_tracker.sv
+-f rtl/bank/bank.f
 dv/unit/tracker/tb.sv

@@ -18,6 +18,11 @@ module tb;
   localparam int WAKE_CHECK = 600;
   localparam int WATCHDOG_CYCLES = 60000;
   localparam int TIMEOUT_CYCLES = 150;
+  localparam int TIMEOUT_LOWER_CYCLES = 100;
+  localparam int TIMEOUT_LOG_BOUND = 64;
+  localparam int TIMEOUT_OFF_GRACE = 3;
+  localparam int TOKEN_WAIT_SLACK = 4;
+  localparam int MNT_DONE_SLACK = 8;
 
   // Entry phases of the reference model
   typedef enum int {
@@ -128,6 +133,9 @@ module tb;
   logic release_valid;
   logic [MAX_SET_BITS-1:0] release_set;
 
+  logic [NUM_PARTS-1:0] tok_wait;
+  logic mnt_done;
+
   logic err_valid;
   err_evt_t err;
 
@@ -205,6 +213,8 @@ module tb;
       .o_stolen(stolen),
       .o_release_valid(release_valid),
       .o_release_set(release_set),
+      .o_tok_wait(tok_wait),
+      .o_mnt_done(mnt_done),
       .o_err_valid(err_valid),
       .o_err(err)
   );
@@ -245,6 +255,8 @@ module tb;
   int e_alloc[N];
   int e_free_cycle[N];
   logic e_timeout_seen[N];
+  logic e_to_made[N];
+  logic e_tok_seen[N];
   logic e_holds[N];
   logic e_displaced[N];
   logic e_stolen_seen[N];
@@ -324,6 +336,16 @@ module tb;
   } rsp_t;
   rsp_t rsp_q[$];
 
+  // Timeout logs owed: entry, allocation, address, deadline, and whether
+  // another error in the window lifts the deadline. A log stays owed when its
+  // entry frees, so an entry can have two.
+  int to_entry[$];
+  int to_alloc[$];
+  line_addr_t to_addr[$];
+  int to_due[$];
+  logic to_waived[$];
+  logic to_late[$];
+
   // Responses without data still owed: entry, core, txn, op
   int nd_entry[$];
   int nd_core[$];
@@ -335,12 +357,24 @@ module tb;
   int stray_pending;
   int stray_sent_cycle;
 
+  // Token waits per partition over the last cycles, with the token inputs
+  logic tok_wait_hist[TOKEN_WAIT_SLACK+1][NUM_PARTS];
+  logic tok_strict_hist[TOKEN_WAIT_SLACK+1][NUM_PARTS];
+  logic tok_low_hist[TOKEN_WAIT_SLACK+1][NUM_PARTS];
+  logic tok_wait_missed[NUM_PARTS];
+  logic tok_wait_stray[NUM_PARTS];
+
+  // Maintenance entries freed and not yet reported done
+  int mnt_free_q[$];
+
   // Way release expectations per set
   int release_due[NSETS];
 
   // Wake bookkeeping
   logic claims_hist[8][NSETS][VIC_WAYS];
   logic claim_pulse[NSETS][VIC_WAYS];
+  logic [N-1:0] claim_owners_hist[4][NSETS][VIC_WAYS];
+  logic [N-1:0] claim_owner_pulse[NSETS][VIC_WAYS];
   int busy_set_hist[4];
   int busy_entry_hist[4];
 
@@ -355,6 +389,12 @@ module tb;
   int n_snoop_resp;
   int n_commits;
   int n_timeouts;
+  int n_timeouts_waived;
+  int n_mnt_done;
+  int n_tok_wait_cycles;
+  int n_tok_wait_held;
+  int timeout_write_cycle;
+  int timeout_off_cycle;
   int n_proto_err;
   int n_unlist;
   int n_set_wakes;
@@ -544,6 +584,7 @@ module tb;
     end
     if (cycle - e_alloc[e] > max_entry_age) max_entry_age = cycle - e_alloc[e];
     if (trace) $display("%0d free e%0d", cycle, e);
+    if (e_src[e] == ADM_SRC_MAINT) mnt_free_q.push_back(cycle);
     e_free_cycle[e] = cycle;
     ph[e] = M_FREE;
     wt[e] = W_NONE;
@@ -801,6 +842,7 @@ module tb;
         ph[e] = M_QUEUED;
         wt[e] = (r.kind == RES_REPLAY) ? W_REPLAY : (r.kind == RES_WAIT_TOKEN) ? W_TOKEN :
             (r.kind == RES_WAIT_SET) ? W_SET : (r.kind == RES_WAIT_RSP) ? W_RSP : W_WB;
+        e_tok_seen[e] = 1'b0;
         e_wait_set[e] = set;
         e_wake_deadline[e] = (r.kind == RES_REPLAY) ? cycle + WAKE_CHECK : -1;
         if (r.kind == RES_WAIT_SET) n_set_wakes++;
@@ -813,6 +855,7 @@ module tb;
     wt[e] = W_NONE;
     if (r.claim) begin
       claim_pulse[set][int'(r.way)] = 1'b1;
+      claim_owner_pulse[set][int'(r.way)][e] = 1'b1;
       e_claim[e] = 1'b1;
       e_claim_set[e] = set;
       e_claim_way[e] = int'(r.way);
@@ -1277,10 +1320,12 @@ module tb;
         end
       end
       // Wait bound: a waiting admissible source is passed at most once by
-      // any other source
+      // any other source. Only grants made while the waiting source was
+      // admissible count as passes, because a source that cannot be granted
+      // is not waiting in the sense of the bound.
       for (int s = 0; s < SRC; s++) begin
-        if (s != gsrc && src_valid[s]) begin
-          if (adm_now[s] && src_adm_prev[s] && passed[s][gsrc] >= 1)
+        if (s != gsrc && src_valid[s] && adm_now[s] && src_adm_prev[s]) begin
+          if (passed[s][gsrc] >= 1)
             fail($sformatf("source %0d passed twice by source %0d while admissible (reserved free %0b, partition %0d holds %0d of quota %0d, pool free %0d, I/O holds %0d)",
                            s, gsrc, s < NUM_CORES ? reserved_free(s) : 1'b0, src_part(s),
                            pool_count(src_part(s)), slot_quota[src_part(s)], pool_free_count(),
@@ -1308,6 +1353,8 @@ module tb;
       e_line[e] = line_index(src_msg[gsrc].addr);
       e_alloc[e] = cycle;
       e_timeout_seen[e] = 1'b0;
+      e_to_made[e] = 1'b0;
+      e_tok_seen[e] = 1'b0;
       e_holds[e] = 1'b0;
       e_displaced[e] = 1'b0;
       e_stolen_seen[e] = 1'b0;
@@ -1338,19 +1385,83 @@ module tb;
     // PutM beats
     if (putm_take) e_putm_beats[int'(putm_entry)][int'(putm_beat)] = 1'b1;
 
+    // Drop the logs owed when the timeout was switched off, after a grace
+    // for a log already on its way
+    if (trk_timeout == 0 && cycle - timeout_off_cycle == TIMEOUT_OFF_GRACE + 1) begin
+      if (to_entry.size() > 0)
+        $display("tracker: cycle %0d, %0d timeout logs owed dropped with the timeout off", cycle,
+                 to_entry.size());
+      to_entry.delete();
+      to_alloc.delete();
+      to_addr.delete();
+      to_due.delete();
+      to_waived.delete();
+      to_late.delete();
+    end
+
+    // Owe a timeout log for every live entry reaching the timeout
+    if (trk_timeout != 0) begin
+      for (int k = 0; k < N; k++) begin
+        if (ph[k] != M_FREE && !e_timeout_seen[k] && !e_to_made[k] &&
+            cycle - e_alloc[k] >= int'(trk_timeout)) begin
+          e_to_made[k] = 1'b1;
+          to_entry.push_back(k);
+          to_alloc.push_back(e_alloc[k]);
+          to_addr.push_back(e_msg[k].addr);
+          to_due.push_back(TIMEOUT_LOG_BOUND +
+                           (timeout_write_cycle > e_alloc[k] + int'(trk_timeout) ?
+                            timeout_write_cycle : e_alloc[k] + int'(trk_timeout)));
+          to_waived.push_back(1'b0);
+          to_late.push_back(1'b0);
+        end
+      end
+    end
+
     // Errors
     if (err_valid) begin
       if (err.kind == ERR_TRK_TIMEOUT) begin
+        int owed;
         e = int'(err.info[TRK_ID_WIDTH-1:0]);
         n_timeouts++;
-        if (trk_timeout == 0) fail("timeout reported with the timeout off");
-        else if (ph[e] == M_FREE) fail($sformatf("timeout of free entry %0d", e));
-        else begin
-          if (e_timeout_seen[e]) fail($sformatf("timeout of entry %0d reported twice", e));
-          if (cycle - e_alloc[e] < int'(trk_timeout) - 2)
-            fail($sformatf("entry %0d reported at age %0d", e, cycle - e_alloc[e]));
-          if (err.addr != e_msg[e].addr) fail("timeout log address wrong");
+
+        // Match the log owed for the live allocation of the entry, then an
+        // older one of the same address, then any
+        owed = -1;
+        for (int i = 0; i < to_entry.size(); i++) begin
+          if (to_entry[i] == e && ph[e] != M_FREE && to_alloc[i] == e_alloc[e] && to_addr[i] == err.addr)
+            owed = i;
+        end
+        for (int i = 0; i < to_entry.size() && owed < 0; i++) begin
+          if (to_entry[i] == e && to_addr[i] == err.addr) owed = i;
+        end
+        for (int i = 0; i < to_entry.size() && owed < 0; i++) begin
+          if (to_entry[i] == e) owed = i;
+        end
+
+        if (trk_timeout == 0 && !(owed >= 0 && cycle - timeout_off_cycle <= TIMEOUT_OFF_GRACE)) begin
+          fail("timeout reported with the timeout off");
+        end else if (owed >= 0) begin
+          if (err.addr != to_addr[owed]) fail($sformatf("timeout log address wrong for entry %0d", e));
+          if (to_alloc[owed] == e_alloc[e]) e_timeout_seen[e] = 1'b1;
+          to_entry.delete(owed);
+          to_alloc.delete(owed);
+          to_addr.delete(owed);
+          to_due.delete(owed);
+          to_waived.delete(owed);
+          to_late.delete(owed);
+        end else if (ph[e] != M_FREE && e_timeout_seen[e]) begin
+          fail($sformatf("timeout of entry %0d reported twice", e));
+        end else if (ph[e] != M_FREE) begin
+          fail($sformatf("entry %0d logged at age %0d, before the timeout of %0d", e,
+                         cycle - e_alloc[e], trk_timeout));
+        end else if (cycle - e_free_cycle[e] <= 4 && !e_timeout_seen[e] &&
+                     cycle - e_alloc[e] >= int'(trk_timeout)) begin
+          // Accept an entry freed here in the last cycles. The tracker frees
+          // up to three cycles after the model, so it can still see the age.
+          if (err.addr != e_msg[e].addr) fail($sformatf("timeout log address wrong for entry %0d", e));
           e_timeout_seen[e] = 1'b1;
+        end else begin
+          fail($sformatf("timeout of free entry %0d", e));
         end
       end else if (err.kind == ERR_PROTOCOL) begin
         n_proto_err++;
@@ -1358,6 +1469,16 @@ module tb;
         else stray_pending--;
       end else begin
         fail($sformatf("unexpected error kind %0d", err.kind));
+      end
+
+      // Lift the bound of the timeout logs whose window holds another error
+      if (err.kind != ERR_TRK_TIMEOUT) begin
+        for (int i = 0; i < to_entry.size(); i++) begin
+          if (!to_waived[i] && cycle <= to_due[i]) begin
+            to_waived[i] = 1'b1;
+            n_timeouts_waived++;
+          end
+        end
       end
     end
     if (stray_pending > 0 && cycle - stray_sent_cycle > 8) begin
@@ -1387,16 +1508,25 @@ module tb;
     end
     busy_set_hist[0] = int'(busy_set);
     busy_entry_hist[0] = int'(busy_entry);
+    for (int h = 3; h > 0; h--) claim_owners_hist[h] = claim_owners_hist[h-1];
     for (int s = 0; s < NSETS; s++) begin
-      for (int w = 0; w < VIC_WAYS; w++) claims_hist[0][s][w] = 1'b0;
+      for (int w = 0; w < VIC_WAYS; w++) begin
+        claims_hist[0][s][w] = 1'b0;
+        claim_owners_hist[0][s][w] = '0;
+      end
     end
     for (int k = 0; k < N; k++) begin
-      if (ph[k] != M_FREE && e_claim[k]) claims_hist[0][e_claim_set[k]][e_claim_way[k]] = 1'b1;
+      if (ph[k] != M_FREE && e_claim[k]) begin
+        claims_hist[0][e_claim_set[k]][e_claim_way[k]] = 1'b1;
+        claim_owners_hist[0][e_claim_set[k]][e_claim_way[k]][k] = 1'b1;
+      end
     end
     for (int s = 0; s < NSETS; s++) begin
       for (int w = 0; w < VIC_WAYS; w++) begin
         claims_hist[0][s][w] |= claim_pulse[s][w];
+        claim_owners_hist[0][s][w] |= claim_owner_pulse[s][w];
         claim_pulse[s][w] = 1'b0;
+        claim_owner_pulse[s][w] = '0;
       end
     end
     if (busy_set_hist[0] == busy_set_hist[1] && busy_entry_hist[0] == busy_entry_hist[1] &&
@@ -1408,12 +1538,19 @@ module tb;
       for (int w = 0; w < WAYS; w++) begin
         logic always_claimed;
         logic ever_claimed;
-        always_claimed = w < VIC_WAYS && claims_hist[1][s][w] && claims_hist[2][s][w] &&
-            claims_hist[3][s][w] && claims_hist[0][s][w];
+        logic [N-1:0] others;
+        // Claimed by an entry other than the asking one in each of the four
+        // cycles. The owners are kept per cycle because an entry that frees in
+        // this cycle has already left the model when the mask is compared.
+        others = '1;
+        others[busy_entry_hist[1]] = 1'b0;
+        always_claimed = w < VIC_WAYS;
+        for (int h = 0; h < 4; h++)
+          always_claimed &= w < VIC_WAYS && (claim_owners_hist[h][s][w % VIC_WAYS] & others) != '0;
         // A freed entry keeps its way for a few cycles in the tracker
         ever_claimed = 1'b0;
         for (int h = 0; h < 8; h++) ever_claimed |= w < VIC_WAYS && claims_hist[h][s][w];
-        if (always_claimed && !busy_mask[w] && claimer(s, w) != busy_entry_hist[1])
+        if (always_claimed && !busy_mask[w])
           fail($sformatf("claimed way %0d of set %0d missing from the busy mask", w, s));
         if (busy_mask[w] && !ever_claimed)
           fail($sformatf("way %0d of set %0d busy with no claim", w, s));
@@ -1440,11 +1577,72 @@ module tb;
             (wt[k] == W_NONE && e_pass[k] != PASS_REQ))
           e_wake_deadline[k] = cycle + WAKE_CHECK;
       end
-      if (trk_timeout != 0 && ph[k] != M_FREE && !e_timeout_seen[k] &&
-          cycle - e_alloc[k] > int'(trk_timeout) + 3) begin
-        fail($sformatf("entry %0d older than the timeout was not reported", k));
-        e_timeout_seen[k] = 1'b1;
+    end
+    for (int i = 0; i < to_entry.size(); i++) begin
+      if (!to_waived[i] && !to_late[i] && cycle > to_due[i]) begin
+        fail($sformatf("entry %0d older than the timeout (allocated in cycle %0d, line %0d) was not logged within %0d cycles",
+                       to_entry[i], to_alloc[i], line_index(to_addr[i]), TIMEOUT_LOG_BOUND));
+        to_late[i] = 1'b1;
       end
+    end
+
+    // Check the token waits. The output must be high when a miss of the
+    // partition has waited over the whole window with no token offered since
+    // it started, and low when none waited in the window. A miss that saw a
+    // token and has not yet run again may be counted either way.
+    for (int h = TOKEN_WAIT_SLACK; h > 0; h--) begin
+      tok_wait_hist[h] = tok_wait_hist[h-1];
+      tok_strict_hist[h] = tok_strict_hist[h-1];
+      tok_low_hist[h] = tok_low_hist[h-1];
+    end
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      tok_wait_hist[0][p] = 1'b0;
+      tok_strict_hist[0][p] = 1'b0;
+      tok_low_hist[0][p] = !tok_avail[p];
+    end
+    for (int k = 0; k < N; k++) begin
+      if (ph[k] == M_QUEUED && wt[k] == W_TOKEN) begin
+        if (tok_avail[e_part[k]]) e_tok_seen[k] = 1'b1;
+        tok_wait_hist[0][e_part[k]] = 1'b1;
+        if (!e_tok_seen[k]) tok_strict_hist[0][e_part[k]] = 1'b1;
+      end
+    end
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      logic any_wait;
+      logic held_wait;
+      any_wait = 1'b0;
+      held_wait = 1'b1;
+      for (int h = 0; h <= TOKEN_WAIT_SLACK; h++) begin
+        any_wait |= tok_wait_hist[h][p];
+        held_wait &= tok_strict_hist[h][p] && tok_low_hist[h][p];
+      end
+      if (tok_wait[p]) n_tok_wait_cycles++;
+      if (held_wait) n_tok_wait_held++;
+      if (held_wait && !tok_wait[p]) begin
+        if (!tok_wait_missed[p])
+          fail($sformatf("partition %0d has a miss waiting for a token and its token wait is low", p));
+        tok_wait_missed[p] = 1'b1;
+      end else begin
+        tok_wait_missed[p] = 1'b0;
+      end
+      if (tok_wait[p] && !any_wait) begin
+        if (!tok_wait_stray[p])
+          fail($sformatf("token wait of partition %0d high with no miss of it waiting", p));
+        tok_wait_stray[p] = 1'b1;
+      end else begin
+        tok_wait_stray[p] = 1'b0;
+      end
+    end
+
+    // Match each maintenance done pulse to a freed maintenance entry
+    if (mnt_done) begin
+      n_mnt_done++;
+      if (mnt_free_q.size() == 0) fail("maintenance done pulse with no maintenance entry freed");
+      else void'(mnt_free_q.pop_front());
+    end
+    if (mnt_free_q.size() > 0 && cycle - mnt_free_q[0] > MNT_DONE_SLACK) begin
+      fail($sformatf("maintenance entry freed in cycle %0d not reported done", mnt_free_q[0]));
+      void'(mnt_free_q.pop_front());
     end
   endtask
 
@@ -1654,6 +1852,21 @@ module tb;
     traffic_on = 1'b0;
     timeout_phase = 1'b0;
     trk_timeout = '0;
+    timeout_write_cycle = 0;
+    timeout_off_cycle = -1000;
+    n_timeouts_waived = 0;
+    n_mnt_done = 0;
+    n_tok_wait_cycles = 0;
+    n_tok_wait_held = 0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      tok_wait_missed[p] = 1'b0;
+      tok_wait_stray[p] = 1'b0;
+      for (int h = 0; h <= TOKEN_WAIT_SLACK; h++) begin
+        tok_wait_hist[h][p] = 1'b0;
+        tok_strict_hist[h][p] = 1'b0;
+        tok_low_hist[h][p] = 1'b0;
+      end
+    end
     tok_avail = '1;
     rsp_slot_avail = '1;
     wb_slot_avail = 1'b1;
@@ -1683,6 +1896,8 @@ module tb;
     end
     for (int e = 0; e < N; e++) begin
       e_free_cycle[e] = -100;
+      e_timeout_seen[e] = 1'b0;
+      e_to_made[e] = 1'b0;
       e_conflict[e] = -1;
       ph[e] = M_FREE;
       wt[e] = W_NONE;
@@ -1707,7 +1922,13 @@ module tb;
     for (int h = 0; h < 8; h++) begin
       for (int s = 0; s < NSETS; s++) for (int w = 0; w < VIC_WAYS; w++) claims_hist[h][s][w] = 1'b0;
     end
-    for (int s = 0; s < NSETS; s++) for (int w = 0; w < VIC_WAYS; w++) claim_pulse[s][w] = 1'b0;
+    for (int s = 0; s < NSETS; s++) begin
+      for (int w = 0; w < VIC_WAYS; w++) begin
+        claim_pulse[s][w] = 1'b0;
+        claim_owner_pulse[s][w] = '0;
+        for (int h = 0; h < 4; h++) claim_owners_hist[h][s][w] = '0;
+      end
+    end
     new_config();
     drive();
 
@@ -1732,10 +1953,22 @@ module tb;
         $display("tracker: cycle %0d, %0d admitted, %0d completed, %0d errors, new partition config",
                  cycle, n_admitted, n_completed, errors);
       end
+      // Set the timeout, lower it, then switch it off
       if (cycle == TRAFFIC_CYCLES / 2) begin
         timeout_phase = 1'b1;
         trk_timeout = 32'(TIMEOUT_CYCLES);
+        timeout_write_cycle = cycle;
         $display("tracker: cycle %0d, tracker timeout set to %0d cycles", cycle, TIMEOUT_CYCLES);
+      end
+      if (cycle == TRAFFIC_CYCLES * 3 / 4) begin
+        trk_timeout = 32'(TIMEOUT_LOWER_CYCLES);
+        timeout_write_cycle = cycle;
+        $display("tracker: cycle %0d, tracker timeout lowered to %0d cycles", cycle, TIMEOUT_LOWER_CYCLES);
+      end
+      if (cycle == TRAFFIC_CYCLES * 11 / 12) begin
+        trk_timeout = '0;
+        timeout_off_cycle = cycle;
+        $display("tracker: cycle %0d, tracker timeout off", cycle);
       end
       drive();
       #4;
@@ -1763,6 +1996,11 @@ module tb;
       if (errors > 20) break;
     end
     for (int s = 0; s < SRC; s++) if (src_valid[s]) fail($sformatf("source %0d never granted", s));
+    // Fail timeout logs never sent, unless already failed as late
+    for (int i = 0; i < to_entry.size(); i++) begin
+      if (!to_late[i])
+        fail($sformatf("timeout of entry %0d allocated in cycle %0d never logged", to_entry[i], to_alloc[i]));
+    end
     for (int e = 0; e < N; e++) begin
       if (ph[e] != M_FREE)
         fail($sformatf("entry %0d still live after the drain (phase %0d wait %0d pass %0d)", e, ph[e], wt[e],
@@ -1774,7 +2012,8 @@ module tb;
       drive();
       #4;
       sample();
-      if (issue_valid || fwd_valid || nodata_valid || lb_snp_valid || snp_wbd_valid || wb_commit_valid)
+      if (issue_valid || fwd_valid || nodata_valid || lb_snp_valid || snp_wbd_valid || wb_commit_valid ||
+          tok_wait != '0 || mnt_done)
         fail("tracker output active after the drain");
     end
     if (n_admitted != n_completed)
@@ -1785,10 +2024,12 @@ module tb;
     $display("tracker: results relink %0d replay %0d token %0d set %0d rsp %0d wb %0d", n_res[RES_RELINK],
              n_res[RES_REPLAY], n_res[RES_WAIT_TOKEN], n_res[RES_WAIT_SET], n_res[RES_WAIT_RSP],
              n_res[RES_WAIT_WB]);
-    $display("tracker: stolen pulses %0d, relinks after stolen %0d, timeouts %0d, protocol errors %0d",
-             n_stolen_pulses, n_relink_stolen, n_timeouts, n_proto_err);
+    $display("tracker: stolen pulses %0d, relinks after stolen %0d, timeouts %0d (%0d bounds lifted by other errors), protocol errors %0d",
+             n_stolen_pulses, n_relink_stolen, n_timeouts, n_timeouts_waived, n_proto_err);
     $display("tracker: I/O grants beyond quota %0d, peak occupancy %0d, oldest entry %0d cycles, notes %0d",
              n_io_over_quota, max_occupancy, max_entry_age, notes);
+    $display("tracker: maintenance done pulses %0d, token wait high %0d and required %0d partition cycles",
+             n_mnt_done, n_tok_wait_cycles, n_tok_wait_held);
     for (int k = 0; k < 3; k++) begin
       string line;
       line = "";
