@@ -42,7 +42,7 @@ clean:
 
 # One-line RTL faults of the table, each on a copy, against its own test.
 # A unit joins this list in the landing where its own tests first pass.
-MUTANT_UNITS := common data_array mem_if ingress egress ctrl io_port maint
+MUTANT_UNITS := common data_array mem_if ingress egress ctrl io_port maint bank
 
 mutants:
 	python3 dv/mutants/mutate.py run --sim "$(SIM)" --lint "$(SIM) --lint-only --top tb" \
