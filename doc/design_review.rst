@@ -261,6 +261,108 @@ Second review
      - Bank case ``tag_errors`` (a dirty owned way is retired and misses in
        its set get error grants), passing.
 
+Review of the rebuilt tracker
+=============================
+
+The tracker was rebuilt as one module per entry, driven by per-entry event
+vectors, with the relations between entries of one line kept as state. Its
+structure (the transaction tracker section of *Gromwell-L2 architecture*) was
+reviewed before the RTL by a reviewer who read only the requirements, the
+specification and that section, and who worked link and free in one cycle, a
+steal during a release, a hand-off while a victim registers and a set wait
+registered as the set's last way frees, among other cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A miss ends its eviction of V in the cycle a new request for V passes
+       the CAM. The request links behind the releasing holder, whose release
+       read the empty successor field, so the request is never run and V
+       hangs.
+     - High
+     - The CAM leaves out victim holders releasing in that cycle, so the
+       request becomes the head of V.
+     - Assertions ``a_vic_link_free`` and ``a_vic_succ_line`` in every
+       simulation. ``tracker``, ``bank`` and the pipeline model in ``make
+       model``, passing.
+   * - 2
+     - A committed head frees and hands its successor to the victim holder
+       named in its ``hand`` field, while that holder's eviction ends in the
+       same cycle. The successor is written into a field nobody reads.
+     - High
+     - A hand-off to a holder releasing in the same cycle makes the successor
+       ready instead.
+     - Assertion ``a_hand_held``, and the cover of a hand-off in ``make
+       formal``, passing.
+   * - 3
+     - A clean victim is released in the cycle after it registers. The steal
+       or ``hand`` step acts on the registration one cycle later and parks a
+       head behind an entry that no longer holds the line.
+     - High
+     - The step is skipped when the holder is releasing or has released.
+     - As for finding 2. Pipeline model in ``make model``, passing.
+   * - 4
+     - A waiter woken by a freed response slot, writeback slot or token holds
+       no reservation, and hits already in the pipeline can take the resource
+       first, so an entry's life has no stated bound.
+     - Medium
+     - None yet. The reservation belongs in the commit stage of the lookup
+       pipeline. The architecture states the limitation.
+     - Not built: a stress test with a full response buffer that checks the
+       age of every entry.
+   * - 5
+     - The timeout reporting bound was not stated. With a short timeout the
+       reports of freeing entries starved the sweep, and a flood of protocol
+       errors stops timeout reports.
+     - Medium
+     - The specification states the bound (64 cycles, unless the bank
+       reports other errors). Each entry counts its age, and an entry that
+       owes a report is freed only after the report. The protocol-error case
+       is left to the rule's exception.
+     - ``tracker`` (three timeout settings under traffic, every report
+       checked against the bound), passing. The protocol-error flood is not
+       tested.
+   * - 6
+     - The sweep has a report pending for an entry while the entry frees,
+       and the entry is reported twice.
+     - Low
+     - One reporter with a masked report register.
+     - ``tracker`` (a second report of one allocation fails), passing.
+   * - 7
+     - A double-bit tag error hits a way that a live entry has claimed (a
+       victim being evicted, or a fill before its CompAck). The retire rule
+       leaves the outcome undefined.
+     - Medium
+     - None yet. It is a rule of the lookup pipeline and the specification.
+     - Not built.
+   * - 8
+     - A miss that holds a token and then waits on its set or a writeback
+       slot spends a second token when it runs again.
+     - Low
+     - None yet. The token should be spent only at commit, in the lookup
+       pipeline.
+     - Not built.
+   * - 9
+     - The hit latency plan counts 13 cycles while the test measures 14.
+     - Low
+     - The 14th cycle was traced to the egress waiting for the second beat,
+       and the pipeline's cycle table now shows it.
+     - ``top_latency``, passing, at 14 cycles.
+   * - 10
+     - A head past its first pass is neither stolen nor handed, so a hit
+       waiting after its second pass replays until the recall ends.
+     - Low
+     - The text now says that every uncommitted head is stolen, as the RTL
+       already did.
+     - Pipeline model in ``make model``, passing.
+
 Protocol models
 ===============
 
