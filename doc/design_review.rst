@@ -116,7 +116,7 @@ First review
        re-checked on every way release in the set.
      - Bank cases ``chains`` (requests to the request line and the victim
        line of one miss, a request in the cycle its blocker frees) and
-       ``set_full``, passing. ``top_dr6_busy_set``, passing. ``tracker``, failing.
+       ``set_full``, passing. ``top_dr6_busy_set``, passing. ``tracker``, passing.
        Not built: the formal proof that every entry is freed within a bound.
    * - 7
      - With one in-order bank input and a data pair reserved at issue, a read
@@ -385,7 +385,7 @@ written from them runs as a top-level test.
      - High
      - The undecided request is taken over as the successor of the miss's
        victim line.
-     - ``make model``, passing. ``tracker``, failing. ``top_model_victim_undecided``, passing.
+     - ``make model``, passing. ``tracker``, passing. ``top_model_victim_undecided``, passing.
    * - 2
      - A PutM entry waiting for an rsp down credit kept its line busy without
        holding a way, so a miss could choose the line as its victim.
