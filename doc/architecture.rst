@@ -582,25 +582,24 @@ merges.
 Open points
 -----------
 
-Two tests fail on the bank today:
-
-* The tracker's own testbench reports a claimed way missing from the busy-way
-  mask around an unlist pass, and the I/O source passed over twice in
-  admission (``tracker``). Its check that every entry older than a newly set
-  timeout is reported within three cycles is stricter than the rule of one
-  report per entry, and accounts for most of its errors.
-* The top-level test of a recall meeting a pending Upgrade never reaches that
-  corner, so it fails on its cover check (``top_recall_upgrade``). Its data
-  checks pass.
-
 A PutM entry is freed after its array write rather than at its decision, as
 the model decided. It still never waits for an rsp down credit, which is what
 the decision is for, but it holds its way for the few cycles of the write.
-The directed cases written from the model counterexamples
-(``model_victim_undecided``, ``model_putm_wback_credit``,
-``model_claimed_way_chain``, ``model_two_misses_adjacent`` and
-``model_two_misses_two_apart``) are descriptions in ``dv/tests/cases`` and
-are not yet run by any testbench.
+The directed cases written from the model counterexamples run as the
+``top_model_*`` tests.
+
+A set and way entry carries a placeholder line address (its set, with the bank
+bits of another bank so that no line of its own bank matches it) rather than
+the line its way holds. Its snoops therefore cannot name the line, and a set
+and way Clean of a line that an L1 holds in E or M recalls and flushes it
+instead of snooping the owner and keeping the line. The fix is to return the
+way's line with the pass result and let the entry snoop with it.
+
+A waiter woken by a freed resource holds no reservation, a double-bit tag
+error on a way claimed by a live entry has no defined outcome, and a miss that
+took a token and then waits on its set or a writeback slot spends a second
+token when it runs again. All three belong to the commit stage of the lookup
+pipeline.
 
 
 Memory interface

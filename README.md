@@ -3,18 +3,19 @@
 Gromwell-L2 is a 2 MiB, 16-way, four-bank inclusive L2 cache shared by eight
 cores, written in SystemVerilog. It keeps a MESI directory in its tags, holds
 up to 32 transactions per bank, isolates eight partitions by ways, tracker
-entries and memory bandwidth, and reaches memory through two AXI4 masters.
+entries and memory bandwidth, reaches memory through two AXI4 masters, and
+cleans, invalidates and flushes lines on command alongside traffic.
 The top module is `gw_l2`.
 
 ```
  8 cores (req, wb, rsp up | fwd, rsp down)      I/O AXI4 slave     APB
-        |                                        (not built)        |
+        |                                     (not connected)       |
    core ingress / egress                                          control
         |  (credit buffers, response buffers)                  (registers,
         v                                                       counters,
    +---------+  +---------+  +---------+  +---------+           error logs, irq)
    | bank 0  |  | bank 1  |  | bank 2  |  | bank 3  |  <-- maintenance engine
-   +---------+  +---------+  +---------+  +---------+      (not built)
+   +---------+  +---------+  +---------+  +---------+
         |            |            |            |
         +------ memory interface (refill queues, writeback buffers,
                  |               bandwidth regulator)    |
@@ -35,13 +36,17 @@ The top module is `gw_l2`.
 - Two AXI4 masters with a 16-line writeback buffer per bank, same-line
   ordering of refills and writebacks, and a token-bucket bandwidth regulator
   per partition that lends idle budget.
+- A maintenance engine for Clean, Invalidate and Flush over an address range,
+  a set and way range or the whole cache, one line operation per programmed
+  interval in several banks at once, completing only after the memory writes
+  it depends on are answered.
 - APB registers for the partition map, way masks, slot quotas, bandwidth
   budgets and tracker timeout, with occupancy and miss counters, error logs
   and an interrupt.
 
-The I/O-coherent AXI4 slave and the maintenance engine are specified but not
-built yet. Until they are, the I/O slave holds its ready signals low and a
-maintenance command completes at once with no effect.
+The I/O-coherent AXI4 slave (`gw_io_port`) is built and passes its own unit
+test, but the banks do not serve its line operations yet, so `gw_l2` does not
+instantiate it. Until it does, the I/O slave holds its ready signals low.
 
 ## Layout
 
@@ -101,39 +106,46 @@ repeated.
 Each test named here fails today and stays in the suite. The test runner
 reports it as a known issue without failing the run.
 
-- `tracker`: the tracker's own testbench reports a claimed way missing from the
-  busy-way mask around an unlist pass, and the I/O source passed over twice in
-  admission. Most of its remaining errors come from its check that every entry
-  older than a newly set timeout is reported within three cycles, which is
-  stricter than the specification, and the testbench has not been changed yet.
-
 - `top_mnt_directed`: a set and way or whole-cache Clean invalidates lines
   that an L1 held in E or M instead of snooping the owner and keeping the
   line, so their reloads read memory (the interface specification's "Not yet
-  built" section describes the deviation).
+  built" section describes the deviation). A set and way entry does not carry
+  the line its way holds, so its snoop cannot name the line.
 
 Other known issues:
 
-- The I/O-coherent AXI4 slave (`gw_io_port`) and the maintenance engine
-  (`gw_maint`) are not built. The I/O slave accepts nothing, and a maintenance
-  command completes at once without effect.
-- The full design misses 480 MHz by 1826 ps in synthesis (the best of two
-  attempts was 1823 ps), and one bank missed it by 621 ps after layout. The
-  worst path runs from the tracker's entry state through the chain logic into
-  its victim successor fields.
-- The proof of the tracker's one-entry-per-line rule is not written. Only the
-  age arbiter's proofs run under `make formal`.
-- `make coverage` runs but is not part of CI yet, and branch coverage is below
-  its 90% limit (85.9% over the unit tests alone, before the top-level tests
-  were added).
-- `make gls` fails because the gate-level test list `dv/tb/gls.f` does not
-  exist yet.
-- The banks report no tokens waiting to the bandwidth regulator, so every empty
-  token stock counts as waiting for spare tokens.
-- The bank's share of the mutation table (rows 17 to 31) is drawn but stays out
-  of `make mutants` until the tracker's own test passes. Its last run killed 11
-  rows and left 4 survivors without a test that catches them: rows 21 and 23
-  (shared-pool accounting of the I/O source and of a freed entry, which no test
-  exercises with a slot quota below 16), row 22 (the chain flag of a freed
-  entry) and row 27 (the retired-way check of set and way maintenance, which
-  cannot be reached until the maintenance engine lands).
+- The banks do not serve I/O line operations, so the I/O port is not
+  connected and the I/O slave accepts nothing. The I/O parts of the review
+  cases (partial writes against L1 owners, the merge with double-bit errors,
+  I/O under a saturated bank) and the top-level I/O tests are not written.
+- The full design misses 480 MHz in synthesis: SYNTH_RESULT. The
+  per-unit table is printed by `make synth`. One bank after layout
+  (`make pnr`) missed slow-corner setup by 621 ps on an earlier version of
+  the design and has not been rerun.
+- The tracker's one-owner-per-line proof is bounded (depth 14 at four
+  entries). An unbounded attempt (property-directed reachability at three
+  entries) was still undecided after about 40 minutes and is not part of
+  `make formal`. The proof that every entry is freed within a bound is not
+  written.
+- Three findings of the tracker review are open: a woken waiter holds no
+  reservation, so an entry's life has no stated bound; a double-bit tag error
+  on a way claimed by a live entry has no defined outcome; and a miss that
+  waits on its set or a writeback slot after taking a token spends a second
+  token when it runs again.
+- COVERAGE_RESULT
+- GLS_RESULT
+- Simulator memory grows with simulated time even without assertions (about
+  2.2 GB after 12,000 cycles of random traffic), so running the top-level
+  tests with many parallel jobs needs several GB per job.
+- The maintenance engine's completion waits for every writeback buffered when
+  its last line operation ended, not only those of the lines it covers, and
+  set and way operations on one set run one at a time in a bank. A set and
+  way operation that keeps finding its way claimed can wait indefinitely.
+- Under traffic, the scoreboard accepts either the latest value or memory's
+  copy for lines covered by a running Invalidate, so a wrongly discarded line
+  inside the range is caught only by the directed test.
+- The I/O port's unit test drives INCR bursts that cross a 4 KiB boundary,
+  which the specification leaves undefined, and a line whose write strobes
+  are all zero is issued as a partial write.
+- A write to TRK_TIMEOUT holds tracker frees for two cycles, and a new slot
+  quota or partition map reaches admission one cycle later than before.
