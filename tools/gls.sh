@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
 # Gate-level test of the synthesized netlist
-# Usage: tools/gls.sh TOP NETLIST TB_FILELIST SEED OUTDIR
+# Usage: tools/gls.sh TOP NETLIST TB_FILELIST TEST SEED OUTDIR
 set -uo pipefail
 
 top="$1"
 netlist="$2"
 tb_list="$3"
-seed="$4"
-out="$5"
+test="$4"
+seed="$5"
+out="$6"
 poppy="${POPPY:-poppy}"
 
 fail() {
@@ -15,7 +16,7 @@ fail() {
   exit 1
 }
 
-echo "gls: $top netlist with $tb_list, seed $seed"
+echo "gls: $top netlist with $tb_list, test $test, seed $seed"
 [ -f "$tb_list" ] || fail "the gate-level testbench list $tb_list is not written yet"
 command -v "$poppy" >/dev/null || fail "$poppy is not installed"
 # shellcheck source=tools/asap7.sh
@@ -38,9 +39,10 @@ mkdir -p "$out"
   echo "-f $tb_list"
 } >"$out/gls.f"
 
+echo "gls: netlist $netlist, $(wc -c <"$netlist") bytes, log $out/gls.log"
 start=$SECONDS
 "$poppy" sim -f "$out/gls.f" --top tb --seed "$seed" --threads "${TOOL_THREADS:-2}" \
-  -nospecify +gls >"$out/gls.log" 2>&1
+  -nospecify +gls "+TEST=$test" >"$out/gls.log" 2>&1
 status=$?
 tail -n 20 "$out/gls.log"
 echo "gls: ran for $((SECONDS - start)) s"

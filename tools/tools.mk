@@ -24,6 +24,7 @@ PNR_PARAMS ?= SETS=64
 # Gate-level test: a testbench file list without the RTL, run on the
 # synthesized netlist
 GLS_TB ?= dv/tb/gls.f
+GLS_TEST ?= smoke
 GLS_SEED ?= 1
 
 .PHONY: elab synth pnr gls
@@ -43,4 +44,4 @@ pnr:
 
 # Synthesized netlist from unknown values in the simulator
 gls:
-	tools/gls.sh $(SYNTH_TOP) $(BUILD)/synth/netlist.v $(GLS_TB) $(GLS_SEED) $(BUILD)/gls
+	tools/gls.sh $(SYNTH_TOP) $(BUILD)/synth/netlist.v $(GLS_TB) $(GLS_TEST) $(GLS_SEED) $(BUILD)/gls
