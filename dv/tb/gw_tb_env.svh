@@ -139,6 +139,11 @@ class gw_tb_env;
     cfg.read_plusargs();
     $display("tb: test %s starting", cfg.test);
     cfg.show();
+`ifdef GW_GLS
+    // Refuse the cases that read or change the RAM models' contents
+    if (cfg.test == "data_error" || cfg.test == "ctrl_errors")
+      $fatal(1, "TEST FAILED: test %s reaches into the RAM models and is not available at gate level", cfg.test);
+`endif
     model = new(cfg);
     for (int c = 0; c < NUM_CORES; c++) l1[c] = new(cfg, model, c);
     for (int p = 0; p < NUM_MEM_PORTS; p++) mem[p] = new(cfg, model, p);

@@ -72,6 +72,12 @@ module tb;
   logic [NUM_MEM_PORTS-1:0][               1:0] mem_rresp;
   logic [NUM_MEM_PORTS-1:0]                     mem_rlast;
 
+  logic io_awready;
+  logic io_wready;
+  logic io_bvalid;
+  logic io_arready;
+  logic io_rvalid;
+
   // Core ports
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     assign req_valid[c]            = core_if[c].req_valid;
@@ -133,9 +139,14 @@ module tb;
     apb_vif = apb_if;
   end
 
+  // The gate-level netlist is built at SETS 512 and has no parameter
+`ifdef GW_GLS
+  gw_l2 u_dut (
+`else
   gw_l2 #(
     .SETS(SETS)
   ) u_dut (
+`endif
     .i_clk         (clk),
     .i_rst_n       (sys_if.rst_n),
     .i_req_valid   (req_valid),
@@ -187,7 +198,7 @@ module tb;
     .i_mem_rresp   (mem_rresp),
     .i_mem_rlast   (mem_rlast),
     .i_io_awvalid  (1'b0),
-    .o_io_awready  (),
+    .o_io_awready  (io_awready),
     .i_io_awid     ('0),
     .i_io_awaddr   ('0),
     .i_io_awlen    ('0),
@@ -197,16 +208,16 @@ module tb;
     .i_io_awcache  ('0),
     .i_io_awprot   ('0),
     .i_io_wvalid   (1'b0),
-    .o_io_wready   (),
+    .o_io_wready   (io_wready),
     .i_io_wdata    ('0),
     .i_io_wstrb    ('0),
     .i_io_wlast    (1'b0),
-    .o_io_bvalid   (),
+    .o_io_bvalid   (io_bvalid),
     .i_io_bready   (1'b1),
     .o_io_bid      (),
     .o_io_bresp    (),
     .i_io_arvalid  (1'b0),
-    .o_io_arready  (),
+    .o_io_arready  (io_arready),
     .i_io_arid     ('0),
     .i_io_araddr   ('0),
     .i_io_arlen    ('0),
@@ -215,7 +226,7 @@ module tb;
     .i_io_arlock   (1'b0),
     .i_io_arcache  ('0),
     .i_io_arprot   ('0),
-    .o_io_rvalid   (),
+    .o_io_rvalid   (io_rvalid),
     .i_io_rready   (1'b1),
     .o_io_rid      (),
     .o_io_rdata    (),
@@ -242,6 +253,10 @@ module tb;
     env = new(SETS);
     env.run();
   end
+
+  // Leave the RAM access out of the gate-level build because the netlist
+  // has no RTL hierarchy to reach into
+`ifndef GW_GLS
 
   // Error injection into every data macro
   bind fakeram7_256x256 gw_tb_data_probe u_tb_probe (.clk(clk));
@@ -299,6 +314,8 @@ module tb;
     end
   end
 
+`endif
+
   // AXI master handshakes: valid held with a stable payload until ready
   for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_axi_sva
     a_ar_stable :
@@ -314,5 +331,36 @@ module tb;
       mem_wvalid[p] && !mem_wready[p] |=> mem_wvalid[p] && $stable(mem_wdata[p]) && $stable(mem_wlast[p]))
     else $error("memory port %0d: W dropped or changed before WREADY", p);
   end
+
+  // Check every control output from the first edge after reset
+  // Compare the reset line by its exact value, because it is X until the
+  // testbench first drives it and a netlist starts from X.
+  a_core_known :
+  assert property (@(posedge clk) disable iff (sys_if.rst_n !== 1'b1)
+    !$isunknown({req_credit, wb_credit, rspup_credit, fwd_valid, rspdn_valid}))
+  else $error("core ports: unknown control output, credits req %b wb %b rspup %b, valid fwd %b rspdn %b",
+              $sampled(req_credit), $sampled(wb_credit), $sampled(rspup_credit), $sampled(fwd_valid),
+              $sampled(rspdn_valid));
+
+  a_mem_known :
+  assert property (@(posedge clk) disable iff (sys_if.rst_n !== 1'b1)
+    !$isunknown({mem_awvalid, mem_wvalid, mem_bready, mem_arvalid, mem_rready})
+    && !$isunknown(mem_wlast & mem_wvalid))
+  else $error("memory ports: unknown control output, awvalid %b wvalid %b wlast %b bready %b arvalid %b rready %b",
+              $sampled(mem_awvalid), $sampled(mem_wvalid), $sampled(mem_wlast), $sampled(mem_bready),
+              $sampled(mem_arvalid), $sampled(mem_rready));
+
+  a_io_known :
+  assert property (@(posedge clk) disable iff (sys_if.rst_n !== 1'b1)
+    !$isunknown({io_awready, io_wready, io_bvalid, io_arready, io_rvalid}))
+  else $error("I/O port: unknown control output, awready %b wready %b bvalid %b arready %b rvalid %b",
+              $sampled(io_awready), $sampled(io_wready), $sampled(io_bvalid), $sampled(io_arready),
+              $sampled(io_rvalid));
+
+  a_apb_known :
+  assert property (@(posedge clk) disable iff (sys_if.rst_n !== 1'b1)
+    !$isunknown({apb_if.pready, apb_if.irq}) && !$isunknown(apb_if.pslverr & apb_if.pready))
+  else $error("APB port: unknown control output, pready %b pslverr %b irq %b", $sampled(apb_if.pready),
+              $sampled(apb_if.pslverr), $sampled(apb_if.irq));
 
 endmodule

@@ -1,0 +1,5 @@
++incdir+dv/tb
++define+GW_TB_SETS=512
+dv/tb/gw_tb_ifs.sv
+dv/tb/gw_tb_pkg.sv
+dv/tb/tb.sv

@@ -67,9 +67,31 @@ unit and top-level test of `dv/tests.list` on its fixed seed),
 `elab` (synthesis lint for latches, loops, undriven and multiply driven nets)
 and `mutants` (the mutation table for the units whose tests pass). Other
 targets are `model` (protocol models, outside CI), `formal`, `coverage`,
-`synth` (the full design at 480 MHz) and `pnr` (one bank at 64 sets through
-layout and equivalence checking). The tools behind each step are listed in
+`synth` (the full design at 480 MHz), `pnr` (one bank at 64 sets through
+layout and equivalence checking) and `gls` (a top-level test on the
+synthesized netlist). The tools behind each step are listed in
 `tools/README.rst`.
+
+### Gate-level test
+
+`make gls` runs one top-level test on the synthesized netlist of the full
+design (`SETS=512`), with the simulation models of the standard cells and RAM
+macros and no cell delays. Every register starts from an unknown value. The
+target synthesizes the design first when `$(BUILD)/synth/netlist.v` is
+missing. `GLS_TEST` selects the test (`smoke` by default) and `GLS_SEED` its
+seed.
+
+The gate-level build reads the testbench list `dv/tb/gls.f` and defines
+`GW_GLS`. The netlist has no RTL hierarchy, so that build leaves out the
+testbench blocks that read or flip bits of the RAM models. The `data_error`
+and `ctrl_errors` tests need those blocks and stop with a failure there.
+
+In every build, the testbench asserts that the control outputs of `gw_l2`
+are known (neither X nor Z) on each clock edge from the first one after reset
+is released. These are the credits and valids of the core ports, the valids
+and readies of the memory masters and the I/O slave, `o_apb_pready` and
+`o_irq`, and also `o_mem_wlast` while its valid is high and `o_apb_pslverr`
+while `o_apb_pready` is high.
 
 ## Measured results
 
@@ -87,6 +109,7 @@ Each figure names the make target that measured it.
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +37, +164 and +9 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
+| Synthesized full design (`SETS=512`, 1,034,044 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (1,672 cycles, built and run in 14 s) | `make gls` |
 
 The memory model behind the measurements has a fixed 60-cycle read latency.
 The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
@@ -126,8 +149,11 @@ Other known issues:
 - `make coverage` runs but is not part of CI yet, and branch coverage is below
   its 90% limit (85.9% over the unit tests alone, before the top-level tests
   were added).
-- `make gls` fails because the gate-level test list `dv/tb/gls.f` does not
-  exist yet.
+- At gate level only `smoke` runs by default. Given each test by name in
+  `GLS_TEST`, the same run also passed `random_mix`, `reset_mid`, `mem_err`,
+  `evict_dirty`, `latency`, `split_l1` and `ctrl_traffic` on seed 1, each in
+  under 4 minutes. Cell delays are not simulated, and `data_error` and
+  `ctrl_errors` cannot run on the netlist.
 - The banks report no tokens waiting to the bandwidth regulator, so every empty
   token stock counts as waiting for spare tokens.
 - The bank's share of the mutation table (rows 17 to 31) is drawn but stays out
