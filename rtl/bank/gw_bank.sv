@@ -74,6 +74,8 @@ module gw_bank
     output logic                       o_rsp_wr_beat,
     output beat_t                      o_rsp_wr_data,
     output logic                       o_rsp_wr_err,
+    output logic                       o_rsp_next_valid,
+    output logic  [RSP_SLOT_WIDTH-1:0] o_rsp_next_slot,
 
     // Responses without data (GrantM, WbAck)
     output logic                           o_nodata_valid,
@@ -327,6 +329,8 @@ module gw_bank
       .o_rsp_wr_beat  (o_rsp_wr_beat),
       .o_rsp_wr_data  (o_rsp_wr_data),
       .o_rsp_wr_err   (o_rsp_wr_err),
+      .o_rsp_next_valid(o_rsp_next_valid),
+      .o_rsp_next_slot(o_rsp_next_slot),
       .o_wbd_valid    (array_wbd_valid),
       .o_wbd_slot     (array_wbd_slot),
       .o_wbd_beat     (array_wbd_beat),

@@ -39,6 +39,10 @@ module gw_data_array
     output beat_t                      o_rsp_wr_data,
     output logic                       o_rsp_wr_err,
 
+    // Beat 1 of this response slot is written in the next cycle
+    output logic                       o_rsp_next_valid,
+    output logic  [RSP_SLOT_WIDTH-1:0] o_rsp_next_slot,
+
     // Writeback buffer beats
     output logic                      o_wbd_valid,
     output logic  [WB_SLOT_WIDTH-1:0] o_wbd_slot,
@@ -162,7 +166,12 @@ module gw_data_array
   logic      [    CMD_PTR_BITS-1:0] cmd_rd_ptr_r;
   logic      [  CMD_COUNT_BITS-1:0] cmd_count_r;
   logic      [  CMD_COUNT_BITS-1:0] cmd_count_nxt;
+  logic      [  CMD_COUNT_BITS-1:0] cmd_count_kept;
+  logic      [  CMD_COUNT_BITS-1:0] cmd_count_taken;
   logic      [  CMD_FREE_WIDTH-1:0] cmd_free_r;
+  logic      [  CMD_FREE_WIDTH-1:0] cmd_free_nxt;
+  logic      [  CMD_FREE_WIDTH-1:0] cmd_free_kept;
+  logic      [  CMD_FREE_WIDTH-1:0] cmd_free_taken;
   logic                             issue_beat_r;
   logic      [    CMD_PTR_BITS-1:0] fetch_ptr_r;
   logic      [  CMD_COUNT_BITS-1:0] fetch_dist_r;
@@ -194,8 +203,11 @@ module gw_data_array
   logic                             scrub_write;
 
   // Store commands
+  // The tail entry is written in every cycle that the queue has room, with
+  // or without a command, so that the late command valid drives only the
+  // pointers and counts. An entry past the tail is never read.
   always_ff @(posedge i_clk) begin
-    if (i_cmd_valid) begin
+    if (cmd_free_r != '0) begin
       cmd_mem_r[cmd_wr_ptr_r] <= i_cmd;
     end
   end
@@ -223,13 +235,15 @@ module gw_data_array
   assign fetch_advance = fetch_pending && (fetch_from_lb ? lb_rd_en && fetch_beat_r : 1'b1);
 
   // Count queue entries
+  // Both counts are prepared with and without a new command, because the
+  // command comes late from the commit stage of the lookup pipeline.
   always_comb begin
-    cmd_count_nxt = cmd_count_r;
-    if (i_cmd_valid && !pop) begin
-      cmd_count_nxt = cmd_count_r + 1'b1;
-    end else if (!i_cmd_valid && pop) begin
-      cmd_count_nxt = cmd_count_r - 1'b1;
-    end
+    cmd_count_kept  = pop ? cmd_count_r - 1'b1 : cmd_count_r;
+    cmd_count_taken = pop ? cmd_count_r : cmd_count_r + 1'b1;
+    cmd_free_kept   = pop ? cmd_free_r + 1'b1 : cmd_free_r;
+    cmd_free_taken  = pop ? cmd_free_r : cmd_free_r - 1'b1;
+    cmd_count_nxt   = i_cmd_valid ? cmd_count_taken : cmd_count_kept;
+    cmd_free_nxt    = i_cmd_valid ? cmd_free_taken : cmd_free_kept;
   end
 
   // Update pointers
@@ -252,7 +266,7 @@ module gw_data_array
         cmd_rd_ptr_r <= next_ptr(cmd_rd_ptr_r);
       end
       cmd_count_r <= cmd_count_nxt;
-      cmd_free_r  <= CMD_FREE_WIDTH'(CMD_DEPTH - 32'(cmd_count_nxt));
+      cmd_free_r  <= cmd_free_nxt;
       if (issue) begin
         issue_beat_r <= !issue_beat_r;
       end
@@ -522,6 +536,11 @@ module gw_data_array
   assign o_rsp_wr_data = out_data_r;
   assign o_rsp_wr_err = out_double_r;
 
+  // Announce beat 1 from the correction stage, which always moves on to the
+  // output stage in the next cycle
+  assign o_rsp_next_valid = cor_valid_r && cor_ctl_r.to_rsp && cor_ctl_r.beat;
+  assign o_rsp_next_slot = cor_ctl_r.rsp_slot;
+
   assign o_wbd_valid = out_valid_r && out_ctl_r.to_wb;
   assign o_wbd_slot = out_ctl_r.wb_slot;
   assign o_wbd_beat = out_ctl_r.beat;
@@ -561,6 +580,10 @@ module gw_data_array
 
   a_free_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_cmd_free) + 32'(cmd_count_r) == CMD_DEPTH);
+
+  a_rsp_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rsp_next_valid |=> o_rsp_wr_valid && o_rsp_wr_beat && o_rsp_wr_slot == $past(o_rsp_next_slot));
 
   a_fetch_within_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_dist_r <= cmd_count_r);

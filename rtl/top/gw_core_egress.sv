@@ -26,6 +26,10 @@ module gw_core_egress
     input beat_t [NUM_BANKS-1:0]                     i_rsp_wr_data,
     input logic  [NUM_BANKS-1:0]                     i_rsp_wr_err,
 
+    // Beat 1 of this slot is written in the next cycle
+    input logic [NUM_BANKS-1:0]                     i_rsp_next_valid,
+    input logic [NUM_BANKS-1:0][RSP_SLOT_WIDTH-1:0] i_rsp_next_slot,
+
     // Responses without data
     input  logic       [NUM_BANKS-1:0]                    i_nodata_valid,
     input  logic       [NUM_BANKS-1:0][CORE_ID_WIDTH-1:0] i_nodata_core,
@@ -109,6 +113,8 @@ module gw_core_egress
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic       [RSP_BUF_LINES-1:0]                       busy_r;
     logic       [RSP_BUF_LINES-1:0]                       busy_nxt;
+    logic       [RSP_BUF_LINES-1:0]                       busy_kept;
+    logic       [RSP_BUF_LINES-1:0]                       busy_taken;
     logic       [RSP_BUF_LINES-1:0]                       has_beat0_r;
     logic       [RSP_BUF_LINES-1:0]                       has_beat1_r;
     logic       [RSP_BUF_LINES-1:0]                       err_r;
@@ -116,17 +122,24 @@ module gw_core_egress
     rspdn_hdr_t                                           slot_hdr_r    [RSP_BUF_LINES];
     logic       [    NUM_CORES-1:0][CORE_COUNT_WIDTH-1:0] held_r;
     logic       [    NUM_CORES-1:0][CORE_COUNT_WIDTH-1:0] held_nxt;
+    logic       [    NUM_CORES-1:0][CORE_COUNT_WIDTH-1:0] held_kept;
+    logic       [    NUM_CORES-1:0]                       room_kept;
+    logic       [    NUM_CORES-1:0]                       room_taken;
     logic       [    NUM_CORES-1:0]                       avail_r;
     logic       [    NUM_CORES-1:0]                       avail_nxt;
     slot_t                                                next_slot_r;
     slot_t                                                next_slot_nxt;
+    slot_t                                                next_slot_kept;
+    slot_t                                                next_slot_taken;
     logic                                                 read1_r;
     slot_t                                                read1_slot_r;
     logic                                                 read0;
     slot_t                                                read0_slot;
-    logic                                                 complete;
     logic                                                 cut_through;
-    core_id_t                                             wr_core;
+    logic                                                 cut_valid_r;
+    logic                                                 cut_valid_nxt;
+    slot_t                                                cut_slot_r;
+    core_id_t                                             cut_core_r;
     logic       [    NUM_CORES-1:0]                       done_empty;
     slot_t      [    NUM_CORES-1:0]                       done_head;
     logic       [    NUM_CORES-1:0]                       done_push;
@@ -135,13 +148,15 @@ module gw_core_egress
     logic       [    NUM_CORES-1:0]                       fwd_empty;
     logic       [    NUM_CORES-1:0]                       fwd_full;
 
-    // A slot is complete when its second beat is written. When that beat is
-    // beat 1, beat 0 is already in its array and the slot may start in the
-    // same cycle, so the first beat leaves one cycle after the write.
-    assign wr_core = slot_core_r[i_rsp_wr_slot[b]];
-    assign complete = i_rsp_wr_valid[b] &&
-        (i_rsp_wr_beat[b] ? has_beat0_r[i_rsp_wr_slot[b]] : has_beat1_r[i_rsp_wr_slot[b]]);
-    assign cut_through = complete && i_rsp_wr_beat[b];
+    // A slot is complete when beat 1 is written, always after beat 0. Beat 0
+    // is then already in its array and the slot may start in the same cycle,
+    // so the first beat leaves one cycle after the write. The data array
+    // announces beat 1 a cycle ahead, so the slot, its core and the start
+    // come from registers and not from the write itself.
+    assign cut_valid_nxt = i_rsp_next_valid[b] &&
+        (has_beat0_r[i_rsp_next_slot[b]] ||
+         (i_rsp_wr_valid[b] && !i_rsp_wr_beat[b] && i_rsp_wr_slot[b] == i_rsp_next_slot[b]));
+    assign cut_through = cut_valid_r;
 
     for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
       // Complete slots per core, in completion order
@@ -152,7 +167,7 @@ module gw_core_egress
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
           .i_push (done_push[c]),
-          .i_data (i_rsp_wr_slot[b]),
+          .i_data (cut_slot_r),
           .o_full (),
           .i_pop  (data_start[b][c] && !done_empty[c]),
           .o_data (done_head[c]),
@@ -160,16 +175,18 @@ module gw_core_egress
           .o_count()
       );
 
-      assign data_ready[b][c] = !done_empty[c] || (cut_through && wr_core == core_id_t'(c));
-      assign data_slot[b][c] = done_empty[c] ? i_rsp_wr_slot[b] : done_head[c];
-      assign done_push[c] = complete && wr_core == core_id_t'(c) &&
-          !(cut_through && done_empty[c] && data_start[b][c]);
+      assign data_ready[b][c] = !done_empty[c] || (cut_through && cut_core_r == core_id_t'(c));
+      assign data_slot[b][c] = done_empty[c] ? cut_slot_r : done_head[c];
+      assign done_push[c] = cut_through && cut_core_r == core_id_t'(c) &&
+          !(done_empty[c] && data_start[b][c]);
 
-      // Header with the error of either beat, including one written now
+      // Header with the error of either beat, including one written now. A
+      // slot taken from the queue is complete and never written, so the beat
+      // written now counts only for a cut-through slot.
       always_comb begin
         data_hdr[b][c] = slot_hdr_r[data_slot[b][c]];
         data_hdr[b][c].err = slot_hdr_r[data_slot[b][c]].err | err_r[data_slot[b][c]] |
-            (i_rsp_wr_valid[b] && i_rsp_wr_err[b] && i_rsp_wr_slot[b] == data_slot[b][c]);
+            (i_rsp_wr_valid[b] && i_rsp_wr_err[b] && done_empty[c]);
       end
 
       // Responses without data
@@ -252,26 +269,52 @@ module gw_core_egress
         .o_rd_data(beat1_read[b])
     );
 
-    // Take slots on reservation and free them as beat 1 is read
+    // Free slots as beat 1 is read
     always_comb begin
-      busy_nxt = busy_r;
-      held_nxt = held_r;
-      if (i_rsp_slot_alloc[b]) begin
-        busy_nxt[next_slot_r] = 1'b1;
-        held_nxt[i_rsp_slot_core[b]] = held_nxt[i_rsp_slot_core[b]] + 1'b1;
-      end
+      busy_kept = busy_r;
+      held_kept = held_r;
       if (read1_r) begin
-        busy_nxt[read1_slot_r] = 1'b0;
-        held_nxt[slot_core_r[read1_slot_r]] = held_nxt[slot_core_r[read1_slot_r]] - 1'b1;
+        busy_kept[read1_slot_r] = 1'b0;
+        held_kept[slot_core_r[read1_slot_r]] = held_r[slot_core_r[read1_slot_r]] - 1'b1;
       end
-      next_slot_nxt = '0;
+      busy_taken = busy_kept;
+      busy_taken[next_slot_r] = 1'b1;
+    end
+
+    // Prepare the next offer both with and without a reservation now. The
+    // reservation comes late from the commit stage of the lookup pipeline, so
+    // it only selects between the two.
+    always_comb begin
+      next_slot_kept  = '0;
+      next_slot_taken = '0;
       for (int s = RSP_BUF_LINES - 1; s >= 0; s--) begin
-        if (!busy_nxt[s]) begin
-          next_slot_nxt = slot_t'(s);
+        if (!busy_kept[s]) begin
+          next_slot_kept = slot_t'(s);
+        end
+        if (!busy_taken[s]) begin
+          next_slot_taken = slot_t'(s);
         end
       end
       for (int c = 0; c < NUM_CORES; c++) begin
-        avail_nxt[c] = !(&busy_nxt) && held_nxt[c] < CORE_COUNT_WIDTH'(RSP_LINES_PER_CORE);
+        room_kept[c]  = held_kept[c] < CORE_COUNT_WIDTH'(RSP_LINES_PER_CORE);
+        room_taken[c] = held_kept[c] < CORE_COUNT_WIDTH'(RSP_LINES_PER_CORE - 1);
+      end
+    end
+
+    // Take the offered slot on reservation
+    always_comb begin
+      busy_nxt = i_rsp_slot_alloc[b] ? busy_taken : busy_kept;
+      held_nxt = held_kept;
+      next_slot_nxt = i_rsp_slot_alloc[b] ? next_slot_taken : next_slot_kept;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (i_rsp_slot_alloc[b] && i_rsp_slot_core[b] == core_id_t'(c)) begin
+          held_nxt[c] = held_kept[c] + 1'b1;
+          avail_nxt[c] = !(&busy_taken) && room_taken[c];
+        end else if (i_rsp_slot_alloc[b]) begin
+          avail_nxt[c] = !(&busy_taken) && room_kept[c];
+        end else begin
+          avail_nxt[c] = !(&busy_kept) && room_kept[c];
+        end
       end
     end
 
@@ -283,6 +326,7 @@ module gw_core_egress
         next_slot_r  <= '0;
         read1_r      <= 1'b0;
         read1_slot_r <= '0;
+        cut_valid_r  <= 1'b0;
         has_beat0_r  <= '0;
         has_beat1_r  <= '0;
         err_r        <= '0;
@@ -293,7 +337,8 @@ module gw_core_egress
         next_slot_r  <= next_slot_nxt;
         read1_r      <= read0;
         read1_slot_r <= read0_slot;
-        if (i_rsp_slot_alloc[b]) begin
+        cut_valid_r  <= cut_valid_nxt;
+        if (!busy_r[next_slot_r]) begin
           has_beat0_r[next_slot_r] <= 1'b0;
           has_beat1_r[next_slot_r] <= 1'b0;
           err_r[next_slot_r]       <= 1'b0;
@@ -311,10 +356,16 @@ module gw_core_egress
       end
     end
 
+    // Write the offered slot while it is free, reserved or not, so that the
+    // late reservation drives only the counts and the next offer
     always_ff @(posedge i_clk) begin
-      if (i_rsp_slot_alloc[b]) begin
+      if (!busy_r[next_slot_r]) begin
         slot_core_r[next_slot_r] <= i_rsp_slot_core[b];
         slot_hdr_r[next_slot_r]  <= i_rsp_slot_hdr[b];
+      end
+      if (i_rsp_next_valid[b]) begin
+        cut_slot_r <= i_rsp_next_slot[b];
+        cut_core_r <= slot_core_r[i_rsp_next_slot[b]];
       end
     end
 
@@ -331,6 +382,16 @@ module gw_core_egress
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rsp_wr_valid[b] |-> busy_r[i_rsp_wr_slot[b]] &&
         !(i_rsp_wr_beat[b] ? has_beat1_r[i_rsp_wr_slot[b]] : has_beat0_r[i_rsp_wr_slot[b]]));
+
+    // Beat 1 arrives as announced and after beat 0
+    a_beat1_announced :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rsp_wr_valid[b] && i_rsp_wr_beat[b] |-> cut_valid_r && i_rsp_wr_slot[b] == cut_slot_r &&
+        has_beat0_r[cut_slot_r] && slot_core_r[cut_slot_r] == cut_core_r);
+
+    a_cut_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cut_valid_r |-> i_rsp_wr_valid[b] && i_rsp_wr_beat[b]);
 
     // A slot is read only once complete
     a_read_complete :

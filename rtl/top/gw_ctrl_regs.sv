@@ -535,6 +535,18 @@ module gw_ctrl_regs
   // ---------------------------------------------------------------------
   // Maintenance command and status
 
+  logic [DATA_WIDTH-1:0] mnt_count_inc;
+  logic [DATA_WIDTH-1:0] mnt_count_nxt;
+
+  // Count from the register alone, so that the APB write only selects
+  always_comb begin
+    mnt_count_inc = mnt_count_r + 1'b1;
+    mnt_count_nxt = i_mnt_issue ? mnt_count_inc : mnt_count_r;
+    if (wr_start) begin
+      mnt_count_nxt = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mnt_start_r <= 1'b0;
@@ -543,18 +555,13 @@ module gw_ctrl_regs
       mnt_count_r <= '0;
     end else begin
       mnt_start_r <= wr_start;
+      mnt_count_r <= mnt_count_nxt;
       if (wr_start) begin
         mnt_busy_r  <= 1'b1;
         mnt_done_r  <= 1'b0;
-        mnt_count_r <= '0;
-      end else begin
-        if (i_mnt_done) begin
-          mnt_busy_r <= 1'b0;
-          mnt_done_r <= 1'b1;
-        end
-        if (i_mnt_issue) begin
-          mnt_count_r <= mnt_count_r + 1'b1;
-        end
+      end else if (i_mnt_done) begin
+        mnt_busy_r <= 1'b0;
+        mnt_done_r <= 1'b1;
       end
     end
   end

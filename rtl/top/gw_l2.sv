@@ -172,6 +172,8 @@ module gw_l2
   logic       [         NUM_BANKS-1:0]                     rsp_wr_beat;
   beat_t      [         NUM_BANKS-1:0]                     rsp_wr_data;
   logic       [         NUM_BANKS-1:0]                     rsp_wr_err;
+  logic       [         NUM_BANKS-1:0]                     rsp_next_valid;
+  logic       [         NUM_BANKS-1:0][RSP_SLOT_WIDTH-1:0] rsp_next_slot;
 
   logic       [         NUM_BANKS-1:0]                     nodata_valid;
   logic       [         NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] nodata_core;
@@ -298,6 +300,8 @@ module gw_l2
         .o_rsp_wr_beat    (rsp_wr_beat[b]),
         .o_rsp_wr_data    (rsp_wr_data[b]),
         .o_rsp_wr_err     (rsp_wr_err[b]),
+        .o_rsp_next_valid (rsp_next_valid[b]),
+        .o_rsp_next_slot  (rsp_next_slot[b]),
         .o_nodata_valid   (nodata_valid[b]),
         .o_nodata_core    (nodata_core[b]),
         .o_nodata_hdr     (nodata_hdr[b]),
@@ -387,6 +391,8 @@ module gw_l2
       .i_rsp_wr_beat   (rsp_wr_beat),
       .i_rsp_wr_data   (rsp_wr_data),
       .i_rsp_wr_err    (rsp_wr_err),
+      .i_rsp_next_valid(rsp_next_valid),
+      .i_rsp_next_slot (rsp_next_slot),
       .i_nodata_valid  (nodata_valid),
       .i_nodata_core   (nodata_core),
       .i_nodata_hdr    (nodata_hdr),

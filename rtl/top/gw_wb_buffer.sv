@@ -79,7 +79,9 @@ module gw_wb_buffer
   slot_t                             successor_nxt     [SLOTS];
 
   slot_mask_t                        free_mask;
-  slot_mask_t                        free_mask_nxt;
+  slot_mask_t                        free_kept;
+  slot_mask_t                        free_taken;
+  slot_state_e                       state_kept        [SLOTS];
   slot_mask_t                        written_mask;
   slot_mask_t                        failed_mask;
   slot_mask_t                        tail_match;
@@ -91,6 +93,8 @@ module gw_wb_buffer
   slot_t                             next_id_r;
   logic                              next_avail;
   slot_t                             next_id;
+  slot_t                             next_id_kept;
+  slot_t                             next_id_taken;
   logic                              err_found;
   slot_t                             err_slot;
 
@@ -157,18 +161,14 @@ module gw_wb_buffer
   // Advance slot states
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      state_nxt[slot] = state_r[slot];
+      state_kept[slot] = state_r[slot];
       blocked_nxt[slot] = blocked_r[slot];
       has_successor_nxt[slot] = has_successor_r[slot];
       successor_nxt[slot] = successor_r[slot];
     end
 
-    if (i_slot_alloc) begin
-      state_nxt[next_id_r] = SLOT_FILLING;
-    end
-
     if (i_commit_valid) begin
-      state_nxt[i_commit_slot] = i_commit_drop ? SLOT_FREE : SLOT_QUEUED;
+      state_kept[i_commit_slot] = i_commit_drop ? SLOT_FREE : SLOT_QUEUED;
       blocked_nxt[i_commit_slot] = commit_write && tail_found;
       has_successor_nxt[i_commit_slot] = 1'b0;
       if (commit_write && tail_found) begin
@@ -178,19 +178,29 @@ module gw_wb_buffer
     end
 
     if (i_issue_take) begin
-      state_nxt[o_issue_slot] = SLOT_ISSUED;
+      state_kept[o_issue_slot] = SLOT_ISSUED;
     end
 
     // Release the next write of the same line on a response
     if (i_b_valid) begin
-      state_nxt[i_b_slot] = i_b_err ? SLOT_FAILED : SLOT_FREE;
+      state_kept[i_b_slot] = i_b_err ? SLOT_FAILED : SLOT_FREE;
       if (has_successor_r[i_b_slot]) begin
         blocked_nxt[successor_r[i_b_slot]] = 1'b0;
       end
     end
 
     if (i_err_taken) begin
-      state_nxt[err_slot] = SLOT_FREE;
+      state_kept[err_slot] = SLOT_FREE;
+    end
+  end
+
+  // Take the offered slot, which no other event of this cycle touches
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      state_nxt[slot] = state_kept[slot];
+    end
+    if (i_slot_alloc) begin
+      state_nxt[next_id_r] = SLOT_FILLING;
     end
   end
 
@@ -221,17 +231,26 @@ module gw_wb_buffer
   end
 
   // Offer the lowest free slot
+  // The offer is prepared both with and without an allocation now, because
+  // the allocation comes late from the commit stage of the lookup pipeline.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      free_mask_nxt[slot] = state_nxt[slot] == SLOT_FREE;
+      free_kept[slot] = state_kept[slot] == SLOT_FREE;
     end
-    next_avail = |free_mask_nxt;
-    next_id = '0;
+    free_taken = free_kept;
+    free_taken[next_id_r] = 1'b0;
+    next_id_kept  = '0;
+    next_id_taken = '0;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (free_mask_nxt[slot]) begin
-        next_id = slot_t'(slot);
+      if (free_kept[slot]) begin
+        next_id_kept = slot_t'(slot);
+      end
+      if (free_taken[slot]) begin
+        next_id_taken = slot_t'(slot);
       end
     end
+    next_avail = i_slot_alloc ? |free_taken : |free_kept;
+    next_id = i_slot_alloc ? next_id_taken : next_id_kept;
   end
 
   always_ff @(posedge i_clk) begin
@@ -302,6 +321,9 @@ module gw_wb_buffer
 
   a_alloc_is_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_alloc |-> state_r[o_slot_id] == SLOT_FREE);
+
+  a_alloc_untouched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_alloc |-> state_kept[next_id_r] == SLOT_FREE);
 
   a_data_into_filling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wbd_valid |-> state_r[i_wbd_slot] == SLOT_FILLING)

@@ -44,6 +44,13 @@ module tb;
   logic       [NUM_BANKS-1:0]                     rsp_wr_beat;
   beat_t      [NUM_BANKS-1:0]                     rsp_wr_data;
   logic       [NUM_BANKS-1:0]                     rsp_wr_err;
+  logic       [NUM_BANKS-1:0]                     plan_wr_valid;
+  logic       [NUM_BANKS-1:0][RSP_SLOT_WIDTH-1:0] plan_wr_slot;
+  logic       [NUM_BANKS-1:0]                     plan_wr_beat;
+  beat_t      [NUM_BANKS-1:0]                     plan_wr_data;
+  logic       [NUM_BANKS-1:0]                     plan_wr_err;
+  logic       [NUM_BANKS-1:0]                     rsp_next_valid;
+  logic       [NUM_BANKS-1:0][RSP_SLOT_WIDTH-1:0] rsp_next_slot;
   logic       [NUM_BANKS-1:0]                     nodata_valid;
   logic       [NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] nodata_core;
   rspdn_hdr_t [NUM_BANKS-1:0]                     nodata_hdr;
@@ -67,6 +74,8 @@ module tb;
   logic       [NUM_BANKS-1:0]                     dut_rsp_wr_beat;
   beat_t      [NUM_BANKS-1:0]                     dut_rsp_wr_data;
   logic       [NUM_BANKS-1:0]                     dut_rsp_wr_err;
+  logic       [NUM_BANKS-1:0]                     dut_rsp_next_valid;
+  logic       [NUM_BANKS-1:0][RSP_SLOT_WIDTH-1:0] dut_rsp_next_slot;
   logic       [NUM_BANKS-1:0]                     dut_nodata_valid;
   logic       [NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] dut_nodata_core;
   rspdn_hdr_t [NUM_BANKS-1:0]                     dut_nodata_hdr;
@@ -88,6 +97,8 @@ module tb;
   assign #INPUT_SKEW dut_rsp_wr_beat = rsp_wr_beat;
   assign #INPUT_SKEW dut_rsp_wr_data = rsp_wr_data;
   assign #INPUT_SKEW dut_rsp_wr_err = rsp_wr_err;
+  assign #INPUT_SKEW dut_rsp_next_valid = rsp_next_valid;
+  assign #INPUT_SKEW dut_rsp_next_slot = rsp_next_slot;
   assign #INPUT_SKEW dut_nodata_valid = nodata_valid;
   assign #INPUT_SKEW dut_nodata_core = nodata_core;
   assign #INPUT_SKEW dut_nodata_hdr = nodata_hdr;
@@ -111,6 +122,8 @@ module tb;
       .i_rsp_wr_beat   (dut_rsp_wr_beat),
       .i_rsp_wr_data   (dut_rsp_wr_data),
       .i_rsp_wr_err    (dut_rsp_wr_err),
+      .i_rsp_next_valid(dut_rsp_next_valid),
+      .i_rsp_next_slot (dut_rsp_next_slot),
       .i_nodata_valid  (dut_nodata_valid),
       .i_nodata_core   (dut_nodata_core),
       .i_nodata_hdr    (dut_nodata_hdr),
@@ -211,13 +224,29 @@ module tb;
     end
   end
 
+  // Announce beat 1 a cycle before it is written, as the data array does
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rsp_next_valid[b] = plan_wr_valid[b] && plan_wr_beat[b];
+      rsp_next_slot[b]  = plan_wr_slot[b];
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       alloc_want_r   <= '0;
+      plan_wr_valid  <= '0;
       rsp_wr_valid   <= '0;
       nodata_valid   <= '0;
       bank_fwd_valid <= '0;
     end else begin
+      // Write the beats planned in the previous cycle
+      rsp_wr_valid <= plan_wr_valid;
+      rsp_wr_slot  <= plan_wr_slot;
+      rsp_wr_beat  <= plan_wr_beat;
+      rsp_wr_data  <= plan_wr_data;
+      rsp_wr_err   <= plan_wr_err;
+
       for (int b = 0; b < NUM_BANKS; b++) begin
         // Slot taken this cycle
         if (rsp_slot_alloc[b]) begin
@@ -270,8 +299,8 @@ module tb;
           end
         end
 
-        // Write one beat per cycle: the first slot due
-        rsp_wr_valid[b] <= 1'b0;
+        // Plan one beat per cycle: the first slot due
+        plan_wr_valid[b] <= 1'b0;
         for (int s = 0; s < RSP_BUF_LINES; s++) begin
           int e;
           e = slot_entry[b][s];
@@ -281,16 +310,16 @@ module tb;
             bit err;
             beat = items[b][e].beats_written == 1;
             err  = ($urandom_range(29) == 0);
-            rsp_wr_valid[b] <= 1'b1;
-            rsp_wr_slot[b]  <= RSP_SLOT_WIDTH'(s);
-            rsp_wr_beat[b]  <= beat;
-            rsp_wr_data[b]  <= beat ? items[b][e].data1 : items[b][e].data0;
-            rsp_wr_err[b]   <= err;
+            plan_wr_valid[b] <= 1'b1;
+            plan_wr_slot[b]  <= RSP_SLOT_WIDTH'(s);
+            plan_wr_beat[b]  <= beat;
+            plan_wr_data[b]  <= beat ? items[b][e].data1 : items[b][e].data0;
+            plan_wr_err[b]   <= err;
             if (err) items[b][e].hdr.err = 1'b1;
             items[b][e].beats_written++;
             items[b][e].ready_cycle = cycle + 1 + (($urandom_range(99) < pct_gap) ? 2 : 0);
-            // The write is seen by the egress in the next cycle
-            if (beat) items[b][e].complete_cycle = cycle + 1;
+            // The write is seen by the egress two cycles later
+            if (beat) items[b][e].complete_cycle = cycle + 2;
             break;
           end
         end
