@@ -96,11 +96,18 @@ data array delivers them. Each bank's buffer is two flop arrays of 16 x 256,
 one for each beat, behind the ``gw_regfile`` wrapper. They are read without a
 register, and ``o_rspdn``, ``o_fwd`` and their valids are driven straight from
 flops. At most eight of a bank's slots may belong to one core, so a core that
-returns credits slowly cannot fill the buffer. Slots drain out of order by
-destination. For each core, one round-robin arbiter over the four banks feeds
-rsp down and another feeds fwd, and every message waits for a credit from the
-core. Snoops are queued per bank and per core, so one core's missing credits
-never hold another core's snoops.
+returns credits slowly cannot fill the buffer. Beat 0 of a slot is always
+written before beat 1. The data array announces beat 1 one cycle before it
+writes it (``o_rsp_next_valid`` and ``o_rsp_next_slot``), and the egress
+registers the slot and its core from that notice. A slot completed by beat 1
+therefore enters egress arbitration in the cycle of the write with no logic
+between the write and the arbiter. The reservation of a slot, which comes late
+from the commit stage, only selects between two offers that the egress
+prepares with and without it. Slots drain out of order by destination. For
+each core, one round-robin arbiter over the four banks feeds rsp down and
+another feeds fwd, and every message waits for a credit from the core. Snoops
+are queued per bank and per core, so one core's missing credits never hold
+another core's snoops.
 
 Credits into the L2 are returned only after every bank has finished its
 initialization sweep.
@@ -192,7 +199,7 @@ Cycle Work
 9     Macro outputs registered
 10    Macro output select
 11    Data SECDED correction
-12    Beat 0 written into the response buffer
+12    Beat 0 written into the response buffer, beat 1 announced to the egress
 13    Beat 1 written, the slot completes and wins egress arbitration
 14    First beat on the core's rsp down channel
 ===== ===========================================================================
@@ -319,16 +326,19 @@ six kinds of command.
 * Line buffer to writeback slot, for line buffer data that goes straight to
   memory.
 
-The read path registers the macro outputs, selects the macro and corrects
-each 64-bit word in separate stages. Each macro tile selects its own write
-data between the line buffer stage and a corrected beat, under its own copies
-of the rewrite select, so that no gate drives the data pins of every macro of
-the bank. A single-bit error is corrected and
-counted, and the data array then rewrites the corrected beat by itself, ahead
-of every later command. The rewrite is skipped when a newer write to the same
-row is already in flight, because that write replaces the row. The pipeline
-never issues a scrub. A double-bit error sends the beat with the error flag and
-leaves the row as it is.
+The read path registers the macro outputs, selects the macro and corrects each
+64-bit word in separate stages. Each macro tile selects its own write data
+between the line buffer stage and a corrected beat, under its own copies of
+the rewrite select, so that no gate drives the data pins of every macro of the
+bank. The command queue keeps its free count as a register and prepares both
+the next count with a new command and the next count without one, so a command
+from the commit stage only selects between them. The tail entry is written in
+every cycle that the queue has room, for the same reason. A single-bit error
+is corrected and counted, and the data array then rewrites the corrected beat
+by itself, ahead of every later command. The rewrite is skipped when a newer
+write to the same row is already in flight, because that write replaces the
+row. The pipeline never issues a scrub. A double-bit error sends the beat with
+the error flag and leaves the row as it is.
 
 When a partial I/O write is merged, a word that was read with a double-bit
 error and is not completely overwritten is to be written back with
@@ -359,6 +369,13 @@ The directed cases written from the model counterexamples
 ``model_two_misses_two_apart``) are descriptions in ``dv/tests/cases`` and
 are not yet run by any testbench.
 
+The commit decision of cycle 7 does not yet close timing at 480 MHz. The data
+array's command queue, the egress slot counters and the writeback buffer only
+select between values prepared from their registers, so most of what remains
+of these paths lies inside the lookup pipeline. It starts at the registers of
+the write stage, whose claim cycle 7 merges, and runs through the victim
+choice, the victim's state and the slot checks to the commit.
+
 
 Memory interface
 ================
@@ -372,7 +389,10 @@ tracker entry, so refills may return out of order. A refill read waits while a
 write of the same line sits in its bank's writeback buffer, and a write waits
 while an older write of the same line is outstanding. Refill beats go straight
 to the entry's line buffer slot, with a small beat buffer per bank, so RREADY
-is never held low for long. BREADY is always high.
+is never held low for long. BREADY is always high. The writeback buffer
+offers its lowest free slot from a register. It finds the next offer both
+with and without an allocation in the current cycle, and the allocation, which
+comes late from the commit stage, selects between the two.
 
 The bandwidth regulator keeps one token bucket per partition, counted in
 lines, which fills at the partition's rate up to its burst size. It hands

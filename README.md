@@ -82,7 +82,7 @@ Each figure names the make target that measured it.
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.17 times (16.4 against 14.0 cycles) | `make test` (`top_isolation`) |
 | Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.5% (three windows) | `make test` (`top_fairness`) |
-| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack -2023 ps by the layout estimate (-2551 ps with an ideal clock), missed on a path inside the tracker | `make synth` |
+| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack -2039 ps by the layout estimate (-2805 ps with an ideal clock), missed on a path inside the tracker | `make synth` |
 | One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -621 ps, missed | `make pnr` |
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +37, +164 and +9 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met | `make pnr` |
@@ -92,9 +92,13 @@ The memory model behind the measurements has a fixed 60-cycle read latency.
 The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
 cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
 unlimited and slot quotas at their reset value of 16. The timing and layout
-synthesis figure is from the design as committed. The layout figures are from
-one run on the design before the last round of fixes, and that run was not
-repeated.
+synthesis figure is from the design as committed. Because the full design
+misses the clock by far, `make synth` also builds each unit alone. With an
+ideal clock the lookup pipeline, the data array, the core egress and the
+memory interface then meet 480 MHz, while the tracker (-976 ps), the core
+ingress (-69 ps), the bandwidth regulator (-46 ps) and the control block
+(-14 ps) miss it. The layout figures are from one run on the design before the
+last round of fixes, and that run was not repeated.
 
 ## Known issues
 
