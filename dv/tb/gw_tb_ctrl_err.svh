@@ -333,6 +333,8 @@
     ram_read(RAM_TAG, bank);
     before_row = ram_dump[set];
     load_line(0, x);
+    // Let the fill's tag write land; the grant can reach the core first
+    wait_idle();
     ram_read(RAM_TAG, bank);
     changed.delete();
     for (int i = 0; i < 640; i++) if (ram_dump[set][i] !== before_row[i]) changed.push_back(i);
