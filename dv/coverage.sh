@@ -1,41 +1,114 @@
 #!/usr/bin/env bash
 # Line, branch and cover-point coverage in Verilator
-#
-# Builds every testbench of the test list once with coverage, runs each line
-# of the list on its own seed, merges the results and reports the RTL's line
-# and branch coverage against the limit.
 set -euo pipefail
 
 list="$1"
 out="$2"
-jobs="${3:-2}"
+runs="${3:-2}"
+threads="${TOOL_THREADS:-2}"
 mkdir -p "$out"
+start=$SECONDS
 
-echo "coverage: building testbenches"
-grep -v '^\s*\(#\|$\)' "$list" | awk '{print $2}' | sort -u | while read -r flist; do
-  name=$(dirname "$flist" | tr '/' '_')
-  verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
-    -j "$jobs" -f "$flist" --top-module tb -Mdir "$out/$name" >"$out/$name.build.log" 2>&1 ||
-    { echo "coverage: build of $flist failed, see $out/$name.build.log"; exit 1; }
-done
+# Run at most two at a time
+if [ "$runs" -gt 2 ]; then
+  runs=2
+fi
 
-echo "coverage: running tests"
+# Build one model per file list
+build_one() {
+  local flist="$1"
+  local name
+  name=$(echo "${flist%.f}" | tr '/' '_')
+  name=${name%_tb}
+  local begin=$SECONDS
+  if verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
+    -j "$threads" -f "$flist" --top-module tb -Mdir "$out/$name" >"$out/$name.build.log" 2>&1; then
+    echo "coverage: built $flist ($((SECONDS - begin)) s)"
+  else
+    echo "coverage: build of $flist failed, see $out/$name.build.log"
+    return 1
+  fi
+}
+
+# Run one line of the list into its own coverage file
+run_one() {
+  local test="$1" flist="$2" seed="$3"
+  shift 3
+  local name args=() arg begin=$SECONDS
+  name=$(echo "${flist%.f}" | tr '/' '_')
+  name=${name%_tb}
+
+  # Drop the random-start marker, since the model starts from zero state
+  for arg in "$@"; do
+    if [ "$arg" = @RANDOM_INIT ]; then
+      echo "coverage: $test runs from zero register state, not a random one"
+    else
+      args+=("$arg")
+    fi
+  done
+
+  # Let a failed assertion run on to the end, so the test still writes its
+  # coverage, and fail the test on any error in its log instead
+  rm -f "$out/$test.dat"
+  if (cd "$out" && timeout 1800 "./$name/Vtb" +verilator+seed+"$seed" +verilator+error+limit+1000000 \
+    +verilator+coverage+file+"$test.dat" "${args[@]}" >"$test.log" 2>&1) &&
+    ! grep -q "%Error" "$out/$test.log" &&
+    grep -v "^- " "$out/$test.log" | tail -n 5 | grep -q "TEST PASSED"; then
+    echo "PASS $test ($((SECONDS - begin)) s)"
+  else
+    echo "FAIL $test ($((SECONDS - begin)) s)"
+  fi
+}
+export -f build_one run_one
+export out threads
+
+# Build every testbench of the list
+echo "coverage: building testbenches, $runs at a time with $threads threads each"
+grep -v '^\s*\(#\|$\)' "$list" | awk '{print $2}' | sort -u |
+  xargs -P "$runs" -I{} bash -c 'build_one "$@"' _ {}
+
+# Run every line of the list
+total=$(grep -cv '^\s*\(#\|$\)' "$list")
+echo "coverage: running $total tests from $list, $runs at a time"
+grep -v '^\s*\(#\|$\)' "$list" |
+  xargs -P "$runs" -L 1 bash -c 'run_one "$@"' _ |
+  tee "$out/summary.txt"
+
+# Sort the results, known issues apart
 status=0
-while read -r test flist seed args; do
-  name=$(dirname "$flist" | tr '/' '_')
-  # shellcheck disable=SC2086
-  if (cd "$out" && timeout 1800 "./$name/Vtb" +verilator+seed+"$seed" \
-    +verilator+coverage+file+"$test.dat" $args >"$test.log" 2>&1) &&
-    tail -n 5 "$out/$test.log" | grep -q "TEST PASSED"; then
-    echo "coverage: $test ran"
+passed=0
+while read -r verdict test _; do
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
   elif grep -q "^- \`$test\`:" README.md; then
-    echo "coverage: $test failed, a known issue; its coverage still counts"
+    echo "coverage: $test failed, a known issue"
   else
     echo "coverage: $test failed, see $out/$test.log"
     status=1
   fi
-done < <(grep -v '^\s*\(#\|$\)' "$list")
+done < <(grep -E '^(PASS|FAIL) ' "$out/summary.txt")
+reported=$(grep -cE '^(PASS|FAIL) ' "$out/summary.txt" || true)
+if [ "$reported" -ne "$total" ]; then
+  echo "coverage: $total tests listed, $reported reported"
+  status=1
+fi
+echo "coverage: $passed of $total tests passed in $((SECONDS - start)) s"
 
-verilator_coverage --write-info "$out/all.info" "$out"/*.dat
-python3 dv/coverage_report.py "$out/all.info" dv/coverage_exclusions.txt
+# Merge and report
+dats=()
+while read -r test _; do
+  if [ -f "$out/$test.dat" ]; then
+    dats+=("$out/$test.dat")
+  elif grep -q "^- \`$test\`:" README.md; then
+    echo "coverage: $test, a known issue, wrote no coverage data and adds nothing"
+  else
+    echo "coverage: $test wrote no coverage data"
+    status=1
+  fi
+done < <(grep -v '^\s*\(#\|$\)' "$list")
+rm -f "$out/all.dat"
+verilator_coverage --write "$out/all.dat" "${dats[@]}"
+verilator_coverage --write-info "$out/all.info" "$out/all.dat"
+python3 dv/coverage_report.py "$out/all.dat" dv/coverage_exclusions.txt \
+  "$out/uncovered.txt" || status=1
 exit $status

@@ -1,72 +1,166 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from a merged lcov file.
-
-Counts the shipped RTL only. Each exclusion names a file and line and gives
-its reason. Prints a table per file and fails below the limit.
-"""
+"""Line, branch and cover-point coverage of the RTL from merged Verilator data."""
 
 import collections
+import pathlib
+import re
 import sys
 
 LIMIT = 90.0
 SCOPE = "rtl/"
 OUT_OF_SCOPE = ("rtl/common/macro_models/",)
+FIELD = re.compile(r"\x01([^\x02]+)\x02([^\x01]*)")
+RECORD = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def read_points(path):
+    points = []
+    with open(path, encoding="latin-1") as handle:
+        for raw in handle:
+            raw = raw.rstrip("\n")
+            if raw.startswith("#") or not raw:
+                continue
+            match = RECORD.match(raw)
+            if not match:
+                sys.exit(f"coverage: unparsed line in {path}: {raw[:80]!r}")
+            fields = dict(FIELD.findall(match.group(1)))
+            fields["count"] = int(match.group(2))
+            points.append(fields)
+    return points
+
+
+def span_lines(point):
+    """Source lines a point stands for, from its span field or its own line."""
+    span = point.get("S")
+    if not span:
+        return [int(point["l"])]
+    result = []
+    for part in span.split(","):
+        first, _, last = part.partition("-")
+        result.extend(range(int(first), int(last or first) + 1))
+    return result
 
 
 def read_exclusions(path):
-    excluded = {}
+    """Map of file to (first, last, reason) ranges, each with its reason."""
+    excluded = collections.defaultdict(list)
+    count = 0
     with open(path) as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            where, reason = line.split(None, 1)
-            excluded[where] = reason
-    return excluded
+            fields = line.split(None, 1)
+            where = fields[0]
+            if len(fields) < 2 or ":" not in where:
+                sys.exit(f"coverage: exclusion on line {number} lacks a place or a reason")
+            source, _, lines = where.rpartition(":")
+            first, _, last = lines.partition("-")
+            excluded[source].append((int(first), int(last or first), fields[1], where))
+            count += 1
+    return excluded, count
+
+
+def is_excluded(excluded, used, source, line):
+    for first, last, _, where in excluded.get(source, ()):
+        if first <= line <= last:
+            used.add(where)
+            return True
+    return False
+
+
+def ratio(covered, count):
+    percent = f"{100.0 * covered / count:5.1f}%" if count else "    -"
+    return f"{covered:5}/{count:<5} {percent}"
 
 
 def main():
-    info, exclusion_file = sys.argv[1], sys.argv[2]
-    excluded = read_exclusions(exclusion_file)
+    data, exclusion_file, gaps_file = sys.argv[1:4]
+    points = read_points(data)
+    excluded, exclusion_count = read_exclusions(exclusion_file)
+    used = set()
+
+    # Merge instances, so a point counts once per place in the source
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
-    source = None
-    with open(info) as handle:
-        for raw in handle:
-            raw = raw.strip()
-            if raw.startswith("SF:"):
-                source = raw[3:]
-            elif raw.startswith("DA:"):
-                number, hits = raw[3:].split(",")[:2]
-                lines[source][number] = max(lines[source].get(number, 0), int(hits))
-            elif raw.startswith("BRDA:"):
-                number, block, branch, hits = raw[5:].split(",")
-                key = (number, block, branch)
-                count = 0 if hits == "-" else int(hits)
-                branches[source][key] = max(branches[source].get(key, 0), count)
-    total = {"lines": [0, 0], "branches": [0, 0]}
-    print(f"{'file':48} {'lines':>14} {'branches':>14}")
-    for path in sorted(set(lines) | set(branches)):
-        if not path.startswith(SCOPE) or path.startswith(OUT_OF_SCOPE):
+    user = {}
+    for point in points:
+        source = point.get("f", "")
+        page = point.get("page", "")
+        if page.startswith("v_user"):
+            key = (point.get("h", ""), point.get("o", ""))
+            user[key] = max(user.get(key, 0), point["count"])
             continue
-        hit_lines = [n for n, h in lines[path].items() if f"{path}:{n}" not in excluded]
-        covered_lines = [n for n in hit_lines if lines[path][n] > 0]
-        hit_branches = [k for k in branches[path] if f"{path}:{k[0]}" not in excluded]
-        covered_branches = [k for k in hit_branches if branches[path][k] > 0]
-        total["lines"][0] += len(covered_lines)
-        total["lines"][1] += len(hit_lines)
-        total["branches"][0] += len(covered_branches)
-        total["branches"][1] += len(hit_branches)
-        print(f"{path:48} {len(covered_lines):6}/{len(hit_lines):<7} "
-              f"{len(covered_branches):6}/{len(hit_branches):<7}")
+        if not source.startswith(SCOPE) or source.startswith(OUT_OF_SCOPE):
+            continue
+        lines.setdefault(source, {})
+        branches.setdefault(source, {})
+        if page.startswith("v_branch"):
+            line = int(point["l"])
+            if is_excluded(excluded, used, source, line):
+                continue
+            key = (line, int(point.get("n", 0)), point.get("o", ""))
+            branches[source][key] = max(branches[source].get(key, 0), point["count"])
+        if page.startswith(("v_line", "v_branch")):
+            for line in span_lines(point):
+                if is_excluded(excluded, used, source, line):
+                    continue
+                lines[source][line] = max(lines[source].get(line, 0), point["count"])
+
+    # Print a table per file
+    total = {"lines": [0, 0], "branches": [0, 0]}
+    print(f"{'file':40} {'lines':>16} {'branches':>16}")
+    gaps = []
+    sources = {str(path) for path in pathlib.Path(SCOPE).rglob("*.sv")
+               if not str(path).startswith(OUT_OF_SCOPE)}
+    for source in sorted(sources | set(lines) | set(branches)):
+        line_hits = lines[source]
+        branch_hits = branches[source]
+        covered_lines = sum(1 for hits in line_hits.values() if hits)
+        covered_branches = sum(1 for hits in branch_hits.values() if hits)
+        total["lines"][0] += covered_lines
+        total["lines"][1] += len(line_hits)
+        total["branches"][0] += covered_branches
+        total["branches"][1] += len(branch_hits)
+        print(f"{source:40} {ratio(covered_lines, len(line_hits))} "
+              f"{ratio(covered_branches, len(branch_hits))}")
+        for line, column, kind in sorted(k for k, hits in branch_hits.items() if not hits):
+            gaps.append(f"{source}:{line} branch, column {column}, {kind}")
+        for line in sorted(k for k, hits in line_hits.items() if not hits):
+            gaps.append(f"{source}:{line} line")
+
+    # Write the uncovered lines and branches
+    with open(gaps_file, "w") as handle:
+        handle.write("\n".join(gaps) + ("\n" if gaps else ""))
+    print(f"coverage: uncovered lines and branches listed in {gaps_file}")
+
+    # Check the testbenches' cover points
     status = 0
+    hit_bins = sum(1 for hits in user.values() if hits)
+    for (where, name), hits in sorted(user.items()):
+        if not hits:
+            print(f"coverage: cover point not hit: {where} {name}")
+    if not user:
+        print("coverage: cover points, none found in the testbenches: FAIL")
+        status = 1
+    else:
+        verdict = "PASS" if hit_bins == len(user) else "FAIL"
+        print(f"coverage: cover points {hit_bins} of {len(user)} hit: {verdict}")
+        if verdict == "FAIL":
+            status = 1
+
+    # Compare with the limit
     for kind, (covered, count) in total.items():
         percent = 100.0 * covered / count if count else 0.0
         verdict = "PASS" if count and percent >= LIMIT else "FAIL"
         print(f"coverage: {kind} {percent:.1f}% ({covered} of {count}), limit {LIMIT}%: {verdict}")
         if verdict == "FAIL":
             status = 1
-    print(f"coverage: {len(excluded)} exclusions, each with its reason in the exclusion list")
+    stale = [where for ranges in excluded.values() for *_, where in ranges if where not in used]
+    for where in stale:
+        print(f"coverage: exclusion {where} matches no coverage point")
+        status = 1
+    print(f"coverage: {exclusion_count} exclusions, each with its reason in the exclusion list")
     return status
 
 
