@@ -159,7 +159,18 @@ Other known issues:
   on a way claimed by a live entry has no defined outcome; and a miss that
   waits on its set or a writeback slot after taking a token spends a second
   token when it runs again.
-- COVERAGE_RESULT
+- `make coverage` is not part of CI and exits with a failure, because the
+  testbenches define no cover points for the test plan yet and `maint`
+  fails in Verilator (after a reset in the middle of a command its assertions
+  on the count of open line operations fire, while the same test passes in
+  the simulator; the cause is not found). Line and branch coverage over the
+  test list, measured before the tracker was rebuilt, was 99.3% of lines and
+  99.1% of branches of the procedural code. Verilator counts no line for a
+  continuous assignment, so the SECDED and tag and data ECC blocks have no
+  coverage points, and `top_random_init` runs from zero state there.
+- Mutation row 27 (the retired-way check of a set and way Invalidate or
+  Flush) survives and is waived: the mutant only adds a rewrite of the zero
+  state of an invalid clean way. The equivalence is argued, not proved.
 - At gate level only `smoke` runs by default. Given each test by name in
   `GLS_TEST`, the same run also passed `random_mix`, `reset_mid`, `mem_err`,
   `evict_dirty`, `latency`, `split_l1` and `ctrl_traffic` on seed 1, each in
