@@ -55,7 +55,7 @@ class gw_tb_env;
         cfg.store_pct = 60;
       end
       "evict_mix", "evict_dirty", "evict_shared", "evict_hazard": begin
-        cfg.ops_per_core = cfg.test == "evict_hazard" ? 120 : cfg.test == "evict_dirty" ? 400 : 600;
+        cfg.ops_per_core = cfg.test == "evict_hazard" ? 120 : cfg.test == "evict_dirty" ? 800 : 600;
         cfg.l1_ways = 4;
         cfg.evict_permille = cfg.test == "evict_dirty" ? 30 : 10;
         cfg.store_pct = cfg.test == "evict_dirty" ? 70 : cfg.test == "evict_shared" ? 10 : 40;
