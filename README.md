@@ -105,11 +105,11 @@ Each figure names the make target that measured it.
 | Measurement | Target | Result | Make target (test) |
 |---|---|---|---|
 | Unloaded hit latency, request accepted to first data beat | at most 14 cycles | 14 cycles | `make test` (`top_latency`) |
-| Sustained hit bandwidth, eight cores, random hits, 20% rsp down backpressure | at least 85% of 128 bytes per cycle | 94.0% | `make test` (`top_bandwidth`) |
+| Sustained hit bandwidth, eight cores, random hits, 20% rsp down backpressure | at least 85% of 128 bytes per cycle | 94.9% | `make test` (`top_bandwidth`) |
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) |
-| Isolation, mean latency of the same core | at most 1.25 times standalone | 1.17 times (16.4 against 14.0 cycles) | `make test` (`top_isolation`) |
-| Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.5% (three windows) | `make test` (`top_fairness`) |
-| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack -2039 ps by the layout estimate (-2805 ps with an ideal clock), missed on a path inside the tracker | `make synth` |
+| Isolation, mean latency of the same core | at most 1.25 times standalone | 1.19 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) |
+| Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.9% (three windows) | `make test` (`top_fairness`) |
+| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack +68 ps by the layout estimate, met; -426 ps with an ideal clock and wide nets unbuffered, on a path from the tracker's issue register into the lookup pipeline | `make synth` |
 | One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -621 ps, missed | `make pnr` |
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +37, +164 and +9 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met | `make pnr` |
@@ -119,14 +119,15 @@ Each figure names the make target that measured it.
 The memory model behind the measurements has a fixed 60-cycle read latency.
 The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
 cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
-unlimited and slot quotas at their reset value of 16. The timing and layout
-synthesis figure is from the design as committed. Because the full design
-misses the clock by far, `make synth` also builds each unit alone. With an
-ideal clock the lookup pipeline, the data array, the core egress and the
-memory interface then meet 480 MHz, while the tracker (-976 ps), the core
-ingress (-69 ps), the bandwidth regulator (-46 ps) and the control block
-(-14 ps) miss it. The layout figures are from one run on the design before the
-last round of fixes, and that run was not repeated.
+unlimited and slot quotas at their reset value of 16. The synthesis figures
+are from the design as committed. The layout estimate, which places the
+netlist and buffers its wide nets, is the figure the 480 MHz check uses. With
+an ideal clock and unbuffered wide nets every unit still shows negative slack
+(tracker -413 ps, lookup pipeline -426 ps, data array -189 ps, ingress -369 ps,
+egress -243 ps, memory interface -203 ps, regulator -122 ps, control -95 ps,
+each the worst path ending or starting in the unit). The layout figures are
+from one run on an earlier version of the design, before the tracker was
+rebuilt, and that run was not repeated.
 
 ## Known issues
 
@@ -145,10 +146,13 @@ Other known issues:
   connected and the I/O slave accepts nothing. The I/O parts of the review
   cases (partial writes against L1 owners, the merge with double-bit errors,
   I/O under a saturated bank) and the top-level I/O tests are not written.
-- The full design misses 480 MHz in synthesis: SYNTH_RESULT. The
-  per-unit table is printed by `make synth`. One bank after layout
-  (`make pnr`) missed slow-corner setup by 621 ps on an earlier version of
-  the design and has not been rerun.
+- The full design meets 480 MHz in synthesis only by the layout estimate
+  (+68 ps). With an ideal clock and unbuffered wide nets it misses by 426 ps,
+  and the worst paths run from the tracker's issue register into the lookup
+  pipeline and from the pipeline's commit decision into the data array, the
+  egress and the writeback buffers. One bank after layout (`make pnr`)
+  missed slow-corner setup by 621 ps on an earlier version of the design and
+  has not been rerun.
 - The tracker's one-owner-per-line proof is bounded (depth 14 at four
   entries). An unbounded attempt (property-directed reachability at three
   entries) was still undecided after about 40 minutes and is not part of
