@@ -163,10 +163,10 @@ First review
      - The busy-way mask is registered a stage earlier, victim choice has its
        own stage after the hit decision, and the set row is written a stage
        later with the bypass extended to match.
-     - ``make synth`` of the full design misses 480 MHz by 1826 ps, on a
-       path through the tracker's chain logic rather than the pipeline
-       stages. ``make pnr`` of one bank missed slow-corner setup by 621 ps
-       on an earlier version of the design.
+     - ``make synth`` of the full design meets 480 MHz by the layout
+       estimate (+68 ps) and misses by 426 ps with an ideal clock and
+       unbuffered wide nets. ``make pnr`` of one bank missed slow-corner
+       setup by 621 ps on an earlier version of the design.
 
 Second review
 =============
