@@ -114,7 +114,7 @@ Each figure names the make target that measured it.
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +37, +164 and +9 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
-| Synthesized full design (`SETS=512`, 1,034,044 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (1,672 cycles, built and run in 14 s) | `make gls` |
+| Synthesized full design (`SETS=512`, 880,630 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (built and run in 11 s) | `make gls` |
 
 The memory model behind the measurements has a fixed 60-cycle read latency.
 The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
@@ -179,7 +179,8 @@ Other known issues:
   `GLS_TEST`, the same run also passed `random_mix`, `reset_mid`, `mem_err`,
   `evict_dirty`, `latency`, `split_l1` and `ctrl_traffic` on seed 1, each in
   under 4 minutes, on a netlist of the design before the tracker was rebuilt.
-  Cell delays are not simulated, and `data_error` and `ctrl_errors` cannot run
+  On the design as committed only `smoke` was run. Cell delays are not
+  simulated, and `data_error` and `ctrl_errors` cannot run
   on the netlist.
 - Simulator memory grows with simulated time even without assertions (about
   2.2 GB after 12,000 cycles of random traffic), so running the top-level
