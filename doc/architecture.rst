@@ -527,8 +527,10 @@ A miss checks for a memory token of its partition in cycle 7, before it
 chooses a victim. A miss without a token claims neither a victim nor a
 writeback slot and waits in its entry until its bank's stock for that
 partition refills, so a throttled partition never holds another partition's
-line. A miss with a token spends it and chooses its victim in the same cycle,
-among the ways of its partition's way mask that no entry holds. An invalid way
+line. A miss with a token chooses its victim among the ways of its
+partition's way mask that no entry holds, and spends the token only in the
+cycle it commits, so a miss that must still wait for a victim or a writeback
+slot keeps the token in the stock. An invalid way
 is taken first, and otherwise tree pseudo-LRU over the candidates picks one.
 
 The refill read goes to the memory interface at once, in parallel with the
@@ -605,11 +607,9 @@ and way Clean of a line that an L1 holds in E or M recalls and flushes it
 instead of snooping the owner and keeping the line. The fix is to return the
 way's line with the pass result and let the entry snoop with it.
 
-A waiter woken by a freed resource holds no reservation, a double-bit tag
-error on a way claimed by a live entry has no defined outcome, and a miss that
-took a token and then waits on its set or a writeback slot spends a second
-token when it runs again. All three belong to the commit stage of the lookup
-pipeline.
+A waiter woken by a freed resource holds no reservation, and a double-bit tag
+error on a way claimed by a live entry has no defined outcome. Both belong to
+the commit stage of the lookup pipeline.
 
 The commit decision of cycle 7 does not yet close timing at 480 MHz. The data
 array's command queue, the egress slot counters and the writeback buffer only

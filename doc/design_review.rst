@@ -346,9 +346,12 @@ registered as the set's last way frees, among other cases.
      - A miss that holds a token and then waits on its set or a writeback
        slot spends a second token when it runs again.
      - Low
-     - None yet. The token should be spent only at commit, in the lookup
-       pipeline.
-     - Not built.
+     - None needed in the RTL. The lookup pipeline already spends the token
+       only in the cycle the miss commits, so a miss that waits spends
+       nothing. The tracker section now says so.
+     - Assertion that a token is spent only when one is available, and the
+       rate checks of ``top_ctrl_traffic``, passing. No test counts tokens
+       against misses.
    * - 9
      - The hit latency plan counts 13 cycles while the test measures 14.
      - Low

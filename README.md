@@ -158,11 +158,9 @@ Other known issues:
   entries) was still undecided after about 40 minutes and is not part of
   `make formal`. The proof that every entry is freed within a bound is not
   written.
-- Three findings of the tracker review are open: a woken waiter holds no
-  reservation, so an entry's life has no stated bound; a double-bit tag error
-  on a way claimed by a live entry has no defined outcome; and a miss that
-  waits on its set or a writeback slot after taking a token spends a second
-  token when it runs again.
+- Two findings of the tracker review are open: a woken waiter holds no
+  reservation, so an entry's life has no stated bound, and a double-bit tag
+  error on a way claimed by a live entry has no defined outcome.
 - `make coverage` is not part of CI and exits with a failure, because the
   testbenches define no cover points for the test plan yet and `maint`
   fails in Verilator (after a reset in the middle of a command its assertions
