@@ -348,7 +348,7 @@ registered as the set's last way frees, among other cases.
      - Low
      - None needed in the RTL. The lookup pipeline already spends the token
        only in the cycle the miss commits, so a miss that waits spends
-       nothing. The tracker section now says so.
+       nothing. The lookup pipeline section now says so.
      - Assertion that a token is spent only when one is available, and the
        rate checks of ``top_ctrl_traffic``, passing. No test counts tokens
        against misses.
