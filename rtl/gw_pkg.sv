@@ -211,13 +211,20 @@ package gw_pkg;
   } way_state_t;
 
   // Data command from the decision stage to the data array
-  typedef enum logic [2:0] {
-    DC_READ_RSP = 3'd0,
-    DC_READ_WB = 3'd1,
-    DC_FILL = 3'd2,
-    DC_WRITE = 3'd3,
-    DC_LB_RSP = 3'd4,
-    DC_LB_WB = 3'd5
+  typedef enum logic [3:0] {
+    DC_READ_RSP = 4'd0,
+    DC_READ_WB = 4'd1,
+    DC_FILL = 4'd2,
+    DC_WRITE = 4'd3,
+    DC_LB_RSP = 4'd4,
+    DC_LB_WB = 4'd5,
+    DC_READ_IO = 4'd6,
+    DC_LB_IO = 4'd7,
+    DC_WRITE_IO = 4'd8,
+    DC_IO_WRITE = 4'd9,
+    DC_IO_WB = 4'd10,
+    DC_MERGE = 4'd11,
+    DC_MERGE_LB = 4'd12
   } data_cmd_e;
 
   typedef struct packed {
@@ -229,6 +236,7 @@ package gw_pkg;
     logic [RSP_SLOT_WIDTH-1:0] rsp_slot;
     logic [WB_SLOT_WIDTH-1:0] wb_slot;
     line_addr_t addr;
+    logic io_err;
   } data_cmd_t;
 
   // Error and event reports from a bank to the control block

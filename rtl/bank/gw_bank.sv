@@ -108,6 +108,21 @@ module gw_bank
     output logic                      o_wbd_beat,
     output beat_t                     o_wbd_data,
 
+    // I/O line operation data and completion
+    output logic       o_io_rd_valid,
+    output trk_id_t    o_io_rd_entry,
+    output logic       o_io_rd_beat,
+    output beat_t      o_io_rd_data,
+    output logic       o_io_rd_err,
+    output logic       o_io_wd_req_valid,
+    output trk_id_t    o_io_wd_req_entry,
+    output logic       o_io_wd_req_beat,
+    input  beat_t      i_io_wd_data,
+    input  beat_strb_t i_io_wd_strb,
+    output logic       o_io_done_valid,
+    output trk_id_t    o_io_done_entry,
+    output logic       o_io_done_err,
+
     // Writeback slot complete: write it to memory, or free it unwritten
     output logic                           o_wb_commit_valid,
     output logic       [WB_SLOT_WIDTH-1:0] o_wb_commit_slot,
@@ -335,6 +350,16 @@ module gw_bank
       .o_wbd_slot     (array_wbd_slot),
       .o_wbd_beat     (array_wbd_beat),
       .o_wbd_data     (array_wbd_data),
+      .o_io_rd_valid  (o_io_rd_valid),
+      .o_io_rd_entry  (o_io_rd_entry),
+      .o_io_rd_beat   (o_io_rd_beat),
+      .o_io_rd_data   (o_io_rd_data),
+      .o_io_rd_err    (o_io_rd_err),
+      .o_io_wd_req_valid(o_io_wd_req_valid),
+      .o_io_wd_req_entry(o_io_wd_req_entry),
+      .o_io_wd_req_beat(o_io_wd_req_beat),
+      .i_io_wd_data   (i_io_wd_data),
+      .i_io_wd_strb   (i_io_wd_strb),
       .o_done_valid   (done_valid),
       .o_done_entry   (done_entry),
       .o_done_kind    (done_kind),
@@ -342,6 +367,11 @@ module gw_bank
       .o_err_valid    (array_err_valid),
       .o_err          (array_err)
   );
+
+  // I/O completion not reported yet
+  assign o_io_done_valid = 1'b0;
+  assign o_io_done_entry = '0;
+  assign o_io_done_err   = 1'b0;
 
   // Share the writeback data port, the data array first
   assign o_wbd_valid = array_wbd_valid || snp_wbd_valid;

@@ -49,6 +49,20 @@ module gw_data_array
     output logic                      o_wbd_beat,
     output beat_t                     o_wbd_data,
 
+    // I/O read beats to the port, never refused
+    output logic    o_io_rd_valid,
+    output trk_id_t o_io_rd_entry,
+    output logic    o_io_rd_beat,
+    output beat_t   o_io_rd_data,
+    output logic    o_io_rd_err,
+
+    // I/O write data fetch, answered IO_WD_LATENCY cycles later
+    output logic       o_io_wd_req_valid,
+    output trk_id_t    o_io_wd_req_entry,
+    output logic       o_io_wd_req_beat,
+    input  beat_t      i_io_wd_data,
+    input  beat_strb_t i_io_wd_strb,
+
     // Command completion, after its last beat
     output logic      o_done_valid,
     output trk_id_t   o_done_entry,
@@ -570,6 +584,20 @@ module gw_data_array
     out_ctl_r.row[WAY_ID_WIDTH:1],
     MAX_SET_BITS'(out_ctl_r.row[ROW_BITS-1:WAY_ID_WIDTH+1])
   });
+
+  // I/O paths not served yet
+  assign o_io_rd_valid     = 1'b0;
+  assign o_io_rd_entry     = '0;
+  assign o_io_rd_beat      = 1'b0;
+  assign o_io_rd_data      = '0;
+  assign o_io_rd_err       = 1'b0;
+  assign o_io_wd_req_valid = 1'b0;
+  assign o_io_wd_req_entry = '0;
+  assign o_io_wd_req_beat  = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic io_wd_unused;
+  assign io_wd_unused = ^{i_io_wd_data, i_io_wd_strb, head_cmd.io_err};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Assertions
 

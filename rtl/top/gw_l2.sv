@@ -244,8 +244,24 @@ module gw_l2
   logic       [         NUM_BANKS-1:0]                     wb_resp_valid;
   logic       [         NUM_BANKS-1:0][ WB_SLOT_WIDTH-1:0] wb_resp_slot;
   logic       [         NUM_BANKS-1:0][     NUM_PARTS-1:0] tok_wait;
-  /* verilator lint_off UNUSEDSIGNAL */
+  // I/O line operations
+  logic       [         NUM_BANKS-1:0]                     adm_io_valid;
+  adm_msg_t   [         NUM_BANKS-1:0]                     adm_io;
   logic       [         NUM_BANKS-1:0]                     adm_io_grant;
+  logic       [         NUM_BANKS-1:0]                     io_rd_valid;
+  trk_id_t    [         NUM_BANKS-1:0]                     io_rd_entry;
+  logic       [         NUM_BANKS-1:0]                     io_rd_beat;
+  beat_t      [         NUM_BANKS-1:0]                     io_rd_data;
+  logic       [         NUM_BANKS-1:0]                     io_rd_err;
+  logic       [         NUM_BANKS-1:0]                     io_wd_req_valid;
+  trk_id_t    [         NUM_BANKS-1:0]                     io_wd_req_entry;
+  logic       [         NUM_BANKS-1:0]                     io_wd_req_beat;
+  beat_t      [         NUM_BANKS-1:0]                     io_wd_data;
+  beat_strb_t [         NUM_BANKS-1:0]                     io_wd_strb;
+  logic       [         NUM_BANKS-1:0]                     io_done_valid;
+  trk_id_t    [         NUM_BANKS-1:0]                     io_done_entry;
+  logic       [         NUM_BANKS-1:0]                     io_done_err;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       [         NUM_BANKS-1:0]                     wb_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -269,8 +285,8 @@ module gw_l2
         .i_adm_core_valid (adm_core_valid[b]),
         .i_adm_core       (adm_core[b]),
         .o_adm_core_grant (adm_core_grant[b]),
-        .i_adm_io_valid   (1'b0),
-        .i_adm_io         ('0),
+        .i_adm_io_valid   (adm_io_valid[b]),
+        .i_adm_io         (adm_io[b]),
         .o_adm_io_grant   (adm_io_grant[b]),
         .i_adm_maint_valid(adm_maint_valid[b]),
         .i_adm_maint      (adm_maint),
@@ -323,6 +339,19 @@ module gw_l2
         .o_wbd_slot       (wbd_slot[b]),
         .o_wbd_beat       (wbd_beat[b]),
         .o_wbd_data       (wbd_data[b]),
+        .o_io_rd_valid    (io_rd_valid[b]),
+        .o_io_rd_entry    (io_rd_entry[b]),
+        .o_io_rd_beat     (io_rd_beat[b]),
+        .o_io_rd_data     (io_rd_data[b]),
+        .o_io_rd_err      (io_rd_err[b]),
+        .o_io_wd_req_valid(io_wd_req_valid[b]),
+        .o_io_wd_req_entry(io_wd_req_entry[b]),
+        .o_io_wd_req_beat (io_wd_req_beat[b]),
+        .i_io_wd_data     (io_wd_data[b]),
+        .i_io_wd_strb     (io_wd_strb[b]),
+        .o_io_done_valid  (io_done_valid[b]),
+        .o_io_done_entry  (io_done_entry[b]),
+        .o_io_done_err    (io_done_err[b]),
         .o_wb_commit_valid(wb_commit_valid[b]),
         .o_wb_commit_slot (wb_commit_slot[b]),
         .o_wb_commit_drop (wb_commit_drop[b]),
@@ -469,18 +498,64 @@ module gw_l2
       .o_wb_busy        (wb_busy)
   );
 
-  // I/O slave idle until the I/O port lands: nothing is accepted or answered
-  assign o_io_awready = 1'b0;
-  assign o_io_wready  = 1'b0;
-  assign o_io_bvalid  = 1'b0;
-  assign o_io_bid     = '0;
-  assign o_io_bresp   = AXI_RESP_OKAY;
-  assign o_io_arready = 1'b0;
-  assign o_io_rvalid  = 1'b0;
-  assign o_io_rid     = '0;
-  assign o_io_rdata   = '0;
-  assign o_io_rresp   = AXI_RESP_OKAY;
-  assign o_io_rlast   = 1'b0;
+  // I/O-coherent port
+  gw_io_port u_io_port (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init_done      (&init_done),
+      .i_io_awvalid     (i_io_awvalid),
+      .o_io_awready     (o_io_awready),
+      .i_io_awid        (i_io_awid),
+      .i_io_awaddr      (i_io_awaddr),
+      .i_io_awlen       (i_io_awlen),
+      .i_io_awsize      (i_io_awsize),
+      .i_io_awburst     (i_io_awburst),
+      .i_io_awlock      (i_io_awlock),
+      .i_io_awcache     (i_io_awcache),
+      .i_io_awprot      (i_io_awprot),
+      .i_io_wvalid      (i_io_wvalid),
+      .o_io_wready      (o_io_wready),
+      .i_io_wdata       (i_io_wdata),
+      .i_io_wstrb       (i_io_wstrb),
+      .i_io_wlast       (i_io_wlast),
+      .o_io_bvalid      (o_io_bvalid),
+      .i_io_bready      (i_io_bready),
+      .o_io_bid         (o_io_bid),
+      .o_io_bresp       (o_io_bresp),
+      .i_io_arvalid     (i_io_arvalid),
+      .o_io_arready     (o_io_arready),
+      .i_io_arid        (i_io_arid),
+      .i_io_araddr      (i_io_araddr),
+      .i_io_arlen       (i_io_arlen),
+      .i_io_arsize      (i_io_arsize),
+      .i_io_arburst     (i_io_arburst),
+      .i_io_arlock      (i_io_arlock),
+      .i_io_arcache     (i_io_arcache),
+      .i_io_arprot      (i_io_arprot),
+      .o_io_rvalid      (o_io_rvalid),
+      .i_io_rready      (i_io_rready),
+      .o_io_rid         (o_io_rid),
+      .o_io_rdata       (o_io_rdata),
+      .o_io_rresp       (o_io_rresp),
+      .o_io_rlast       (o_io_rlast),
+      .o_adm_io_valid   (adm_io_valid),
+      .o_adm_io         (adm_io),
+      .i_adm_io_grant   (adm_io_grant),
+      .i_adm_entry      (adm_entry),
+      .i_io_rd_valid    (io_rd_valid),
+      .i_io_rd_entry    (io_rd_entry),
+      .i_io_rd_beat     (io_rd_beat),
+      .i_io_rd_data     (io_rd_data),
+      .i_io_rd_err      (io_rd_err),
+      .i_io_wd_req_valid(io_wd_req_valid),
+      .i_io_wd_req_entry(io_wd_req_entry),
+      .i_io_wd_req_beat (io_wd_req_beat),
+      .o_io_wd_data     (io_wd_data),
+      .o_io_wd_strb     (io_wd_strb),
+      .i_io_done_valid  (io_done_valid),
+      .i_io_done_entry  (io_done_entry),
+      .i_io_done_err    (io_done_err)
+  );
 
   // Control registers
   gw_ctrl_regs #(
@@ -604,15 +679,5 @@ module gw_l2
       .i_wb_commit_drop (wb_commit_drop),
       .i_wb_commit_part (wb_commit_part)
   );
-
-  // I/O inputs unused until the I/O port lands
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic io_unused;
-  assign io_unused = ^{i_io_awvalid, i_io_awid, i_io_awaddr, i_io_awlen, i_io_awsize,
-                       i_io_awburst, i_io_awlock, i_io_awcache, i_io_awprot, i_io_wvalid,
-                       i_io_wdata, i_io_wstrb, i_io_wlast, i_io_bready, i_io_arvalid,
-                       i_io_arid, i_io_araddr, i_io_arlen, i_io_arsize, i_io_arburst,
-                       i_io_arlock, i_io_arcache, i_io_arprot, i_io_rready};
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
