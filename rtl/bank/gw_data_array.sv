@@ -94,9 +94,9 @@ module gw_data_array
   localparam int STAGE_DEPTH = 4;
   localparam int STAGE_COUNT_BITS = $clog2(STAGE_DEPTH + 1);
 
-  // Copies of the scrub select, one for each word of each tile's write data
-  // and one for the row and enables
-  localparam int SCRUB_COPIES = TILES * WORDS_PER_BEAT + 1;
+  // Copies of the scrub and merge selects, one for each word of each tile's
+  // write data
+  localparam int SELECT_COPIES = TILES * WORDS_PER_BEAT;
   localparam int WORD_WIDTH = BEAT_WIDTH / WORDS_PER_BEAT;
 
   typedef logic [ROW_BITS-1:0] row_t;
@@ -112,6 +112,10 @@ module gw_data_array
     logic writes_array;
     logic to_rsp;
     logic to_wb;
+    logic to_io;
+    logic io_err;
+    logic from_port;
+    logic late_write;
     logic [RSP_SLOT_WIDTH-1:0] rsp_slot;
     logic [WB_SLOT_WIDTH-1:0] wb_slot;
     row_t row;
@@ -119,7 +123,13 @@ module gw_data_array
   } beat_ctl_t;
 
   function automatic logic reads_line_buffer(data_cmd_e kind);
-    return kind == DC_FILL || kind == DC_WRITE || kind == DC_LB_RSP || kind == DC_LB_WB;
+    return kind == DC_FILL || kind == DC_WRITE || kind == DC_LB_RSP || kind == DC_LB_WB ||
+        kind == DC_LB_IO || kind == DC_WRITE_IO || kind == DC_MERGE_LB;
+  endfunction
+
+  // Kinds that write the array from the merge stage rather than at issue
+  function automatic logic writes_late(data_cmd_e kind);
+    return kind == DC_IO_WRITE || kind == DC_MERGE || kind == DC_MERGE_LB;
   endfunction
 
   function automatic logic [CMD_PTR_BITS-1:0] next_ptr(logic [CMD_PTR_BITS-1:0] ptr);
@@ -196,6 +206,7 @@ module gw_data_array
   logic                             head_from_lb;
   logic                             head_reads_array;
   logic                             head_writes_array;
+  logic                             head_late_write;
   row_t                             head_row;
   logic                             issue;
   logic                             pop;
@@ -215,6 +226,12 @@ module gw_data_array
   logic                             stage_pop;
 
   logic                             scrub_write;
+  logic                             merge_write;
+  logic                             merge_write_nxt;
+  logic                             rewrite_nxt;
+  logic                             rewrite_r;
+  row_t                             rewrite_row_r;
+  logic                             issue_block_r;
 
   // Store commands
   // The tail entry is written in every cycle that the queue has room, with
@@ -230,12 +247,15 @@ module gw_data_array
   assign head_cmd = cmd_mem_r[cmd_rd_ptr_r];
   assign head_valid = cmd_count_r != '0;
   assign head_from_lb = reads_line_buffer(head_cmd.kind);
-  assign head_reads_array = head_cmd.kind == DC_READ_RSP || head_cmd.kind == DC_READ_WB;
-  assign head_writes_array = head_cmd.kind == DC_FILL || head_cmd.kind == DC_WRITE;
+  assign head_reads_array = head_cmd.kind == DC_READ_RSP || head_cmd.kind == DC_READ_WB ||
+      head_cmd.kind == DC_READ_IO || head_cmd.kind == DC_MERGE;
+  assign head_writes_array = head_cmd.kind == DC_FILL || head_cmd.kind == DC_WRITE ||
+      head_cmd.kind == DC_WRITE_IO;
+  assign head_late_write = writes_late(head_cmd.kind);
   assign head_row = {head_cmd.set[SET_BITS-1:0], head_cmd.way, issue_beat_r};
 
-  // Issue one beat; a scrub write takes the array ahead of the queue
-  assign issue = head_valid && !scrub_write && (!head_from_lb || !stage_empty);
+  // Issue one beat; scrub and merge writes take the array ahead of the queue
+  assign issue = head_valid && !issue_block_r && (!head_from_lb || !stage_empty);
   assign pop = issue && issue_beat_r;
   assign stage_pop = issue && head_from_lb;
 
@@ -268,6 +288,7 @@ module gw_data_array
       cmd_count_r <= '0;
       cmd_free_r <= CMD_FREE_WIDTH'(CMD_DEPTH);
       issue_beat_r <= 1'b0;
+      issue_block_r <= 1'b0;
       fetch_ptr_r <= '0;
       fetch_dist_r <= '0;
       fetch_beat_r <= 1'b0;
@@ -284,6 +305,10 @@ module gw_data_array
       if (issue) begin
         issue_beat_r <= !issue_beat_r;
       end
+      // Hold issue for a rewrite of the array, and for one cycle behind the
+      // last beat of a late write. A beat issued right behind that beat
+      // would reach its scrub in the cycle of the second merged write.
+      issue_block_r <= rewrite_nxt || (pop && head_late_write);
       if (fetch_advance) begin
         fetch_ptr_r <= next_ptr(fetch_ptr_r);
       end
@@ -354,17 +379,33 @@ module gw_data_array
   logic      [WORD_INDEX_BITS-1:0] dec_word;
   logic                            out_single_r;
   logic                            out_double_r;
+  logic      [ WORDS_PER_BEAT-1:0] out_double_word_r;
   logic      [WORD_INDEX_BITS-1:0] out_word_r;
   logic                            done_err_r;
   logic                            younger_write;
   logic                            scrub_early;
   logic                            scrub_write_nxt;
-  logic      [   SCRUB_COPIES-1:0] scrub_copy_r;
+  logic      [   SELECT_COPIES-1:0] scrub_copy_r;
+
+  beat_t                           wd_data_r;
+  beat_strb_t                      wd_strb_r;
+  beat_t                           merge_data;
+  check_t                          merge_check;
+  beat_t                           merge_data_r;
+  check_t                          merge_check_r;
+  logic                            wr_valid_r;
+  logic                            out_done;
+  logic                            wr_done;
+  // The write stage uses the entry, kind, beat and row
+  /* verilator lint_off UNUSEDSIGNAL */
+  beat_ctl_t                       wr_ctl_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [   SELECT_COPIES-1:0] merge_copy_r;
 
   // Drive the array port
-  assign array_en   = scrub_write || (issue && (head_reads_array || head_writes_array));
-  assign array_we   = scrub_write || (issue && head_writes_array);
-  assign array_row  = scrub_copy_r[SCRUB_COPIES-1] ? out_ctl_r.row : head_row;
+  assign array_en  = rewrite_r || (issue && (head_reads_array || head_writes_array));
+  assign array_we  = rewrite_r || (issue && head_writes_array);
+  assign array_row = rewrite_r ? rewrite_row_r : head_row;
   assign array_tile = row_tile(array_row);
 
   // Encode line buffer beats and correct read data
@@ -385,16 +426,19 @@ module gw_data_array
 
     assign tile_en = array_en && array_tile == TILE_BITS'(tile);
 
-    // Select write data by word, each word of each tile under its own copy of
-    // the select. One shared select would drive the data pins of every macro
-    // of the bank through a single gate.
+    // Select write data by word, each word of each tile under its own copies
+    // of the selects. One shared select would drive the data pins of every
+    // macro of the bank through a single gate.
     for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_write_word
       localparam int COPY = tile * WORDS_PER_BEAT + word;
 
-      assign array_data[tile][word*WORD_WIDTH+:WORD_WIDTH] = scrub_copy_r[COPY] ?
-          out_data_r[word*WORD_WIDTH+:WORD_WIDTH] : stage_data[word*WORD_WIDTH+:WORD_WIDTH];
-      assign array_check[tile][word*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH] = scrub_copy_r[COPY] ?
-          out_check_r[word*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH] :
+      assign array_data[tile][word*WORD_WIDTH+:WORD_WIDTH] =
+          merge_copy_r[COPY] ? merge_data_r[word*WORD_WIDTH+:WORD_WIDTH] :
+          scrub_copy_r[COPY] ? out_data_r[word*WORD_WIDTH+:WORD_WIDTH] :
+          stage_data[word*WORD_WIDTH+:WORD_WIDTH];
+      assign array_check[tile][word*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH] =
+          merge_copy_r[COPY] ? merge_check_r[word*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH] :
+          scrub_copy_r[COPY] ? out_check_r[word*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH] :
           stage_check[word*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH];
     end
 
@@ -442,7 +486,13 @@ module gw_data_array
     issue_ctl.writes_array = head_writes_array;
     issue_ctl.to_rsp = head_cmd.kind == DC_READ_RSP || head_cmd.kind == DC_LB_RSP ||
         (head_cmd.kind == DC_FILL && head_cmd.rsp_en);
-    issue_ctl.to_wb = head_cmd.kind == DC_READ_WB || head_cmd.kind == DC_LB_WB;
+    issue_ctl.to_wb = head_cmd.kind == DC_READ_WB || head_cmd.kind == DC_LB_WB ||
+        head_cmd.kind == DC_IO_WB;
+    issue_ctl.to_io = head_cmd.kind == DC_READ_IO || head_cmd.kind == DC_LB_IO ||
+        head_cmd.kind == DC_WRITE_IO;
+    issue_ctl.io_err = issue_ctl.to_io && head_cmd.io_err;
+    issue_ctl.from_port = head_cmd.kind == DC_IO_WB || head_late_write;
+    issue_ctl.late_write = head_late_write;
     issue_ctl.rsp_slot = head_cmd.rsp_slot;
     issue_ctl.wb_slot = head_cmd.wb_slot;
     issue_ctl.row = head_row;
@@ -456,11 +506,13 @@ module gw_data_array
       sel_valid_r <= 1'b0;
       cor_valid_r <= 1'b0;
       out_valid_r <= 1'b0;
+      wr_valid_r  <= 1'b0;
     end else begin
       mac_valid_r <= issue;
       sel_valid_r <= mac_valid_r;
       cor_valid_r <= sel_valid_r;
       out_valid_r <= cor_valid_r;
+      wr_valid_r  <= out_valid_r && out_ctl_r.late_write;
     end
   end
 
@@ -470,6 +522,7 @@ module gw_data_array
     sel_ctl_r <= mac_ctl_r;
     cor_ctl_r <= sel_ctl_r;
     out_ctl_r <= cor_ctl_r;
+    wr_ctl_r  <= out_ctl_r;
     if (stage_pop) begin
       mac_lb_data_r <= stage_data;
     end
@@ -507,11 +560,59 @@ module gw_data_array
     if (!i_rst_n) begin
       out_single_r <= 1'b0;
       out_double_r <= 1'b0;
+      out_double_word_r <= '0;
     end else begin
       out_single_r <= cor_valid_r && cor_ctl_r.from_array && (|dec_single);
       out_double_r <= cor_valid_r && cor_ctl_r.from_array && (|dec_double);
+      out_double_word_r <= (cor_valid_r && cor_ctl_r.from_array) ? dec_double : '0;
     end
   end
+
+  // Port write data
+
+  // Fetch the port beat from the macro stage, so it arrives while the beat
+  // is in the correction stage
+  assign o_io_wd_req_valid = mac_valid_r && mac_ctl_r.from_port;
+  assign o_io_wd_req_entry = mac_ctl_r.entry;
+  assign o_io_wd_req_beat  = mac_ctl_r.beat;
+
+  // Register the port beat as it arrives
+  always_ff @(posedge i_clk) begin
+    if (cor_valid_r && cor_ctl_r.from_port) begin
+      wd_data_r <= i_io_wd_data;
+      wd_strb_r <= i_io_wd_strb;
+    end
+  end
+
+  // Merge over the corrected base and encode
+  gw_data_merge u_merge (
+      .i_base_data  (out_data_r),
+      .i_base_double(out_double_word_r),
+      .i_port_data  (wd_data_r),
+      .i_port_strb  (wd_strb_r),
+      .o_data       (merge_data),
+      .o_check      (merge_check)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (out_valid_r && out_ctl_r.late_write) begin
+      merge_data_r  <= merge_data;
+      merge_check_r <= merge_check;
+    end
+  end
+
+  // Write merged beats one cycle after the output stage
+  assign merge_write_nxt = out_valid_r && out_ctl_r.late_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      merge_copy_r <= '0;
+    end else begin
+      merge_copy_r <= {SELECT_COPIES{merge_write_nxt}};
+    end
+  end
+
+  assign merge_write = merge_copy_r[0];
 
   // Decide a scrub one stage early
   // The rewrite is decided while the beat is still in the correction stage,
@@ -522,19 +623,38 @@ module gw_data_array
       (mac_valid_r && mac_ctl_r.writes_array && mac_ctl_r.row == cor_ctl_r.row) ||
       (sel_valid_r && sel_ctl_r.writes_array && sel_ctl_r.row == cor_ctl_r.row);
 
-  // Rewrite a corrected beat; a beat with any uncorrectable word is left as it is
-  assign scrub_write_nxt = cor_valid_r && cor_ctl_r.from_array && (|dec_single) &&
-      !(|dec_double) && !scrub_early;
+  // Rewrite a corrected beat; a beat with any uncorrectable word is left as
+  // it is, and a merged beat is written by the merge
+  assign scrub_write_nxt = cor_valid_r && cor_ctl_r.from_array && !cor_ctl_r.late_write &&
+      (|dec_single) && !(|dec_double) && !scrub_early;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scrub_copy_r <= '0;
     end else begin
-      scrub_copy_r <= {SCRUB_COPIES{scrub_write_nxt}};
+      scrub_copy_r <= {SELECT_COPIES{scrub_write_nxt}};
     end
   end
 
-  assign scrub_write = scrub_copy_r[SCRUB_COPIES-1];
+  assign scrub_write = scrub_copy_r[0];
+
+  // Register the rewrite and its row for the array port
+  // A scrub and a merged write never fall in one cycle, so the row is taken
+  // by the merge flag, which comes from registers, rather than by the late
+  // scrub decision.
+  assign rewrite_nxt = scrub_write_nxt || merge_write_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rewrite_r <= 1'b0;
+    end else begin
+      rewrite_r <= rewrite_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rewrite_row_r <= merge_write_nxt ? out_ctl_r.row : cor_ctl_r.row;
+  end
 
   // Output stage
 
@@ -558,7 +678,15 @@ module gw_data_array
   assign o_wbd_valid = out_valid_r && out_ctl_r.to_wb;
   assign o_wbd_slot = out_ctl_r.wb_slot;
   assign o_wbd_beat = out_ctl_r.beat;
-  assign o_wbd_data = out_data_r;
+  assign o_wbd_data = out_ctl_r.from_port ? wd_data_r : out_data_r;
+
+  assign o_io_rd_valid = out_valid_r && out_ctl_r.to_io;
+  assign o_io_rd_entry = out_ctl_r.entry;
+  assign o_io_rd_beat = out_ctl_r.beat;
+  // Send zeros with a line operation that failed, because the line buffer
+  // of a refill that never came still holds the entry's previous line
+  assign o_io_rd_data = out_ctl_r.io_err ? '0 : out_data_r;
+  assign o_io_rd_err = out_double_r || out_ctl_r.io_err;
 
   // Collect errors over both beats
   always_ff @(posedge i_clk) begin
@@ -569,10 +697,15 @@ module gw_data_array
     end
   end
 
-  assign o_done_valid = out_valid_r && out_ctl_r.beat;
-  assign o_done_entry = out_ctl_r.entry;
-  assign o_done_kind = out_ctl_r.kind;
-  assign o_done_err = done_err_r || out_double_r;
+  // Complete a command with its last beat, a late write with its last array
+  // write. A merge performed over an uncorrectable base is not an error.
+  assign out_done = out_valid_r && out_ctl_r.beat && !out_ctl_r.late_write;
+  assign wr_done = wr_valid_r && wr_ctl_r.beat;
+
+  assign o_done_valid = out_done || wr_done;
+  assign o_done_entry = wr_done ? wr_ctl_r.entry : out_ctl_r.entry;
+  assign o_done_kind = wr_done ? wr_ctl_r.kind : out_ctl_r.kind;
+  assign o_done_err = !wr_done && (done_err_r || out_double_r || out_ctl_r.io_err);
 
   // Report data errors
   assign o_err_valid = out_single_r || out_double_r;
@@ -584,20 +717,6 @@ module gw_data_array
     out_ctl_r.row[WAY_ID_WIDTH:1],
     MAX_SET_BITS'(out_ctl_r.row[ROW_BITS-1:WAY_ID_WIDTH+1])
   });
-
-  // I/O paths not served yet
-  assign o_io_rd_valid     = 1'b0;
-  assign o_io_rd_entry     = '0;
-  assign o_io_rd_beat      = 1'b0;
-  assign o_io_rd_data      = '0;
-  assign o_io_rd_err       = 1'b0;
-  assign o_io_wd_req_valid = 1'b0;
-  assign o_io_wd_req_entry = '0;
-  assign o_io_wd_req_beat  = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic io_wd_unused;
-  assign io_wd_unused = ^{i_io_wd_data, i_io_wd_strb, head_cmd.io_err};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Assertions
 
@@ -633,7 +752,8 @@ module gw_data_array
 
   a_scrub_decided_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   scrub_write == (out_valid_r && out_single_r && !out_double_r && !younger_write));
+                   scrub_write == (out_valid_r && !out_ctl_r.late_write && out_single_r &&
+                                   !out_double_r && !younger_write));
 
   a_scrub_copies_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_copy_r == '0 || &scrub_copy_r);
@@ -662,7 +782,50 @@ module gw_data_array
   ));
 
   a_legal_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> i_cmd.kind inside {DC_READ_RSP, DC_READ_WB, DC_FILL, DC_WRITE, DC_LB_RSP, DC_LB_WB});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> i_cmd.kind inside {
+    DC_READ_RSP, DC_READ_WB, DC_FILL, DC_WRITE, DC_LB_RSP, DC_LB_WB, DC_READ_IO, DC_LB_IO,
+    DC_WRITE_IO, DC_IO_WRITE, DC_IO_WB, DC_MERGE, DC_MERGE_LB});
+
+  a_merge_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_write |-> !scrub_write && !issue)
+  else $error("merged beat write met a scrub or an issued beat");
+
+  a_merge_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_copy_r == '0 || &merge_copy_r);
+
+  a_merge_write_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_write == wr_valid_r);
+
+  a_rewrite_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rewrite_r == (scrub_write || merge_write) &&
+                   (!scrub_write || rewrite_row_r == out_ctl_r.row) &&
+                   (!merge_write || rewrite_row_r == wr_ctl_r.row));
+
+  a_one_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_done && wr_done));
+
+  a_one_output_io :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(o_io_rd_valid && (o_rsp_wr_valid || o_wbd_valid)));
+
+  a_full_line_strobes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   out_valid_r && (out_ctl_r.kind == DC_IO_WRITE || out_ctl_r.kind == DC_IO_WB) |->
+                   &wd_strb_r)
+  else $error("full-line I/O write fetched a beat without every strobe");
+
+  // A read or write of a row whose merged beat is still to be written would
+  // see or be overwritten by stale data. The tracker keeps every other
+  // command of the line behind the merge's completion.
+  a_no_access_behind_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   issue && (head_reads_array || head_writes_array || head_late_write) |->
+                   !((mac_valid_r && mac_ctl_r.late_write && mac_ctl_r.row == head_row) ||
+                     (sel_valid_r && sel_ctl_r.late_write && sel_ctl_r.row == head_row) ||
+                     (cor_valid_r && cor_ctl_r.late_write && cor_ctl_r.row == head_row) ||
+                     (out_valid_r && out_ctl_r.late_write && out_ctl_r.row == head_row)))
+  else $error("data command issued to a row with a merged beat not yet written");
 
   a_set_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> 32'(i_cmd.set) < SETS);

@@ -7,5 +7,6 @@ rtl/common/gw_fifo.sv
 rtl/common/gw_secded_enc.sv
 rtl/common/gw_secded_dec.sv
 rtl/bank/gw_data_ecc.sv
+rtl/bank/gw_data_merge.sv
 rtl/bank/gw_data_array.sv
 dv/unit/data_array/tb.sv

@@ -24,13 +24,27 @@ module tb;
     INJ_DOUBLE
   } inject_e;
 
+  // Destination of an output beat
+  typedef enum int {
+    DEST_RSP,
+    DEST_WB,
+    DEST_IO
+  } dest_e;
+
+  // An I/O beat names its entry in the slot field
   typedef struct {
-    logic to_wb;
+    dest_e dest;
     int slot;
     logic beat;
     beat_t data;
     logic err;
+    logic data_known;
   } exp_beat_t;
+
+  typedef struct {
+    trk_id_t entry;
+    logic beat;
+  } fetch_t;
 
   typedef struct {
     trk_id_t entry;
@@ -74,6 +88,16 @@ module tb;
   logic [WB_SLOT_WIDTH-1:0] o_wbd_slot;
   logic o_wbd_beat;
   beat_t o_wbd_data;
+  logic o_io_rd_valid;
+  trk_id_t o_io_rd_entry;
+  logic o_io_rd_beat;
+  beat_t o_io_rd_data;
+  logic o_io_rd_err;
+  logic o_io_wd_req_valid;
+  trk_id_t o_io_wd_req_entry;
+  logic o_io_wd_req_beat;
+  beat_t i_io_wd_data;
+  beat_strb_t i_io_wd_strb;
   logic o_done_valid;
   trk_id_t o_done_entry;
   data_cmd_e o_done_kind;
@@ -115,6 +139,16 @@ module tb;
     .o_wbd_slot     (o_wbd_slot),
     .o_wbd_beat     (o_wbd_beat),
     .o_wbd_data     (o_wbd_data),
+    .o_io_rd_valid  (o_io_rd_valid),
+    .o_io_rd_entry  (o_io_rd_entry),
+    .o_io_rd_beat   (o_io_rd_beat),
+    .o_io_rd_data   (o_io_rd_data),
+    .o_io_rd_err    (o_io_rd_err),
+    .o_io_wd_req_valid(o_io_wd_req_valid),
+    .o_io_wd_req_entry(o_io_wd_req_entry),
+    .o_io_wd_req_beat(o_io_wd_req_beat),
+    .i_io_wd_data   (i_io_wd_data),
+    .i_io_wd_strb   (i_io_wd_strb),
     .o_done_valid   (o_done_valid),
     .o_done_entry   (o_done_entry),
     .o_done_kind    (o_done_kind),
@@ -136,6 +170,15 @@ module tb;
   exp_done_t exp_done[$];
   exp_err_t exp_errs[$];
 
+  // Port write data per entry, words that decode as uncorrectable per row,
+  // and array lines with a merged write still to come
+  beat_t port_data[TRK_ENTRIES][2];
+  beat_strb_t port_strb[TRK_ENTRIES][2];
+  int port_refs[TRK_ENTRIES];
+  logic [WORDS_PER_BEAT-1:0] ref_double[int];
+  fetch_t exp_fetch[$];
+  int late_lines[$];
+
   int cycle;
   int errors;
   int beats_checked;
@@ -143,6 +186,12 @@ module tb;
   int errs_checked;
   int scrub_writes;
   int scrubs_skipped;
+  int io_beats_checked;
+  int fetches_checked;
+  int merge_writes;
+  int last_done_cycle;
+  int first_io_cycle;
+  int first_wb_cycle;
   int contention_cycles;
   int last_push_cycle;
   int first_beat_cycle;
@@ -173,7 +222,89 @@ module tb;
   endfunction
 
   function automatic logic reads_lb(data_cmd_e kind);
-    return kind inside {DC_FILL, DC_WRITE, DC_LB_RSP, DC_LB_WB};
+    return kind inside {DC_FILL, DC_WRITE, DC_LB_RSP, DC_LB_WB, DC_LB_IO, DC_WRITE_IO, DC_MERGE_LB};
+  endfunction
+
+  function automatic logic reads_array(data_cmd_e kind);
+    return kind inside {DC_READ_RSP, DC_READ_WB, DC_READ_IO, DC_MERGE};
+  endfunction
+
+  function automatic logic from_port(data_cmd_e kind);
+    return kind inside {DC_IO_WRITE, DC_IO_WB, DC_MERGE, DC_MERGE_LB};
+  endfunction
+
+  function automatic logic writes_merged(data_cmd_e kind);
+    return kind inside {DC_IO_WRITE, DC_MERGE, DC_MERGE_LB};
+  endfunction
+
+  function automatic logic touches_array(data_cmd_e kind);
+    return reads_array(kind) || writes_merged(kind) || kind inside {DC_FILL, DC_WRITE, DC_WRITE_IO};
+  endfunction
+
+  function automatic int line_of(data_cmd_t c);
+    return int'(c.set) * WAYS + int'(c.way);
+  endfunction
+
+  function automatic logic [WORDS_PER_BEAT-1:0] row_double(int row);
+    return ref_double.exists(row) ? ref_double[row] : '0;
+  endfunction
+
+  // Take strobed bytes from the port and the rest from the base
+  function automatic beat_t merge_bytes(beat_t base, beat_t port, beat_strb_t strb);
+    beat_t merged;
+    for (int b = 0; b < BEAT_STRB_WIDTH; b++) begin
+      merged[b*8+:8] = strb[b] ? port[b*8+:8] : base[b*8+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic logic [WORDS_PER_BEAT-1:0] full_words(beat_strb_t strb);
+    logic [WORDS_PER_BEAT-1:0] full;
+    for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+      full[w] = &strb[w*8+:8];
+    end
+    return full;
+  endfunction
+
+  // Encode one word with Hamming bits over the positions that are not powers
+  // of two and the overall parity on top
+  function automatic logic [DATA_CHECK_WIDTH-1:0] word_code(logic [63:0] data);
+    logic [DATA_CHECK_WIDTH-2:0] parity = '0;
+    int position = 1;
+    for (int i = 0; i < 64; i++) begin
+      while ((position & (position - 1)) == 0) position++;
+      for (int p = 0; p < DATA_CHECK_WIDTH - 1; p++) begin
+        if (((position >> p) & 1) != 0) parity[p] ^= data[i];
+      end
+      position++;
+    end
+    return {^{data, parity}, parity};
+  endfunction
+
+  // Check bits a beat is stored with, poisoned words flipped in bits 0 and 1
+  function automatic logic [BEAT_CHECK_WIDTH-1:0] beat_code(beat_t data,
+                                                            logic [WORDS_PER_BEAT-1:0] poison);
+    logic [BEAT_CHECK_WIDTH-1:0] code;
+    for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+      code[w*DATA_CHECK_WIDTH+:DATA_CHECK_WIDTH] = word_code(data[w*64+:64] ^ (poison[w] ? 64'h3 : 64'h0));
+    end
+    return code;
+  endfunction
+
+  function automatic beat_strb_t random_strb(int mode);
+    beat_strb_t strb;
+    strb = beat_strb_t'($urandom);
+    // Mode 1: whole words, mode 2: sparse bytes, mode 3: all ones
+    if (mode == 1) begin
+      for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+        strb[w*8+:8] = {8{strb[w*8]}};
+      end
+    end else if (mode == 2) begin
+      strb = strb & beat_strb_t'($urandom) & beat_strb_t'($urandom);
+    end else if (mode == 3) begin
+      strb = '1;
+    end
+    return strb;
   endfunction
 
   // Macro access by row for error injection. The RAM wrapper builds a group
@@ -284,6 +415,58 @@ module tb;
     end
   end
 
+  // Answer each port fetch exactly two cycles later, with noise in every
+  // other cycle
+  logic fetch_valid_d1;
+  logic fetch_valid_d2;
+  fetch_t fetch_d1;
+  fetch_t fetch_d2;
+
+  always @(posedge i_clk) begin
+    fetch_valid_d1 <= i_rst_n && o_io_wd_req_valid;
+    fetch_d1.entry <= o_io_wd_req_entry;
+    fetch_d1.beat  <= o_io_wd_req_beat;
+    fetch_valid_d2 <= fetch_valid_d1;
+    fetch_d2       <= fetch_d1;
+  end
+
+  always @(negedge i_clk) begin
+    if (fetch_valid_d2) begin
+      i_io_wd_data = port_data[fetch_d2.entry][fetch_d2.beat];
+      i_io_wd_strb = port_strb[fetch_d2.entry][fetch_d2.beat];
+    end else begin
+      i_io_wd_data = random_beat();
+      i_io_wd_strb = beat_strb_t'($urandom);
+    end
+  end
+
+  // Check fetches against the commands
+  always @(posedge i_clk) begin
+    if (i_rst_n && o_io_wd_req_valid) begin
+      if (exp_fetch.size() == 0) begin
+        errors++;
+        $error("unexpected port fetch for entry %0d beat %0d", o_io_wd_req_entry, o_io_wd_req_beat);
+      end else begin
+        fetch_t f;
+        f = exp_fetch.pop_front();
+        if (f.entry != o_io_wd_req_entry || f.beat != o_io_wd_req_beat) begin
+          errors++;
+          $error("port fetch entry %0d beat %0d, expected entry %0d beat %0d", o_io_wd_req_entry,
+                 o_io_wd_req_beat, f.entry, f.beat);
+        end
+        fetches_checked++;
+      end
+    end
+  end
+
+  // Give an entry a line of port write data
+  task automatic load_port(trk_id_t entry, beat_strb_t strb0, beat_strb_t strb1);
+    port_data[entry][0] = random_beat();
+    port_data[entry][1] = random_beat();
+    port_strb[entry][0] = strb0;
+    port_strb[entry][1] = strb1;
+  endtask
+
   // Queue a line into the line buffer through one source
   task automatic load_line(trk_id_t entry, int source);
     lb_beat_t b;
@@ -301,43 +484,86 @@ module tb;
   function automatic void expect_command(queued_cmd_t q);
     data_cmd_t c = q.cmd;
     logic any_double = 1'b0;
+    logic io_err = c.io_err && c.kind inside {DC_READ_IO, DC_LB_IO, DC_WRITE_IO};
     for (int beat = 0; beat < 2; beat++) begin
       int row = row_of(c, beat);
-      beat_t data;
+      beat_t data = '0;
       exp_beat_t e;
       logic double_err = 1'b0;
+      logic data_known = 1'b1;
+      logic [WORDS_PER_BEAT-1:0] base_double = '0;
+      if (from_port(c.kind)) begin
+        fetch_t f;
+        f.entry = c.entry;
+        f.beat = beat[0];
+        exp_fetch.push_back(f);
+      end
       if (reads_lb(c.kind)) begin
         data = ref_lb[{c.entry, beat[0]}];
-      end else begin
+      end else if (reads_array(c.kind)) begin
+        inject_e inj = q.inj[beat];
         if (!ref_array.exists(row)) begin
           $fatal(1, "testbench read row %0d before writing it", row);
         end
         data = ref_array[row];
-        if (q.inj[beat] != INJ_NONE) begin
+        base_double = row_double(row);
+        if (base_double != '0) begin
+          inj = INJ_DOUBLE;
+        end else if (inj == INJ_DOUBLE) begin
+          data_known = 1'b0;
+        end
+        if (inj != INJ_NONE) begin
           exp_err_t ee;
-          ee.kind = (q.inj[beat] == INJ_DOUBLE) ? ERR_DATA_UNCORR : ERR_DATA_CORR;
+          ee.kind = (inj == INJ_DOUBLE) ? ERR_DATA_UNCORR : ERR_DATA_CORR;
           ee.addr = c.addr;
           exp_errs.push_back(ee);
-          double_err = q.inj[beat] == INJ_DOUBLE;
+          double_err = inj == INJ_DOUBLE;
         end
       end
       any_double |= double_err;
-      if (c.kind inside {DC_FILL, DC_WRITE}) begin
+
+      // Update the reference array
+      if (c.kind inside {DC_FILL, DC_WRITE, DC_WRITE_IO}) begin
         ref_array[row] = data;
+        ref_double.delete(row);
+      end else if (writes_merged(c.kind)) begin
+        beat_strb_t strb = port_strb[c.entry][beat];
+        logic [WORDS_PER_BEAT-1:0] poison = base_double & ~full_words(strb);
+        if (!data_known) begin
+          $fatal(1, "testbench merged over a double-bit error it cannot model");
+        end
+        ref_array[row] = merge_bytes(data, port_data[c.entry][beat], strb);
+        if (poison != '0) begin
+          ref_double[row] = poison;
+        end else begin
+          ref_double.delete(row);
+        end
       end
+
+      // Expect the output beat
+      e.beat = beat[0];
+      e.data = data;
+      e.err = double_err;
+      e.data_known = data_known;
       if (c.kind inside {DC_READ_RSP, DC_LB_RSP} || (c.kind == DC_FILL && c.rsp_en)) begin
-        e.to_wb = 1'b0;
+        e.dest = DEST_RSP;
         e.slot = int'(c.rsp_slot);
-        e.beat = beat[0];
-        e.data = data;
-        e.err = double_err;
         exp_beats.push_back(e);
-      end else if (c.kind inside {DC_READ_WB, DC_LB_WB}) begin
-        e.to_wb = 1'b1;
+      end else if (c.kind inside {DC_READ_WB, DC_LB_WB, DC_IO_WB}) begin
+        e.dest = DEST_WB;
         e.slot = int'(c.wb_slot);
-        e.beat = beat[0];
-        e.data = data;
-        e.err = double_err;
+        if (c.kind == DC_IO_WB) begin
+          e.data = port_data[c.entry][beat];
+        end
+        exp_beats.push_back(e);
+      end else if (c.kind inside {DC_READ_IO, DC_LB_IO, DC_WRITE_IO}) begin
+        e.dest = DEST_IO;
+        e.slot = int'(c.entry);
+        e.err = double_err || io_err;
+        if (io_err) begin
+          e.data = '0;
+          e.data_known = 1'b1;
+        end
         exp_beats.push_back(e);
       end
     end
@@ -345,16 +571,34 @@ module tb;
       exp_done_t d;
       d.entry = c.entry;
       d.kind = c.kind;
-      d.err = any_double;
+      d.err = from_port(c.kind) ? 1'b0 : any_double || io_err;
       exp_done.push_back(d);
     end
+    if (writes_merged(c.kind)) begin
+      late_lines.push_back(line_of(c));
+    end
+  endfunction
+
+  // A command waits while a merged write to its line is still to come, as
+  // the tracker holds it
+  function automatic logic line_free(data_cmd_t c);
+    if (!touches_array(c.kind)) begin
+      return 1'b1;
+    end
+    foreach (late_lines[i]) begin
+      if (late_lines[i] == line_of(c)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   // Drive commands at the falling edge once their line buffer data is in
   always @(negedge i_clk) begin
     i_cmd_valid = 1'b0;
     if (i_rst_n && cmd_q.size() != 0 && o_cmd_free != 0 &&
-        (!reads_lb(cmd_q[0].cmd.kind) || lb_pending[cmd_q[0].cmd.entry] == 0)) begin
+        (!reads_lb(cmd_q[0].cmd.kind) || lb_pending[cmd_q[0].cmd.entry] == 0) &&
+        line_free(cmd_q[0].cmd)) begin
       queued_cmd_t q;
       q = cmd_q.pop_front();
       i_cmd_valid = 1'b1;
@@ -367,27 +611,58 @@ module tb;
   // Check response, writeback, completion and error outputs
   always @(posedge i_clk) begin
     if (i_rst_n) begin
-      if (o_rsp_wr_valid || o_wbd_valid) begin
+      if (o_rsp_wr_valid || o_wbd_valid || o_io_rd_valid) begin
         exp_beat_t e;
+        dest_e dest;
+        int slot;
+        logic beat;
+        beat_t data;
+        logic err;
         if (o_rsp_wr_valid && measure_latency) begin
           first_beat_cycle = cycle;
           measure_latency  = 1'b0;
+        end
+        if (o_io_rd_valid && first_io_cycle < 0) begin
+          first_io_cycle = cycle;
+        end
+        if (o_wbd_valid && first_wb_cycle < 0) begin
+          first_wb_cycle = cycle;
+        end
+        if (o_rsp_wr_valid + o_wbd_valid + o_io_rd_valid > 1) begin
+          errors++;
+          $error("two output beats in one cycle");
+        end
+        if (o_io_rd_valid) begin
+          dest = DEST_IO;
+          slot = int'(o_io_rd_entry);
+          beat = o_io_rd_beat;
+          data = o_io_rd_data;
+          err  = o_io_rd_err;
+          io_beats_checked++;
+        end else if (o_wbd_valid) begin
+          dest = DEST_WB;
+          slot = int'(o_wbd_slot);
+          beat = o_wbd_beat;
+          data = o_wbd_data;
+          err  = 1'bx;
+        end else begin
+          dest = DEST_RSP;
+          slot = int'(o_rsp_wr_slot);
+          beat = o_rsp_wr_beat;
+          data = o_rsp_wr_data;
+          err  = o_rsp_wr_err;
         end
         if (exp_beats.size() == 0) begin
           errors++;
           $error("unexpected output beat");
         end else begin
           e = exp_beats.pop_front();
-          if (e.to_wb != o_wbd_valid ||
-              (o_rsp_wr_valid && (int'(o_rsp_wr_slot) != e.slot || o_rsp_wr_beat != e.beat ||
-                                  (!e.err && o_rsp_wr_data != e.data) || o_rsp_wr_err != e.err)) ||
-              (o_wbd_valid && (int'(o_wbd_slot) != e.slot || o_wbd_beat != e.beat ||
-                               (!e.err && o_wbd_data != e.data)))) begin
+          if (e.dest != dest || e.slot != slot || e.beat != beat ||
+              ((!e.err || e.data_known) && data != e.data) || (dest != DEST_WB && err != e.err)) begin
             errors++;
-            $error("beat mismatch: wb %0b slot %0d beat %0d err %0b, expected wb %0b slot %0d beat %0d err %0b",
-                   o_wbd_valid, o_wbd_valid ? o_wbd_slot : o_rsp_wr_slot,
-                   o_wbd_valid ? o_wbd_beat : o_rsp_wr_beat, o_rsp_wr_err, e.to_wb, e.slot,
-                   e.beat, e.err);
+            $error("beat mismatch: %s slot %0d beat %0d err %0b, expected %s slot %0d beat %0d err %0b%s",
+                   dest.name(), slot, beat, err, e.dest.name(), e.slot, e.beat, e.err,
+                   data != e.data ? " (data differs)" : "");
           end
           beats_checked++;
         end
@@ -405,6 +680,14 @@ module tb;
                    o_done_entry, o_done_kind.name(), o_done_err, d.entry, d.kind.name(), d.err);
           end
           lb_refs[o_done_entry]--;
+          if (from_port(o_done_kind)) begin
+            port_refs[o_done_entry]--;
+          end
+          if (writes_merged(o_done_kind)) begin
+            void'(late_lines.pop_front());
+            merge_writes++;
+          end
+          last_done_cycle = cycle;
           dones_checked++;
         end
       end
@@ -434,7 +717,8 @@ module tb;
 
   // Queue one command
   task automatic send(data_cmd_e kind, int entry, int set, int way, int slot,
-                      logic rsp_en = 1'b1, inject_e inj0 = INJ_NONE, inject_e inj1 = INJ_NONE);
+                      logic rsp_en = 1'b1, inject_e inj0 = INJ_NONE, inject_e inj1 = INJ_NONE,
+                      logic io_err = 1'b0);
     queued_cmd_t q;
     q.cmd = '0;
     q.cmd.kind = kind;
@@ -445,9 +729,13 @@ module tb;
     q.cmd.rsp_slot = RSP_SLOT_WIDTH'(slot);
     q.cmd.wb_slot = WB_SLOT_WIDTH'(slot);
     q.cmd.addr = line_addr_t'({$urandom, $urandom});
+    q.cmd.io_err = io_err;
     q.inj[0] = inj0;
     q.inj[1] = inj1;
     lb_refs[entry]++;
+    if (from_port(kind)) begin
+      port_refs[entry]++;
+    end
     cmd_q.push_back(q);
   endtask
 
@@ -456,7 +744,7 @@ module tb;
     while (quiet < 8) begin
       @(posedge i_clk);
       if (cmd_q.size() == 0 && exp_done.size() == 0 && !dut.mac_valid_r && !dut.sel_valid_r &&
-          !dut.cor_valid_r && !dut.out_valid_r && src_q[0].size() == 0 &&
+          !dut.cor_valid_r && !dut.out_valid_r && !dut.wr_valid_r && src_q[0].size() == 0 &&
           src_q[1].size() == 0 && src_q[2].size() == 0) begin
         quiet++;
       end else begin
@@ -673,6 +961,304 @@ module tb;
     wait_idle();
   endtask
 
+  // Flip two bits of one word, which the read path passes on uncorrected
+  task automatic inject_double(int row, int word);
+    int first = $urandom_range(0, 63);
+    int second = (first + $urandom_range(1, 63)) % 64;
+    flip_data(row, word * 64 + first);
+    flip_data(row, word * 64 + second);
+    ref_array[row][word*64+first] ^= 1'b1;
+    ref_array[row][word*64+second] ^= 1'b1;
+    ref_double[row] = row_double(row) | WORDS_PER_BEAT'(1 << word);
+  endtask
+
+  // Compare a row of the macros with the reference, check bits included
+  task automatic check_row(int row, string what);
+    beat_t data;
+    logic [BEAT_CHECK_WIDTH-1:0] check_bits;
+    peek(row, data, check_bits);
+    check(data == ref_array[row], $sformatf("%s: row %0d data", what, row));
+    check(check_bits == beat_code(ref_array[row], row_double(row)),
+          $sformatf("%s: row %0d check bits", what, row));
+  endtask
+
+  task automatic check_line(int set, int way, string what);
+    for (int beat = 0; beat < 2; beat++) begin
+      check_row((set * WAYS + way) * 2 + beat, what);
+    end
+  endtask
+
+  // Wait for the port data of an entry to be free and load a new line
+  task automatic new_port_line(int entry, beat_strb_t strb0, beat_strb_t strb1);
+    while (port_refs[entry] != 0) begin
+      @(posedge i_clk);
+    end
+    load_port(trk_id_t'(entry), strb0, strb1);
+  endtask
+
+  // Directed: every I/O kind once, with its latency
+  task automatic test_io_kinds();
+    $display("[%0d] io kinds: reads to the port, full-line writes and merges", cycle);
+    write_line(1, 81, 2);
+    write_line(2, 82, 3);
+    write_line(3, 83, 4);
+    wait_idle();
+
+    first_io_cycle = -1;
+    send(DC_READ_IO, 4, 81, 2, 0);
+    wait_idle();
+    $display("[%0d] io kinds: queue to first port read beat %0d cycles", cycle,
+             first_io_cycle - last_push_cycle);
+    check(first_io_cycle - last_push_cycle == 5, "queue to first port read beat is 5 cycles");
+
+    send(DC_READ_IO, 5, 82, 3, 0, 1'b1, INJ_NONE, INJ_NONE, 1'b1);
+    load_line(6, SRC_FILL);
+    send(DC_LB_IO, 6, 0, 0, 0);
+    load_line(7, SRC_SNP);
+    send(DC_LB_IO, 7, 0, 0, 0, 1'b1, INJ_NONE, INJ_NONE, 1'b1);
+    load_line(8, SRC_SNP);
+    send(DC_WRITE_IO, 8, 83, 4, 0);
+    send(DC_READ_RSP, 9, 83, 4, 1);
+    wait_idle();
+    check_line(83, 4, "line written from the line buffer to the port");
+
+    load_port(10, '1, '1);
+    send(DC_IO_WRITE, 10, 84, 5, 0);
+    send(DC_READ_IO, 11, 84, 5, 0);
+    wait_idle();
+    check_line(84, 5, "full-line write");
+
+    first_wb_cycle = -1;
+    load_port(12, '1, '1);
+    send(DC_IO_WB, 12, 0, 0, 9);
+    wait_idle();
+    $display("[%0d] io kinds: queue to first writeback beat of a full-line miss %0d cycles, done %0d",
+             cycle, first_wb_cycle - last_push_cycle, last_done_cycle - last_push_cycle);
+    check(first_wb_cycle - last_push_cycle == 5, "queue to first writeback beat is 5 cycles");
+    check(last_done_cycle - last_push_cycle == 6, "full-line miss done with its second beat");
+
+    load_port(13, random_strb(0), random_strb(2));
+    send(DC_MERGE, 13, 81, 2, 0);
+    wait_idle();
+    $display("[%0d] io kinds: queue to merge done %0d cycles", cycle, last_done_cycle - last_push_cycle);
+    check(last_done_cycle - last_push_cycle == 7, "merge done with its second array write, 7 cycles");
+    check_line(81, 2, "merge from the array");
+
+    load_line(14, SRC_PUTM);
+    load_port(14, random_strb(1), random_strb(0));
+    send(DC_MERGE_LB, 14, 86, 7, 0);
+    send(DC_READ_IO, 15, 86, 7, 0);
+    wait_idle();
+    check_line(86, 7, "merge from the line buffer");
+  endtask
+
+  // Directed: errors in I/O reads and in the base of a merge
+  task automatic test_io_errors();
+    int row;
+    int scrubs_before;
+    beat_strb_t strb;
+
+    $display("[%0d] io errors: double-bit error in a port read", cycle);
+    write_line(1, 87, 0);
+    write_line(2, 88, 1);
+    write_line(3, 89, 2);
+    write_line(4, 90, 3);
+    write_line(5, 91, 4);
+    write_line(6, 92, 5);
+    wait_idle();
+    row = (87 * WAYS + 0) * 2;
+    inject_double(row, 2);
+    send(DC_READ_IO, 7, 87, 0, 0);
+    wait_idle();
+
+    $display("[%0d] io errors: single-bit error in a port read is corrected and scrubbed", cycle);
+    row = (88 * WAYS + 1) * 2 + 1;
+    flip_data(row, 130);
+    scrubs_before = scrub_writes;
+    send(DC_READ_IO, 8, 88, 1, 0, 1'b1, INJ_NONE, INJ_SINGLE);
+    wait_idle();
+    check(scrub_writes == scrubs_before + 1, "port read scrubbed its corrected beat");
+    check_line(88, 1, "scrubbed after a port read");
+
+    $display("[%0d] io errors: single-bit error in a merge base", cycle);
+    row = (89 * WAYS + 2) * 2;
+    flip_data(row, 7);
+    flip_check(row + 1, 20);
+    scrubs_before = scrub_writes;
+    load_port(9, random_strb(2), random_strb(2));
+    send(DC_MERGE, 9, 89, 2, 0, 1'b1, INJ_SINGLE, INJ_SINGLE);
+    wait_idle();
+    check(scrub_writes == scrubs_before, "a merge is not scrubbed");
+    check_line(89, 2, "merge over corrected base");
+
+    $display("[%0d] io errors: scrub of a read right behind a merge", cycle);
+    row = (88 * WAYS + 1) * 2;
+    flip_data(row, 200);
+    scrubs_before = scrub_writes;
+    load_port(21, random_strb(2), random_strb(0));
+    send(DC_MERGE, 21, 89, 2, 0);
+    send(DC_READ_WB, 22, 88, 1, 3, 1'b1, INJ_SINGLE, INJ_NONE);
+    load_port(23, random_strb(1), random_strb(2));
+    send(DC_MERGE, 23, 92, 5, 0);
+    send(DC_READ_RSP, 24, 88, 1, 4);
+    wait_idle();
+    check(scrub_writes == scrubs_before + 1, "read behind a merge scrubbed its beat");
+    check_line(88, 1, "scrubbed behind a merge");
+    check_line(89, 2, "merge ahead of a scrubbed read");
+    check_line(92, 5, "merge behind a scrubbed read");
+
+    $display("[%0d] io errors: double-bit word partly overwritten stays uncorrectable", cycle);
+    row = (87 * WAYS + 0) * 2;
+    strb = random_strb(2);
+    strb[2*8+:8] = 8'b0111_1110;
+    load_port(10, strb, random_strb(0));
+    send(DC_MERGE, 10, 87, 0, 0);
+    wait_idle();
+    check(row_double(row) == 4'b0100, "reference keeps word 2 poisoned");
+    check_line(87, 0, "poisoned word");
+    send(DC_READ_IO, 11, 87, 0, 0);
+    send(DC_READ_RSP, 12, 87, 0, 1);
+    wait_idle();
+
+    $display("[%0d] io errors: double-bit word with no byte written stays uncorrectable", cycle);
+    row = (90 * WAYS + 3) * 2 + 1;
+    inject_double(row, 0);
+    inject_double(row, 3);
+    strb = '1;
+    strb[0+:8] = 8'h00;
+    strb[3*8+:8] = 8'h80;
+    load_port(13, random_strb(0), strb);
+    send(DC_MERGE, 13, 90, 3, 0);
+    wait_idle();
+    check(row_double(row) == 4'b1001, "reference poisons words 0 and 3");
+    check_line(90, 3, "two poisoned words");
+
+    $display("[%0d] io errors: double-bit word fully overwritten is clean", cycle);
+    strb = random_strb(2);
+    strb[0+:8] = 8'hff;
+    strb[3*8+:8] = 8'hff;
+    load_port(14, random_strb(0), strb);
+    send(DC_MERGE, 14, 90, 3, 0);
+    send(DC_READ_IO, 15, 90, 3, 0);
+    wait_idle();
+    check(row_double(row) == '0, "reference has no poisoned word left");
+    check_line(90, 3, "fully overwritten words");
+
+    $display("[%0d] io errors: single and double-bit words in one merged beat", cycle);
+    row = (91 * WAYS + 4) * 2;
+    inject_double(row, 1);
+    flip_data(row, 3 * 64 + 17);
+    strb = random_strb(2);
+    strb[1*8+:8] = 8'h0f;
+    load_port(16, strb, random_strb(0));
+    send(DC_MERGE, 16, 91, 4, 0, 1'b1, INJ_DOUBLE, INJ_NONE);
+    wait_idle();
+    check_line(91, 4, "single corrected, double poisoned");
+
+    $display("[%0d] io errors: merge from the line buffer over a poisoned row is clean", cycle);
+    load_line(17, SRC_FILL);
+    load_port(17, random_strb(2), random_strb(2));
+    send(DC_MERGE_LB, 17, 91, 4, 0);
+    send(DC_READ_IO, 18, 91, 4, 0);
+    wait_idle();
+    check(row_double(row) == '0, "line buffer base replaces the poisoned row");
+    check_line(91, 4, "merge from the line buffer");
+
+    $display("[%0d] io errors: full-line write over a poisoned row is clean", cycle);
+    row = (92 * WAYS + 5) * 2 + 1;
+    inject_double(row, 2);
+    load_port(19, '1, '1);
+    send(DC_IO_WRITE, 19, 92, 5, 0);
+    send(DC_READ_IO, 20, 92, 5, 0);
+    wait_idle();
+    check_line(92, 5, "full-line write over a double-bit error");
+  endtask
+
+  // Directed: merges and port reads back to back on different lines
+  task automatic test_io_back_to_back();
+    $display("[%0d] io back to back: merges, full-line writes and port reads", cycle);
+    for (int i = 0; i < 4; i++) begin
+      write_line(i, 93 + i, i);
+    end
+    wait_idle();
+    for (int i = 0; i < 4; i++) begin
+      load_port(trk_id_t'(4 + i), random_strb(i), random_strb(3 - i));
+      load_line(trk_id_t'(8 + i), SRC_FILL);
+      load_port(trk_id_t'(8 + i), random_strb(i), random_strb(2));
+      load_port(trk_id_t'(12 + i), '1, '1);
+    end
+    wait_idle();
+    for (int i = 0; i < 4; i++) begin
+      send(DC_MERGE, 4 + i, 93 + i, i, 0);
+      send(DC_MERGE_LB, 8 + i, 98 + i, i, 0);
+      send(DC_IO_WB, 12 + i, 0, 0, i);
+      send(DC_READ_IO, 16 + i, 93 + (i + 1) % 4, (i + 1) % 4, 0);
+    end
+    wait_idle();
+    for (int i = 0; i < 4; i++) begin
+      check_line(93 + i, i, "back-to-back merge from the array");
+      check_line(98 + i, i, "back-to-back merge from the line buffer");
+    end
+  endtask
+
+  // Random: every kind back to back, with random strobes and port errors
+  task automatic test_io_random(int count);
+    int lines[$];
+    $display("[%0d] io random: %0d commands of every kind", cycle, count);
+    for (int n = 0; n < count; n++) begin
+      int choice = $urandom_range(0, 15);
+      int entry = $urandom_range(0, TRK_ENTRIES - 1);
+      int set = $urandom_range(0, 7) * 17 % SETS;
+      int way = $urandom_range(4, 7);
+      logic io_err = $urandom_range(0, 7) == 0;
+      data_cmd_e kind;
+      if (lines.size() == 0 || choice < 2) begin
+        kind = (choice % 2 == 1) ? DC_FILL : DC_WRITE;
+      end else begin
+        data_cmd_e kinds[14] = '{DC_READ_RSP, DC_READ_WB, DC_LB_RSP, DC_LB_WB, DC_READ_IO,
+                                 DC_LB_IO, DC_WRITE_IO, DC_IO_WRITE, DC_IO_WB, DC_MERGE,
+                                 DC_MERGE_LB, DC_MERGE, DC_READ_IO, DC_WRITE_IO};
+        kind = kinds[$urandom_range(0, 13)];
+      end
+      if (reads_array(kind)) begin
+        int pick = lines[$urandom_range(0, lines.size() - 1)];
+        set = pick / WAYS;
+        way = pick % WAYS;
+      end
+      if (reads_lb(kind)) begin
+        if (!lb_loaded[entry] || (lb_refs[entry] == 0 && $urandom_range(0, 1) == 0)) begin
+          while (lb_refs[entry] != 0 || lb_pending[entry] != 0) begin
+            @(posedge i_clk);
+          end
+          load_line(trk_id_t'(entry), $urandom_range(0, SOURCES - 1));
+        end
+      end
+      if (from_port(kind)) begin
+        if (kind inside {DC_IO_WRITE, DC_IO_WB}) begin
+          new_port_line(entry, '1, '1);
+        end else begin
+          new_port_line(entry, random_strb($urandom_range(0, 3)), random_strb($urandom_range(0, 3)));
+        end
+      end
+      if (kind inside {DC_FILL, DC_WRITE, DC_WRITE_IO, DC_IO_WRITE, DC_MERGE_LB} &&
+          !((set * WAYS + way) inside {lines})) begin
+        lines.push_back(set * WAYS + way);
+      end
+      send(kind, entry, set, way, $urandom_range(0, 15), 1'($urandom_range(0, 1)), INJ_NONE,
+           INJ_NONE, io_err);
+      while (cmd_q.size() > 12) begin
+        @(posedge i_clk);
+      end
+      if ($urandom_range(0, 15) == 0) begin
+        repeat ($urandom_range(1, 12)) @(posedge i_clk);
+      end
+    end
+    wait_idle();
+    foreach (lines[i]) begin
+      check_line(lines[i] / WAYS, lines[i] % WAYS, "after random traffic");
+    end
+  endtask
+
   // Directed: reset in mid-traffic, then a command in the first cycle after it
   task automatic test_reset();
     $display("[%0d] reset: in mid-traffic", cycle);
@@ -680,6 +1266,9 @@ module tb;
     wait_idle();
     for (int i = 0; i < 6; i++) begin
       send(DC_READ_RSP, 2 + i, 50, 6, i);
+      load_port(trk_id_t'(20 + i), '1, '1);
+      send((i % 2 == 0) ? DC_IO_WRITE : DC_IO_WB, 20 + i, 52 + i, 6, i);
+      send(DC_READ_IO, 26 + i, 50, 6, 0);
     end
     repeat (4) @(posedge i_clk);
     @(negedge i_clk);
@@ -688,6 +1277,8 @@ module tb;
     exp_beats.delete();
     exp_done.delete();
     exp_errs.delete();
+    exp_fetch.delete();
+    late_lines.delete();
     for (int s = 0; s < SOURCES; s++) begin
       src_q[s].delete();
       lb_valid[s] = 1'b0;
@@ -696,10 +1287,11 @@ module tb;
       lb_refs[e] = 0;
       lb_pending[e] = 0;
       lb_loaded[e] = 1'b0;
+      port_refs[e] = 0;
     end
     repeat (3) @(negedge i_clk);
-    check(!o_rsp_wr_valid && !o_wbd_valid && !o_done_valid && !o_err_valid,
-          "no output while in reset");
+    check(!o_rsp_wr_valid && !o_wbd_valid && !o_done_valid && !o_err_valid && !o_io_rd_valid &&
+          !o_io_wd_req_valid && !dut.merge_write, "no output while in reset");
     check(o_cmd_free == CMD_FREE_WIDTH'(CMD_DEPTH), "queue empty in reset");
 
     // Drive a read and a line buffer write in the first cycle out of reset
@@ -819,7 +1411,15 @@ module tb;
       lb_refs[e] = 0;
       lb_pending[e] = 0;
       lb_loaded[e] = 1'b0;
+      port_refs[e] = 0;
     end
+    io_beats_checked = 0;
+    fetches_checked = 0;
+    merge_writes = 0;
+    first_io_cycle = -1;
+    first_wb_cycle = -1;
+    i_io_wd_data = '0;
+    i_io_wd_strb = '0;
     $display("data_array: start, %0d sets, %0d macro tiles", SETS, TILES);
     repeat (4) @(negedge i_clk);
     i_rst_n = 1'b1;
@@ -831,12 +1431,18 @@ module tb;
     test_errors();
     test_contention();
     test_random(RANDOM_COMMANDS);
+    test_io_kinds();
+    test_io_errors();
+    test_io_back_to_back();
+    test_io_random(RANDOM_COMMANDS);
     test_reset();
 
-    check(exp_beats.size() == 0 && exp_done.size() == 0 && exp_errs.size() == 0,
-          "every expected output seen");
+    check(exp_beats.size() == 0 && exp_done.size() == 0 && exp_errs.size() == 0 &&
+          exp_fetch.size() == 0, "every expected output seen");
     $display("data_array: %0d beats, %0d completions, %0d error reports, %0d scrub writes checked",
              beats_checked, dones_checked, errs_checked, scrub_writes);
+    $display("data_array: %0d port read beats, %0d port fetches, %0d merged line writes checked",
+             io_beats_checked, fetches_checked, merge_writes);
     if (errors == 0) begin
       $display("data_array: TEST PASSED");
     end else begin
