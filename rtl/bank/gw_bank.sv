@@ -264,6 +264,9 @@ module gw_bank
       .o_release_set    (release_set),
       .o_tok_wait       (o_tok_wait),
       .o_mnt_done       (o_mnt_done),
+      .o_io_done_valid  (o_io_done_valid),
+      .o_io_done_entry  (o_io_done_entry),
+      .o_io_done_err    (o_io_done_err),
       .o_err_valid      (trk_err_valid),
       .o_err            (trk_err)
   );
@@ -367,11 +370,6 @@ module gw_bank
       .o_err_valid    (array_err_valid),
       .o_err          (array_err)
   );
-
-  // I/O completion not reported yet
-  assign o_io_done_valid = 1'b0;
-  assign o_io_done_entry = '0;
-  assign o_io_done_err   = 1'b0;
 
   // Share the writeback data port, the data array first
   assign o_wbd_valid = array_wbd_valid || snp_wbd_valid;

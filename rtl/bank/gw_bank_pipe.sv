@@ -579,6 +579,10 @@ module gw_bank_pipe
       end else if (vic_need_wb && !i_wb_slot_avail) begin
         s5_kind = RES_WAIT_WB;
       end
+    end else if (s5_act_r.refill_only && !i_tok_avail[s5_op_r.part]) begin
+      s5_kind = RES_WAIT_TOKEN;
+    end else if (s5_act_r.wb_only && !i_wb_slot_avail) begin
+      s5_kind = RES_WAIT_WB;
     end else if (s5_act_r.evict && ev_need_wb && !i_wb_slot_avail) begin
       s5_kind = RES_WAIT_WB;
     end
@@ -602,7 +606,7 @@ module gw_bank_pipe
     s5_res.snoop_op     = s5_act_r.snoop_op;
     s5_res.err_grant    = s5_act_r.err_grant;
     s5_res.wb_slot      = i_wb_slot_id;
-    s5_res.refill       = s5_act_r.miss;
+    s5_res.refill       = s5_act_r.miss || s5_act_r.refill_only;
     if (s5_act_r.miss) begin
       s5_res.vic_valid   = vic_valid;
       s5_res.vic_hold    = vic_valid;
@@ -620,6 +624,13 @@ module gw_bank_pipe
       s5_res.vic_wb      = ev_need_wb;
       s5_res.recall_mask = s5_act_r.snoop_mask;
       s5_res.snoop_mask  = '0;
+    end else if (s5_act_r.wb_only) begin
+      // The entry's own line, written around the array into the slot
+      s5_res.vic_valid = 1'b1;
+      s5_res.vic_addr  = s5_op_r.addr;
+      s5_res.vic_part  = s5_op_r.part;
+      s5_res.vic_read  = 1'b1;
+      s5_res.vic_wb    = 1'b1;
     end
   end
 
@@ -634,6 +645,7 @@ module gw_bank_pipe
     s5_cmd.rsp_slot = i_rsp_slot_id;
     s5_cmd.wb_slot  = i_wb_slot_id;
     s5_cmd.addr     = s5_op_r.addr;
+    s5_cmd.io_err   = s5_act_r.io_err;
     o_cmd_valid     = s5_commit && s5_act_r.dc;
     if (s5_act_r.miss && vic_read) begin
       s5_cmd.kind = DC_READ_WB;
@@ -650,10 +662,10 @@ module gw_bank_pipe
   assign o_cmd = s5_cmd;
 
   // Claim slots and tokens
-  assign o_tok_spend = s5_commit && s5_act_r.miss;
+  assign o_tok_spend = s5_commit && (s5_act_r.miss || s5_act_r.refill_only);
   assign o_tok_part = s5_op_r.part;
   assign o_wb_slot_alloc  = s5_commit &&
-      ((s5_act_r.miss && vic_need_wb) || (s5_act_r.evict && ev_need_wb));
+      ((s5_act_r.miss && vic_need_wb) || (s5_act_r.evict && ev_need_wb) || s5_act_r.wb_only);
   assign o_rsp_slot_alloc = s5_commit && s5_act_r.rsp;
   assign o_rsp_slot_core = s5_core;
 
@@ -881,6 +893,15 @@ module gw_bank_pipe
 
   a_token_avail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tok_spend |-> i_tok_avail[o_tok_part]);
+
+  a_io_no_rsp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_valid_r && int'(s5_op_r.src) == ADM_SRC_IO |-> !s5_act_r.rsp && !s5_act_r.nodata);
+
+  a_io_miss_no_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && (s5_act_r.refill_only || s5_act_r.wb_only) |->
+    !s5_res.claim && !s5_act_r.miss && !s5_act_r.upd && !s5_act_r.install);
 
   a_no_issue_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !o_issue_take);

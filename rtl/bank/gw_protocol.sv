@@ -59,6 +59,23 @@ module gw_protocol
     return result;
   endfunction
 
+  // Write a whole line for the I/O port, leaving it dirty with no L1 copy
+  function automatic action_t io_write(action_t act, data_cmd_e kind);
+    action_t result;
+    result                 = act;
+    result.claim           = 1'b1;
+    result.dc              = 1'b1;
+    result.dc_kind         = kind;
+    result.upd             = 1'b1;
+    result.upd_state.valid = 1'b1;
+    result.upd_state.dirty = 1'b1;
+    result.upd_state.dir   = DIR_I;
+    result.upd_sharers     = '0;
+    result.touch           = 1'b1;
+    result.next            = NX_FREE;
+    return result;
+  endfunction
+
   always_comb begin
     o_act             = '0;
     o_act.rsp_op      = RSPDN_DATA_E;
@@ -145,21 +162,64 @@ module gw_protocol
             end
           end
 
+          // A read miss fetches the line into the line buffer and installs
+          // nothing, so it needs a token but no victim
           OP_IO_READ: begin
-            if (owned) begin
+            if (!i_hit && i_set_retired) begin
+              o_act.err_grant = 1'b1;
+              o_act.io_err    = 1'b1;
+              o_act.dc        = 1'b1;
+              o_act.dc_kind   = DC_LB_IO;
+            end else if (!i_hit) begin
+              o_act.refill_only = 1'b1;
+              o_act.next        = NX_MISS;
+            end else if (owned) begin
               o_act.claim      = 1'b1;
               o_act.snoop_mask = i_sharers;
               o_act.snoop_op   = FWD_SNP_SHARED;
               o_act.next       = NX_SNOOP;
+            end else begin
+              o_act.claim   = 1'b1;
+              o_act.dc      = 1'b1;
+              o_act.dc_kind = DC_READ_IO;
+              o_act.touch   = 1'b1;
             end
           end
 
-          OP_IO_WRITE_FULL, OP_IO_WRITE_PART: begin
-            if (i_hit && i_sharers != '0) begin
+          // A full-line write miss goes to memory through a writeback slot
+          OP_IO_WRITE_FULL: begin
+            if (!i_hit && i_set_retired) begin
+              o_act.err_grant = 1'b1;
+            end else if (!i_hit) begin
+              o_act.wb_only = 1'b1;
+              o_act.dc      = 1'b1;
+              o_act.dc_kind = DC_IO_WB;
+              o_act.next    = NX_MISS;
+            end else if (i_sharers != '0) begin
               o_act.claim      = 1'b1;
               o_act.snoop_mask = i_sharers;
               o_act.snoop_op   = FWD_SNP_INV;
               o_act.next       = NX_SNOOP;
+            end else begin
+              o_act = io_write(o_act, DC_IO_WRITE);
+            end
+          end
+
+          // A partial write miss allocates like a core miss and merges in
+          // the fill pass
+          OP_IO_WRITE_PART: begin
+            if (!i_hit && i_set_retired) begin
+              o_act.err_grant = 1'b1;
+            end else if (!i_hit) begin
+              o_act.miss = 1'b1;
+              o_act.next = NX_MISS;
+            end else if (i_sharers != '0) begin
+              o_act.claim      = 1'b1;
+              o_act.snoop_mask = i_sharers;
+              o_act.snoop_op   = FWD_SNP_INV;
+              o_act.next       = NX_SNOOP;
+            end else begin
+              o_act = io_write(o_act, DC_MERGE);
             end
           end
 
@@ -247,13 +307,26 @@ module gw_protocol
               o_act.dc_kind = i_snoop_data ? DC_FILL : DC_READ_RSP;
             end
           end
-          OP_IO_READ, OP_MNT_CLEAN: begin
+          OP_IO_READ: begin
+            o_act.claim         = 1'b1;
+            o_act.dc            = 1'b1;
+            o_act.dc_kind       = i_snoop_data ? DC_WRITE_IO : DC_READ_IO;
+            o_act.upd_state.dir = i_owner_kept ? DIR_S : DIR_I;
+            o_act.upd_sharers   = i_owner_kept ? i_sharers : '0;
+          end
+          OP_IO_WRITE_FULL: begin
+            o_act = io_write(o_act, DC_IO_WRITE);
+          end
+          OP_IO_WRITE_PART: begin
+            o_act = io_write(o_act, i_snoop_data ? DC_MERGE_LB : DC_MERGE);
+          end
+          OP_MNT_CLEAN: begin
             o_act.claim         = i_snoop_data;
             o_act.dc            = i_snoop_data;
             o_act.dc_kind       = DC_WRITE;
             o_act.upd_state.dir = i_owner_kept ? DIR_S : DIR_I;
             o_act.upd_sharers   = i_owner_kept ? i_sharers : '0;
-            o_act.next          = (i_op == OP_MNT_CLEAN) ? NX_REPLAY : NX_FREE;
+            o_act.next          = NX_REPLAY;
           end
           default: begin
             o_act.claim         = i_snoop_data;
@@ -267,26 +340,51 @@ module gw_protocol
 
       // Refill in the line buffer, victim gone
       PASS_FILL: begin
-        o_act.claim  = 1'b1;
-        o_act.rsp    = 1'b1;
-        o_act.rsp_op = miss_rsp;
-        o_act.dc     = 1'b1;
-        o_act.next   = NX_ACK;
-        if (i_fill_err) begin
-          o_act.rsp_err   = 1'b1;
-          o_act.err_grant = 1'b1;
-          o_act.mem_err   = 1'b1;
-          o_act.dc_kind   = DC_LB_RSP;
-        end else begin
-          o_act.dc_kind         = DC_FILL;
-          o_act.install         = 1'b1;
-          o_act.upd             = 1'b1;
-          o_act.upd_state.valid = 1'b1;
-          o_act.upd_state.dirty = 1'b0;
-          o_act.upd_state.dir   = DIR_X;
-          o_act.upd_sharers     = requester;
-          o_act.touch           = 1'b1;
-        end
+        case (i_op)
+          OP_IO_READ: begin
+            o_act.dc        = 1'b1;
+            o_act.dc_kind   = DC_LB_IO;
+            o_act.io_err    = i_fill_err;
+            o_act.err_grant = i_fill_err;
+            o_act.mem_err   = i_fill_err;
+          end
+
+          // A refill error leaves the victim's way invalid and the write
+          // not performed
+          OP_IO_WRITE_PART: begin
+            if (i_fill_err) begin
+              o_act.claim     = 1'b1;
+              o_act.err_grant = 1'b1;
+              o_act.mem_err   = 1'b1;
+            end else begin
+              o_act         = io_write(o_act, DC_MERGE_LB);
+              o_act.install = 1'b1;
+            end
+          end
+
+          default: begin
+            o_act.claim  = 1'b1;
+            o_act.rsp    = 1'b1;
+            o_act.rsp_op = miss_rsp;
+            o_act.dc     = 1'b1;
+            o_act.next   = NX_ACK;
+            if (i_fill_err) begin
+              o_act.rsp_err   = 1'b1;
+              o_act.err_grant = 1'b1;
+              o_act.mem_err   = 1'b1;
+              o_act.dc_kind   = DC_LB_RSP;
+            end else begin
+              o_act.dc_kind         = DC_FILL;
+              o_act.install         = 1'b1;
+              o_act.upd             = 1'b1;
+              o_act.upd_state.valid = 1'b1;
+              o_act.upd_state.dirty = 1'b0;
+              o_act.upd_state.dir   = DIR_X;
+              o_act.upd_sharers     = requester;
+              o_act.touch           = 1'b1;
+            end
+          end
+        endcase
       end
 
       // Error grant taken back from the directory

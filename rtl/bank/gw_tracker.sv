@@ -118,7 +118,12 @@ module gw_tracker
     // Partitions with a miss waiting for a memory token
     output logic [NUM_PARTS-1:0] o_tok_wait,
     // A maintenance line operation has ended
-    output logic                 o_mnt_done
+    output logic                 o_mnt_done,
+
+    // An I/O line operation has ended
+    output logic    o_io_done_valid,
+    output trk_id_t o_io_done_entry,
+    output logic    o_io_done_err
 );
 
   function automatic logic [ENTRIES-1:0] decode(trk_id_t id);
@@ -343,6 +348,9 @@ module gw_tracker
       .o_release_valid (o_release_valid),
       .o_release_set   (o_release_set),
       .o_mnt_done      (o_mnt_done),
+      .o_io_done_valid (o_io_done_valid),
+      .o_io_done_entry (o_io_done_entry),
+      .o_io_done_err   (o_io_done_err),
       .o_seen          (seen),
       .o_report_valid  (report_valid),
       .o_report        (report)
@@ -600,7 +608,9 @@ module gw_tracker
           assume (!(state[f].vic_hold && state[f].vic_addr == i_res.vic_addr));
         end
       end
-      if (res_vic_reg) begin
+      // Only a victim that the entry holds is another line. A maintenance
+      // eviction or a full-line I/O write miss names the entry's own line.
+      if (res_vic_reg && i_res.vic_hold) begin
         assume (state[i_res.entry].addr != i_res.vic_addr);
       end
     end
@@ -776,6 +786,11 @@ module gw_tracker
   a_result_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_res_valid |-> state[i_res.entry].valid);
+
+  a_io_done_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_io_done_valid |-> free_sel[o_io_done_entry] && state[o_io_done_entry].valid &&
+    int'(state[o_io_done_entry].src) == ADM_SRC_IO && !state[o_io_done_entry].wbc_pend);
 
   a_done_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -187,10 +187,11 @@ module gw_trk_entry
     // Count data commands
     s_nxt.dc_pend = s_r.dc_pend + 2'(res_commit && i_bus.res.data_cmd) - 2'(i_evt.done);
     if (i_evt.done) begin
-      if (i_bus.done_kind == DC_READ_WB) begin
+      if (i_bus.done_kind == DC_READ_WB || i_bus.done_kind == DC_IO_WB) begin
         s_nxt.vic_read = 1'b0;
       end
-      if (i_bus.done_err && i_bus.done_kind == DC_READ_RSP) begin
+      if (i_bus.done_err && (i_bus.done_kind == DC_READ_RSP || i_bus.done_kind == DC_READ_IO ||
+                             i_bus.done_kind == DC_LB_IO || i_bus.done_kind == DC_WRITE_IO)) begin
         s_nxt.data_err = 1'b1;
       end
     end
@@ -407,6 +408,10 @@ module gw_trk_entry
 
   a_vic_succ_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s_r.vic_succ_v |-> s_r.vic_hold);
+
+  a_io_no_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s_r.valid && int'(s_r.src) == ADM_SRC_IO |-> s_r.phase != PH_ACK && !s_r.nodata_pend);
 
   a_one_wake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

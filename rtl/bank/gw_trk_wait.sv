@@ -39,6 +39,11 @@ module gw_trk_wait
     output logic  [MAX_SET_BITS-1:0] o_release_set,
     output logic                     o_mnt_done,
 
+    // Done report of an I/O entry, sent as it frees
+    output logic    o_io_done_valid,
+    output trk_id_t o_io_done_entry,
+    output logic    o_io_done_err,
+
     // Timeout reports
     output logic     [ENTRIES-1:0] o_seen,
     output logic                   o_report_valid,
@@ -125,7 +130,10 @@ module gw_trk_wait
   logic   [     ENTRIES-1:0] free_cand;
   logic   [     ENTRIES-1:0] free_pick;
   entry_t                    free_state;
+  trk_id_t                   free_id;
   logic                      free_r;
+  trk_id_t                   free_id_r;
+  logic                      free_err_r;
   logic                      free_claim_r;
   logic   [MAX_SET_BITS-1:0] free_set_r;
   logic                      free_quota_r;
@@ -140,9 +148,11 @@ module gw_trk_wait
     end
     free_pick  = lowest(free_cand);
     free_state = '0;
+    free_id    = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (free_pick[e]) begin
         free_state = free_state | i_state[e];
+        free_id    = free_id | TRK_ID_WIDTH'(e);
       end
     end
   end
@@ -165,6 +175,8 @@ module gw_trk_wait
     end
     free_set_r  <= free_state.set;
     free_part_r <= free_state.part;
+    free_id_r   <= free_id;
+    free_err_r  <= free_state.err_grant || free_state.data_err;
   end
 
   assign o_free_sel      = free_sel_r;
@@ -175,6 +187,9 @@ module gw_trk_wait
   assign o_release_valid = free_r && free_claim_r;
   assign o_release_set   = free_set_r;
   assign o_mnt_done      = free_r && free_maint_r;
+  assign o_io_done_valid = free_r && free_io_r;
+  assign o_io_done_entry = free_id_r;
+  assign o_io_done_err   = free_err_r;
 
   // ---------------------------------------------------------------------
   // Timeout reports, round-robin over the entries that owe one. A report is

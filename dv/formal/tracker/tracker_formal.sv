@@ -91,6 +91,9 @@ module tracker_formal
   err_evt_t err;
   logic [NUM_PARTS-1:0] tok_wait;
   logic mnt_done;
+  logic io_done_valid;
+  trk_id_t io_done_entry;
+  logic io_done_err;
   // verilator lint_on UNUSEDSIGNAL
 
   gw_tracker #(
@@ -170,7 +173,10 @@ module tracker_formal
       .o_err_valid      (err_valid),
       .o_err            (err),
       .o_tok_wait       (tok_wait),
-      .o_mnt_done       (mnt_done)
+      .o_mnt_done       (mnt_done),
+      .o_io_done_valid  (io_done_valid),
+      .o_io_done_entry  (io_done_entry),
+      .o_io_done_err    (io_done_err)
   );
 
   // Start in reset

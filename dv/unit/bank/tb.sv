@@ -14,6 +14,8 @@ module tb;
   localparam int MEM_LATENCY = 24;
   localparam int WATCHDOG = 20000;
 
+  typedef logic [LINE_WIDTH-1:0] line_t;
+
   typedef enum int {
     L_I,
     L_S,
@@ -105,6 +107,22 @@ module tb;
   part_t                                 occ_dec_part;
   logic                                  miss;
   part_t                                 miss_part;
+  part_t                                 io_part;
+  logic                                  adm_io_valid;
+  adm_msg_t                              adm_io;
+  logic                                  io_rd_valid;
+  trk_id_t                               io_rd_entry;
+  logic                                  io_rd_beat;
+  beat_t                                 io_rd_data;
+  logic                                  io_rd_err;
+  logic                                  io_wd_req_valid;
+  trk_id_t                               io_wd_req_entry;
+  logic                                  io_wd_req_beat;
+  beat_t                                 io_wd_data;
+  beat_strb_t                            io_wd_strb;
+  logic                                  io_done_valid;
+  trk_id_t                               io_done_entry;
+  logic                                  io_done_err;
 
   gw_bank #(
     .SETS   (SETS),
@@ -114,7 +132,7 @@ module tb;
     .i_rst_n          (rst_n),
     .o_init_done      (init_done),
     .i_core_part      (core_part),
-    .i_io_part        ('0),
+    .i_io_part        (io_part),
     .i_way_mask       (way_mask),
     .i_slot_quota     (slot_quota),
     .i_trk_timeout    (trk_timeout),
@@ -124,8 +142,8 @@ module tb;
     .i_adm_core_valid (adm_valid),
     .i_adm_core       (adm_msg),
     .o_adm_core_grant (adm_grant),
-    .i_adm_io_valid   (1'b0),
-    .i_adm_io         ('0),
+    .i_adm_io_valid   (adm_io_valid),
+    .i_adm_io         (adm_io),
     .o_adm_io_grant   (adm_io_grant),
     .i_adm_maint_valid(adm_maint_valid),
     .i_adm_maint      (adm_maint),
@@ -176,6 +194,19 @@ module tb;
     .o_wbd_slot       (wbd_slot),
     .o_wbd_beat       (wbd_beat),
     .o_wbd_data       (wbd_data),
+    .o_io_rd_valid    (io_rd_valid),
+    .o_io_rd_entry    (io_rd_entry),
+    .o_io_rd_beat     (io_rd_beat),
+    .o_io_rd_data     (io_rd_data),
+    .o_io_rd_err      (io_rd_err),
+    .o_io_wd_req_valid(io_wd_req_valid),
+    .o_io_wd_req_entry(io_wd_req_entry),
+    .o_io_wd_req_beat (io_wd_req_beat),
+    .i_io_wd_data     (io_wd_data),
+    .i_io_wd_strb     (io_wd_strb),
+    .o_io_done_valid  (io_done_valid),
+    .o_io_done_entry  (io_done_entry),
+    .o_io_done_err    (io_done_err),
     .o_wb_commit_valid(wb_commit_valid),
     .o_wb_commit_slot (wb_commit_slot),
     .o_wb_commit_drop (wb_commit_drop),
@@ -195,13 +226,13 @@ module tb;
   // Model state
 
   // Memory and the latest stored value of each line
-  longint unsigned memory  [line_addr_t];
-  longint unsigned gold    [line_addr_t];
+  line_t           memory  [line_addr_t];
+  line_t           gold    [line_addr_t];
   bit              no_check[line_addr_t];
 
   // L1 of each core
   l1_e             l1_state [NUM_CORES][line_addr_t];
-  longint unsigned l1_data  [NUM_CORES][line_addr_t];
+  line_t           l1_data  [NUM_CORES][line_addr_t];
   bit              pend     [NUM_CORES][line_addr_t];
   bit              putm_pend[NUM_CORES][line_addr_t];
   bit              upg_lost [NUM_CORES][line_addr_t];
@@ -213,12 +244,12 @@ module tb;
 
   // Messages waiting for admission per core
   adm_msg_t        core_q   [NUM_CORES][$];
-  longint unsigned core_val_q[NUM_CORES][$];
+  line_t           core_val_q[NUM_CORES][$];
   int              present_cyc[NUM_CORES];
 
   typedef struct {
     trk_id_t entry;
-    longint unsigned value;
+    line_t value;
     line_addr_t addr;
   } putm_t;
   putm_t putm_q[$];
@@ -228,7 +259,7 @@ module tb;
     logic [CORE_ID_WIDTH-1:0] core;
     rspup_op_e op;
     l2_txn_t txn;
-    longint unsigned value;
+    line_t value;
     line_addr_t addr;
   } rspup_t;
   rspup_t rspup_q[$];
@@ -250,7 +281,7 @@ module tb;
     trk_id_t entry;
     line_addr_t addr;
     bit err;
-    longint unsigned value;
+    line_t value;
   } fill_t;
   fill_t fill_q[$];
   int    fill_beat_n;
@@ -258,6 +289,33 @@ module tb;
   int    wbs_beats[WB_BUF_LINES];
   beat_t wbs_data [WB_BUF_LINES][2];
   bit    fill_err_next;
+
+  // I/O port: line operations waiting for admission, and those in the bank
+  typedef struct {
+    bank_op_e op;
+    line_addr_t addr;
+    line_t data;
+    logic [LINE_BYTES-1:0] strb;
+  } io_op_t;
+  io_op_t  io_q[$];
+  io_op_t  io_live    [TRK_ENTRIES];
+  bit      io_busy    [TRK_ENTRIES];
+  int      io_beats   [TRK_ENTRIES];
+  line_t   io_rd_line [TRK_ENTRIES];
+  bit      io_rd_errs [TRK_ENTRIES];
+  line_t   io_expect  [TRK_ENTRIES];
+  bit      io_expect_v[TRK_ENTRIES];
+  bit      io_wb_v    [TRK_ENTRIES];
+  int      io_wb_slot [TRK_ENTRIES];
+  bit      io_fetch_v [IO_WD_LATENCY];
+  trk_id_t io_fetch_e [IO_WD_LATENCY];
+  logic    io_fetch_b [IO_WD_LATENCY];
+  int      io_done_n;
+  int      miss_n     [NUM_PARTS];
+  int      tok_n      [NUM_PARTS];
+  int      io_err_n;
+  bit      io_last_err;
+  line_t   io_last_data;
 
   // Counters and settings
   int    errors;
@@ -270,6 +328,9 @@ module tb;
   int    hit_latency;
   int    fwd_block;
   int    nodata_block;
+  int    wb_block;
+  int    io_pct_part;
+  int    tok_block;
   int    random_evictions;
   longint unsigned value_seq;
   string test_name;
@@ -285,26 +346,31 @@ module tb;
     return data;
   endfunction
 
-  function automatic longint unsigned beat_value(line_addr_t addr, beat_t data, int beat,
-                                                 output bit ok);
-    longint unsigned value;
-    value = data[63:0] ^ (64'(addr) << 8) ^ 64'(beat * WORDS_PER_BEAT) * 64'h9e37;
-    ok = data == make_beat(addr, value, beat);
-    return value;
+  function automatic line_t make_line(line_addr_t addr, longint unsigned value);
+    return {make_beat(addr, value, 1), make_beat(addr, value, 0)};
   endfunction
 
-  function automatic longint unsigned mem_value(line_addr_t addr);
+  function automatic line_t mem_value(line_addr_t addr);
     if (!memory.exists(addr)) begin
-      memory[addr] = {32'h6d656d00, 32'(addr)};
+      memory[addr] = make_line(addr, {32'h6d656d00, 32'(addr)});
     end
     return memory[addr];
   endfunction
 
-  function automatic longint unsigned gold_value(line_addr_t addr);
+  function automatic line_t gold_value(line_addr_t addr);
     if (!gold.exists(addr)) begin
       gold[addr] = mem_value(addr);
     end
     return gold[addr];
+  endfunction
+
+  function automatic line_t merge_line(line_t base, line_t data, logic [LINE_BYTES-1:0] strb);
+    line_t result;
+    result = base;
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      if (strb[b]) result[b*8+:8] = data[b*8+:8];
+    end
+    return result;
   endfunction
 
   function automatic line_addr_t line(int set, int tag);
@@ -375,7 +441,7 @@ module tb;
     l1_state[c][addr]  = L_I;
   endfunction
 
-  function automatic void queue_rspup(int c, rspup_op_e op, l2_txn_t txn, longint unsigned value,
+  function automatic void queue_rspup(int c, rspup_op_e op, l2_txn_t txn, line_t value,
                                       line_addr_t addr);
     rspup_t r;
     r.core  = CORE_ID_WIDTH'(c);
@@ -423,7 +489,7 @@ module tb;
   // Store a new value while holding M
   function automatic void store(int c, line_addr_t addr);
     value_seq++;
-    l1_data[c][addr] = {8'(c), 56'(value_seq)};
+    l1_data[c][addr] = make_line(addr, {8'(c), 56'(value_seq)});
     if (!no_check.exists(addr)) begin
       gold[addr] = l1_data[c][addr];
     end
@@ -434,8 +500,6 @@ module tb;
                                      beat_t data1);
     int t;
     line_addr_t addr;
-    longint unsigned v0, v1;
-    bit ok0, ok1;
     t = int'(hdr.txn);
     last_activity = cyc;
     if (hdr.op == RSPDN_WB_ACK) begin
@@ -465,14 +529,11 @@ module tb;
       return;
     end
     if (has_data) begin
-      v0 = beat_value(addr, data0, 0, ok0);
-      v1 = beat_value(addr, data1, 1, ok1);
-      if (!ok0 || !ok1 || v0 != v1) begin
-        fail($sformatf("core %0d line %h data beats corrupt", c, addr));
-      end else if (!no_check.exists(addr) && v0 != gold_value(addr)) begin
-        fail($sformatf("core %0d line %h got %h expected %h", c, addr, v0, gold_value(addr)));
+      if (!no_check.exists(addr) && {data1, data0} != gold_value(addr)) begin
+        fail($sformatf("core %0d line %h got %h expected %h", c, addr, {data1, data0},
+                       gold_value(addr)));
       end
-      l1_data[c][addr] = v0;
+      l1_data[c][addr] = {data1, data0};
     end else if (upg_lost[c].exists(addr) && upg_lost[c][addr]) begin
       fail($sformatf("core %0d GrantM after its copy of %h was invalidated", c, addr));
     end else if (state_of(c, addr) != L_S) begin
@@ -493,6 +554,79 @@ module tb;
   endfunction
 
   // ---------------------------------------------------------------------
+  // I/O side: line operations, the value each one reads or writes
+
+  task automatic io_op(bank_op_e op, line_addr_t addr, line_t data,
+                       logic [LINE_BYTES-1:0] strb);
+    io_q.push_back('{op, addr, data, strb});
+  endtask
+
+  function automatic line_t io_data();
+    value_seq++;
+    return {8{8'hd0, 56'(value_seq)}} ^ {LINE_WIDTH/32{32'(value_seq * 32'h9e3779b1)}};
+  endfunction
+
+  // Take the line's value when the pipeline commits the data command that
+  // reads or writes it, since every earlier access to the line has ended
+  function automatic void io_commit(data_cmd_t cmd);
+    trk_id_t e;
+    line_addr_t a;
+    e = cmd.entry;
+    if (!io_busy[e]) return;
+    a = io_live[e].addr;
+    case (cmd.kind)
+      DC_READ_IO, DC_LB_IO, DC_WRITE_IO: begin
+        io_expect[e]   = gold_value(a);
+        io_expect_v[e] = !no_check.exists(a);
+      end
+      DC_IO_WRITE, DC_IO_WB: begin
+        if (io_live[e].strb != '1) fail($sformatf("full-line write to %h with partial strobes", a));
+        if (!no_check.exists(a)) gold[a] = io_live[e].data;
+        if (cmd.kind == DC_IO_WB) begin
+          io_wb_v[e]    = 1;
+          io_wb_slot[e] = int'(cmd.wb_slot);
+        end
+      end
+      DC_MERGE, DC_MERGE_LB: begin
+        if (!no_check.exists(a)) gold[a] = merge_line(gold_value(a), io_live[e].data, io_live[e].strb);
+      end
+      default: begin
+        if (cmd.kind != DC_READ_WB) fail($sformatf("I/O entry %0d commits data command %s", e,
+                                                   cmd.kind.name()));
+      end
+    endcase
+  endfunction
+
+  function automatic void io_finish(trk_id_t e, bit err);
+    last_activity = cyc;
+    if (!io_busy[e]) begin
+      fail($sformatf("I/O done for idle entry %0d", e));
+      return;
+    end
+    io_busy[e] = 0;
+    io_done_n++;
+    if (io_wb_v[e]) begin
+      fail($sformatf("full-line write miss of %h done before its writeback slot was committed",
+                     io_live[e].addr));
+    end
+    io_last_err = err;
+    if (err) io_err_n++;
+    if (io_live[e].op != OP_IO_READ) return;
+    io_last_data = io_rd_line[e];
+    if (io_beats[e] != 2) begin
+      fail($sformatf("I/O read of %h done after %0d beats", io_live[e].addr, io_beats[e]));
+    end
+    if (io_rd_errs[e] != err) begin
+      fail($sformatf("I/O read of %h: beat error %0d, done error %0d", io_live[e].addr,
+                     io_rd_errs[e], err));
+    end
+    if (!err && io_expect_v[e] && io_rd_line[e] != io_expect[e]) begin
+      fail($sformatf("I/O read of %h got %h expected %h", io_live[e].addr, io_rd_line[e],
+                     io_expect[e]));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
   // Drive the bank inputs between clock edges
 
   always @(negedge clk) begin
@@ -503,7 +637,7 @@ module tb;
     putm_valid = putm_q.size() != 0;
     putm_entry = putm_valid ? putm_q[0].entry : '0;
     putm_beat  = 1'(putm_beat_n);
-    putm_data  = putm_valid ? make_beat(putm_q[0].addr, putm_q[0].value, putm_beat_n) : '0;
+    putm_data  = putm_valid ? putm_q[0].value[putm_beat_n*BEAT_WIDTH+:BEAT_WIDTH] : '0;
     rspup_valid = rspup_q.size() != 0;
     rspup       = '0;
     rspup_core  = '0;
@@ -512,14 +646,31 @@ module tb;
       rspup_core    = rspup_q[0].core;
       rspup.op      = rspup_q[0].op;
       rspup.l2_txn  = rspup_q[0].txn;
-      rspup.data    = make_beat(rspup_q[0].addr, rspup_q[0].value, rspup_beat_n);
+      rspup.data    = rspup_q[0].value[rspup_beat_n*BEAT_WIDTH+:BEAT_WIDTH];
     end
     fill_valid = fill_q.size() != 0 && fill_q[0].due <= cyc;
     fill_entry = (fill_q.size() != 0) ? fill_q[0].entry : '0;
     fill_beat  = 1'(fill_beat_n);
     fill_data  = (fill_q.size() != 0) ?
-        make_beat(fill_q[0].addr, fill_q[0].value, fill_beat_n) : '0;
+        fill_q[0].value[fill_beat_n*BEAT_WIDTH+:BEAT_WIDTH] : '0;
     fill_err   = (fill_q.size() != 0) ? fill_q[0].err : 1'b0;
+    tok_avail[io_part] = tok_block == 0;
+    adm_io_valid = init_done && io_q.size() != 0;
+    adm_io       = '0;
+    if (io_q.size() != 0) begin
+      adm_io.op   = io_q[0].op;
+      adm_io.addr = io_q[0].addr;
+    end
+    io_wd_data = '0;
+    io_wd_strb = '0;
+    if (io_fetch_v[IO_WD_LATENCY-1]) begin
+      trk_id_t e;
+      int b;
+      e = io_fetch_e[IO_WD_LATENCY-1];
+      b = int'(io_fetch_b[IO_WD_LATENCY-1]);
+      io_wd_data = io_live[e].data[b*BEAT_WIDTH+:BEAT_WIDTH];
+      io_wd_strb = io_live[e].strb[b*BEAT_STRB_WIDTH+:BEAT_STRB_WIDTH];
+    end
   end
 
   // Response slots and writeback slots as the egress and memory see them
@@ -544,7 +695,7 @@ module tb;
     wb_slot_avail = 1'b0;
     wb_slot_id    = '0;
     for (int s = WB_BUF_LINES - 1; s >= 0; s--) begin
-      if (!wbs_busy[s]) begin
+      if (!wbs_busy[s] && wb_block == 0) begin
         wb_slot_avail = 1'b1;
         wb_slot_id    = WB_SLOT_WIDTH'(s);
       end
@@ -675,20 +826,62 @@ module tb;
       if (wb_commit_valid) begin
         if (!wbs_busy[wb_commit_slot]) fail("commit of a free writeback slot");
         if (!wb_commit_drop) begin
-          longint unsigned v0, v1;
-          bit ok0, ok1;
+          line_t v0;
           if (wbs_beats[wb_commit_slot] < 2) fail("writeback committed before its data");
-          v0 = beat_value(wb_commit_addr, wbs_data[wb_commit_slot][0], 0, ok0);
-          v1 = beat_value(wb_commit_addr, wbs_data[wb_commit_slot][1], 1, ok1);
-          if (!ok0 || !ok1 || v0 != v1) begin
-            fail($sformatf("writeback of %h corrupt", wb_commit_addr));
-          end else if (!no_check.exists(wb_commit_addr) && v0 != gold_value(wb_commit_addr)) begin
+          v0 = {wbs_data[wb_commit_slot][1], wbs_data[wb_commit_slot][0]};
+          if (!no_check.exists(wb_commit_addr) && v0 != gold_value(wb_commit_addr)) begin
             fail($sformatf("writeback of %h has %h, latest is %h", wb_commit_addr, v0,
                            gold_value(wb_commit_addr)));
           end
           memory[wb_commit_addr] = v0;
         end
         wbs_busy[wb_commit_slot] = 0;
+        for (int e = 0; e < TRK_ENTRIES; e++) begin
+          if (io_busy[e] && io_wb_v[e] && io_wb_slot[e] == int'(wb_commit_slot)) io_wb_v[e] = 0;
+        end
+      end
+
+      // Misses and tokens per partition
+      if (miss) miss_n[miss_part]++;
+      if (tok_spend) tok_n[tok_part]++;
+
+      // I/O port
+      if (adm_io_valid && adm_io_grant) begin
+        if (io_busy[adm_entry]) fail($sformatf("I/O grant on entry %0d still in use", adm_entry));
+        io_live[adm_entry]     = io_q[0];
+        io_busy[adm_entry]     = 1;
+        io_beats[adm_entry]    = 0;
+        io_rd_errs[adm_entry]  = 0;
+        io_expect_v[adm_entry] = 0;
+        io_wb_v[adm_entry]     = 0;
+        void'(io_q.pop_front());
+        last_activity = cyc;
+      end
+      for (int d = IO_WD_LATENCY - 1; d > 0; d--) begin
+        io_fetch_v[d] = io_fetch_v[d-1];
+        io_fetch_e[d] = io_fetch_e[d-1];
+        io_fetch_b[d] = io_fetch_b[d-1];
+      end
+      io_fetch_v[0] = io_wd_req_valid;
+      io_fetch_e[0] = io_wd_req_entry;
+      io_fetch_b[0] = io_wd_req_beat;
+      if (io_wd_req_valid && (!io_busy[io_wd_req_entry] ||
+                              io_live[io_wd_req_entry].op == OP_IO_READ)) begin
+        fail($sformatf("write data fetch for entry %0d, which holds no write", io_wd_req_entry));
+      end
+      if (u_dut.u_pipe.o_cmd_valid) begin
+        io_commit(u_dut.u_pipe.o_cmd);
+      end
+      if (io_rd_valid) begin
+        if (!io_busy[io_rd_entry] || io_live[io_rd_entry].op != OP_IO_READ) begin
+          fail($sformatf("read beat for entry %0d, which holds no read", io_rd_entry));
+        end
+        io_rd_line[io_rd_entry][io_rd_beat*BEAT_WIDTH+:BEAT_WIDTH] = io_rd_data;
+        io_rd_errs[io_rd_entry] |= io_rd_err;
+        io_beats[io_rd_entry]++;
+      end
+      if (io_done_valid) begin
+        io_finish(io_done_entry, io_done_err);
       end
 
       // Error events
@@ -699,6 +892,8 @@ module tb;
       end
 
       if (slot_block > 0) slot_block--;
+      if (wb_block > 0) wb_block--;
+      if (tok_block > 0) tok_block--;
       if (fwd_block > 0) fwd_block--;
       if (nodata_block > 0) nodata_block--;
     end
@@ -884,9 +1079,21 @@ module tb;
     adm_maint_valid = 1'b0;
     adm_maint       = '0;
     slot_block      = 0;
+    wb_block        = 0;
+    tok_block       = 0;
     fwd_block       = 0;
     nodata_block    = 0;
     fill_err_next   = 0;
+    io_part         = '0;
+    io_q.delete();
+    for (int e = 0; e < TRK_ENTRIES; e++) io_busy[e] = 0;
+    for (int d = 0; d < IO_WD_LATENCY; d++) io_fetch_v[d] = 0;
+    io_done_n       = 0;
+    io_err_n        = 0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      miss_n[p] = 0;
+      tok_n[p]  = 0;
+    end
     err_events.delete();
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -897,6 +1104,8 @@ module tb;
 
   function automatic bit idle();
     if (putm_q.size() != 0 || rspup_q.size() != 0 || fill_q.size() != 0) return 0;
+    if (io_q.size() != 0) return 0;
+    for (int e = 0; e < TRK_ENTRIES; e++) if (io_busy[e]) return 0;
     for (int c = 0; c < NUM_CORES; c++) begin
       if (core_q[c].size() != 0) return 0;
       for (int t = 0; t < 16; t++) if (txn_busy[c][t]) return 0;
@@ -953,8 +1162,8 @@ module tb;
   task automatic finish_test();
     wait_idle();
     check_directory();
-    $display("[%0d] %s: done, %0d grants, %0d snoops, %0d errors so far", cyc, test_name,
-             grants, snoops_seen, errors);
+    $display("[%0d] %s: done, %0d grants, %0d snoops, %0d I/O line operations (%0d failed), %0d errors so far",
+             cyc, test_name, grants, snoops_seen, io_done_n, io_err_n, errors);
   endtask
 
   // ---------------------------------------------------------------------
@@ -1293,12 +1502,233 @@ module tb;
     finish_test();
   endtask
 
+  task automatic expect_io(bit err, string what);
+    if (io_last_err != err) fail($sformatf("%s: I/O done error %0d, expected %0d", what, io_last_err, err));
+  endtask
+
+  // I/O line operations on hits, misses and lines held in the L1s
+  task automatic t_io_lines();
+    line_addr_t a, b, c, d, e, f;
+    line_t v;
+    logic [LINE_BYTES-1:0] strb;
+    int snoops_before;
+    int wb_before;
+    test_name = "io_lines";
+    reset_env();
+    io_part = 3;
+    a = line(1, 200);
+    b = line(1, 201);
+    c = line(2, 202);
+    d = line(2, 203);
+    e = line(3, 204);
+    f = line(3, 205);
+
+    // Read miss: served from memory, nothing installed, counted for the I/O partition
+    io_op(OP_IO_READ, a, '0, '0);
+    wait_idle();
+    expect_io(0, "read miss");
+    if (io_last_data != mem_value(a)) fail("read miss returned other data than memory");
+    if (find_way(a) >= 0) fail("read miss installed its line");
+    io_op(OP_IO_READ, a, '0, '0);
+    wait_idle();
+    if (find_way(a) >= 0) fail("second read miss installed its line");
+    if (miss_n[3] != 2 || tok_n[3] != 2) begin
+      fail($sformatf("two read misses counted %0d misses and %0d tokens of the I/O partition",
+                     miss_n[3], tok_n[3]));
+    end
+
+    // Read of a line an L1 holds in E: SnpShared, the owner keeps S
+    load(0, a);
+    wait_idle();
+    snoops_before = snoops_seen;
+    io_op(OP_IO_READ, a, '0, '0);
+    wait_idle();
+    expect_io(0, "read of an E line");
+    if (snoops_seen - snoops_before != 1) fail("read of an E line sent no SnpShared");
+    expect_state(0, a, L_S);
+
+    // Read of a line in M: the snoop data goes to the port and into the line
+    req(1, REQ_READ_UNIQUE, b);
+    wait_idle();
+    io_op(OP_IO_READ, b, '0, '0);
+    wait_idle();
+    expect_io(0, "read of an M line");
+    if (io_last_data != l1_data[1][b]) fail("read of an M line missed the owner's data");
+    if (!dir_state(1, find_way(b)).dirty) fail("snoop data of an I/O read left the line clean");
+
+    // Read hit with sharers only
+    load(2, b);
+    wait_idle();
+    io_op(OP_IO_READ, b, '0, '0);
+    wait_idle();
+    expect_io(0, "read hit");
+
+    // Full-line write miss: straight to memory, nothing installed
+    v = io_data();
+    wb_before = 0;
+    io_op(OP_IO_WRITE_FULL, c, v, '1);
+    wait_idle();
+    expect_io(0, "full-line write miss");
+    if (find_way(c) >= 0) fail("full-line write miss installed its line");
+    if (memory[c] != v) fail("full-line write miss did not reach memory");
+    if (miss_n[3] != 2 || tok_n[3] != 2) fail("full-line write miss counted as a miss or spent a token");
+    load(3, c);
+    wait_idle();
+    expect_grant(3, RSPDN_DATA_E);
+
+    // Full-line write to a line shared by three cores
+    load(4, c);
+    load(5, c);
+    wait_idle();
+    snoops_before = snoops_seen;
+    io_op(OP_IO_WRITE_FULL, c, io_data(), '1);
+    wait_idle();
+    expect_io(0, "full-line write to a shared line");
+    if (snoops_seen - snoops_before != 3) fail("full-line write sent other than three SnpInv");
+    for (int k = 3; k < 6; k++) expect_state(k, c, L_I);
+    if (!dir_state(2, find_way(c)).dirty || dir_state(2, find_way(c)).dir != DIR_I) begin
+      fail("full-line write hit left the line clean or listed");
+    end
+    load(6, c);
+    wait_idle();
+    expect_grant(6, RSPDN_DATA_E);
+
+    // Full-line write to a line modified in an L1: its data is dropped
+    req(7, REQ_READ_UNIQUE, d);
+    wait_idle();
+    store(7, d);
+    io_op(OP_IO_WRITE_FULL, d, io_data(), '1);
+    wait_idle();
+    expect_state(7, d, L_I);
+    load(0, d);
+    wait_idle();
+
+    // Partial write to a line modified in an L1: bytes merged over the owner's data
+    req(1, REQ_READ_UNIQUE, e);
+    wait_idle();
+    store(1, e);
+    strb = {LINE_BYTES/8{8'b0110_1001}};
+    io_op(OP_IO_WRITE_PART, e, io_data(), strb);
+    wait_idle();
+    expect_io(0, "partial write to an M line");
+    expect_state(1, e, L_I);
+    load(2, e);
+    wait_idle();
+
+    // Partial write hit with no L1 copy, then one with sharers
+    void'(send_req(2, REQ_EVICT, e));
+    wait_idle();
+    io_op(OP_IO_WRITE_PART, e, io_data(), {LINE_BYTES/4{4'b0011}});
+    wait_idle();
+    load(3, e);
+    load(4, e);
+    wait_idle();
+    io_op(OP_IO_WRITE_PART, e, io_data(), LINE_BYTES'(1) << 17);
+    wait_idle();
+    expect_state(3, e, L_I);
+    expect_state(4, e, L_I);
+    load(3, e);
+    wait_idle();
+
+    // Partial write miss: refilled, merged and installed in the I/O partition
+    io_op(OP_IO_WRITE_PART, f, io_data(), {LINE_BYTES/2{2'b10}});
+    wait_idle();
+    expect_io(0, "partial write miss");
+    if (miss_n[3] != 3 || tok_n[3] != 3) fail("partial write miss not counted for the I/O partition");
+    if (find_way(f) < 0) begin
+      fail("partial write miss did not install its line");
+    end else if (!dir_state(3, find_way(f)).dirty) begin
+      fail("partial write miss installed a clean line");
+    end
+    load(5, f);
+    wait_idle();
+
+    // Full-line write miss with a load of its line right behind it
+    v = io_data();
+    io_op(OP_IO_WRITE_FULL, line(0, 206), v, '1);
+    @(posedge clk);
+    load(6, line(0, 206));
+    wait_idle();
+    if (l1_data[6][line(0, 206)] != v) fail("load behind a full-line write miss missed the write");
+
+    // PutM crossing the snoop of a partial write and of a read
+    for (int k = 0; k < 2; k++) begin
+      line_addr_t h;
+      h = line(0, 207 + k);
+      req(7, REQ_READ_UNIQUE, h);
+      wait_idle();
+      fwd_block = 24;
+      if (k == 0) io_op(OP_IO_WRITE_PART, h, io_data(), {LINE_BYTES/8{8'hf0}});
+      else io_op(OP_IO_READ, h, '0, '0);
+      repeat (12) @(posedge clk);
+      send_putm(7, h);
+      wait_idle();
+      expect_io(0, "I/O operation crossing a PutM");
+      load(0, h);
+      wait_idle();
+    end
+    finish_test();
+  endtask
+
+  // I/O line operations that fail: refill errors and misses in a set with a retired way
+  task automatic t_io_errors();
+    line_addr_t a, b, r, x;
+    line_t kept;
+    test_name = "io_errors";
+    reset_env();
+    a = line(0, 210);
+    b = line(0, 211);
+    fill_err_next = 1;
+    io_op(OP_IO_READ, a, '0, '0);
+    wait_idle();
+    expect_io(1, "read miss with a refill error");
+    kept = gold_value(b);
+    fill_err_next = 1;
+    io_op(OP_IO_WRITE_PART, b, io_data(), '1 >> 3);
+    wait_idle();
+    expect_io(1, "partial write miss with a refill error");
+    if (find_way(b) >= 0) fail("partial write installed its line after a refill error");
+    load(0, b);
+    wait_idle();
+    if (gold_value(b) != kept) fail("failed partial write changed the line");
+
+    // Retire a way that an L1 owns, then miss in its set
+    r = line(2, 212);
+    x = line(2, 213);
+    req(1, REQ_READ_UNIQUE, r);
+    wait_idle();
+    no_check[r] = 1;
+    inject_tag_error(r, 2);
+    load(2, line(2, 214));
+    wait_idle();
+    io_op(OP_IO_READ, x, '0, '0);
+    wait_idle();
+    expect_io(1, "read miss in a retired set");
+    kept = gold_value(x);
+    io_op(OP_IO_WRITE_FULL, x, io_data(), '1);
+    wait_idle();
+    expect_io(1, "full-line write miss in a retired set");
+    io_op(OP_IO_WRITE_PART, x, io_data(), '1 >> 9);
+    wait_idle();
+    expect_io(1, "partial write miss in a retired set");
+    if (gold_value(x) != kept || mem_value(x) != kept) fail("failed write changed the line");
+    send_putm(1, r);
+    wait_idle();
+    if (io_err_n != 5) fail($sformatf("%0d I/O errors, expected 5", io_err_n));
+    finish_test();
+  endtask
+
   // Random mix on a few lines
-  task automatic t_random(int seed, int ops, int lines);
+  task automatic t_random(int seed, int ops, int lines, int io_pct = 0);
     int done;
     int rng;
     test_name = $sformatf("random_%0d", seed);
     reset_env();
+    // Give the I/O port a partition of its own with two ways
+    if (io_pct_part != 0) begin
+      io_part = 5;
+      way_mask[5] = 16'h0300;
+    end
     rng = seed;
     done = 0;
     while (done < ops) begin
@@ -1339,11 +1769,26 @@ module tb;
           end
         endcase
       end
+      if (io_pct != 0 && io_q.size() < 4 && $urandom(rng) % 100 < io_pct) begin
+        line_addr_t a;
+        int r;
+        logic [LINE_BYTES-1:0] strb;
+        a = line(($urandom(rng) >> 3) % SETS, 100 + ($urandom(rng) >> 5) % lines);
+        r = $urandom(rng) % 3;
+        strb = {$urandom(rng), $urandom(rng)};
+        if (r == 0) io_op(OP_IO_READ, a, '0, '0);
+        else if (r == 1) io_op(OP_IO_WRITE_FULL, a, io_data(), '1);
+        else io_op(OP_IO_WRITE_PART, a, io_data(), strb);
+      end
+      if (io_pct != 0 && $urandom(rng) % 32 == 3) wb_block = 4;
+      if (io_pct != 0 && $urandom(rng) % 32 == 4) tok_block = 5;
+      if (io_pct != 0 && $urandom(rng) % 128 == 5) fill_err_next = 1;
       if ($urandom(rng) % 16 == 0) slot_block = 3;
       if ($urandom(rng) % 16 == 1) fwd_block = 2;
       if ($urandom(rng) % 16 == 2) nodata_block = 2;
     end
     finish_test();
+    if (io_pct != 0 && io_done_n == 0) fail("no I/O line operation ran");
   endtask
 
   // ---------------------------------------------------------------------
@@ -1353,6 +1798,7 @@ module tb;
     string which;
     rst_n = 1'b0;
     errors = 0;
+    io_pct_part = 0;
     grants = 0;
     snoops_seen = 0;
     value_seq = 0;
@@ -1372,16 +1818,32 @@ module tb;
     if (which == "all" || which == "set_full") t_set_full();
     if (which == "all" || which == "tag_errors") t_tag_errors();
     if (which == "all" || which == "mem_error") t_mem_error();
+    if (which == "all" || which == "io_lines") t_io_lines();
+    if (which == "all" || which == "io_errors") t_io_errors();
     if (which == "seed") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 4;
       t_random(seed, 4000, 4 + seed % 40);
+    end
+    if (which == "io_seed") begin
+      int seed;
+      if (!$value$plusargs("RSEED=%d", seed)) seed = 4;
+      io_pct_part = seed % 2;
+      t_random(seed, 4000, 4 + seed % 40, 5 + seed % 30);
     end
     if (which == "all" || which == "random") begin
       t_random(1, 3000, 6);
       t_random(2, 3000, 24);
       t_random(3, 3000, 64);
       t_random(19, 4000, 23);
+    end
+    if (which == "all" || which == "io_random") begin
+      t_random(5, 3000, 6, 20);
+      t_random(6, 3000, 24, 30);
+      t_random(7, 3000, 40, 10);
+      io_pct_part = 1;
+      t_random(8, 3000, 12, 25);
+      io_pct_part = 0;
     end
     if (errors == 0) $display("bank: %s, %0d grants, TEST PASSED", which, grants);
     else $display("FAIL: bank tests (%s), %0d errors", which, errors);

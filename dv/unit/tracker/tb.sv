@@ -135,6 +135,9 @@ module tb;
 
   logic [NUM_PARTS-1:0] tok_wait;
   logic mnt_done;
+  logic io_done_valid;
+  trk_id_t io_done_entry;
+  logic io_done_err;
 
   logic err_valid;
   err_evt_t err;
@@ -215,6 +218,9 @@ module tb;
       .o_release_set(release_set),
       .o_tok_wait(tok_wait),
       .o_mnt_done(mnt_done),
+      .o_io_done_valid(io_done_valid),
+      .o_io_done_entry(io_done_entry),
+      .o_io_done_err(io_done_err),
       .o_err_valid(err_valid),
       .o_err(err)
   );
@@ -366,6 +372,8 @@ module tb;
 
   // Maintenance entries freed and not yet reported done
   int mnt_free_q[$];
+  int io_free_q[$];
+  int io_free_entry_q[$];
 
   // Way release expectations per set
   int release_due[NSETS];
@@ -391,6 +399,7 @@ module tb;
   int n_timeouts;
   int n_timeouts_waived;
   int n_mnt_done;
+  int n_io_done;
   int n_tok_wait_cycles;
   int n_tok_wait_held;
   int timeout_write_cycle;
@@ -585,6 +594,10 @@ module tb;
     if (cycle - e_alloc[e] > max_entry_age) max_entry_age = cycle - e_alloc[e];
     if (trace) $display("%0d free e%0d", cycle, e);
     if (e_src[e] == ADM_SRC_MAINT) mnt_free_q.push_back(cycle);
+    if (e_src[e] == ADM_SRC_IO) begin
+      io_free_q.push_back(cycle);
+      io_free_entry_q.push_back(e);
+    end
     e_free_cycle[e] = cycle;
     ph[e] = M_FREE;
     wt[e] = W_NONE;
@@ -1644,6 +1657,25 @@ module tb;
       fail($sformatf("maintenance entry freed in cycle %0d not reported done", mnt_free_q[0]));
       void'(mnt_free_q.pop_front());
     end
+
+    // Match each I/O done report to a freed I/O entry, in order
+    if (io_done_valid) begin
+      n_io_done++;
+      if (io_free_q.size() == 0) begin
+        fail("I/O done report with no I/O entry freed");
+      end else begin
+        if (int'(io_done_entry) != io_free_entry_q[0])
+          fail($sformatf("I/O done report names entry %0d, entry %0d freed", io_done_entry,
+                         io_free_entry_q[0]));
+        void'(io_free_q.pop_front());
+        void'(io_free_entry_q.pop_front());
+      end
+    end
+    if (io_free_q.size() > 0 && cycle - io_free_q[0] > MNT_DONE_SLACK) begin
+      fail($sformatf("I/O entry freed in cycle %0d not reported done", io_free_q[0]));
+      void'(io_free_q.pop_front());
+      void'(io_free_entry_q.pop_front());
+    end
   endtask
 
   // ---------------------------------------------------------------------
@@ -1856,6 +1888,7 @@ module tb;
     timeout_off_cycle = -1000;
     n_timeouts_waived = 0;
     n_mnt_done = 0;
+    n_io_done = 0;
     n_tok_wait_cycles = 0;
     n_tok_wait_held = 0;
     for (int p = 0; p < NUM_PARTS; p++) begin
@@ -2028,8 +2061,8 @@ module tb;
              n_stolen_pulses, n_relink_stolen, n_timeouts, n_timeouts_waived, n_proto_err);
     $display("tracker: I/O grants beyond quota %0d, peak occupancy %0d, oldest entry %0d cycles, notes %0d",
              n_io_over_quota, max_occupancy, max_entry_age, notes);
-    $display("tracker: maintenance done pulses %0d, token wait high %0d and required %0d partition cycles",
-             n_mnt_done, n_tok_wait_cycles, n_tok_wait_held);
+    $display("tracker: maintenance done pulses %0d, I/O done reports %0d, token wait high %0d and required %0d partition cycles",
+             n_mnt_done, n_io_done, n_tok_wait_cycles, n_tok_wait_held);
     for (int k = 0; k < 3; k++) begin
       string line;
       line = "";
