@@ -603,6 +603,7 @@ module gw_bank_pipe
     s5_res.err_grant    = s5_act_r.err_grant;
     s5_res.wb_slot      = i_wb_slot_id;
     s5_res.refill       = s5_act_r.miss;
+    s5_res.vic_addr     = tgt_line;
     if (s5_act_r.miss) begin
       s5_res.vic_valid   = vic_valid;
       s5_res.vic_hold    = vic_valid;
@@ -614,7 +615,6 @@ module gw_bank_pipe
     end else if (s5_act_r.evict) begin
       s5_res.vic_valid   = 1'b1;
       s5_res.vic_hold    = s5_op_r.by_way;
-      s5_res.vic_addr    = tgt_line;
       s5_res.vic_part    = tgt_tag[TAG_DATA_WIDTH-1-:PART_WIDTH];
       s5_res.vic_read    = ev_read;
       s5_res.vic_wb      = ev_need_wb;

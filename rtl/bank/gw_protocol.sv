@@ -164,20 +164,7 @@ module gw_protocol
           end
 
           OP_MNT_CLEAN: begin
-            // Flush a set and way target that an L1 owns. A snoop of a
-            // request pass carries the entry's own line address, which a set
-            // and way entry does not hold, so only a recall can reach the owner.
-            if (owned && i_by_way) begin
-              o_act.claim       = 1'b1;
-              o_act.evict       = 1'b1;
-              o_act.evict_inval = 1'b1;
-              o_act.evict_data  = 1'b1;
-              o_act.snoop_mask  = i_sharers;
-              o_act.upd         = 1'b1;
-              o_act.upd_state   = '0;
-              o_act.upd_sharers = '0;
-              o_act.next        = NX_EVICT;
-            end else if (owned) begin
+            if (owned) begin
               o_act.claim      = 1'b1;
               o_act.snoop_mask = i_sharers;
               o_act.snoop_op   = FWD_SNP_SHARED;

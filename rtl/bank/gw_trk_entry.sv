@@ -116,6 +116,10 @@ module gw_trk_entry
               s_nxt.snp_recall = 1'b0;
               s_nxt.snp_data   = 1'b0;
               s_nxt.owner_kept = 1'b0;
+              // Keep the line of a set and way target for the snoops
+              if (s_r.by_way) begin
+                s_nxt.vic_addr = i_bus.res.vic_addr;
+              end
             end
             NX_MISS, NX_EVICT: begin
               s_nxt.phase  = PH_MISS;

@@ -204,7 +204,10 @@ module gw_trk_snoop
         end
       end
       fwd_r.op           <= fwd_state.snp_op;
-      fwd_r.addr         <= fwd_state.snp_recall ? fwd_state.vic_addr : fwd_state.addr;
+      // Send a set and way entry's snoop to the line its way held at the
+      // request pass, since the entry's own address is a placeholder
+      fwd_r.addr         <= (fwd_state.snp_recall || fwd_state.by_way) ? fwd_state.vic_addr :
+          fwd_state.addr;
       fwd_r.l2_txn.bank  <= BANK_ID_WIDTH'(BANK_ID);
       fwd_r.l2_txn.entry <= encode(fwd_pick);
       fwd_above_r        <= ~((fwd_pick << 1) - 1'b1);

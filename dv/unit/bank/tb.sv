@@ -1293,6 +1293,74 @@ module tb;
     finish_test();
   endtask
 
+  // Offer one set and way operation from the maintenance source. Its address
+  // is the set with bank 1's bits, as the engine builds it.
+  task automatic mnt_by_way(bank_op_e op, int set, int way);
+    @(negedge clk);
+    adm_maint        = '0;
+    adm_maint.op     = op;
+    adm_maint.addr   = line_addr_t'({SET_BITS'(set), 2'b01});
+    adm_maint.by_way = 1'b1;
+    adm_maint.way    = WAY_ID_WIDTH'(way);
+    adm_maint_valid  = 1'b1;
+    do @(posedge clk); while (!adm_maint_grant);
+    @(negedge clk);
+    adm_maint_valid = 1'b0;
+  endtask
+
+  // Set and way Clean of lines that an L1 holds in M and in E: SnpShared to
+  // the line in the way, modified data written back, line kept valid and clean
+  task automatic t_set_way_clean();
+    line_addr_t a;
+    line_addr_t b;
+    int set;
+    int way_a;
+    int way_b;
+    int snoops_before;
+    test_name = "set_way_clean";
+    reset_env();
+    set = 3;
+    a = line(set, 20);
+    b = line(set, 21);
+    req(0, REQ_READ_UNIQUE, a);
+    load(1, b);
+    wait_idle();
+    expect_state(0, a, L_M);
+    expect_state(1, b, L_E);
+    way_a = find_way(a);
+    way_b = find_way(b);
+
+    // Clean both ways
+    snoops_before = snoops_seen;
+    mnt_by_way(OP_MNT_CLEAN, set, way_a);
+    mnt_by_way(OP_MNT_CLEAN, set, way_b);
+    wait_idle();
+    if (snoops_seen - snoops_before != 2)
+      fail($sformatf("%0d snoops, expected 2", snoops_seen - snoops_before));
+    expect_state(0, a, L_S);
+    expect_state(1, b, L_S);
+    if (memory[a] != gold_value(a)) fail($sformatf("modified data of %h not in memory", a));
+    if (find_way(a) != way_a || find_way(b) != way_b) fail("cleaned line left its way");
+    for (int i = 0; i < 2; i++) begin
+      int w;
+      w = (i == 0) ? way_a : way_b;
+      if (dir_state(set, w).dirty || dir_state(set, w).dir != DIR_S ||
+          dir_sharers(set, w) != sharers_t'(1 << i))
+        fail($sformatf("way %0d after Clean: dirty %0b directory %0d sharers %b", w,
+                       dir_state(set, w).dirty, dir_state(set, w).dir, dir_sharers(set, w)));
+    end
+    $display("[%0d] %s: both ways cleaned with %0d snoops", cyc, test_name, snoops_seen - snoops_before);
+
+    // Reload both lines from another core as hits
+    load(2, a);
+    wait_idle();
+    expect_grant(2, RSPDN_DATA_S);
+    load(2, b);
+    wait_idle();
+    expect_grant(2, RSPDN_DATA_S);
+    finish_test();
+  endtask
+
   // Random mix on a few lines
   task automatic t_random(int seed, int ops, int lines);
     int done;
@@ -1372,6 +1440,7 @@ module tb;
     if (which == "all" || which == "set_full") t_set_full();
     if (which == "all" || which == "tag_errors") t_tag_errors();
     if (which == "all" || which == "mem_error") t_mem_error();
+    if (which == "all" || which == "set_way_clean") t_set_way_clean();
     if (which == "seed") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 4;

@@ -278,6 +278,7 @@ module tb;
   logic e_snp_data[N];
   logic e_snp_kept[N];
   int e_lb_beats[N];
+  int e_snp_line[N];
 
   logic e_vic[N];
   int e_vic_line[N];
@@ -386,6 +387,7 @@ module tb;
   int n_relink_stolen;
   int n_stolen_pulses;
   int n_fwd;
+  int n_snp_by_way;
   int n_snoop_resp;
   int n_commits;
   int n_timeouts;
@@ -692,6 +694,9 @@ module tb;
           if (core_src) r.snoop_mask[src] = 1'b0;
           if (r.snoop_mask == '0) r.snoop_mask[(src+1)%NUM_CORES] = 1'b1;
           r.snoop_op = fwd_op_e'($urandom_range(1));
+          // Return some other line as the way's line. Only a set and way
+          // entry snoops with it.
+          r.vic_addr = mk_line($urandom_range(NLINES - 1));
         end else if (core_src) begin
           r.next = NX_ACK;
           if (e_msg[e].op == OP_UPGRADE && pick < 70) begin
@@ -906,6 +911,8 @@ module tb;
         e_snp_op[e] = r.snoop_op;
         e_snp_data[e] = 1'b0;
         e_snp_kept[e] = 1'b0;
+        e_snp_line[e] = e_msg[e].by_way ? line_index(r.vic_addr) : index;
+        if (e_msg[e].by_way) n_snp_by_way++;
         e_lb_beats[e] = 0;
       end
       NX_MISS: begin
@@ -967,6 +974,8 @@ module tb;
       m.op = pick < 40 ? OP_IO_READ : pick < 70 ? OP_IO_WRITE_FULL : OP_IO_WRITE_PART;
     end else begin
       m.op = pick < 33 ? OP_MNT_CLEAN : pick < 66 ? OP_MNT_INVAL : OP_MNT_FLUSH;
+      m.by_way = $urandom_range(1);
+      m.way = WAY_ID_WIDTH'($urandom_range(WAYS - 1));
     end
     return m;
   endfunction
@@ -1126,7 +1135,7 @@ module tb;
       if (ph[e] == M_SNOOP && e_fwd_exp[e][c]) begin
         rsp_t m;
         e_fwd_exp[e][c] = 1'b0;
-        if (fwd.op != e_snp_op[e] || fwd.addr != mk_line(e_line[e]))
+        if (fwd.op != e_snp_op[e] || fwd.addr != mk_line(e_snp_line[e]))
           fail($sformatf("snoop of entry %0d has wrong op or line", e));
         m.core = c;
         m.entry = e;
@@ -2018,6 +2027,7 @@ module tb;
     end
     if (n_admitted != n_completed)
       fail($sformatf("%0d messages admitted, %0d completed", n_admitted, n_completed));
+    if (n_snp_by_way == 0) fail("no set and way entry snooped");
 
     $display("tracker: %0d admitted, %0d completed, %0d issues, %0d commits, %0d snoops, %0d snoop answers",
              n_admitted, n_completed, n_issue, n_commits, n_fwd, n_snoop_resp);
@@ -2030,6 +2040,7 @@ module tb;
              n_io_over_quota, max_occupancy, max_entry_age, notes);
     $display("tracker: maintenance done pulses %0d, token wait high %0d and required %0d partition cycles",
              n_mnt_done, n_tok_wait_cycles, n_tok_wait_held);
+    $display("tracker: set and way entries snooping with their way's line %0d", n_snp_by_way);
     for (int k = 0; k < 3; k++) begin
       string line;
       line = "";
