@@ -600,13 +600,6 @@ the decision is for, but it holds its way for the few cycles of the write.
 The directed cases written from the model counterexamples run as the
 ``top_model_*`` tests.
 
-A set and way entry carries a placeholder line address (its set, with the bank
-bits of another bank so that no line of its own bank matches it) rather than
-the line its way holds. Its snoops therefore cannot name the line, and a set
-and way Clean of a line that an L1 holds in E or M recalls and flushes it
-instead of snooping the owner and keeping the line. The fix is to return the
-way's line with the pass result and let the entry snoop with it.
-
 A waiter woken by a freed resource holds no reservation, and a double-bit tag
 error on a way claimed by a live entry has no defined outcome. Both belong to
 the commit stage of the lookup pipeline.
@@ -920,10 +913,13 @@ clear a retired way, and Clean leaves it.
 Clean sends SnpShared to an L1 owner, takes any modified data into the line
 and writes the dirty line to a writeback slot, leaving it valid and clean.
 Invalidate recalls every L1 copy and drops the line. Flush recalls, writes
-dirty data back and drops the line. A set and way Clean of a line owned by an
-L1 is done as a Flush, because the snoop of a request pass carries the
-entry's line address, which a set and way entry does not have. The recall of
-an eviction carries the victim line and reaches the owner correctly.
+dirty data back and drops the line. A set and way operation snoops and writes back with the line its way
+holds. Its request pass returns that line (tag, set and bank) with the
+result, and the entry keeps it in its victim address field, so its snoops and
+its writeback carry the line instead of the placeholder. Snoop answers are
+matched to the entry by the L2 transaction id and carry no address. The entry
+keeps its claim on the way from the request pass until it frees, so no other
+operation reaches the line in between.
 
 Each bank pulses a done signal when an entry of the maintenance source is
 freed, and the engine counts operations taken against operations ended. A

@@ -1000,10 +1000,5 @@ Not yet built
 The I/O port is specified here but not yet built. Until it is, the I/O slave
 holds AWREADY, WREADY and ARREADY low and never asserts BVALID or RVALID.
 
-A set and way Clean, or a whole-cache Clean, of a line that an L1 holds in E
-or M does not yet send SnpShared. It recalls the line with SnpInv, writes any
-dirty data to memory and invalidates the line, as a Flush does. An address
-range Clean behaves as specified.
-
 The register block and the bandwidth regulator are built, and every register,
 partition setting and budget acts as this document describes.

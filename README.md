@@ -134,11 +134,7 @@ rebuilt, and that run was not repeated.
 Each test named here fails today and stays in the suite. The test runner
 reports it as a known issue without failing the run.
 
-- `top_mnt_directed`: a set and way or whole-cache Clean invalidates lines
-  that an L1 held in E or M instead of snooping the owner and keeping the
-  line, so their reloads read memory (the interface specification's "Not yet
-  built" section describes the deviation). A set and way entry does not carry
-  the line its way holds, so its snoop cannot name the line.
+No test fails today.
 
 Other known issues:
 
