@@ -131,6 +131,7 @@ module gw_trk_wait
   logic   [     ENTRIES-1:0] free_pick;
   entry_t                    free_state;
   trk_id_t                   free_id;
+  logic                      free_hold;
   logic                      free_r;
   trk_id_t                   free_id_r;
   logic                      free_err_r;
@@ -143,8 +144,7 @@ module gw_trk_wait
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      free_cand[e] = i_cond[e].free_ready && !free_sel_r[e] && !owed[e] && !rep_onehot_r[e] &&
-          !changed_r && i_trk_timeout == timeout_r;
+      free_cand[e] = i_cond[e].free_ready && !free_sel_r[e] && !owed[e] && !rep_onehot_r[e];
     end
     free_pick  = lowest(free_cand);
     free_state = '0;
@@ -157,6 +157,11 @@ module gw_trk_wait
     end
   end
 
+  // Hold frees while a new timeout reaches the flags. The hold gates the
+  // registered pick rather than the candidates, because the timeout comes
+  // straight from a port and the pick is a long chain.
+  assign free_hold = changed_r || i_trk_timeout != timeout_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_sel_r   <= '0;
@@ -166,12 +171,12 @@ module gw_trk_wait
       free_io_r    <= 1'b0;
       free_maint_r <= 1'b0;
     end else begin
-      free_sel_r   <= free_pick;
-      free_r       <= free_cand != '0;
-      free_claim_r <= free_state.claim;
-      free_quota_r <= free_state.quota;
-      free_io_r    <= int'(free_state.src) == ADM_SRC_IO;
-      free_maint_r <= int'(free_state.src) == ADM_SRC_MAINT;
+      free_sel_r   <= free_hold ? '0 : free_pick;
+      free_r       <= !free_hold && free_cand != '0;
+      free_claim_r <= !free_hold && free_state.claim;
+      free_quota_r <= !free_hold && free_state.quota;
+      free_io_r    <= !free_hold && int'(free_state.src) == ADM_SRC_IO;
+      free_maint_r <= !free_hold && int'(free_state.src) == ADM_SRC_MAINT;
     end
     free_set_r  <= free_state.set;
     free_part_r <= free_state.part;
