@@ -46,23 +46,17 @@ Transaction tracker       ``gw_tracker``, ``gw_trk_admit``, ``gw_trk_chain``,   
                           ``gw_trk_entry``, ``gw_trk_snoop``, ``gw_trk_wait``
 Protocol engine           ``gw_protocol``                                        in the design
 Replacement, partitioning ``gw_repl``                                            in the design
-Data array                ``gw_data_array``, ``gw_data_ecc``                     in the design
+Data array                ``gw_data_array``, ``gw_data_ecc``,                    in the design
+                          ``gw_data_merge``
 Memory interface          ``gw_mem_if``, ``gw_wb_buffer``                        in the design
 Bandwidth regulator       ``gw_bw_regulator``                                    in the design
 Control block             ``gw_ctrl_regs``                                       in the design
-I/O-coherent port         ``gw_io_port``, ``gw_io_rd``, ``gw_io_wr``             built, not in
-                                                                                 the top level
+I/O-coherent port         ``gw_io_port``, ``gw_io_rd``, ``gw_io_wr``             in the design
 Maintenance engine        ``gw_maint``                                           in the design
 Common blocks             ``gw_pkg``, ``gw_ram_1p``, ``gw_ram_2p``,              in the design
                           ``gw_regfile``, ``gw_fifo``, ``gw_secded_enc``,
                           ``gw_secded_dec``, ``gw_age_arbiter``
 ========================= ====================================================== =============
-
-The I/O port is built and tested on its own, but the banks do not serve its
-line operations yet, so the top level does not instantiate it. Until it does,
-the top level holds the ready signals of the I/O slave low and answers
-nothing, and keeps the banks' I/O admission requests low. The interface
-specification describes what you see under "Not yet built".
 
 
 Geometry
@@ -271,7 +265,8 @@ age               Cycles since allocation
 in_chain          The entry is on the list of its line
 req_succ          Successor on the request line (valid and entry)
 victim            Victim line and partition, writeback slot, victim read and
-                  data flags, eviction running, slot commit pending, line held
+                  data flags, eviction running, slot commit pending, line held.
+                  A full-line I/O write miss keeps its own line and slot here.
 vic_succ          Successor on the victim line (valid and entry)
 hand              Holder of this entry's line as a victim (valid and entry)
 claim             Claimed set and way
@@ -497,7 +492,9 @@ keeps every line in a two-line space and behaves as the pipeline. It takes
 only what is offered, answers only passes in flight, relinks a stolen request
 pass and finishes only counted data commands. The pipeline's claim rules enter
 as assumptions: a request pass does not commit on a line held as another
-entry's victim, and no owned line is chosen as a victim. Cover statements in
+entry's victim, and no owned line is chosen as a held victim. A full-line
+write miss and an address-range eviction name their own line in the victim
+fields without holding it, so the bounded check covers them as well. Cover statements in
 the same run reach a steal, a hand-off and the wake of a victim successor
 within seven cycles of reset.
 
@@ -585,11 +582,10 @@ row. The pipeline never issues a scrub. A double-bit error sends the beat with
 the error flag and leaves the row as it is.
 
 When a partial I/O write is merged, a word that was read with a double-bit
-error and is not completely overwritten is to be written back with
-uncorrectable check bits, so the error stays visible. The encoder
-``gw_data_ecc`` already takes a poison bit per word for this, which flips two
-data bits before encoding. It is tied off until the banks serve I/O
-merges.
+error and is not completely overwritten is written back with uncorrectable
+check bits, so the error stays visible. The encoder ``gw_data_ecc`` takes a
+poison bit per word for this, which computes the check bits over the data
+with two bits flipped while the data itself is stored unchanged.
 
 Open points
 -----------
@@ -660,10 +656,7 @@ table of 16 bursts, split INCR and WRAP bursts into line operations at
 64-byte boundaries, and hand them to the four banks through each bank's I/O
 admission source. Line operations of any bursts run in all four banks at
 once, because each bank has a queue, buffers and an admission offer of its
-own. The port is built but not yet connected in ``gw_l2``, because the
-banks do not yet serve the line operations. Until they do, the top level
-holds the I/O slave closed as the interface specification describes under
-"Not yet built".
+own.
 
 Read side
 ---------
@@ -761,7 +754,7 @@ Interface to the banks
 
 Bank ``b`` connects to element ``b`` of these packed arrays.
 ``IO_WD_LATENCY`` and ``beat_strb_t`` are in ``gw_pkg``. The port also takes
-``i_init_done``, which the top level will drive high once every bank has
+``i_init_done``, which the top level drives high once every bank has
 finished its sweep.
 
 ================= ==== ================ ====================================================
@@ -807,74 +800,96 @@ rules on both sides and the stability of the admission offers.
 Serving line operations in the bank
 -----------------------------------
 
-The banks do not serve I/O line operations yet. The plan below is how they
-will, built from the paths the bank already has.
-
 A granted line operation takes a shared tracker entry and enters the lookup
-pipeline like a core request. The address CAM serializes it against all
+pipeline like a core request. The address CAM serializes it against every
 other transaction on the line, so each line operation is atomic. An I/O entry
-has no CompAck phase and is freed when its done report is sent.
+has no CompAck phase. It is freed once its last data command is done, and
+the bank pulses ``o_io_done_valid`` with the entry and the error flag in the
+cycle the entry frees, from the registered free pick. The entry can be
+granted again from the next cycle.
 
-A read line operation that hits a line with no L1 owner commits a data
-command that reads the line from the data array and sends both beats to the
-port. If an L1 holds the line in E or M, the protocol engine sends SnpShared
-first. When the snoop answer carries data, the snoop pass writes the line
-buffer into the data array with the line dirty and sends the same line buffer
-to the port. A read miss spends a memory token of the I/O partition, but it
-claims no victim and installs nothing. The refill goes into the entry's line
-buffer, and the fill pass sends it to the port without writing the array. A
-memory read error, a double-bit data error or a miss in a set with a retired
-way sets the error flag on the beats and in the done report.
+=================== ================================= ==========================================
+Operation           Case                              Work in the bank
+=================== ================================= ==========================================
+Read                Hit, no L1 owner                  ``DC_READ_IO``: array to the port
+Read                Hit, L1 owner in E or M           SnpShared, then ``DC_WRITE_IO`` (snoop data
+                                                      into the array and to the port, line dirty)
+                                                      or ``DC_READ_IO`` without data
+Read                Miss                              Token of the entry's partition, no victim,
+                                                      refill into the line buffer, then
+                                                      ``DC_LB_IO`` (line buffer to the port)
+Full-line write     Hit                               SnpInv to every sharer, answers' data
+                                                      dropped, then ``DC_IO_WRITE`` (port to array)
+Full-line write     Miss                              No victim. A writeback slot is reserved at
+                                                      commit and ``DC_IO_WB`` fills it from the
+                                                      port, then the slot is committed to memory
+Partial write       Hit                               SnpInv to every sharer, then ``DC_MERGE_LB``
+                                                      over the owner's data or ``DC_MERGE`` over
+                                                      the array line
+Partial write       Miss                              Victim from the entry's way mask, token,
+                                                      recall and refill as for a core miss, then
+                                                      ``DC_MERGE_LB`` over the refill, installing
+                                                      the line
+=================== ================================= ==========================================
 
-A full-line write that hits sends SnpInv to every sharer and ignores any data
-that comes back. Once the snoops are answered, a data command fetches both
-beats from the port and writes them into the data array with new check bits,
-and the line is left dirty with directory I. A full-line write miss claims no
-victim. It reserves a writeback slot at commit instead, fetches both beats
-from the port into that slot and commits the slot to memory. The writeback
-buffer already holds back a later refill of the same line until the write is
-out, so the write is performed once the slot is committed.
+Every write leaves the line dirty with directory I and no sharers, and a read
+that took snoop data leaves it dirty with the owner in S when the owner kept a
+copy. I/O hits and the partial-write fill update the pseudo-LRU order as core
+hits do. A read that misses installs nothing, so reads of one uncached line
+each read memory in turn.
 
-A partial write sends SnpInv to all sharers. Its base line is the owner's
-snoop data in the line buffer if an owner answered with data, and otherwise
-the line in the data array. A partial write miss allocates like a core miss,
-with a victim from the I/O partition's way mask, and its base line is the
-refill in the line buffer. The merge starts only when the base line is
-complete. It reads the base beat by beat, fetches the matching beat from the
-port, replaces the bytes whose strobes are set, encodes new check bits and
-writes the beat into the data array. A 64-bit word that was read with a
-double-bit error and whose eight strobes are not all set is written with the
-poison bit of ``gw_data_ecc``, so later reads still see the error. A refill
-error or a miss in a set with a retired way leaves the line unchanged and
-reports done with an error.
+A read miss in a set with a retired way sends ``DC_LB_IO`` with the command's
+``io_err`` flag, and the data array sends both beats as zero with the error
+flag, because the line buffer may still hold the entry's previous line. A
+refill error on a read miss does the same and logs MEM_READ, as a core miss
+does. A write miss in a set with a retired way, and a refill error on a
+partial-write miss, leave the line unchanged (the victim's way stays
+invalid) and report done with the error flag. The entry keeps "not
+performed" in its error-grant flag and a data error from the done report of
+its data command, and the done report carries the OR of the two.
 
-A write reports done once its last array or writeback-slot write has left
-the data command queue, because every later access to the line reads behind
-it.
+A full-line write miss keeps its writeback slot in the entry's victim fields,
+naming its own line without holding it as a victim line. It commits the slot
+at least one cycle before it frees, so the writeback buffer holds back every
+later refill of the line from the moment the port may see the done report.
 
-The units need the following additions:
+The data array serves the seven I/O kinds with the read path it already has.
+The port read kinds send both beats on ``o_io_rd_*`` from the output stage.
+The write kinds fetch each port beat from the macro register stage, so that
+it arrives ``IO_WD_LATENCY`` cycles later while the base beat is being
+corrected, and register it. The cycle after the output stage merges the
+strobed bytes over the corrected base and encodes the beat, with the poison
+bit set for a word of an array base that was read with a double-bit error
+and whose eight strobes are not all set. The cycle after that writes the
+merged beat into the array ahead of the queue, as a scrub does. A merge
+therefore costs the array two reads, two writes and one idle cycle, which
+keeps a scrub of the next command from meeting the second merged write, and
+other commands issue in between. ``DC_IO_WRITE`` passes through the merge
+with every strobe set, and ``DC_IO_WB`` sends the registered port beat to the
+writeback slot. The base read of a merge never starts the separate
+single-bit rewrite, because the merged write replaces the row, but its
+single-bit and double-bit errors are corrected and reported as usual. A
+merge or full-line write hit is done with its last array write, and a port
+read or ``DC_IO_WB`` with its second beat. Only the port read kinds report a
+data error in their done report.
+
+The I/O paths add these modules and functions:
 
 =================== ==========================================================
 Unit                Addition
 =================== ==========================================================
-Tracker             An I/O entry kind that skips CompAck and is freed with its
-                    done report. A read-miss fill that installs nothing and
-                    claims no victim. A writeback slot held by a full-line
-                    write miss. The done report, one per bank per cycle.
+Tracker             I/O entries without CompAck, freed with their done report.
+                    Read-miss fills that install nothing. A writeback slot
+                    held and committed by a full-line write miss.
 Lookup pipeline     Token check without victim choice for read misses,
                     writeback slot reservation at commit for full-line write
-                    misses, the retired-way error for I/O misses, and the new
+                    misses, the retired-set error for I/O misses, and the new
                     data commands.
 Protocol engine     Decisions for the three operations in the request, snoop
-                    and fill passes, including the no-owner hit paths that
-                    today end without a data command.
-Data array          Commands from the array or the line buffer to the port,
-                    from the port to the array and to a writeback slot, and
-                    the merge. The merge pipeline issues the port fetch
-                    ``IO_WD_LATENCY`` cycles before it needs the beat, keeps
-                    the per-word double-bit flags of the base, and drives the
-                    encoder's poison bits. Read beats go out on
-                    ``o_io_rd_*`` in order per entry.
+                    and fill passes.
+Data array          The port read and fetch paths, and the merge stage
+                    (``gw_data_merge``), which selects bytes by strobe and
+                    encodes through ``gw_data_ecc`` with its poison bits.
 =================== ==========================================================
 
 

@@ -992,13 +992,3 @@ depth, and the pipeline model covers one bank cycle by cycle. What they
 check, what their writers had to decide and what they leave out are described
 in the document *Gromwell-L2 protocol models*. Every decision recorded there
 is part of this specification.
-
-
-Not yet built
-=============
-
-The I/O port is specified here but not yet built. Until it is, the I/O slave
-holds AWREADY, WREADY and ARREADY low and never asserts BVALID or RVALID.
-
-The register block and the bandwidth regulator are built, and every register,
-partition setting and budget acts as this document describes.
