@@ -56,9 +56,9 @@ First review
      - Write data and strobes stay in the I/O port. The merge is a
        read-modify-write in the bank's data path once the base line is
        complete, and the check bits of the line are re-encoded.
-     - Not built: I/O tests of a partial write to a line in M in an L1, to an
-       L2 hit and to a miss, each checked byte by byte. They need the I/O
-       port.
+     - ``top_io_directed`` (partial writes to a line in M in an L1, to an L2
+       hit and to a miss, each checked byte by byte against the reference
+       model), passing. Bank case ``io_lines``, passing.
    * - 3
      - Banks published only an "admissible" flag, so two sources seeing one
        free shared entry both sent, and one message found no entry. With every
@@ -72,9 +72,10 @@ First review
        entry per bank.
      - ``top_dr3_bank_saturate`` (every core on one bank), passing.
        ``top_dr3_mnt_saturate`` (address and set and way maintenance
-       commands complete while every core saturates bank 0), passing. The
-       I/O reads, I/O writes and I/O quota of zero do not run, because the
-       banks do not serve I/O line operations yet.
+       commands complete while every core saturates bank 0), passing.
+       ``top_io_saturate`` (I/O reads and writes complete while every core
+       saturates one bank, and again with the I/O partition's slot quota at
+       zero), passing.
        ``age_arbiter`` and the proof of the arbiter's wait bound in ``make
        formal``, passing.
    * - 4
@@ -245,9 +246,10 @@ Second review
      - The merge writes uncorrectable check bits for every word that was read
        with a double-bit error, unless the write replaces all eight of its
        bytes.
-     - Not built: a partial I/O write into a line with a double-bit error in
-       another word, then a core read of both words. It needs the I/O port,
-       and the poison input of the data encoder is tied off until then.
+     - ``top_io_data_error`` (a partial I/O write into a line with a
+       double-bit error in another word, then a core read of both words),
+       passing. ``data_array`` unit cases on words partly and fully
+       overwritten, passing.
    * - 6
      - Way 5 holds dirty line A and its tag takes a double-bit error. The
        pipeline rule retires the way, but the error table said it is the first
@@ -365,6 +367,80 @@ registered as the set's last way frees, among other cases.
      - The text now says that every uncommitted head is stolen, as the RTL
        already did.
      - Pipeline model in ``make model``, passing.
+
+Review of the banks' I/O line operations
+========================================
+
+The plan for serving I/O line operations in the banks (the I/O port section
+of *Gromwell-L2 architecture*, with the data command kinds) was reviewed
+before the RTL by a reviewer who read only the requirements, the
+specification's I/O, protocol and error sections and the architecture's bank,
+memory interface and I/O sections. The reviewer worked an I/O write against a
+core request, a partial-write miss whose victim an L1 holds, an I/O read miss
+racing a core miss, a full-line write miss behind a buffered writeback of its
+line, a PutM crossing an I/O snoop, full queues, errors and resets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A partial write hit whose base beat has a single-bit error. The data
+       array's own rewrite of the corrected old beat lands after the merged
+       write of the same row and undoes it, while the write is answered OKAY.
+     - High
+     - The base read of a merge never starts the separate rewrite. The
+       merged write replaces the row, and the error is still corrected and
+       counted.
+     - ``data_array`` unit cases with single-bit errors in a merge base,
+       passing.
+   * - 2
+     - A full-line write miss reports done at the done of its writeback-slot
+       fill, before the slot is committed. A core miss of the line admitted in
+       the gap can read memory ahead of the write after OKAY.
+     - Medium
+     - The entry commits its slot at least one cycle before it frees and
+       reports done.
+     - Bank case ``io_lines`` checks the commit before the done report,
+       passing. ``top_io_random`` on four seeds, passing.
+   * - 3
+     - A partial write to a clean line with a double-bit error in a word it
+       does not fully overwrite. The merge poisons the word and makes the line
+       dirty, so its eviction writes the bad word over memory's good copy,
+       and later reads from memory see no error.
+     - Medium
+     - Open. The specification's rule (the word keeps uncorrectable check
+       bits and the line is dirty) is kept. Listed in the README.
+     - None.
+   * - 4
+     - Full-line write misses go to memory as writebacks, which are never held
+       and spend no token, so a partition that only writes whole uncached
+       lines is not limited by its bandwidth budget.
+     - Medium
+     - Open. Listed in the README.
+     - None.
+   * - 5
+     - The documents timed the done report in three ways, so an entry could be
+       granted again before the port saw its done, or the port could free a
+       write buffer line while the bank still fetched from it.
+     - Medium
+     - One rule: the done report goes out in the cycle the entry frees, from
+       the registered free pick, never before the done of the entry's last
+       data command or its slot commit.
+     - Assertions ``a_io_done_frees`` and ``a_io_no_ack`` and the port's own
+       rules on entry reuse in every simulation. ``tracker`` matches every
+       done report to a freed I/O entry, passing.
+   * - 6
+     - A read miss in a set with a retired way sends the entry's line buffer,
+       which may still hold another partition's line from its previous user.
+     - Low
+     - Port read beats with the error flag carry zero data.
+     - ``data_array`` unit cases, passing.
 
 Protocol models
 ===============

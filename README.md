@@ -3,16 +3,17 @@
 Gromwell-L2 is a 2 MiB, 16-way, four-bank inclusive L2 cache shared by eight
 cores, written in SystemVerilog. It keeps a MESI directory in its tags, holds
 up to 32 transactions per bank, isolates eight partitions by ways, tracker
-entries and memory bandwidth, reaches memory through two AXI4 masters, and
-cleans, invalidates and flushes lines on command alongside traffic.
+entries and memory bandwidth, reaches memory through two AXI4 masters, gives
+I/O masters coherent access through an AXI4 slave, and cleans, invalidates
+and flushes lines on command alongside traffic.
 The top module is `gw_l2`.
 
 ```
  8 cores (req, wb, rsp up | fwd, rsp down)      I/O AXI4 slave     APB
-        |                                     (not connected)       |
-   core ingress / egress                                          control
-        |  (credit buffers, response buffers)                  (registers,
-        v                                                       counters,
+        |                                           |               |
+   core ingress / egress                     I/O port (bursts   control
+        |  (credit buffers, response buffers)   to line ops)   (registers,
+        v                                           |           counters,
    +---------+  +---------+  +---------+  +---------+           error logs, irq)
    | bank 0  |  | bank 1  |  | bank 2  |  | bank 3  |  <-- maintenance engine
    +---------+  +---------+  +---------+  +---------+
@@ -36,6 +37,11 @@ The top module is `gw_l2`.
 - Two AXI4 masters with a 16-line writeback buffer per bank, same-line
   ordering of refills and writebacks, and a token-bucket bandwidth regulator
   per partition that lends idle budget.
+- An I/O-coherent AXI4 slave with 128-bit data, 16 read and 16 write bursts
+  outstanding, INCR, WRAP and narrow bursts split into line operations that
+  run in all four banks at once. Reads snoop lines modified in an L1, full-line
+  writes invalidate, partial writes merge in the bank's data path, and write
+  order per id is kept.
 - A maintenance engine for Clean, Invalidate and Flush over an address range,
   a set and way range or the whole cache, one line operation per programmed
   interval in several banks at once, completing only after the memory writes
@@ -43,10 +49,6 @@ The top module is `gw_l2`.
 - APB registers for the partition map, way masks, slot quotas, bandwidth
   budgets and tracker timeout, with occupancy and miss counters, error logs
   and an interrupt.
-
-The I/O-coherent AXI4 slave (`gw_io_port`) is built and passes its own unit
-test, but the banks do not serve its line operations yet, so `gw_l2` does not
-instantiate it. Until it does, the I/O slave holds its ready signals low.
 
 ## Layout
 
@@ -138,10 +140,15 @@ No test fails today.
 
 Other known issues:
 
-- The banks do not serve I/O line operations, so the I/O port is not
-  connected and the I/O slave accepts nothing. The I/O parts of the review
-  cases (partial writes against L1 owners, the merge with double-bit errors,
-  I/O under a saturated bank) and the top-level I/O tests are not written.
+- A partial I/O write to a clean line with a double-bit error in a word it
+  does not fully overwrite keeps the word uncorrectable, as specified, but
+  makes the line dirty, so its eviction writes the bad word over memory's
+  good copy and later reads from memory see no error.
+- Full-line I/O write misses go to memory as writebacks, which are charged to
+  the I/O partition but never held, so a master that only writes whole
+  uncached lines is not limited by the partition's bandwidth budget.
+- An I/O read miss installs nothing, as specified, so I/O reads of one
+  uncached line each read memory in turn, one behind the other.
 - The full design meets 480 MHz in synthesis only by the layout estimate
   (+68 ps). With an ideal clock and unbuffered wide nets it misses by 426 ps,
   and the worst paths run from the tracker's issue register into the lookup
