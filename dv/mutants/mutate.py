@@ -83,6 +83,10 @@ def eligible(path):
         code = line.split("//")[0]
         if not code.strip() or SKIP.match(line) or not keep[index]:
             continue
+        # An if whose body is an elaboration-time error is a parameter check
+        following = lines[index + 1] if index + 1 < len(lines) else ""
+        if re.match(r"^\s*\$(error|fatal)", following):
+            continue
         if mutate(code) is None:
             continue
         kind = "control" if CONTROL.search(code) else "data"
