@@ -23,6 +23,8 @@ egress     u_egress.*                     gw_core_egress   no
 memory     u_mem_if.*                     gw_mem_if        no
 regulator  u_bw_regulator.*               gw_bw_regulator  no
 control    u_ctrl_regs.*                  gw_ctrl_regs     yes
+io         u_io_port.*                    gw_io_port       no
+maint      u_maint.*                      gw_maint         yes
 "
 
 echo "synth: $top ($params) from $filelist"
