@@ -14,7 +14,9 @@ if [ "$runs" -gt 2 ]; then
   runs=2
 fi
 
-# Build one model per file list
+# Build one model per file list. The C++ is compiled without optimization,
+# which cuts the build of the top-level testbench from about 15 minutes to 3
+# and makes the tests run about five times slower.
 build_one() {
   local flist="$1"
   local name
@@ -22,7 +24,8 @@ build_one() {
   name=${name%_tb}
   local begin=$SECONDS
   if verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
-    -j "$threads" -f "$flist" --top-module tb -Mdir "$out/$name" >"$out/$name.build.log" 2>&1; then
+    -j "$threads" -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" \
+    -f "$flist" --top-module tb -Mdir "$out/$name" >"$out/$name.build.log" 2>&1; then
     echo "coverage: built $flist ($((SECONDS - begin)) s)"
   else
     echo "coverage: build of $flist failed, see $out/$name.build.log"
@@ -94,21 +97,28 @@ if [ "$reported" -ne "$total" ]; then
 fi
 echo "coverage: $passed of $total tests passed in $((SECONDS - start)) s"
 
-# Merge and report
+# Merge the data of the tests that passed, since a failed test shows no
+# checked behaviour
 dats=()
-while read -r test _; do
-  if [ -f "$out/$test.dat" ]; then
+while read -r verdict test _; do
+  if [ "$verdict" != PASS ]; then
+    echo "coverage: $test failed, its data is left out"
+  elif [ -f "$out/$test.dat" ]; then
     dats+=("$out/$test.dat")
-  elif grep -q "^- \`$test\`:" README.md; then
-    echo "coverage: $test, a known issue, wrote no coverage data and adds nothing"
   else
     echo "coverage: $test wrote no coverage data"
     status=1
   fi
-done < <(grep -v '^\s*\(#\|$\)' "$list")
+done < <(grep -E '^(PASS|FAIL) ' "$out/summary.txt")
+if [ "${#dats[@]}" -eq 0 ]; then
+  echo "coverage: no coverage data to merge"
+  exit 1
+fi
+echo "coverage: merging the data of ${#dats[@]} tests"
 rm -f "$out/all.dat"
 verilator_coverage --write "$out/all.dat" "${dats[@]}"
 verilator_coverage --write-info "$out/all.info" "$out/all.dat"
 python3 dv/coverage_report.py "$out/all.dat" dv/coverage_exclusions.txt \
   "$out/uncovered.txt" || status=1
+echo "coverage: finished in $((SECONDS - start)) s"
 exit $status

@@ -42,8 +42,9 @@ def span_lines(point):
 
 
 def read_exclusions(path):
-    """Map of file to (first, last, reason) ranges, each with its reason."""
+    """Line ranges per file and unmet cover points, each with its reason."""
     excluded = collections.defaultdict(list)
+    unmet = {}
     count = 0
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -55,10 +56,15 @@ def read_exclusions(path):
             if len(fields) < 2 or ":" not in where:
                 sys.exit(f"coverage: exclusion on line {number} lacks a place or a reason")
             source, _, lines = where.rpartition(":")
-            first, _, last = lines.partition("-")
-            excluded[source].append((int(first), int(last or first), fields[1], where))
+            if source == "cover":
+                unmet[lines] = fields[1]
+            else:
+                first, _, last = lines.partition("-")
+                if not first.isdigit() or not (last or first).isdigit():
+                    sys.exit(f"coverage: exclusion on line {number} has no line range: {where}")
+                excluded[source].append((int(first), int(last or first), fields[1], where))
             count += 1
-    return excluded, count
+    return excluded, unmet, count
 
 
 def is_excluded(excluded, used, source, line):
@@ -77,7 +83,7 @@ def ratio(covered, count):
 def main():
     data, exclusion_file, gaps_file = sys.argv[1:4]
     points = read_points(data)
-    excluded, exclusion_count = read_exclusions(exclusion_file)
+    excluded, unmet, exclusion_count = read_exclusions(exclusion_file)
     used = set()
 
     # Merge instances, so a point counts once per place in the source
@@ -88,7 +94,7 @@ def main():
         source = point.get("f", "")
         page = point.get("page", "")
         if page.startswith("v_user"):
-            key = (point.get("h", ""), point.get("o", ""))
+            key = point.get("o", "")
             user[key] = max(user.get(key, 0), point["count"])
             continue
         if not source.startswith(SCOPE) or source.startswith(OUT_OF_SCOPE):
@@ -134,19 +140,32 @@ def main():
         handle.write("\n".join(gaps) + ("\n" if gaps else ""))
     print(f"coverage: uncovered lines and branches listed in {gaps_file}")
 
-    # Check the testbenches' cover points
+    # Check the testbenches' cover points, an unmet one only with its reason
     status = 0
-    hit_bins = sum(1 for hits in user.values() if hits)
-    for (where, name), hits in sorted(user.items()):
-        if not hits:
-            print(f"coverage: cover point not hit: {where} {name}")
+    hit_points = sum(1 for hits in user.values() if hits)
+    missed = 0
+    print(f"{'cover point':40} {'count':>10}")
+    for name, hits in sorted(user.items()):
+        if hits:
+            note = "" if name not in unmet else "  (hit, its exclusion can go)"
+        elif name in unmet:
+            note = f"  unmet: {unmet[name]}"
+        else:
+            note = "  NOT HIT"
+            missed += 1
+        print(f"{name:40} {hits:>10}{note}")
+    for name in sorted(set(unmet) - set(user)):
+        print(f"coverage: exclusion cover:{name} names no cover point")
+        status = 1
     if not user:
         print("coverage: cover points, none found in the testbenches: FAIL")
         status = 1
     else:
-        verdict = "PASS" if hit_bins == len(user) else "FAIL"
-        print(f"coverage: cover points {hit_bins} of {len(user)} hit: {verdict}")
-        if verdict == "FAIL":
+        waived = sum(1 for name, hits in user.items() if not hits and name in unmet)
+        verdict = "PASS" if not missed else "FAIL"
+        print(f"coverage: cover points {hit_points} of {len(user)} hit, {waived} unmet with a reason, "
+              f"{missed} unmet without one: {verdict}")
+        if missed:
             status = 1
 
     # Compare with the limit

@@ -173,6 +173,20 @@ module tb;
       wb_commit_valid <= '0;
       wb_commit_drop  <= '0;
       wb_resp_valid   <= '0;
+
+      // Drop the command and the bank's work on the edge that resets the
+      // engine. Clearing them from the test sequence instead races with the
+      // checkers and this block on the edge that asserts reset.
+      cmd_running = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        op_end[b].delete();
+        for (int s = 0; s < WB_BUF_LINES; s++) begin
+          slot_open[b][s] = 0;
+          slot_owed[b][s] = 0;
+          slot_may[b][s]  = 0;
+        end
+      end
+      ops_in_flight = 0;
     end else begin
       logic [NUM_BANKS-1:0] grant_nxt;
       logic [NUM_BANKS-1:0] done_nxt;
@@ -558,16 +572,6 @@ module tb;
       end
     join_any
     disable fork;
-    cmd_running = 0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      op_end[b].delete();
-      for (int s = 0; s < WB_BUF_LINES; s++) begin
-        slot_open[b][s] = 0;
-        slot_owed[b][s] = 0;
-        slot_may[b][s]  = 0;
-      end
-    end
-    ops_in_flight = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
