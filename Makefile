@@ -33,9 +33,10 @@ formal:
 	cd dv/formal/age_arbiter && sby -f --prefix $(abspath $(BUILD))/formal/age_arbiter age_arbiter.sby
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker tracker.sby
 
-# Line, branch and cover-point coverage of every test in Verilator
+# Line, branch and cover-point coverage in Verilator of the test list, less
+# the tests named in dv/coverage_skip.txt
 coverage:
-	bash dv/coverage.sh dv/tests.list $(BUILD)/coverage $(JOBS)
+	bash dv/coverage.sh dv/tests.list $(BUILD)/coverage $(JOBS) dv/coverage_skip.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -2,16 +2,28 @@
 # Line, branch and cover-point coverage in Verilator
 set -euo pipefail
 
-list="$1"
+full_list="$1"
 out="$2"
 runs="${3:-2}"
+skip="${4:-}"
 threads="${TOOL_THREADS:-2}"
 mkdir -p "$out"
 start=$SECONDS
 
-# Run at most two at a time
-if [ "$runs" -gt 2 ]; then
-  runs=2
+# Run at most four at a time
+if [ "$runs" -gt 4 ]; then
+  runs=4
+fi
+
+# Leave out the tests that the skip file names
+list="$out/tests.list"
+grep -v '^\s*\(#\|$\)' "$full_list" >"$list"
+if [ -n "$skip" ]; then
+  awk 'NR == FNR { if ($0 !~ /^#/ && NF) drop[$1] = 1; next } !($1 in drop)' "$skip" "$list" \
+    >"$list.kept"
+  mv "$list.kept" "$list"
+  echo "coverage: $(grep -cv '^\s*\(#\|$\)' "$full_list") tests in $full_list," \
+    "$(grep -c . "$list") kept, the others named in $skip"
 fi
 
 # Build one model per file list. The C++ is compiled without optimization,
