@@ -6,6 +6,9 @@ class gw_tb_env;
   gw_tb_l1 l1[NUM_CORES];
   gw_tb_mem mem[NUM_MEM_PORTS];
   gw_tb_apb apb;
+  gw_tb_io_scoreboard io_ref;
+  gw_tb_io_master io;
+  bit io_on;
 
   event cycle_done;
   bit in_reset;
@@ -129,7 +132,10 @@ class gw_tb_env;
         cfg.rspdn_depth = 2;
         cfg.log_events = 1;
       end
-      default: ctrl_preset();
+      default: begin
+        ctrl_preset();
+        io_preset();
+      end
     endcase
   endfunction
 
@@ -141,7 +147,7 @@ class gw_tb_env;
     cfg.show();
 `ifdef GW_GLS
     // Refuse the cases that read or change the RAM models' contents
-    if (cfg.test == "data_error" || cfg.test == "ctrl_errors")
+    if (cfg.test == "data_error" || cfg.test == "ctrl_errors" || cfg.test == "io_data_error")
       $fatal(1, "TEST FAILED: test %s reaches into the RAM models and is not available at gate level", cfg.test);
 `endif
     model = new(cfg);
@@ -149,6 +155,13 @@ class gw_tb_env;
     for (int p = 0; p < NUM_MEM_PORTS; p++) mem[p] = new(cfg, model, p);
     apb = new(cfg);
     apb.idle();
+
+    // Keep the I/O master idle unless an I/O case runs
+    io_on = cfg.test.substr(0, 2) == "io_";
+    model.io_track = io_on;
+    io_ref = new(model);
+    io = new(io_vif, io_ref);
+    io.reset();
     fork
       tick_loop();
     join_none
@@ -180,6 +193,7 @@ class gw_tb_env;
       default: begin
         bit known;
         run_ctrl(known);
+        if (!known) run_io(known);
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
     endcase
@@ -191,13 +205,21 @@ class gw_tb_env;
     forever begin
       @(posedge sys_vif.clk);
       model.cycle++;
-      if (in_reset && (cfg.test == "reset_mid" || cfg.test == "random_init")) check_reset_outputs();
+      if (in_reset && (cfg.test == "reset_mid" || cfg.test == "random_init" || cfg.test == "io_reset"))
+        check_reset_outputs();
       else begin
         foreach (l1[c]) if (cfg.active[c]) l1[c].sample();
         foreach (mem[p]) mem[p].sample();
+        if (io_on) begin
+          io_ref.cycle = model.cycle;
+          io.sample();
+          if (io.idle()) io.last_progress = model.cycle;
+          else if (io.last_progress == model.cycle) model.progress();
+        end
         foreach (l1[c]) if (cfg.active[c]) l1[c].process();
         foreach (l1[c]) if (cfg.active[c]) l1[c].drive();
         foreach (mem[p]) mem[p].drive();
+        if (io_on) io.drive();
         model.end_cycle();
         watchdog();
       end
@@ -215,6 +237,9 @@ class gw_tb_env;
     bad = "";
     foreach (l1[c]) if (!l1[c].outputs_low()) bad = {bad, $sformatf(" core%0d", c)};
     foreach (mem[p]) if (!mem[p].outputs_low()) bad = {bad, $sformatf(" memory%0d", p)};
+    if (io_vif.awready !== 1'b0 || io_vif.wready !== 1'b0 || io_vif.arready !== 1'b0
+        || io_vif.bvalid !== 1'b0 || io_vif.rvalid !== 1'b0)
+      bad = {bad, " I/O slave"};
     if (apb_vif.pready !== 1'b0) bad = {bad, $sformatf(" o_apb_pready=%b", apb_vif.pready)};
     if (apb_vif.irq !== 1'b0) bad = {bad, $sformatf(" o_irq=%b", apb_vif.irq)};
     if (bad != "") begin
@@ -225,6 +250,7 @@ class gw_tb_env;
 
   function bit all_idle();
     foreach (l1[c]) if (cfg.active[c] && !l1[c].idle()) return 0;
+    if (io_on && !io.idle()) return 0;
     return 1;
   endfunction
 
@@ -233,8 +259,15 @@ class gw_tb_env;
     if (model.cycle - model.last_progress > longint'(cfg.watchdog_cycles)) begin
       $display("tb: watchdog, no request completed in %0d cycles", cfg.watchdog_cycles);
       foreach (l1[c]) if (cfg.active[c]) $display("tb:   %s", l1[c].status());
+      if (io_on) io_status();
       summary();
       $fatal(1, "TEST FAILED: watchdog expired at cycle %0d", model.cycle);
+    end
+    if (io_on && !io.idle() && model.cycle - io.last_progress > longint'(cfg.watchdog_cycles)) begin
+      $display("tb: watchdog, no I/O beat, address or response in %0d cycles", cfg.watchdog_cycles);
+      io_status();
+      summary();
+      $fatal(1, "TEST FAILED: I/O watchdog expired at cycle %0d", model.cycle);
     end
     if (model.cycle > cfg.max_cycles) begin
       summary();
@@ -260,6 +293,10 @@ class gw_tb_env;
     foreach (l1[c]) l1[c].reset();
     foreach (mem[p]) mem[p].reset();
     model.reset(gw_tb_mem::store);
+    if (io != null) begin
+      io.reset();
+      io_ref.restart();
+    end
     wait_cycles(cycles);
     sys_vif.rst_n <= 1'b1;
     in_reset = 0;
@@ -379,7 +416,7 @@ class gw_tb_env;
     check_first_access();
     for (int i = 0; i < 256; i++) pool.push_back(fresh_line($urandom_range(511), 0));
     $display("tb: all cores on bank 0, 256 lines");
-    $display("tb: not run: I/O reads and writes and a maintenance range alongside, because the I/O port and maintenance engine are not driven by this testbench yet");
+    $display("tb: I/O traffic beside a saturated bank runs in io_saturate and maintenance ranges in mnt_bank_saturate");
     run_random(pool);
   endtask
 
@@ -792,6 +829,7 @@ class gw_tb_env;
     $display("tb: summary of test %s at cycle %0d", cfg.test, model.cycle);
     foreach (l1[c]) if (cfg.active[c]) l1[c].summary();
     foreach (mem[p]) mem[p].summary();
+    if (io_on) io_summary();
     model.summary();
     foreach (results[i]) $display("%s", results[i]);
   endfunction
@@ -800,9 +838,11 @@ class gw_tb_env;
   `include "gw_tb_evict_cases.svh"
   `include "gw_tb_data_cases.svh"
   `include "gw_tb_ctrl_cases.svh"
+  `include "gw_tb_io_cases.svh"
 
   task finish();
     if (model.errors == 0) foreach (l1[c]) if (cfg.active[c]) l1[c].final_check();
+    if (io_on) io_final_check();
     summary();
     if (model.errors > 0) $fatal(1, "TEST FAILED: %0d errors", model.errors);
     if (measure_missed) $fatal(1, "TEST FAILED: a measured target was missed");

@@ -1,5 +1,7 @@
 // Testbench interfaces
 
+`include "gw_tb_io_if.svh"
+
 // One core port
 interface gw_tb_core_if
   import gw_pkg::*;

@@ -168,7 +168,7 @@ class gw_tb_io_ref;
   longint rd_slverr;
   longint wr_slverr;
 
-  function void fail(string what);
+  virtual function void fail(string what);
     errors++;
     if (errors <= max_errors) $error("[%0d] io ref: %s", cycle, what);
   endfunction
@@ -191,13 +191,13 @@ class gw_tb_io_ref;
   endfunction
 
   // Drop everything in flight and take the memory as it stands
-  function void restart();
+  virtual function void restart();
     writes_open.delete();
     recent.delete();
     read_ops_allowed.delete();
   endfunction
 
-  function void accept_read(gw_tb_io_burst b);
+  virtual function void accept_read(gw_tb_io_burst b);
     b.accepted = 1;
     b.accept_cycle = cycle;
     if (b.is_fixed()) return;
@@ -209,7 +209,7 @@ class gw_tb_io_ref;
     end
   endfunction
 
-  function void accept_write(gw_tb_io_burst b);
+  virtual function void accept_write(gw_tb_io_burst b);
     b.accepted = 1;
     b.accept_cycle = cycle;
     foreach (b.lines[i]) begin
@@ -233,7 +233,7 @@ class gw_tb_io_ref;
     return 0;
   endfunction
 
-  function void check_r_beat(gw_tb_io_burst b, int n, gw_io_data_t data, logic [1:0] resp);
+  virtual function void check_r_beat(gw_tb_io_burst b, int n, gw_io_data_t data, logic [1:0] resp);
     logic [1:0] expected;
     line_addr_t l;
     l = gw_io_line_of(b.beat_addr(n));
@@ -373,7 +373,7 @@ class gw_tb_io_ref;
     end
   endfunction
 
-  function void answer_write(gw_tb_io_burst b, logic [1:0] resp);
+  virtual function void answer_write(gw_tb_io_burst b, logic [1:0] resp);
     logic [1:0] expected;
     expected = AXI_RESP_OKAY;
     if (b.is_fixed()) expected = AXI_RESP_SLVERR;
@@ -400,7 +400,7 @@ class gw_tb_io_ref;
   endfunction
 
   // Forget writes no read in flight can still see
-  function void prune(longint oldest_read);
+  virtual function void prune(longint oldest_read);
     while (recent.size() > 0 && recent[0].answered && recent[0].answer_cycle < oldest_read)
     void'(recent.pop_front());
   endfunction
@@ -414,12 +414,15 @@ class gw_tb_io_master;
   // Stimulus settings
   longint unsigned region_base = 40'h00_0012_0000;
   int region_pages = 2;
+  int region_bytes = 0;
   int id_count = 6;
   int valid_pct = 70;
   int rready_pct = 70;
   int bready_pct = 70;
   int fixed_pct = 6;
   int wrap_pct = 15;
+  int wrap_inside_pct = 0;
+  int stray_pct = 0;
   int narrow_pct = 30;
   int unaligned_pct = 30;
   int lock_pct = 5;
@@ -589,15 +592,17 @@ class gw_tb_io_master;
     pick = $urandom_range(99);
     kind = pick < fixed_pct ? AXI_BURST_FIXED : pick < fixed_pct + wrap_pct ? AXI_BURST_WRAP :
         AXI_BURST_INCR;
-    addr = region_base + $urandom_range(region_pages * GW_IO_PAGE_BYTES - 1);
+    addr = region_base + $urandom_range((region_bytes > 0 ? region_bytes : region_pages * GW_IO_PAGE_BYTES) - 1);
     if (kind == AXI_BURST_WRAP) begin
       int total;
       len   = (2 << $urandom_range(3)) - 1;
       total = nb * (len + 1);
       addr &= ~longint'(nb - 1);
 
-      // Wraps over several lines start on a line here, so each line is one piece
-      if (total > GW_IO_LINE_BYTES) addr &= ~longint'(GW_IO_LINE_BYTES - 1);
+      // Wraps over several lines start on a line unless asked otherwise, so
+      // each line is one piece
+      if (total > GW_IO_LINE_BYTES && $urandom_range(99) >= wrap_inside_pct)
+        addr &= ~longint'(GW_IO_LINE_BYTES - 1);
     end else begin
       if ($urandom_range(99) >= unaligned_pct) addr &= ~longint'(nb - 1);
       pick = $urandom_range(99);
@@ -610,6 +615,7 @@ class gw_tb_io_master;
     end
     pick = $urandom_range(9);
     strobe_mode = pick < 6 ? 0 : pick < 9 ? 1 : 2;
+    if (strobe_mode == 0 && $urandom_range(99) < stray_pct) strobe_mode = 3;
     return make(
         write, random_id(), addr, len, size, kind, strobe_mode, $urandom_range(99) < lock_pct
     );
@@ -694,6 +700,8 @@ class gw_tb_io_master;
     if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
       gw_tb_io_burst b;
       b = w_q[0];
+      if (!b.accepted && !(vif.awvalid === 1'b1 && vif.awready === 1'b1 && aw_q.size() > 0 && aw_q[0] == b))
+        fail($sformatf("%s: W beat %0d taken before the burst's AW handshake", b.describe(), w_beat));
       note_transfer(int'(b.beat_end(w_beat) - b.beat_addr(w_beat)) + 1, 1);
       w_shown = 0;
       w_beat++;

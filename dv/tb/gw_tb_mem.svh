@@ -32,6 +32,9 @@ class gw_tb_mem;
   // Longest write response delay, raised by tests of completion order
   static int b_delay_max = 8;
 
+  // Lines whose next read is answered with an error, set by directed tests
+  static bit fail_next_read[line_addr_t];
+
   // Lines answered with an error, and the cycle of each write response
   line_addr_t read_error_lines[$];
   line_addr_t write_error_lines[$];
@@ -177,7 +180,8 @@ class gw_tb_mem;
       rd.addr = a;
       rd.due = model.cycle + longint'(cfg.mem_latency);
       if (cfg.mem_jitter > 0) rd.due += longint'($urandom_range(cfg.mem_jitter));
-      rd.err = $urandom_range(99) < cfg.mem_rd_err_pct;
+      rd.err = $urandom_range(99) < cfg.mem_rd_err_pct || fail_next_read.exists(a);
+      fail_next_read.delete(a);
       reads.push_back(rd);
       if (cfg.log_events) begin
         tb_event_t e;
@@ -249,8 +253,9 @@ class gw_tb_mem;
       void'(wlasts.pop_front());
 
       // A line leaves the L2 only after every L1 copy is recalled, so what
-      // is written must be the latest value in the line's store order
-      if (d !== model.value_of(aw.addr))
+      // is written must be the latest value in the line's store order, which
+      // can already hold I/O writes not yet answered
+      if (d !== model.value_of(aw.addr) && model.io_explain(aw.addr, d) < 0 && !model.io_older_value(aw.addr, d))
         for (int w = 0; w < WORDS_PER_LINE; w++)
           if (d[w*64+:64] !== model.value_of(aw.addr)[w*64+:64]) begin
             model.fail($sformatf("memory port %0d: write of line 0x%0h word %0d carries 0x%016h (%s), latest is 0x%016h (%s)",

@@ -62,6 +62,37 @@ class gw_tb_model;
   longint mem_writes;
   longint dirty_victims;
 
+  // I/O write line operations accepted and not yet seen performed, per line
+  // in the order they must be performed
+  typedef struct {
+    int serial;
+    logic [LINE_WIDTH/8-1:0] mask;
+    line_data_t data;
+  } io_piece_t;
+  io_piece_t io_pending[line_addr_t][$];
+
+  // Earlier values of each line while an I/O read may still return them,
+  // with a serial per value so that the beats of one line operation can be
+  // held to a single value
+  typedef struct {
+    longint serial;
+    longint ended;
+    line_data_t value;
+  } io_version_t;
+  bit io_track;
+  longint io_oldest_read;
+  longint version[line_addr_t];
+  io_version_t history[line_addr_t][$];
+  longint io_commits;
+  longint io_seen_early;
+  longint io_ambiguous;
+  longint io_old_writebacks;
+  longint io_full_commit[line_addr_t];
+
+  // An older value of a line can still reach memory after a full-line I/O
+  // write miss was answered, from a writeback buffered ahead of it
+  localparam longint IO_HISTORY_CYCLES = 5000;
+
   function new(gw_tb_cfg cfg);
     this.cfg = cfg;
   endfunction
@@ -81,10 +112,146 @@ class gw_tb_model;
     return init_line(a);
   endfunction
 
+  // Every change of a line's value goes through here
+  function void set_value(line_addr_t a, line_data_t d);
+    if (io_track) begin
+      io_version_t v;
+      v.serial = version.exists(a) ? version[a] : 0;
+      v.ended = cycle;
+      v.value = value_of(a);
+      history[a].push_back(v);
+      while (history[a].size() > 0 && history[a][0].ended < io_oldest_read
+             && history[a][0].ended < cycle - IO_HISTORY_CYCLES)
+        void'(history[a].pop_front());
+    end
+    version[a] = (version.exists(a) ? version[a] : 0) + 1;
+    golden[a] = d;
+  endfunction
+
+  // Queue the bytes of one I/O write line operation
+  function void io_write_accepted(line_addr_t a, int serial, logic [LINE_WIDTH/8-1:0] mask,
+                                  line_data_t data);
+    io_piece_t p;
+    p.serial = serial;
+    p.mask = mask;
+    p.data = data;
+    io_pending[a].push_back(p);
+  endfunction
+
+  function line_data_t io_apply(line_data_t d, io_piece_t p);
+    for (int i = 0; i < LINE_WIDTH / 8; i++) if (p.mask[i]) d[i*8+:8] = p.data[i*8+:8];
+    return d;
+  endfunction
+
+  // Take the first k pending operations of a line into its value
+  function void io_commit(line_addr_t a, int k);
+    line_data_t d;
+    if (k <= 0) return;
+    // Keep the value between two operations, which a read may have seen
+    for (int i = 0; i < k; i++) begin
+      if (io_pending[a][0].mask == '1) io_full_commit[a] = cycle;
+      set_value(a, io_apply(value_of(a), io_pending[a].pop_front()));
+    end
+    if (io_pending[a].size() == 0) io_pending.delete(a);
+    if (!store_count.exists(a)) store_count[a] = 0;
+    store_count[a] += k;
+    io_commits += k;
+  endfunction
+
+  // Commit the pending operations of one burst on a line when it is answered
+  function void io_write_answered(line_addr_t a, int serial, bit performed);
+    int last;
+    if (!io_pending.exists(a)) return;
+    last = -1;
+    for (int i = 0; i < io_pending[a].size(); i++) if (io_pending[a][i].serial == serial) last = i;
+    if (last < 0) return;
+    if (performed) io_commit(a, last + 1);
+    else begin
+      for (int i = last; i >= 0; i--) if (io_pending[a][i].serial == serial) io_pending[a].delete(i);
+      if (io_pending[a].size() == 0) io_pending.delete(a);
+    end
+  endfunction
+
+  // Data seen leaving the L2 that only I/O writes in flight explain: the
+  // first k of them were performed, so commit them. Returns k, or -1 when no
+  // number of them explains the data.
+  function int io_explain(line_addr_t a, line_data_t seen);
+    line_data_t d;
+    int found;
+    d = value_of(a);
+    if (seen === d) begin
+      if (io_pending.exists(a) && io_apply(d, io_pending[a][0]) === d) io_ambiguous++;
+      return 0;
+    end
+    if (!io_pending.exists(a)) return -1;
+    found = -1;
+    for (int i = 0; i < io_pending[a].size(); i++) begin
+      d = io_apply(d, io_pending[a][i]);
+      if (found < 0 && seen === d) found = i + 1;
+    end
+    if (found > 0) begin
+      io_seen_early++;
+      io_commit(a, found);
+    end
+    return found;
+  endfunction
+
+  // Values an I/O read accepted at a cycle may return: every value the line
+  // held since then, and the current one with any prefix of the pending
+  // writes. A key names each value.
+  function void io_candidates(line_addr_t a, longint since, ref line_data_t values[$],
+                              ref longint keys[$]);
+    line_data_t d;
+    longint serial;
+    values.delete();
+    keys.delete();
+    if (history.exists(a))
+      for (int i = 0; i < history[a].size(); i++)
+        if (history[a][i].ended >= since) begin
+          values.push_back(history[a][i].value);
+          keys.push_back(history[a][i].serial * 64);
+        end
+    d = value_of(a);
+    serial = version.exists(a) ? version[a] : 0;
+    values.push_back(d);
+    keys.push_back(serial * 64);
+    if (io_pending.exists(a))
+      for (int i = 0; i < io_pending[a].size(); i++) begin
+        d = io_apply(d, io_pending[a][i]);
+        values.push_back(d);
+        keys.push_back(serial * 64 + i + 1);
+      end
+  endfunction
+
+  function bit io_older_value(line_addr_t a, line_data_t d);
+    if (!history.exists(a) || !io_full_commit.exists(a) || io_full_commit[a] < cycle - IO_HISTORY_CYCLES) return 0;
+    for (int i = 0; i < history[a].size(); i++)
+      if (history[a][i].ended >= cycle - IO_HISTORY_CYCLES && history[a][i].value === d) begin
+        io_old_writebacks++;
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  function void io_history_dump(line_addr_t a);
+    if (history.exists(a))
+      foreach (history[a][k]) $display("io:   line 0x%0h value %0d held until cycle %0d", a, history[a][k].serial, history[a][k].ended);
+    if (io_pending.exists(a))
+      foreach (io_pending[a][k]) $display("io:   line 0x%0h write #%0d pending, strobes 0x%016h", a, io_pending[a][k].serial, io_pending[a][k].mask);
+  endfunction
+
+  function void io_prune(longint oldest_read);
+    io_oldest_read = oldest_read;
+  endfunction
+
   // Reset to the memory contents, because everything above memory is lost
   function void reset(ref line_data_t mem[line_addr_t]);
     golden.delete();
     foreach (mem[a]) golden[a] = mem[a];
+    io_pending.delete();
+    io_full_commit.delete();
+    history.delete();
+    version.delete();
     for (int c = 0; c < NUM_CORES; c++) begin
       l1[c].delete();
       evict_pending[c].delete();
@@ -119,7 +286,7 @@ class gw_tb_model;
       fail($sformatf("core %0d stores to line 0x%0h without M (model error)", core, a));
     d = value_of(a);
     d[w*64+:64] = v;
-    golden[a] = d;
+    set_value(a, d);
     last_store[a] = cycle;
     if (!store_count.exists(a)) store_count[a] = 0;
     store_count[a]++;
@@ -204,12 +371,12 @@ class gw_tb_model;
 
   // A write error loses the line's data, so the latest value is memory's
   function void lose_write(line_addr_t a, line_data_t old);
-    golden[a] = old;
+    set_value(a, old);
   endfunction
 
   // Data that leaves the L2 with an uncorrectable error becomes the line's value
   function void corrupt(line_addr_t a, line_data_t d);
-    golden[a] = d;
+    set_value(a, d);
   endfunction
 
   // Compare one word of a load
@@ -227,9 +394,10 @@ class gw_tb_model;
     line_data_t exp;
     exp = value_of(a);
     data_checks++;
+    if (seen !== exp && io_explain(a, seen) > 0) exp = seen;
     if (seen !== exp && discard_open.exists(a) && seen === gw_tb_mem::read_line(a)) begin
       note($sformatf("line 0x%0h discarded by Invalidate, memory copy taken", a));
-      golden[a] = seen;
+      set_value(a, seen);
       discards_seen++;
       exp = seen;
     end
@@ -324,5 +492,8 @@ class gw_tb_model;
              loads_checked, stores, data_checks, swmr_checks);
     $display("model: responses down:%s, error grants %0d, lines written %0d",
              s, error_grants, store_count.num());
+    if (io_track)
+      $display("model: I/O write line operations taken into the line values %0d, of them seen leaving the L2 before their response %0d, undecidable observations %0d, memory writes of an older value %0d",
+               io_commits, io_seen_early, io_ambiguous, io_old_writebacks);
   endfunction
 endclass

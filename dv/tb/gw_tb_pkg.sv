@@ -59,6 +59,7 @@ package gw_tb_pkg;
   virtual gw_tb_mem_if mem_vif[NUM_MEM_PORTS];
   virtual gw_tb_sys_if sys_vif;
   virtual gw_tb_apb_if apb_vif;
+  virtual gw_tb_io_if io_vif;
 
   // Address fields of a line address
   function automatic int line_bank(line_addr_t a);
@@ -113,6 +114,8 @@ package gw_tb_pkg;
   `include "gw_tb_mem.svh"
   `include "gw_tb_l1.svh"
   `include "gw_tb_apb.svh"
+  `include "gw_tb_io.svh"
+  `include "gw_tb_io_top.svh"
   `include "gw_tb_env.svh"
 
 endpackage

@@ -20,6 +20,7 @@ module tb;
   gw_tb_core_if core_if[NUM_CORES] (.clk(clk));
   gw_tb_mem_if mem_if[NUM_MEM_PORTS] (.clk(clk));
   gw_tb_apb_if apb_if (.clk(clk));
+  gw_tb_io_if io_if (.clk(clk));
 
   // Flattened DUT buses
   logic       [NUM_CORES-1:0] req_valid;
@@ -77,6 +78,21 @@ module tb;
   logic io_bvalid;
   logic io_arready;
   logic io_rvalid;
+  int   sweep_cycles;
+
+  // I/O slave, with the sweep taken as over once SETS cycles have passed
+  // since reset, because no port may accept anything before that
+  assign io_if.rst_n      = sys_if.rst_n;
+  assign io_if.sweep_done = sweep_cycles >= SETS;
+  assign io_awready       = io_if.awready;
+  assign io_wready        = io_if.wready;
+  assign io_bvalid        = io_if.bvalid;
+  assign io_arready       = io_if.arready;
+  assign io_rvalid        = io_if.rvalid;
+
+  always @(posedge clk)
+    if (sys_if.rst_n !== 1'b1) sweep_cycles <= 0;
+    else if (sweep_cycles < SETS) sweep_cycles <= sweep_cycles + 1;
 
   // Core ports
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
@@ -137,6 +153,7 @@ module tb;
   initial begin
     sys_vif = sys_if;
     apb_vif = apb_if;
+    io_vif  = io_if;
   end
 
   // The gate-level netlist is built at SETS 512 and has no parameter
@@ -197,41 +214,41 @@ module tb;
     .i_mem_rdata   (mem_rdata),
     .i_mem_rresp   (mem_rresp),
     .i_mem_rlast   (mem_rlast),
-    .i_io_awvalid  (1'b0),
-    .o_io_awready  (io_awready),
-    .i_io_awid     ('0),
-    .i_io_awaddr   ('0),
-    .i_io_awlen    ('0),
-    .i_io_awsize   ('0),
-    .i_io_awburst  ('0),
-    .i_io_awlock   (1'b0),
-    .i_io_awcache  ('0),
-    .i_io_awprot   ('0),
-    .i_io_wvalid   (1'b0),
-    .o_io_wready   (io_wready),
-    .i_io_wdata    ('0),
-    .i_io_wstrb    ('0),
-    .i_io_wlast    (1'b0),
-    .o_io_bvalid   (io_bvalid),
-    .i_io_bready   (1'b1),
-    .o_io_bid      (),
-    .o_io_bresp    (),
-    .i_io_arvalid  (1'b0),
-    .o_io_arready  (io_arready),
-    .i_io_arid     ('0),
-    .i_io_araddr   ('0),
-    .i_io_arlen    ('0),
-    .i_io_arsize   ('0),
-    .i_io_arburst  ('0),
-    .i_io_arlock   (1'b0),
-    .i_io_arcache  ('0),
-    .i_io_arprot   ('0),
-    .o_io_rvalid   (io_rvalid),
-    .i_io_rready   (1'b1),
-    .o_io_rid      (),
-    .o_io_rdata    (),
-    .o_io_rresp    (),
-    .o_io_rlast    (),
+    .i_io_awvalid  (io_if.awvalid),
+    .o_io_awready  (io_if.awready),
+    .i_io_awid     (io_if.awid),
+    .i_io_awaddr   (io_if.awaddr),
+    .i_io_awlen    (io_if.awlen),
+    .i_io_awsize   (io_if.awsize),
+    .i_io_awburst  (io_if.awburst),
+    .i_io_awlock   (io_if.awlock),
+    .i_io_awcache  (io_if.awcache),
+    .i_io_awprot   (io_if.awprot),
+    .i_io_wvalid   (io_if.wvalid),
+    .o_io_wready   (io_if.wready),
+    .i_io_wdata    (io_if.wdata),
+    .i_io_wstrb    (io_if.wstrb),
+    .i_io_wlast    (io_if.wlast),
+    .o_io_bvalid   (io_if.bvalid),
+    .i_io_bready   (io_if.bready),
+    .o_io_bid      (io_if.bid),
+    .o_io_bresp    (io_if.bresp),
+    .i_io_arvalid  (io_if.arvalid),
+    .o_io_arready  (io_if.arready),
+    .i_io_arid     (io_if.arid),
+    .i_io_araddr   (io_if.araddr),
+    .i_io_arlen    (io_if.arlen),
+    .i_io_arsize   (io_if.arsize),
+    .i_io_arburst  (io_if.arburst),
+    .i_io_arlock   (io_if.arlock),
+    .i_io_arcache  (io_if.arcache),
+    .i_io_arprot   (io_if.arprot),
+    .o_io_rvalid   (io_if.rvalid),
+    .i_io_rready   (io_if.rready),
+    .o_io_rid      (io_if.rid),
+    .o_io_rdata    (io_if.rdata),
+    .o_io_rresp    (io_if.rresp),
+    .o_io_rlast    (io_if.rlast),
     .i_apb_psel    (apb_if.psel),
     .i_apb_penable (apb_if.penable),
     .i_apb_pwrite  (apb_if.pwrite),
