@@ -4,4 +4,5 @@
 dv/tb/gw_tb_ifs.sv
 dv/tb/gw_tb_pkg.sv
 dv/tb/gw_tb_data_probe.sv
+dv/tb/gw_tb_cover.sv
 dv/tb/tb.sv

@@ -278,6 +278,9 @@ module tb;
   // Error injection into every data macro
   bind fakeram7_256x256 gw_tb_data_probe u_tb_probe (.clk(clk));
 
+  // Test plan cover points at the ports
+  bind gw_l2 gw_tb_cover u_tb_cover (.*);
+
   // RAM models for the error cases: dump a whole array of one bank into
   // gw_tb_env::ram_dump, or flip up to two bits of one row
   if (SETS == 16) begin : g_ram_access
