@@ -107,16 +107,17 @@ Each figure names the make target that measured it.
 | Measurement | Target | Result | Make target (test) |
 |---|---|---|---|
 | Unloaded hit latency, request accepted to first data beat | at most 14 cycles | 14 cycles | `make test` (`top_latency`) |
-| Sustained hit bandwidth, eight cores, random hits, 20% rsp down backpressure | at least 85% of 128 bytes per cycle | 94.9% | `make test` (`top_bandwidth`) |
+| Sustained hit bandwidth, eight cores, random hits, 20% rsp down backpressure | at least 85% of 128 bytes per cycle | 95.1% | `make test` (`top_bandwidth`) |
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) |
-| Isolation, mean latency of the same core | at most 1.25 times standalone | 1.19 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) |
-| Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.9% (three windows) | `make test` (`top_fairness`) |
-| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack +68 ps by the layout estimate, met; -426 ps with an ideal clock and wide nets unbuffered, on a path from the tracker's issue register into the lookup pipeline | `make synth` |
-| One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -621 ps, missed | `make pnr` |
-| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +37, +164 and +9 ps | `make pnr` |
+| Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) |
+| Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make test` (`top_fairness`) |
+| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack +4 ps by the layout estimate, met; -459 ps with an ideal clock and wide nets unbuffered, on a path from the tracker's issue register back into itself | `make synth` |
+| One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -32 ps, missed, on the path from the lookup pipeline's commit register to the writeback slot allocation output | `make pnr` |
+| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +20, +403 and +7 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
-| Synthesized full design (`SETS=512`, 880,630 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (built and run in 11 s) | `make gls` |
+| Synthesized full design (`SETS=512`, 1,047,092 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (built and run in 25 s) | `make gls` |
+| I/O port alone, 256-byte INCR bursts over the four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 on hits and misses, reads and writes of hits together 15.7 each; memory 11.9 and 15.6 bytes per cycle in the miss phases | `make test` (`top_io_throughput`) |
 
 The memory model behind the measurements has a fixed 60-cycle read latency.
 The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
@@ -125,11 +126,10 @@ unlimited and slot quotas at their reset value of 16. The synthesis figures
 are from the design as committed. The layout estimate, which places the
 netlist and buffers its wide nets, is the figure the 480 MHz check uses. With
 an ideal clock and unbuffered wide nets every unit still shows negative slack
-(tracker -413 ps, lookup pipeline -426 ps, data array -189 ps, ingress -369 ps,
-egress -243 ps, memory interface -203 ps, regulator -122 ps, control -95 ps,
-each the worst path ending or starting in the unit). The layout figures are
-from one run on an earlier version of the design, before the tracker was
-rebuilt, and that run was not repeated.
+(tracker -459 ps, lookup pipeline -428 ps, data array -163 ps, ingress -142 ps,
+egress -263 ps, memory interface -215 ps, regulator -129 ps, control -56 ps,
+each the worst path ending in the unit). The layout figures are from one run
+of `make pnr` on the design as committed.
 
 ## Known issues
 
@@ -150,12 +150,14 @@ Other known issues:
 - An I/O read miss installs nothing, as specified, so I/O reads of one
   uncached line each read memory in turn, one behind the other.
 - The full design meets 480 MHz in synthesis only by the layout estimate
-  (+68 ps). With an ideal clock and unbuffered wide nets it misses by 426 ps,
-  and the worst paths run from the tracker's issue register into the lookup
-  pipeline and from the pipeline's commit decision into the data array, the
-  egress and the writeback buffers. One bank after layout (`make pnr`)
-  missed slow-corner setup by 621 ps on an earlier version of the design and
-  has not been rerun.
+  (+4 ps). With an ideal clock and unbuffered wide nets it misses by 459 ps,
+  and the worst paths run through the tracker's issue pick and from the
+  lookup pipeline's commit decision into the data array, the egress and the
+  writeback buffers. One bank after layout (`make pnr`) misses slow-corner
+  setup by 32 ps, on the path from the pipeline's commit register to the
+  writeback slot allocation port, which carries 30% of the period as output
+  delay. Two rounds of retiming went into these paths earlier, so the miss
+  stays listed.
 - The tracker's one-owner-per-line proof is bounded (depth 14 at four
   entries). An unbounded attempt (property-directed reachability at three
   entries) was still undecided after about 40 minutes and is not part of
