@@ -630,10 +630,13 @@ lines, which fills at the partition's rate up to its burst size. It hands
 tokens out to a small stock per partition in each bank, and a miss spends one
 from its bank's stock before it claims a victim. Every read that reaches the
 memory interface therefore already holds its token, and the read queues never
-wait on the regulator. A partition whose bucket is full passes the tokens it
+wait on the regulator. A full-line I/O write miss spends a token in the same
+commit stage before it reserves its writeback slot, and the commit of that
+slot carries ``o_wb_commit_paid``, so the regulator does not charge the write
+a second time. A partition whose bucket is full passes the tokens it
 would gain to a shared spare pool, and spare tokens go to partitions with
-misses waiting after those partitions have used their own. Writebacks are
-never held, because a held writeback would fill the shared buffer and stall
+misses waiting after those partitions have used their own. Other writebacks
+are never held, because a held writeback would fill the shared buffer and stall
 every partition. They charge their line's partition and may drive its bucket
 into debt. At reset every budget is unlimited. The stock of an unlimited
 partition is never needed, because its misses never wait, and its gain does
@@ -820,9 +823,11 @@ Read                Miss                              Token of the entry's parti
                                                       ``DC_LB_IO`` (line buffer to the port)
 Full-line write     Hit                               SnpInv to every sharer, answers' data
                                                       dropped, then ``DC_IO_WRITE`` (port to array)
-Full-line write     Miss                              No victim. A writeback slot is reserved at
-                                                      commit and ``DC_IO_WB`` fills it from the
-                                                      port, then the slot is committed to memory
+Full-line write     Miss                              Token of the entry's partition, no victim.
+                                                      A writeback slot is reserved at commit and
+                                                      ``DC_IO_WB`` fills it from the port, then
+                                                      the slot is committed to memory with
+                                                      ``o_wb_commit_paid`` set
 Partial write       Hit                               SnpInv to every sharer, then ``DC_MERGE_LB``
                                                       over the owner's data or ``DC_MERGE`` over
                                                       the array line

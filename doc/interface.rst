@@ -556,7 +556,9 @@ A write line operation whose strobes cover all 64 bytes of the line is a
 full-line write. It invalidates every L1 copy with SnpInv and discards any
 data they return. If the line is in the L2 it is overwritten and marked
 dirty with directory I. Otherwise the line goes to memory through the
-writeback buffer and is not allocated.
+writeback buffer and is not allocated. Such a write miss needs a memory token
+of the I/O partition, as a read miss does, but reads nothing and is not
+counted as a miss.
 
 Any other write line operation is a partial write. It takes every L1 copy
 back with SnpInv and merges its bytes over the result (the L1 owner's data
@@ -831,15 +833,19 @@ quotas, beyond the two entries every core has in every bank. The I/O port may
 always hold one shared entry in each bank, even when its partition's quota is
 zero or used up.
 
-Memory reads are regulated per partition by a token bucket that gains RATE
+Memory bandwidth is regulated per partition by a token bucket that gains RATE
 tokens per 1024 cycles up to BURST tokens. Every refill read spends one
 token of the requester's partition, and a miss waits for a token before it
-claims a victim. Tokens a partition would gain while its bucket is full go
+claims a victim. A full-line I/O write miss spends one token of the I/O
+partition in the same way and waits for it before it takes a writeback slot.
+Tokens a partition would gain while its bucket is full go
 to a shared spare pool, from which partitions with misses waiting draw after
 their own tokens run out. A partition has a miss waiting in a bank from the
 moment a miss of it finds no token there until a token reaches that bank,
 and spare tokens go only to such banks. Writebacks are never held. They
-charge their line's partition and can drive its bucket negative. A partition
+charge their line's partition and can drive its bucket negative, except the
+write of a full-line I/O write miss, which has already spent its token and
+is not charged again. A partition
 with UNLIMITED set neither waits nor charges, and its gain does not go to
 the spare pool. A partition switched from UNLIMITED to a rate starts with a
 full bucket.

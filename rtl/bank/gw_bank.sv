@@ -129,6 +129,7 @@ module gw_bank
     output logic                           o_wb_commit_drop,
     output line_addr_t                     o_wb_commit_addr,
     output part_t                          o_wb_commit_part,
+    output logic                           o_wb_commit_paid,
 
     // Error reports and partition counters
     output logic     o_err_valid,
@@ -244,6 +245,7 @@ module gw_bank
       .o_wb_commit_drop (o_wb_commit_drop),
       .o_wb_commit_addr (o_wb_commit_addr),
       .o_wb_commit_part (o_wb_commit_part),
+      .o_wb_commit_paid (o_wb_commit_paid),
       .i_done_valid     (done_valid),
       .i_done_entry     (done_entry),
       .i_done_kind      (done_kind),

@@ -579,7 +579,7 @@ module gw_bank_pipe
       end else if (vic_need_wb && !i_wb_slot_avail) begin
         s5_kind = RES_WAIT_WB;
       end
-    end else if (s5_act_r.refill_only && !i_tok_avail[s5_op_r.part]) begin
+    end else if ((s5_act_r.refill_only || s5_act_r.wb_only) && !i_tok_avail[s5_op_r.part]) begin
       s5_kind = RES_WAIT_TOKEN;
     end else if (s5_act_r.wb_only && !i_wb_slot_avail) begin
       s5_kind = RES_WAIT_WB;
@@ -662,7 +662,7 @@ module gw_bank_pipe
   assign o_cmd = s5_cmd;
 
   // Claim slots and tokens
-  assign o_tok_spend = s5_commit && (s5_act_r.miss || s5_act_r.refill_only);
+  assign o_tok_spend = s5_commit && (s5_act_r.miss || s5_act_r.refill_only || s5_act_r.wb_only);
   assign o_tok_part = s5_op_r.part;
   assign o_wb_slot_alloc  = s5_commit &&
       ((s5_act_r.miss && vic_need_wb) || (s5_act_r.evict && ev_need_wb) || s5_act_r.wb_only);
@@ -893,6 +893,12 @@ module gw_bank_pipe
 
   a_token_avail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tok_spend |-> i_tok_avail[o_tok_part]);
+
+  // Only a full-line write miss takes a slot for its own line, and the
+  // tracker marks that slot's commit as paid from the entry's operation
+  a_write_miss_pays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && s5_act_r.wb_only |-> s5_op_r.op == OP_IO_WRITE_FULL && o_tok_spend);
 
   a_io_no_rsp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -80,6 +80,7 @@ module gw_tracker
     output logic                           o_wb_commit_drop,
     output line_addr_t                     o_wb_commit_addr,
     output part_t                          o_wb_commit_part,
+    output logic                           o_wb_commit_paid,
 
     // Data command completion
     input logic      i_done_valid,
@@ -311,6 +312,7 @@ module gw_tracker
       .o_wb_commit_drop (o_wb_commit_drop),
       .o_wb_commit_addr (o_wb_commit_addr),
       .o_wb_commit_part (o_wb_commit_part),
+      .o_wb_commit_paid (o_wb_commit_paid),
       .o_snp_resp       (snp_resp),
       .o_ack            (ack),
       .o_rsp_core       (rsp_core),

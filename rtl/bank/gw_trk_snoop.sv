@@ -56,6 +56,7 @@ module gw_trk_snoop
     output logic                           o_wb_commit_drop,
     output line_addr_t                     o_wb_commit_addr,
     output part_t                          o_wb_commit_part,
+    output logic                           o_wb_commit_paid,
 
     // Events for the entries
     output logic [  ENTRIES-1:0] o_snp_resp,
@@ -291,6 +292,8 @@ module gw_trk_snoop
 
   assign o_wbc_sent = wbc_pick;
 
+  // Register the commit. A full-line write miss commits its slot as paid,
+  // because it spent its memory token when it reserved the slot.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_wb_commit_valid <= 1'b0;
@@ -298,6 +301,7 @@ module gw_trk_snoop
       o_wb_commit_drop  <= 1'b0;
       o_wb_commit_addr  <= '0;
       o_wb_commit_part  <= '0;
+      o_wb_commit_paid  <= 1'b0;
     end else begin
       o_wb_commit_valid <= wbc_ready != '0;
       if (wbc_ready != '0) begin
@@ -305,6 +309,7 @@ module gw_trk_snoop
         o_wb_commit_drop <= !wbc_state.vic_data;
         o_wb_commit_addr <= wbc_state.vic_addr;
         o_wb_commit_part <= wbc_state.vic_part;
+        o_wb_commit_paid <= wbc_state.op == OP_IO_WRITE_FULL;
       end
     end
   end
@@ -332,6 +337,10 @@ module gw_trk_snoop
 
   a_fwd_core_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fwd_load |-> $onehot(fwd_core_pick));
+
+  a_paid_own_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wbc_ready != '0 && wbc_state.op == OP_IO_WRITE_FULL |-> wbc_state.vic_addr == wbc_state.addr);
 
   a_rsp_entry_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

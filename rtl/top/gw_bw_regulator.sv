@@ -23,7 +23,8 @@ module gw_bw_regulator
     // Writebacks committed to memory
     input logic  [NUM_BANKS-1:0] i_wb_commit_valid,
     input logic  [NUM_BANKS-1:0] i_wb_commit_drop,
-    input part_t [NUM_BANKS-1:0] i_wb_commit_part
+    input part_t [NUM_BANKS-1:0] i_wb_commit_part,
+    input logic  [NUM_BANKS-1:0] i_wb_commit_paid
 );
 
   // Levels count 1/1024 of a line, so a rate in lines per 1024 cycles is
@@ -235,12 +236,14 @@ module gw_bw_regulator
   logic  [NUM_BANKS-1:0] commit_r;
   part_t [NUM_BANKS-1:0] commit_part_r;
 
-  // Register the writebacks, which are charged a cycle late
+  // Register the writebacks, which are charged a cycle late. A paid
+  // writeback already spent a token in its bank's commit stage and is
+  // not charged again.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       commit_r <= '0;
     end else begin
-      commit_r <= i_wb_commit_valid & ~i_wb_commit_drop;
+      commit_r <= i_wb_commit_valid & ~i_wb_commit_drop & ~i_wb_commit_paid;
     end
     commit_part_r <= i_wb_commit_part;
   end

@@ -206,6 +206,7 @@ module gw_l2
   logic       [         NUM_BANKS-1:0]                     wb_commit_drop;
   line_addr_t [         NUM_BANKS-1:0]                     wb_commit_addr;
   part_t      [         NUM_BANKS-1:0]                     wb_commit_part;
+  logic       [         NUM_BANKS-1:0]                     wb_commit_paid;
 
   // Partition counters, errors and memory tokens
   logic       [         NUM_BANKS-1:0]                     tok_spend;
@@ -357,6 +358,7 @@ module gw_l2
         .o_wb_commit_drop (wb_commit_drop[b]),
         .o_wb_commit_addr (wb_commit_addr[b]),
         .o_wb_commit_part (wb_commit_part[b]),
+        .o_wb_commit_paid (wb_commit_paid[b]),
         .o_err_valid      (bank_err_valid[b]),
         .o_err            (bank_err[b]),
         .o_occ_inc        (occ_inc[b]),
@@ -677,7 +679,8 @@ module gw_l2
       .i_tok_wait       (tok_wait),
       .i_wb_commit_valid(wb_commit_valid),
       .i_wb_commit_drop (wb_commit_drop),
-      .i_wb_commit_part (wb_commit_part)
+      .i_wb_commit_part (wb_commit_part),
+      .i_wb_commit_paid (wb_commit_paid)
   );
 
 endmodule

@@ -84,6 +84,7 @@ module tracker_formal
   logic wb_commit_drop;
   line_addr_t wb_commit_addr;
   part_t wb_commit_part;
+  logic wb_commit_paid;
   way_mask_t busy_mask;
   logic release_valid;
   logic [MAX_SET_BITS-1:0] release_set;
@@ -152,6 +153,7 @@ module tracker_formal
       .o_wb_commit_drop (wb_commit_drop),
       .o_wb_commit_addr (wb_commit_addr),
       .o_wb_commit_part (wb_commit_part),
+      .o_wb_commit_paid (wb_commit_paid),
       .i_done_valid     (i_done_valid),
       .i_done_entry     (i_done_entry),
       .i_done_kind      (i_done_kind),

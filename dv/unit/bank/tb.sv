@@ -99,6 +99,7 @@ module tb;
   logic                                  wb_commit_drop;
   line_addr_t                            wb_commit_addr;
   part_t                                 wb_commit_part;
+  logic                                  wb_commit_paid;
   logic                                  err_valid;
   err_evt_t                              err;
   logic                                  occ_inc;
@@ -212,6 +213,7 @@ module tb;
     .o_wb_commit_drop (wb_commit_drop),
     .o_wb_commit_addr (wb_commit_addr),
     .o_wb_commit_part (wb_commit_part),
+    .o_wb_commit_paid (wb_commit_paid),
     .o_err_valid      (err_valid),
     .o_err            (err),
     .o_occ_inc        (occ_inc),
@@ -314,6 +316,8 @@ module tb;
   int      miss_n     [NUM_PARTS];
   int      tok_n      [NUM_PARTS];
   int      io_err_n;
+  int      paid_n;
+  int      io_tok_wait_n;
   bit      io_last_err;
   line_t   io_last_data;
 
@@ -331,6 +335,8 @@ module tb;
   int    wb_block;
   int    io_pct_part;
   int    tok_block;
+  bit    tok_metered;
+  bit    tok_stock;
   int    random_evictions;
   longint unsigned value_seq;
   string test_name;
@@ -654,7 +660,7 @@ module tb;
     fill_data  = (fill_q.size() != 0) ?
         fill_q[0].value[fill_beat_n*BEAT_WIDTH+:BEAT_WIDTH] : '0;
     fill_err   = (fill_q.size() != 0) ? fill_q[0].err : 1'b0;
-    tok_avail[io_part] = tok_block == 0;
+    tok_avail[io_part] = tok_metered ? tok_stock : tok_block == 0;
     adm_io_valid = init_done && io_q.size() != 0;
     adm_io       = '0;
     if (io_q.size() != 0) begin
@@ -824,7 +830,19 @@ module tb;
         wbs_beats[wbd_slot]++;
       end
       if (wb_commit_valid) begin
+        bit io_slot;
         if (!wbs_busy[wb_commit_slot]) fail("commit of a free writeback slot");
+
+        // Check the paid flag against the slot's owner
+        io_slot = 0;
+        for (int e = 0; e < TRK_ENTRIES; e++) begin
+          if (io_busy[e] && io_wb_v[e] && io_wb_slot[e] == int'(wb_commit_slot)) io_slot = 1;
+        end
+        if (wb_commit_paid != io_slot) begin
+          fail($sformatf("writeback commit of %h paid %0d, full-line write miss %0d",
+                         wb_commit_addr, wb_commit_paid, io_slot));
+        end
+        if (wb_commit_paid) paid_n++;
         if (!wb_commit_drop) begin
           line_t v0;
           if (wbs_beats[wb_commit_slot] < 2) fail("writeback committed before its data");
@@ -844,6 +862,11 @@ module tb;
       // Misses and tokens per partition
       if (miss) miss_n[miss_part]++;
       if (tok_spend) tok_n[tok_part]++;
+      if (tok_metered && tok_spend && tok_part == io_part) tok_stock = 0;
+      if (u_dut.u_pipe.s6_valid_r && u_dut.u_pipe.s6_op_r.op == OP_IO_WRITE_FULL &&
+          u_dut.u_pipe.s6_res_r.kind == gw_bank_pkg::RES_WAIT_TOKEN) begin
+        io_tok_wait_n++;
+      end
 
       // I/O port
       if (adm_io_valid && adm_io_grant) begin
@@ -1081,6 +1104,8 @@ module tb;
     slot_block      = 0;
     wb_block        = 0;
     tok_block       = 0;
+    tok_metered     = 0;
+    tok_stock       = 0;
     fwd_block       = 0;
     nodata_block    = 0;
     fill_err_next   = 0;
@@ -1090,6 +1115,8 @@ module tb;
     for (int d = 0; d < IO_WD_LATENCY; d++) io_fetch_v[d] = 0;
     io_done_n       = 0;
     io_err_n        = 0;
+    paid_n          = 0;
+    io_tok_wait_n   = 0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       miss_n[p] = 0;
       tok_n[p]  = 0;
@@ -1571,7 +1598,10 @@ module tb;
     expect_io(0, "full-line write miss");
     if (find_way(c) >= 0) fail("full-line write miss installed its line");
     if (memory[c] != v) fail("full-line write miss did not reach memory");
-    if (miss_n[3] != 2 || tok_n[3] != 2) fail("full-line write miss counted as a miss or spent a token");
+    if (miss_n[3] != 2 || tok_n[3] != 3 || paid_n != 1) begin
+      fail($sformatf("full-line write miss counted %0d misses, %0d tokens, %0d paid commits",
+                     miss_n[3], tok_n[3], paid_n));
+    end
     load(3, c);
     wait_idle();
     expect_grant(3, RSPDN_DATA_E);
@@ -1634,7 +1664,9 @@ module tb;
     io_op(OP_IO_WRITE_PART, f, io_data(), {LINE_BYTES/2{2'b10}});
     wait_idle();
     expect_io(0, "partial write miss");
-    if (miss_n[3] != 3 || tok_n[3] != 3) fail("partial write miss not counted for the I/O partition");
+    if (miss_n[3] != 3 || tok_n[3] != 4) begin
+      fail("partial write miss not counted for the I/O partition");
+    end
     if (find_way(f) < 0) begin
       fail("partial write miss did not install its line");
     end else if (!dir_state(3, find_way(f)).dirty) begin
@@ -1666,6 +1698,75 @@ module tb;
       expect_io(0, "I/O operation crossing a PutM");
       load(0, h);
       wait_idle();
+    end
+    finish_test();
+  endtask
+
+  // Full-line write misses wait for memory tokens of the I/O partition
+  task automatic t_io_write_tokens();
+    line_addr_t addrs[4];
+    line_t vals[4];
+    int start;
+    int waits;
+    test_name = "io_write_tokens";
+    reset_env();
+    io_part = 3;
+    tok_metered = 1;
+    tok_stock = 0;
+
+    // Queue four misses with the stock empty
+    for (int k = 0; k < 4; k++) begin
+      addrs[k] = line(k + 4, 300 + k);
+      vals[k]  = io_data();
+      io_op(OP_IO_WRITE_FULL, addrs[k], vals[k], '1);
+    end
+    repeat (200) @(posedge clk);
+    $display("[%0d] %s: %0d token waits with the stock empty", cyc, test_name, io_tok_wait_n);
+    if (io_tok_wait_n < 4) fail($sformatf("only %0d token waits for four misses", io_tok_wait_n));
+    if (tok_n[3] != 0 || paid_n != 0 || io_done_n != 0) begin
+      fail($sformatf("misses went on without a token: %0d tokens, %0d paid commits, %0d done",
+                     tok_n[3], paid_n, io_done_n));
+    end
+    for (int s = 0; s < WB_BUF_LINES; s++) begin
+      if (wbs_busy[s]) fail($sformatf("writeback slot %0d held while waiting for a token", s));
+    end
+
+    // Hand out one token at a time
+    for (int k = 1; k <= 4; k++) begin
+      tok_stock = 1;
+      start = cyc;
+      while (paid_n < k && cyc - start < 500) @(posedge clk);
+      repeat (50) @(posedge clk);
+      $display("[%0d] %s: token %0d gave %0d paid commits, %0d tokens spent", cyc, test_name, k,
+               paid_n, tok_n[3]);
+      if (paid_n != k || tok_n[3] != k || io_done_n != k) begin
+        fail($sformatf("after token %0d: %0d paid commits, %0d tokens, %0d done", k, paid_n,
+                       tok_n[3], io_done_n));
+      end
+    end
+    wait_idle();
+    for (int k = 0; k < 4; k++) begin
+      if (memory[addrs[k]] != vals[k]) begin
+        fail($sformatf("write of %h did not reach memory", addrs[k]));
+      end
+      if (find_way(addrs[k]) >= 0) fail($sformatf("write miss of %h installed its line", addrs[k]));
+    end
+
+    // An unlimited partition always shows a token and never waits
+    tok_metered = 0;
+    waits = io_tok_wait_n;
+    for (int k = 0; k < 4; k++) begin
+      addrs[k] = line(k + 8, 310 + k);
+      vals[k]  = io_data();
+      io_op(OP_IO_WRITE_FULL, addrs[k], vals[k], '1);
+    end
+    wait_idle();
+    if (io_tok_wait_n != waits) fail("full-line write miss waited with tokens always available");
+    if (paid_n != 8) fail($sformatf("%0d paid commits for eight write misses", paid_n));
+    for (int k = 0; k < 4; k++) begin
+      if (memory[addrs[k]] != vals[k]) begin
+        fail($sformatf("write of %h did not reach memory", addrs[k]));
+      end
     end
     finish_test();
   endtask
@@ -1887,6 +1988,7 @@ module tb;
     if (which == "all" || which == "tag_errors") t_tag_errors();
     if (which == "all" || which == "mem_error") t_mem_error();
     if (which == "all" || which == "io_lines") t_io_lines();
+    if (which == "all" || which == "io_write_tokens") t_io_write_tokens();
     if (which == "all" || which == "io_errors") t_io_errors();
     if (which == "all" || which == "set_way_clean") t_set_way_clean();
     if (which == "seed") begin

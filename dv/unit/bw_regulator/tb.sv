@@ -26,6 +26,7 @@ module tb;
   logic  [NUM_BANKS-1:0]                wb_commit_valid;
   logic  [NUM_BANKS-1:0]                wb_commit_drop;
   part_t [NUM_BANKS-1:0]                wb_commit_part;
+  logic  [NUM_BANKS-1:0]                wb_commit_paid;
 
   gw_bw_regulator #(
       .BW_WIDTH   (BW_WIDTH),
@@ -42,7 +43,8 @@ module tb;
       .i_tok_wait       (tok_wait),
       .i_wb_commit_valid(wb_commit_valid),
       .i_wb_commit_drop (wb_commit_drop),
-      .i_wb_commit_part (wb_commit_part)
+      .i_wb_commit_part (wb_commit_part),
+      .i_wb_commit_paid (wb_commit_paid)
   );
 
   // Clock and watchdog
@@ -74,6 +76,7 @@ module tb;
   typedef struct {
     part_t part;
     logic  drop;
+    logic  paid;
   } commit_t;
 
   commit_t wb_queue[NUM_BANKS][$];
@@ -89,6 +92,7 @@ module tb;
     wb_commit_valid = '0;
     wb_commit_drop  = '0;
     wb_commit_part  = '0;
+    wb_commit_paid  = '0;
     for (int p = 0; p < NUM_PARTS; p++) spent[p] = 0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank_ptr[b] = b;
@@ -121,12 +125,14 @@ module tb;
       wb_commit_valid[b] = 1'b0;
       wb_commit_drop[b]  = 1'b0;
       wb_commit_part[b]  = '0;
+      wb_commit_paid[b]  = 1'b0;
       if (rst_n && wb_queue[b].size() != 0) begin
         commit_t commit;
         commit = wb_queue[b].pop_front();
         wb_commit_valid[b] = 1'b1;
         wb_commit_drop[b] = commit.drop;
         wb_commit_part[b] = commit.part;
+        wb_commit_paid[b] = commit.paid;
       end
     end
   end
@@ -198,7 +204,9 @@ module tb;
     end
     demand = 8'h0F;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int i = 0; i < 200; i++) wb_queue[b].push_back('{part: part_t'(b), drop: 1'b0});
+      for (int i = 0; i < 200; i++) begin
+        wb_queue[b].push_back('{part: part_t'(b), drop: 1'b0, paid: 1'b0});
+      end
     end
     measure(4000, got);
     demand = '0;
@@ -314,9 +322,9 @@ module tb;
     fork
       begin
         for (int i = 0; i < 200; i++) begin
-          wb_queue[i%NUM_BANKS].push_back('{part: part_t'(0), drop: 1'b0});
-          wb_queue[(i+1)%NUM_BANKS].push_back('{part: part_t'(0), drop: 1'b1});
-          wb_queue[(i+2)%NUM_BANKS].push_back('{part: part_t'(7), drop: 1'b0});
+          wb_queue[i%NUM_BANKS].push_back('{part: part_t'(0), drop: 1'b0, paid: 1'b0});
+          wb_queue[(i+1)%NUM_BANKS].push_back('{part: part_t'(0), drop: 1'b1, paid: 1'b0});
+          wb_queue[(i+2)%NUM_BANKS].push_back('{part: part_t'(7), drop: 1'b0, paid: 1'b0});
           wait_cycles(400);
         end
       end
@@ -327,7 +335,7 @@ module tb;
 
     // Put the bucket 400 lines in debt and time the recovery
     for (int i = 0; i < 400; i++) begin
-      wb_queue[i%NUM_BANKS].push_back('{part: part_t'(0), drop: 1'b0});
+      wb_queue[i%NUM_BANKS].push_back('{part: part_t'(0), drop: 1'b0, paid: 1'b0});
     end
     wait_cycles(110);
     spent_before = spent[0];
@@ -335,6 +343,35 @@ module tb;
     while (spent[0] <= spent_before + STOCKS && cycle - start_cycle < 10000) @(posedge clk);
     check("cycles to repay 400 lines at 128 per 1024", cycle - start_cycle,
           400 * WINDOW / 128 - WINDOW / 4, 400 * WINDOW / 128 + WINDOW / 4);
+    demand = '0;
+  endtask
+
+  // A paid writeback is not charged, an unpaid one is
+  task automatic test_paid_writebacks();
+    longint got[NUM_PARTS];
+    $display("bw_regulator: paid and unpaid writebacks");
+    apply_reset();
+    set_budget(0, 128, 32);
+    set_budget(1, 128, 32);
+    demand[1:0] = 2'b11;
+    wait_cycles(10 * WINDOW);
+
+    // Commit 200 paid lines of partition 0 and 200 unpaid lines of partition 1
+    fork
+      begin
+        for (int i = 0; i < 200; i++) begin
+          wb_queue[i%NUM_BANKS].push_back('{part: part_t'(0), drop: 1'b0, paid: 1'b1});
+          wb_queue[(i+1)%NUM_BANKS].push_back('{part: part_t'(1), drop: 1'b0, paid: 1'b0});
+          wait_cycles(400);
+        end
+      end
+      measure(100 * WINDOW, got);
+    join
+    check("partition 0 rate with 200 paid writebacks", got[0],
+          expected(128, 100 * WINDOW) - TOLERANCE, expected(128, 100 * WINDOW) + TOLERANCE);
+    check("partition 1 rate less 200 unpaid writebacks", got[1],
+          expected(128, 100 * WINDOW) - 200 - TOLERANCE,
+          expected(128, 100 * WINDOW) - 200 + TOLERANCE);
     demand = '0;
   endtask
 
@@ -411,7 +448,7 @@ module tb;
     demand = '1;
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int i = 0; i < 50; i++)
-      wb_queue[b].push_back('{part: part_t'(i % NUM_PARTS), drop: 1'b0});
+      wb_queue[b].push_back('{part: part_t'(i % NUM_PARTS), drop: 1'b0, paid: 1'b0});
     end
     wait_cycles(3000);
     @(negedge clk);
@@ -448,6 +485,7 @@ module tb;
     test_spare_lending(1'b1);
     test_spare_sharing();
     test_writeback_debt();
+    test_paid_writebacks();
     test_fairness();
     test_rate_change();
     test_reset_under_traffic();

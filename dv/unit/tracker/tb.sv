@@ -107,6 +107,7 @@ module tb;
   logic wb_commit_drop;
   line_addr_t wb_commit_addr;
   part_t wb_commit_part;
+  logic wb_commit_paid;
 
   logic done_valid;
   trk_id_t done_entry;
@@ -198,6 +199,7 @@ module tb;
       .o_wb_commit_drop(wb_commit_drop),
       .o_wb_commit_addr(wb_commit_addr),
       .o_wb_commit_part(wb_commit_part),
+      .o_wb_commit_paid(wb_commit_paid),
       .i_done_valid(done_valid),
       .i_done_entry(done_entry),
       .i_done_kind(done_kind),
@@ -1129,6 +1131,8 @@ module tb;
           fail($sformatf("writeback slot of entry %0d committed before its data", found));
         if (wb_commit_addr != mk_line(e_vic_line[found])) fail("writeback commit address wrong");
         if (wb_commit_part != e_vic_part[found]) fail("writeback commit partition wrong");
+        if (wb_commit_paid != (e_msg[found].op == OP_IO_WRITE_FULL))
+          fail("writeback commit paid flag wrong");
         if (wb_commit_drop != !(e_vic_read[found] || e_rec_data[found]))
           fail($sformatf("writeback commit drop %0b for entry %0d, data read %0b recalled %0b",
                          wb_commit_drop, found, e_vic_read[found], e_rec_data[found]));
