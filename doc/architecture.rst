@@ -886,10 +886,10 @@ Unit                Addition
 Tracker             I/O entries without CompAck, freed with their done report.
                     Read-miss fills that install nothing. A writeback slot
                     held and committed by a full-line write miss.
-Lookup pipeline     Token check without victim choice for read misses,
-                    writeback slot reservation at commit for full-line write
-                    misses, the retired-set error for I/O misses, and the new
-                    data commands.
+Lookup pipeline     Token check without victim choice for read misses and
+                    full-line write misses, writeback slot reservation at
+                    commit for full-line write misses, the retired-set error
+                    for I/O misses, and the new data commands.
 Protocol engine     Decisions for the three operations in the request, snoop
                     and fill passes.
 Data array          The port read and fetch paths, and the merge stage

@@ -422,8 +422,12 @@ line, a PutM crossing an I/O snoop, full queues, errors and resets.
        and spend no token, so a partition that only writes whole uncached
        lines is not limited by its bandwidth budget.
      - Medium
-     - Open. Listed in the README.
-     - None.
+     - A full-line write miss checks and spends a token of its partition at
+       commit, as a read miss does, and waits without one. Its memory write
+       is marked as paid and not charged again.
+     - Bank case ``io_write_tokens`` and the ``bw_regulator`` case on paid
+       writebacks, passing. ``top_io_write_budget`` measures the written lines
+       per window at a limited rate.
    * - 5
      - The documents timed the done report in three ways, so an entry could be
        granted again before the port saw its done, or the port could free a

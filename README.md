@@ -144,9 +144,6 @@ Other known issues:
   does not fully overwrite keeps the word uncorrectable, as specified, but
   makes the line dirty, so its eviction writes the bad word over memory's
   good copy and later reads from memory see no error.
-- Full-line I/O write misses go to memory as writebacks, which are charged to
-  the I/O partition but never held, so a master that only writes whole
-  uncached lines is not limited by the partition's bandwidth budget.
 - An I/O read miss installs nothing, as specified, so I/O reads of one
   uncached line each read memory in turn, one behind the other.
 - The full design meets 480 MHz in synthesis only by the layout estimate
