@@ -839,6 +839,7 @@ class gw_tb_env;
   `include "gw_tb_data_cases.svh"
   `include "gw_tb_ctrl_cases.svh"
   `include "gw_tb_io_cases.svh"
+  `include "gw_tb_io_budget.svh"
 
   task finish();
     if (model.errors == 0) foreach (l1[c]) if (cfg.active[c]) l1[c].final_check();

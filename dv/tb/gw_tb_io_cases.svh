@@ -55,6 +55,7 @@
       "io_saturate": test_io_saturate();
       "io_reset": test_io_reset();
       "io_throughput": test_io_throughput();
+      "io_write_budget": test_io_write_budget();
       default: known = 0;
     endcase
   endtask
