@@ -21,6 +21,7 @@ module tb;
   localparam int TIMEOUT_LOWER_CYCLES = 100;
   localparam int TIMEOUT_LOG_BOUND = 64;
   localparam int TIMEOUT_OFF_GRACE = 3;
+  localparam int FREE_LAG = 8;
   localparam int TOKEN_WAIT_SLACK = 4;
   localparam int MNT_DONE_SLACK = 8;
 
@@ -361,6 +362,7 @@ module tb;
   core_txn_t nd_txn[$];
   rspdn_op_e nd_op[$];
   int rsp_beat;
+  logic rsp_held;
   beat_t lb_exp[N][2];
   beat_t wbd_exp[N][2];
   int stray_pending;
@@ -568,6 +570,13 @@ module tb;
       if (content[set][w] == index) return w;
     end
     return -1;
+  endfunction
+
+  // Cycle from which an entry owes its timeout log
+  function automatic int timeout_owed_from(int e);
+    int reach;
+    reach = e_alloc[e] + int'(trk_timeout);
+    return (timeout_write_cycle > reach) ? timeout_write_cycle : reach;
   endfunction
 
   function automatic beat_t rand_beat();
@@ -1090,6 +1099,7 @@ module tb;
         rsp_beat = 0;
       end
     end
+    rsp_held = rspup_valid && !rspup_ready;
 
     // Snoop data into the line buffer and into writeback slots
     if (lb_snp_valid && lb_snp_ready) begin
@@ -1480,10 +1490,14 @@ module tb;
         end else if (ph[e] != M_FREE) begin
           fail($sformatf("entry %0d logged at age %0d, before the timeout of %0d", e,
                          cycle - e_alloc[e], trk_timeout));
-        end else if (cycle - e_free_cycle[e] <= 4 && !e_timeout_seen[e] &&
-                     cycle - e_alloc[e] >= int'(trk_timeout)) begin
-          // Accept an entry freed here in the last cycles. The tracker frees
-          // up to three cycles after the model, so it can still see the age.
+        end else if (!e_timeout_seen[e] && cycle - e_alloc[e] >= int'(trk_timeout) &&
+                     timeout_owed_from(e) <= e_free_cycle[e] + FREE_LAG &&
+                     cycle <= timeout_owed_from(e) + TIMEOUT_LOG_BOUND) begin
+          // Accept an entry freed here that reached the timeout at most a few
+          // cycles later. The tracker frees one entry a cycle, lowest first,
+          // and holds frees while a new timeout settles, so it can free up to
+          // about seven cycles after the model and still owe the log, which
+          // then waits its turn behind the other logs.
           if (err.addr != e_msg[e].addr) fail($sformatf("timeout log address wrong for entry %0d", e));
           e_timeout_seen[e] = 1'b1;
         end else begin
@@ -1677,11 +1691,20 @@ module tb;
       if (io_free_q.size() == 0) begin
         fail("I/O done report with no I/O entry freed");
       end else begin
-        if (int'(io_done_entry) != io_free_entry_q[0])
+        // Match by entry, since the tracker frees one entry a cycle, lowest
+        // first, and so can report entries freed together in another order
+        int match;
+        match = -1;
+        for (int i = 0; i < io_free_entry_q.size() && match < 0; i++) begin
+          if (io_free_entry_q[i] == int'(io_done_entry)) match = i;
+        end
+        if (match < 0) begin
           fail($sformatf("I/O done report names entry %0d, entry %0d freed", io_done_entry,
                          io_free_entry_q[0]));
-        void'(io_free_q.pop_front());
-        void'(io_free_entry_q.pop_front());
+          match = 0;
+        end
+        io_free_q.delete(match);
+        io_free_entry_q.delete(match);
       end
     end
     if (io_free_q.size() > 0 && cycle - io_free_q[0] > MNT_DONE_SLACK) begin
@@ -1787,8 +1810,9 @@ module tb;
       end
     end
 
-    // Stray CompAck to an entry that waits for none
-    if (traffic_on && stray_pending == 0 && rsp_beat == 0 && $urandom_range(999) < 3) begin
+    // Stray CompAck to an entry that waits for none. A response offered and
+    // not yet taken stays at the head, since the channel must hold it.
+    if (traffic_on && stray_pending == 0 && rsp_beat == 0 && !rsp_held && $urandom_range(999) < 3) begin
       for (int e = 0; e < N; e++) begin
         if (ph[e] == M_QUEUED && wt[e] == W_LINK) begin
           rsp_t m;
@@ -1920,6 +1944,7 @@ module tb;
     busy_entry = '0;
     issue_ready = 1'b0;
     rsp_beat = 0;
+    rsp_held = 1'b0;
     stray_pending = 0;
     stray_sent_cycle = 0;
     occupancy = 0;
@@ -2038,6 +2063,7 @@ module tb;
       for (int e = 0; e < N; e++) busy |= ph[e] != M_FREE;
       busy |= rsp_q.size() > 0;
       busy |= nd_entry.size() > 0;
+      busy |= mnt_free_q.size() > 0 || io_free_q.size() > 0;
       if (!busy) break;
       if (errors > 20) break;
     end
