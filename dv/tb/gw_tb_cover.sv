@@ -209,6 +209,7 @@ module gw_tb_cover
   logic       [NUM_CORES-1:0] rspup_second;
   logic       [NUM_CORES-1:0] rspdn_second;
   logic       [NUM_CORES-1:0] credit_seen;
+  logic                       io_ready_seen;
   logic       [NUM_CORES-1:0] first_credit_last;
   int                       mem_reads;
   logic       [15:0]        way_mask         [NUM_PARTS];
@@ -342,6 +343,7 @@ module gw_tb_cover
     rspdn_second = '0;
     credit_seen = '0;
     first_credit_last = '0;
+    io_ready_seen = 1'b0;
     io_reads.delete();
     io_writes.delete();
   endfunction
@@ -358,7 +360,10 @@ module gw_tb_cover
     end else begin
       // Take the first cycle after reset
       if (in_reset && i_apb_psel) hit[H_APB_FIRST_CYCLE] = 1'b1;
-      if (in_reset && (i_io_arvalid || i_io_awvalid)) hit[H_IO_FIRST_CYCLE] = 1'b1;
+      // An I/O address waiting when the port first opens after the sweep
+      if (!io_ready_seen && ((o_io_arready && i_io_arvalid) || (o_io_awready && i_io_awvalid)))
+        hit[H_IO_FIRST_CYCLE] = 1'b1;
+      if (o_io_arready || o_io_awready) io_ready_seen = 1'b1;
       if ((first_credit_last & i_req_valid) != '0) hit[H_CORE_FIRST_CYCLE] = 1'b1;
       first_credit_last = o_req_credit & ~credit_seen;
       credit_seen |= o_req_credit;

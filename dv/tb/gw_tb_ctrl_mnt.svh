@@ -404,7 +404,9 @@
     traffic_over = 0;
     fork
       begin
-        run_random(pool);
+        // Run the traffic again until five commands have met it, because
+        // command lengths vary with the seed and the simulator
+        do run_random(pool); while (mnt_commands < 5);
         traffic_over = 1;
       end
       while (!traffic_over) begin
