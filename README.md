@@ -71,13 +71,29 @@ make ci
 
 It runs `lint` (Verilator `-Wall` and slang on `rtl/gw_l2.f`), `test` (every
 unit and top-level test of `dv/tests.list` on its fixed seed),
-`elab` (synthesis lint for latches, loops, undriven and multiply driven nets)
-and `mutants` (the mutation table for the units whose tests pass). Other
-targets are `model` (protocol models, outside CI), `formal`, `coverage`,
+`elab` (synthesis lint for latches, loops, undriven and multiply driven nets),
+`formal` (the proofs in `dv/formal/`), `mutants` (the mutation table for the
+units whose tests pass) and `coverage` (line, branch and cover-point coverage
+in Verilator, described below). Other targets are `model` (protocol models,
+outside CI),
 `synth` (the full design at 480 MHz), `pnr` (one bank at 64 sets through
 layout and equivalence checking) and `gls` (a top-level test on the
 synthesized netlist). The tools behind each step are listed in
 `tools/README.rst`.
+
+### Coverage
+
+`make coverage` builds every testbench of `dv/tests.list` in Verilator with
+line, branch and cover-point coverage, runs the tests four at a time, merges
+the data of the tests that pass and fails below 90% of the lines or branches
+of the RTL, or on a cover point of the test plan that no test reaches and
+`dv/coverage_exclusions.txt` does not list with its reason. The cover points
+are SystemVerilog cover properties in `dv/tb/gw_tb_cover.sv`, watching the
+ports of `gw_l2`. The tests named in `dv/coverage_skip.txt` (the four
+target measurements and seeds 2 to 8 of the random cases) are left out,
+because their data added nothing to the rest. Verilator counts no line for
+a continuous assignment, so the SECDED and ECC blocks have no line points,
+and `top_random_init` runs from zero state there.
 
 ### Gate-level test
 
@@ -111,12 +127,12 @@ Each figure names the make target that measured it.
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) |
 | Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make test` (`top_fairness`) |
-| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack +4 ps by the layout estimate, met; -459 ps with an ideal clock and wide nets unbuffered, on a path from the tracker's issue register back into itself | `make synth` |
-| One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -32 ps, missed, on the path from the lookup pipeline's commit register to the writeback slot allocation output | `make pnr` |
-| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +20, +403 and +7 ps | `make pnr` |
+| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack +43 ps by the layout estimate, met; -597 ps with an ideal clock and wide nets unbuffered, on a path from the lookup pipeline's commit register into the data array's command queue | `make synth` |
+| One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -39 ps, missed, on the path from the tracker timeout input port to the tracker's timeout bound register | `make pnr` |
+| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +35, +413 and +9 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
-| Synthesized full design (`SETS=512`, 1,047,092 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (built and run in 25 s) | `make gls` |
+| Synthesized full design (`SETS=512`, 1,042,836 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (built and run in 25 s) | `make gls` |
 | I/O partition at a rate of 16 lines per 1,024 cycles (BURST 4), streaming full-line write misses | within the budget | 16 lines in each window after the first (35 in the first, after an idle spell), against 250 to 256 when unlimited | `make test` (`top_io_write_budget_s1`) |
 | I/O port alone, 256-byte INCR bursts over the four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 on hits and misses, reads and writes of hits together 15.7 each; memory 11.9 and 15.6 bytes per cycle in the miss phases | `make test` (`top_io_throughput`) |
 
@@ -127,9 +143,11 @@ unlimited and slot quotas at their reset value of 16. The synthesis figures
 are from the design as committed. The layout estimate, which places the
 netlist and buffers its wide nets, is the figure the 480 MHz check uses. With
 an ideal clock and unbuffered wide nets every unit still shows negative slack
-(tracker -459 ps, lookup pipeline -428 ps, data array -163 ps, ingress -142 ps,
-egress -263 ps, memory interface -215 ps, regulator -129 ps, control -56 ps,
-each the worst path ending in the unit). The layout figures are from one run
+(tracker -459 ps, lookup pipeline -504 ps, data array -597 ps, ingress -77 ps,
+egress -571 ps, memory interface -537 ps, regulator -514 ps, maintenance
+engine -513 ps, I/O port -61 ps, each the worst path ending in the unit),
+except the control block (+12 ps). Most of these paths start at the lookup
+pipeline's commit register. The layout figures are from one run
 of `make pnr` on the design as committed.
 
 ## Known issues
@@ -148,14 +166,18 @@ Other known issues:
 - An I/O read miss installs nothing, as specified, so I/O reads of one
   uncached line each read memory in turn, one behind the other.
 - The full design meets 480 MHz in synthesis only by the layout estimate
-  (+4 ps). With an ideal clock and unbuffered wide nets it misses by 459 ps,
-  and the worst paths run through the tracker's issue pick and from the
-  lookup pipeline's commit decision into the data array, the egress and the
-  writeback buffers. One bank after layout (`make pnr`) misses slow-corner
-  setup by 32 ps, on the path from the pipeline's commit register to the
-  writeback slot allocation port, which carries 30% of the period as output
-  delay. Two rounds of retiming went into these paths earlier, so the miss
-  stays listed.
+  (+43 ps). With an ideal clock and unbuffered wide nets it misses by 597 ps,
+  and the worst paths run from the lookup pipeline's commit decision into the
+  data array, the egress, the memory interface, the regulator and the
+  maintenance engine, and through the tracker's issue pick. The token check
+  that full-line I/O write misses now make at commit lengthened the commit
+  path: the same run before that change gave -459 ps. One bank after layout
+  (`make pnr`) misses slow-corner setup by 39 ps, on the path from the
+  tracker timeout port (which carries 30% of the period as input delay)
+  through the bound subtraction. The run before the write-budget change
+  missed by 32 ps on the commit path to the writeback slot allocation port.
+  Two rounds of retiming went into these paths earlier, so the misses stay
+  listed.
 - The tracker's one-owner-per-line proof is bounded (depth 14 at four
   entries). An unbounded attempt (property-directed reachability at three
   entries) was still undecided after about 40 minutes and is not part of
@@ -164,15 +186,7 @@ Other known issues:
 - Two findings of the tracker review are open: a woken waiter holds no
   reservation, so an entry's life has no stated bound, and a double-bit tag
   error on a way claimed by a live entry has no defined outcome.
-- `make coverage` is not part of CI and exits with a failure, because the
-  testbenches define no cover points for the test plan yet and `maint`
-  fails in Verilator (after a reset in the middle of a command its assertions
-  on the count of open line operations fire, while the same test passes in
-  the simulator; the cause is not found). Line and branch coverage over the
-  test list, measured before the tracker was rebuilt, was 99.3% of lines and
-  99.1% of branches of the procedural code. Verilator counts no line for a
-  continuous assignment, so the SECDED and tag and data ECC blocks have no
-  coverage points, and `top_random_init` runs from zero state there.
+@@COVERAGE_ISSUE@@
 - Mutation row 27 (the retired-way check of a set and way Invalidate or
   Flush) survives and is waived: the mutant only adds a rewrite of the zero
   state of an invalid clean way. The equivalence is argued, not proved.
