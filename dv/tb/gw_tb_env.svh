@@ -86,6 +86,11 @@ class gw_tb_env;
         cfg.snp_keep_pct = 100;
         cfg.evict_permille = 0;
       end
+      "way_mask_shrink", "error_data_shared": begin
+        cfg.snp_keep_pct = 100;
+        cfg.evict_permille = 0;
+        cfg.log_events = 1;
+      end
       "latency": begin
         cfg.mem_jitter = 0;
         cfg.credit_hold_pct = 0;
@@ -149,6 +154,8 @@ class gw_tb_env;
     // Refuse the cases that read or change the RAM models' contents
     if (cfg.test == "data_error" || cfg.test == "ctrl_errors" || cfg.test == "io_data_error")
       $fatal(1, "TEST FAILED: test %s reaches into the RAM models and is not available at gate level", cfg.test);
+    if (cfg.test == "error_data_shared")
+      $fatal(1, "TEST FAILED: test %s reaches into the RAM models and is not available at gate level", cfg.test);
 `endif
     model = new(cfg);
     for (int c = 0; c < NUM_CORES; c++) l1[c] = new(cfg, model, c);
@@ -190,6 +197,9 @@ class gw_tb_env;
       "model_victim_undecided": test_model_victim_undecided();
       "model_claimed_way_chain": test_model_claimed_way_chain();
       "model_putm_wback_credit": test_model_putm_wback_credit();
+      "apb_first_cycle": test_apb_first_cycle();
+      "way_mask_shrink": test_way_mask_shrink();
+      "error_data_shared": test_error_data_shared();
       default: begin
         bit known;
         run_ctrl(known);
@@ -205,6 +215,11 @@ class gw_tb_env;
     forever begin
       @(posedge sys_vif.clk);
       model.cycle++;
+      if (in_reset && cfg.test == "apb_first_cycle") begin
+        check_reset_outputs();
+        ->cycle_done;
+        continue;
+      end
       if (in_reset && (cfg.test == "reset_mid" || cfg.test == "random_init" || cfg.test == "io_reset"))
         check_reset_outputs();
       else begin
@@ -840,6 +855,7 @@ class gw_tb_env;
   `include "gw_tb_ctrl_cases.svh"
   `include "gw_tb_io_cases.svh"
   `include "gw_tb_io_budget.svh"
+  `include "gw_tb_plan_cases.svh"
 
   task finish();
     if (model.errors == 0) foreach (l1[c]) if (cfg.active[c]) l1[c].final_check();
