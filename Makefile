@@ -50,4 +50,4 @@ mutants:
 	  --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_UNITS)
 
 # What CI runs on every landing
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
