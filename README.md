@@ -106,8 +106,9 @@ seed.
 
 The gate-level build reads the testbench list `dv/tb/gls.f` and defines
 `GW_GLS`. The netlist has no RTL hierarchy, so that build leaves out the
-testbench blocks that read or flip bits of the RAM models. The `data_error`
-and `ctrl_errors` tests need those blocks and stop with a failure there.
+testbench blocks that read or flip bits of the RAM models. The `data_error`,
+`ctrl_errors`, `io_data_error` and `error_data_shared` tests need those blocks
+and stop with a failure there.
 
 In every build, the testbench asserts that the control outputs of `gw_l2`
 are known (neither X nor Z) on each clock edge from the first one after reset
@@ -194,9 +195,10 @@ Other known issues:
   `GLS_TEST`, the same run also passed `random_mix`, `reset_mid`, `mem_err`,
   `evict_dirty`, `latency`, `split_l1` and `ctrl_traffic` on seed 1, each in
   under 4 minutes, on a netlist of the design before the tracker was rebuilt.
-  On the design as committed only `smoke` was run. Cell delays are not
-  simulated, and `data_error` and `ctrl_errors` cannot run
-  on the netlist.
+  On the design as committed `smoke` and `io_random` (seed 1, cores and the
+  I/O master together, 271 s) were run and passed. Cell delays are not
+  simulated, and `data_error`, `ctrl_errors`, `io_data_error` and
+  `error_data_shared` cannot run on the netlist.
 - Simulator memory grows with simulated time even without assertions (about
   2.2 GB after 12,000 cycles of random traffic), so running the top-level
   tests with many parallel jobs needs several GB per job.
