@@ -480,6 +480,16 @@ module tb;
     end
   endtask
 
+  // Reuse a loaded line or load one into an idle entry
+  task automatic reuse_or_load_line(int entry);
+    if (!lb_loaded[entry] || (lb_refs[entry] == 0 && $urandom_range(0, 1) == 0)) begin
+      while (lb_refs[entry] != 0 || lb_pending[entry] != 0) begin
+        @(posedge i_clk);
+      end
+      load_line(trk_id_t'(entry), $urandom_range(0, SOURCES - 1));
+    end
+  endtask
+
   // Work out the outputs of a command as it enters the queue
   function automatic void expect_command(queued_cmd_t q);
     data_cmd_t c = q.cmd;
@@ -939,13 +949,7 @@ module tb;
         way = pick % WAYS;
       end
       if (reads_lb(kind)) begin
-        // Reuse a loaded line or load one into an idle entry
-        if (!lb_loaded[entry] || (lb_refs[entry] == 0 && $urandom_range(0, 1) == 0)) begin
-          while (lb_refs[entry] != 0 || lb_pending[entry] != 0) begin
-            @(posedge i_clk);
-          end
-          load_line(trk_id_t'(entry), $urandom_range(0, SOURCES - 1));
-        end
+        reuse_or_load_line(entry);
       end
       if (kind inside {DC_FILL, DC_WRITE}) begin
         rows_written.push_back(set * WAYS + way);
@@ -1226,12 +1230,7 @@ module tb;
         way = pick % WAYS;
       end
       if (reads_lb(kind)) begin
-        if (!lb_loaded[entry] || (lb_refs[entry] == 0 && $urandom_range(0, 1) == 0)) begin
-          while (lb_refs[entry] != 0 || lb_pending[entry] != 0) begin
-            @(posedge i_clk);
-          end
-          load_line(trk_id_t'(entry), $urandom_range(0, SOURCES - 1));
-        end
+        reuse_or_load_line(entry);
       end
       if (from_port(kind)) begin
         if (kind inside {DC_IO_WRITE, DC_IO_WB}) begin
