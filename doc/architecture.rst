@@ -409,10 +409,15 @@ register (entry, bank and line) with one such entry, which drives the report
 in the next cycle and marks the entry as seen when it goes out. The report is
 checked again against the timeout of the cycle it goes out in and is dropped
 if a new timeout no longer covers the entry, which then owes a report only
-under the new timeout. The report register holds while the tracker reports a
-protocol error in the same cycle. An entry that owes a report is never picked
-to free, so every allocation that reaches its timeout while live is reported,
-and exactly once, even when it is about to free. The pick is round-robin
+under the new timeout. The report register holds until the bank's error
+merge (``gw_bank_errors``) takes the report. The merge serves its four
+sources (lookup pipeline, data array, protocol errors and timeout reports)
+round-robin and holds one report of each, so it takes a waiting timeout
+report within four cycles whatever else the bank reports. The other sources
+do not wait for the merge, and a newer report of theirs is lost while an
+older one waits. An entry that owes a report is never picked to free, so
+every allocation that reaches its timeout while live is reported, and
+exactly once, even when it is about to free. The pick is round-robin
 within two groups, entries that wait only for their report to free and all
 others, and the groups take turns when both have entries, so neither frees
 nor the reports of live entries stall.
@@ -421,9 +426,10 @@ Once ``TRK_TIMEOUT`` is set to a nonzero T, an entry whose age reaches T is
 therefore reported within ``ENTRIES`` + 2 cycles (34 at 32 entries) of the
 later of the write and the cycle its age reached T when no other entry owes a
 report, and within 2 x ``ENTRIES`` cycles (64) when every other entry owes one
-at the same time, unless the tracker reports protocol errors in that time. An
-entry already reported under an earlier setting is not reported again,
-because each entry is logged at most once. With a T shorter than the life of
+at the same time. While the bank reports other errors, a report can wait up
+to four cycles for the merge, so the bounds grow fourfold (136 and 256
+cycles). An entry already reported under an earlier setting is not reported
+again, because each entry is logged at most once. With a T shorter than the life of
 an entry every entry is reported once before it frees, so frees are held to
 about one per report cycle while the timeout is that short.
 

@@ -324,13 +324,17 @@ registered as the set's last way frees, among other cases.
        reports of freeing entries starved the sweep, and a flood of protocol
        errors stops timeout reports.
      - Medium
-     - The specification states the bound (64 cycles, unless the bank
+     - The specification states the bound (64 cycles, or 256 while the bank
        reports other errors). Each entry counts its age, and an entry that
-       owes a report is freed only after the report. The protocol-error case
-       is left to the rule's exception.
+       owes a report is freed only after the report. Timeout reports are a
+       source of their own in the bank's error merge, which serves its
+       sources round-robin, and the report waits until the merge takes it,
+       so other errors delay it but never drop or starve it.
      - ``tracker`` (three timeout settings under traffic, every report
-       checked against the bound), passing. The protocol-error flood is not
-       tested.
+       checked against the bound, and a stretch with reports taken one cycle
+       in four, checked against 256 cycles), passing. Bank case
+       ``timeout_flood`` (a timeout during 500 stray CompAcks), passing.
+       Assertion ``a_pick_within_sources`` in every simulation.
    * - 6
      - The sweep has a report pending for an entry while the entry frees,
        and the entry is reported twice.

@@ -909,8 +909,8 @@ TRK_TIMEOUT          Applies at once to every entry, measured from its
                      allocation. Each entry is logged at most once, never
                      before its age reaches the timeout, and no later than
                      64 cycles after the later of the write and the cycle
-                     its age reaches the timeout, when its bank reports no
-                     other error in that time.
+                     its age reaches the timeout. While its bank reports
+                     other errors in that time, the limit is 256 cycles.
 IRQ_ENABLE           Applies at once.
 ==================== ===========================================================
 

@@ -187,6 +187,9 @@ module gw_bank
   err_evt_t                       pipe_err;
   logic                           trk_err_valid;
   err_evt_t                       trk_err;
+  logic                           trk_report_valid;
+  err_evt_t                       trk_report;
+  logic                           trk_report_ready;
   logic                           array_err_valid;
   err_evt_t                       array_err;
 
@@ -270,7 +273,10 @@ module gw_bank
       .o_io_done_entry  (o_io_done_entry),
       .o_io_done_err    (o_io_done_err),
       .o_err_valid      (trk_err_valid),
-      .o_err            (trk_err)
+      .o_err            (trk_err),
+      .o_report_valid   (trk_report_valid),
+      .o_report         (trk_report),
+      .i_report_ready   (trk_report_ready)
   );
 
   gw_bank_pipe #(
@@ -380,14 +386,25 @@ module gw_bank
   assign o_wbd_data  = array_wbd_valid ? array_wbd_data : snp_wbd_data;
 
   // Merge error reports
-  gw_bank_errors u_errors (
+  // Only the timeout reports wait for their turn, so that a flood of other
+  // errors cannot drop them. The other sources keep their older report.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [3:0] err_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gw_bank_errors #(
+      .SOURCES(4)
+  ) u_errors (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid({trk_err_valid, array_err_valid, pipe_err_valid}),
-      .i_err  ({trk_err, array_err, pipe_err}),
+      .i_valid({trk_report_valid, trk_err_valid, array_err_valid, pipe_err_valid}),
+      .i_err  ({trk_report, trk_err, array_err, pipe_err}),
+      .o_ready(err_ready),
       .o_valid(o_err_valid),
       .o_err  (o_err)
   );
+
+  assign trk_report_ready = err_ready[3];
 
 `ifndef SYNTHESIS
   a_wbd_one_source :

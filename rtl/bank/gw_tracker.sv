@@ -112,9 +112,12 @@ module gw_tracker
     output logic                    o_release_valid,
     output logic [MAX_SET_BITS-1:0] o_release_set,
 
-    // Errors
+    // Protocol errors, and timeout reports held until taken
     output logic     o_err_valid,
     output err_evt_t o_err,
+    output logic     o_report_valid,
+    output err_evt_t o_report,
+    input  logic     i_report_ready,
 
     // Partitions with a miss waiting for a memory token
     output logic [NUM_PARTS-1:0] o_tok_wait,
@@ -193,8 +196,6 @@ module gw_tracker
   part_t                           free_part;
   logic                            free_io;
   logic        [      ENTRIES-1:0] seen;
-  logic                            report_valid;
-  err_evt_t                        report;
 
   // Issue
   logic        [      ENTRIES-1:0] issue_load;
@@ -339,7 +340,7 @@ module gw_tracker
       .i_rsp_slot_avail(i_rsp_slot_avail),
       .i_wb_slot_avail (i_wb_slot_avail),
       .i_trk_timeout   (i_trk_timeout),
-      .i_err_busy      (proto_err),
+      .i_err_busy      (!i_report_ready),
       .o_wake_level    (wake_level),
       .o_tok_wait      (o_tok_wait),
       .o_free_sel      (free_sel),
@@ -354,8 +355,8 @@ module gw_tracker
       .o_io_done_entry (o_io_done_entry),
       .o_io_done_err   (o_io_done_err),
       .o_seen          (seen),
-      .o_report_valid  (report_valid),
-      .o_report        (report)
+      .o_report_valid  (o_report_valid),
+      .o_report        (o_report)
   );
 
   // ---------------------------------------------------------------------
@@ -558,16 +559,13 @@ module gw_tracker
   assign o_issue       = issue_r;
 
   // ---------------------------------------------------------------------
-  // Errors: a protocol error goes first, and a timeout report waits
+  // Protocol errors
 
   always_comb begin
-    o_err_valid = proto_err || report_valid;
-    o_err       = report;
-    if (proto_err) begin
-      o_err      = '0;
-      o_err.kind = ERR_PROTOCOL;
-      o_err.info = proto_err_info;
-    end
+    o_err_valid = proto_err;
+    o_err       = '0;
+    o_err.kind  = ERR_PROTOCOL;
+    o_err.info  = proto_err_info;
   end
 
   // ---------------------------------------------------------------------

@@ -41,6 +41,7 @@ module tracker_formal
     input logic [NUM_PARTS-1:0] i_tok_avail,
     input logic [NUM_CORES-1:0] i_rsp_slot_avail,
     input logic i_wb_slot_avail,
+    input logic i_report_ready,
 
     input logic i_issue_take,
     input logic [MAX_SET_BITS-1:0] i_busy_set,
@@ -90,6 +91,8 @@ module tracker_formal
   logic [MAX_SET_BITS-1:0] release_set;
   logic err_valid;
   err_evt_t err;
+  logic report_valid;
+  err_evt_t report;
   logic [NUM_PARTS-1:0] tok_wait;
   logic mnt_done;
   logic io_done_valid;
@@ -174,6 +177,9 @@ module tracker_formal
       .o_release_set    (release_set),
       .o_err_valid      (err_valid),
       .o_err            (err),
+      .o_report_valid   (report_valid),
+      .o_report         (report),
+      .i_report_ready   (i_report_ready),
       .o_tok_wait       (tok_wait),
       .o_mnt_done       (mnt_done),
       .o_io_done_valid  (io_done_valid),

@@ -324,6 +324,7 @@ module tb;
   // Counters and settings
   int    errors;
   int    err_events[err_kind_e];
+  int    first_err_cyc[err_kind_e];
   int    grants;
   int    snoops_seen;
   int    last_grant_op[NUM_CORES];
@@ -910,7 +911,10 @@ module tb;
       // Error events
       if (err_valid) begin
         if (err_events.exists(err.kind)) err_events[err.kind]++;
-        else err_events[err.kind] = 1;
+        else begin
+          err_events[err.kind] = 1;
+          first_err_cyc[err.kind] = cyc;
+        end
         $display("[%0d] error event %s addr %h info %h", cyc, err.kind.name(), err.addr, err.info);
       end
 
@@ -1122,6 +1126,7 @@ module tb;
       tok_n[p]  = 0;
     end
     err_events.delete();
+    first_err_cyc.delete();
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -1509,6 +1514,39 @@ module tb;
     if (fatal < 2) fail($sformatf("%0d fatal tag errors logged", fatal));
     if (!err_events.exists(ERR_TAG_CORR)) fail("corrected tag error not logged");
     if (!err_events.exists(ERR_DATA_UNCORR)) fail("PutM lost to a retired way not logged");
+    finish_test();
+  endtask
+
+  // Timeout reports under a flood of protocol errors
+  task automatic t_timeout_flood();
+    line_addr_t a;
+    l2_txn_t stray;
+    int start;
+    int reported;
+    test_name = "timeout_flood";
+    reset_env();
+    a = line(1, 140);
+    trk_timeout = 32'd40;
+    slot_block = 600;
+    stray.bank = '0;
+    stray.entry = trk_id_t'(TRK_ENTRIES - 1);
+    for (int n = 0; n < 500; n++) queue_rspup(7, RSPUP_COMP_ACK, stray, '0, '0);
+    repeat (20) @(posedge clk);
+    start = cyc;
+    load(0, a);
+    wait_idle();
+    trk_timeout = '0;
+    if (!err_events.exists(ERR_PROTOCOL) || err_events[ERR_PROTOCOL] < 2)
+      fail("stray CompAcks not logged as protocol errors");
+    if (!err_events.exists(ERR_TRK_TIMEOUT)) begin
+      fail("no timeout report during the protocol error flood");
+    end else begin
+      reported = first_err_cyc[ERR_TRK_TIMEOUT];
+      $display("[%0d] timeout reported %0d cycles after the request, flood until cycle %0d", cyc,
+               reported - start, start + 480);
+      if (reported > start + 480) fail("timeout report came only after the flood");
+      if (reported - start > 40 + 256 + 8) fail("timeout report later than its bound");
+    end
     finish_test();
   endtask
 
@@ -1990,6 +2028,7 @@ module tb;
     if (which == "all" || which == "io_lines") t_io_lines();
     if (which == "all" || which == "io_write_tokens") t_io_write_tokens();
     if (which == "all" || which == "io_errors") t_io_errors();
+    if (which == "all" || which == "timeout_flood") t_timeout_flood();
     if (which == "all" || which == "set_way_clean") t_set_way_clean();
     if (which == "seed") begin
       int seed;

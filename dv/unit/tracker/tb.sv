@@ -20,6 +20,10 @@ module tb;
   localparam int TIMEOUT_CYCLES = 150;
   localparam int TIMEOUT_LOWER_CYCLES = 100;
   localparam int TIMEOUT_LOG_BOUND = 64;
+  // The bank's error merge takes a timeout report at least once in four
+  // cycles, which stretches the bound by that factor
+  localparam int REPORT_SLOWDOWN = 4;
+  localparam int SLOW_LOG_BOUND = REPORT_SLOWDOWN * TIMEOUT_LOG_BOUND;
   localparam int TIMEOUT_OFF_GRACE = 3;
   localparam int FREE_LAG = 8;
   localparam int TOKEN_WAIT_SLACK = 4;
@@ -143,6 +147,11 @@ module tb;
 
   logic err_valid;
   err_evt_t err;
+  logic report_valid;
+  err_evt_t report;
+  logic report_ready;
+  logic report_slow;
+  int report_slow_end;
 
   gw_tracker #(
       .BANK_ID(BANK),
@@ -225,7 +234,10 @@ module tb;
       .o_io_done_entry(io_done_entry),
       .o_io_done_err(io_done_err),
       .o_err_valid(err_valid),
-      .o_err(err)
+      .o_err(err),
+      .o_report_valid(report_valid),
+      .o_report(report),
+      .i_report_ready(report_ready)
   );
 
   // Assumed: the pipeline raises i_issue_take only in a cycle with
@@ -353,7 +365,7 @@ module tb;
   int to_alloc[$];
   line_addr_t to_addr[$];
   int to_due[$];
-  logic to_waived[$];
+  logic to_slow[$];
   logic to_late[$];
 
   // Responses without data still owed: entry, core, txn, op
@@ -403,7 +415,7 @@ module tb;
   int n_snoop_resp;
   int n_commits;
   int n_timeouts;
-  int n_timeouts_waived;
+  int n_timeouts_slow;
   int n_mnt_done;
   int n_io_done;
   int n_tok_wait_cycles;
@@ -1431,7 +1443,7 @@ module tb;
       to_alloc.delete();
       to_addr.delete();
       to_due.delete();
-      to_waived.delete();
+      to_slow.delete();
       to_late.delete();
     end
 
@@ -1447,28 +1459,31 @@ module tb;
           to_due.push_back(TIMEOUT_LOG_BOUND +
                            (timeout_write_cycle > e_alloc[k] + int'(trk_timeout) ?
                             timeout_write_cycle : e_alloc[k] + int'(trk_timeout)));
-          to_waived.push_back(1'b0);
+          to_slow.push_back(1'b0);
           to_late.push_back(1'b0);
         end
       end
     end
 
-    // Errors
-    if (err_valid) begin
-      if (err.kind == ERR_TRK_TIMEOUT) begin
+    // Errors: the timeout report when the merge takes it, and protocol errors
+    for (int k = 0; k < 2; k++) begin
+      err_evt_t ev;
+      ev = (k == 0) ? report : err;
+      if (k == 0 ? !(report_valid && report_ready) : !err_valid) continue;
+      if (ev.kind == ERR_TRK_TIMEOUT) begin
         int owed;
-        e = int'(err.info[TRK_ID_WIDTH-1:0]);
+        e = int'(ev.info[TRK_ID_WIDTH-1:0]);
         n_timeouts++;
 
         // Match the log owed for the live allocation of the entry, then an
         // older one of the same address, then any
         owed = -1;
         for (int i = 0; i < to_entry.size(); i++) begin
-          if (to_entry[i] == e && ph[e] != M_FREE && to_alloc[i] == e_alloc[e] && to_addr[i] == err.addr)
+          if (to_entry[i] == e && ph[e] != M_FREE && to_alloc[i] == e_alloc[e] && to_addr[i] == ev.addr)
             owed = i;
         end
         for (int i = 0; i < to_entry.size() && owed < 0; i++) begin
-          if (to_entry[i] == e && to_addr[i] == err.addr) owed = i;
+          if (to_entry[i] == e && to_addr[i] == ev.addr) owed = i;
         end
         for (int i = 0; i < to_entry.size() && owed < 0; i++) begin
           if (to_entry[i] == e) owed = i;
@@ -1477,13 +1492,13 @@ module tb;
         if (trk_timeout == 0 && !(owed >= 0 && cycle - timeout_off_cycle <= TIMEOUT_OFF_GRACE)) begin
           fail("timeout reported with the timeout off");
         end else if (owed >= 0) begin
-          if (err.addr != to_addr[owed]) fail($sformatf("timeout log address wrong for entry %0d", e));
+          if (ev.addr != to_addr[owed]) fail($sformatf("timeout log address wrong for entry %0d", e));
           if (to_alloc[owed] == e_alloc[e]) e_timeout_seen[e] = 1'b1;
           to_entry.delete(owed);
           to_alloc.delete(owed);
           to_addr.delete(owed);
           to_due.delete(owed);
-          to_waived.delete(owed);
+          to_slow.delete(owed);
           to_late.delete(owed);
         end else if (ph[e] != M_FREE && e_timeout_seen[e]) begin
           fail($sformatf("timeout of entry %0d reported twice", e));
@@ -1492,34 +1507,25 @@ module tb;
                          cycle - e_alloc[e], trk_timeout));
         end else if (!e_timeout_seen[e] && cycle - e_alloc[e] >= int'(trk_timeout) &&
                      timeout_owed_from(e) <= e_free_cycle[e] + FREE_LAG &&
-                     cycle <= timeout_owed_from(e) + TIMEOUT_LOG_BOUND) begin
+                     cycle <= timeout_owed_from(e) + (slow_recent() ? SLOW_LOG_BOUND : TIMEOUT_LOG_BOUND)) begin
           // Accept an entry freed here that reached the timeout at most a few
           // cycles later. The tracker frees one entry a cycle, lowest first,
           // and holds frees while a new timeout settles, so it can free up to
           // about seven cycles after the model and still owe the log, which
           // then waits its turn behind the other logs.
-          if (err.addr != e_msg[e].addr) fail($sformatf("timeout log address wrong for entry %0d", e));
+          if (ev.addr != e_msg[e].addr) fail($sformatf("timeout log address wrong for entry %0d", e));
           e_timeout_seen[e] = 1'b1;
         end else begin
           fail($sformatf("timeout of free entry %0d", e));
         end
-      end else if (err.kind == ERR_PROTOCOL) begin
+      end else if (ev.kind == ERR_PROTOCOL) begin
         n_proto_err++;
         if (stray_pending == 0) fail("protocol error without a stray message");
         else stray_pending--;
       end else begin
-        fail($sformatf("unexpected error kind %0d", err.kind));
+        fail($sformatf("unexpected error kind %0d", ev.kind));
       end
 
-      // Lift the bound of the timeout logs whose window holds another error
-      if (err.kind != ERR_TRK_TIMEOUT) begin
-        for (int i = 0; i < to_entry.size(); i++) begin
-          if (!to_waived[i] && cycle <= to_due[i]) begin
-            to_waived[i] = 1'b1;
-            n_timeouts_waived++;
-          end
-        end
-      end
     end
     if (stray_pending > 0 && cycle - stray_sent_cycle > 8) begin
       fail("stray CompAck was not logged as a protocol error");
@@ -1619,9 +1625,14 @@ module tb;
       end
     end
     for (int i = 0; i < to_entry.size(); i++) begin
-      if (!to_waived[i] && !to_late[i] && cycle > to_due[i]) begin
+      if (report_slow && !to_slow[i]) begin
+        to_slow[i] = 1'b1;
+        n_timeouts_slow++;
+      end
+      if (!to_late[i] && cycle > to_due[i] + (to_slow[i] ? SLOW_LOG_BOUND - TIMEOUT_LOG_BOUND : 0)) begin
         fail($sformatf("entry %0d older than the timeout (allocated in cycle %0d, line %0d) was not logged within %0d cycles",
-                       to_entry[i], to_alloc[i], line_index(to_addr[i]), TIMEOUT_LOG_BOUND));
+                       to_entry[i], to_alloc[i], line_index(to_addr[i]),
+                       to_slow[i] ? SLOW_LOG_BOUND : TIMEOUT_LOG_BOUND));
         to_late[i] = 1'b1;
       end
     end
@@ -1718,8 +1729,16 @@ module tb;
   // Per-cycle driving
   // ---------------------------------------------------------------------
 
+  // The report port was slowed within the last slow bound
+  function automatic logic slow_recent();
+    return report_slow || cycle - report_slow_end <= SLOW_LOG_BOUND;
+  endfunction
+
   task automatic drive();
     init_done = rst_n && cycle > 20;
+    // Take timeout reports in one cycle of four while other errors flood the
+    // bank's error merge
+    report_ready = !report_slow || cycle % REPORT_SLOWDOWN == 0;
     // Sources
     for (int s = 0; s < SRC; s++) begin
       if (!src_valid[s] && traffic_on) begin
@@ -1920,10 +1939,12 @@ module tb;
     init_done = 1'b0;
     traffic_on = 1'b0;
     timeout_phase = 1'b0;
+    report_slow = 1'b0;
+    report_slow_end = -1000;
     trk_timeout = '0;
     timeout_write_cycle = 0;
     timeout_off_cycle = -1000;
-    n_timeouts_waived = 0;
+    n_timeouts_slow = 0;
     n_mnt_done = 0;
     n_io_done = 0;
     n_tok_wait_cycles = 0;
@@ -2031,6 +2052,15 @@ module tb;
         timeout_write_cycle = cycle;
         $display("tracker: cycle %0d, tracker timeout set to %0d cycles", cycle, TIMEOUT_CYCLES);
       end
+      if (cycle == TRAFFIC_CYCLES * 5 / 8) begin
+        report_slow = 1'b1;
+        $display("tracker: cycle %0d, timeout reports taken one cycle in %0d", cycle, REPORT_SLOWDOWN);
+      end
+      if (cycle == TRAFFIC_CYCLES * 11 / 16) begin
+        report_slow = 1'b0;
+        report_slow_end = cycle;
+        $display("tracker: cycle %0d, timeout reports taken every cycle", cycle);
+      end
       if (cycle == TRAFFIC_CYCLES * 3 / 4) begin
         trk_timeout = 32'(TIMEOUT_LOWER_CYCLES);
         timeout_write_cycle = cycle;
@@ -2097,8 +2127,8 @@ module tb;
     $display("tracker: results relink %0d replay %0d token %0d set %0d rsp %0d wb %0d", n_res[RES_RELINK],
              n_res[RES_REPLAY], n_res[RES_WAIT_TOKEN], n_res[RES_WAIT_SET], n_res[RES_WAIT_RSP],
              n_res[RES_WAIT_WB]);
-    $display("tracker: stolen pulses %0d, relinks after stolen %0d, timeouts %0d (%0d bounds lifted by other errors), protocol errors %0d",
-             n_stolen_pulses, n_relink_stolen, n_timeouts, n_timeouts_waived, n_proto_err);
+    $display("tracker: stolen pulses %0d, relinks after stolen %0d, timeouts %0d (%0d owed while reports were slowed), protocol errors %0d",
+             n_stolen_pulses, n_relink_stolen, n_timeouts, n_timeouts_slow, n_proto_err);
     $display("tracker: I/O grants beyond quota %0d, peak occupancy %0d, oldest entry %0d cycles, notes %0d",
              n_io_over_quota, max_occupancy, max_entry_age, notes);
     $display("tracker: maintenance done pulses %0d, I/O done reports %0d, token wait high %0d and required %0d partition cycles",

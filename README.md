@@ -188,6 +188,10 @@ Other known issues:
 - Two findings of the tracker review are open: a woken waiter holds no
   reservation, so an entry's life has no stated bound, and a double-bit tag
   error on a way claimed by a live entry has no defined outcome.
+- The bank's error merge holds one report per source. A newer report from the
+  lookup pipeline, the data array or the protocol checks is lost while an
+  older one of the same source waits, which is at most four cycles. Only
+  timeout reports wait for their turn.
 - Mutation row 27 (the retired-way check of a set and way Invalidate or
   Flush) survives and is waived: the mutant only adds a rewrite of the zero
   state of an invalid clean way. The equivalence is argued, not proved.
