@@ -210,6 +210,19 @@ array marks it with valid low and dirty high. A retired way never hits, is
 never a victim and is never written back or snooped, and every miss in its set
 gets an error grant until a set and way invalidate clears it.
 
+Neither rule applies to a way that a live entry holds, which is a way in the
+busy-way mask or, for a follow-up pass, the entry's own way. Its tag is written
+back with the check bits of a double-bit error (the two lowest bits flipped
+before encoding, as the data array poisons a word), so the error survives every
+row write of the set and the bypass into the operations behind it. A fresh
+code over the wrong tag would let the way hit for another line once the entry
+frees. The entry itself needs no tag, because it carries its request line and
+its victim line, and its follow-up passes name the way directly. The first
+operation that reads the set after the release applies the rules above. A
+way that holds no valid line is encoded without poison, because its tag has
+no meaning. This covers a miss's victim way between its commit and its fill,
+whose fill installs a fresh tag.
+
 Transaction tracker
 -------------------
 
@@ -602,9 +615,8 @@ the decision is for, but it holds its way for the few cycles of the write.
 The directed cases written from the model counterexamples run as the
 ``top_model_*`` tests.
 
-A waiter woken by a freed resource holds no reservation, and a double-bit tag
-error on a way claimed by a live entry has no defined outcome. Both belong to
-the commit stage of the lookup pipeline.
+A waiter woken by a freed resource holds no reservation. This belongs to the
+commit stage of the lookup pipeline.
 
 The commit decision of cycle 7 does not yet close timing at 480 MHz. The data
 array's command queue, the egress slot counters and the writeback buffer only

@@ -346,8 +346,15 @@ registered as the set's last way frees, among other cases.
        victim being evicted, or a fill before its CompAck). The retire rule
        leaves the outcome undefined.
      - Medium
-     - None yet. It is a rule of the lookup pipeline and the specification.
-     - Not built.
+     - The entry finishes with its own copy of the line address. The held way
+       is neither invalidated nor retired, and its tag is written back with
+       double-bit check bits, so the error survives until the release. The
+       first lookup after the release applies the retire rule and logs
+       TAG_FATAL. The specification states the rule.
+     - Bank case ``tag_claimed`` (a fill waiting for its CompAck and a hit
+       waiting for its snoop, each with a miss in the set meanwhile),
+       passing. The ways of a PutM, an I/O entry and a maintenance entry
+       have no directed case.
    * - 8
      - A miss that holds a token and then waits on its set or a writeback
        slot spends a second token when it runs again.

@@ -927,6 +927,8 @@ Tag double-bit error,      The way is invalidated, and the operation continues  
 clean way with no L1 copy  as if it were empty.
 Tag double-bit error,      The way is retired (below).                           TAG_FATAL, location
 any other way
+Tag double-bit error,      The transaction finishes unaffected, and the way is   TAG_FATAL, location,
+way held by a transaction  handled by the two rows above once it ends (below).   when handled
 Data single-bit error      Corrected in the data sent, and the line is           DATA_CORR, count,
                            rewritten corrected.                                  address
 Data double-bit error      The data is sent with the error flag set (SLVERR on   DATA_UNCORR, address
@@ -957,6 +959,25 @@ with its address, because it can be the lost line's data. The way stays
 retired until a set and way Invalidate or Flush clears it. L1 copies of the
 lost line are not recalled by that, so a TAG_FATAL event must be treated by
 software as loss of coherence for the set.
+
+A transaction holds a way from the lookup that decides it until the
+transaction ends. The ways held are the way a request hits while it waits for
+snoop answers or its CompAck, the victim way of a miss until the fill, the way
+of a PutM until its data is written, the way of an I/O line operation until it
+is done, and the way a maintenance operation acts on until it ends. The
+transaction keeps its own copy of the line address, so a double-bit error in
+the tag of its way changes none of its snoops, grants, writebacks or I/O
+responses, and none of them carries the error flag because of it. While the
+way is held, other lookups in the set neither hit it nor correct it, and
+nothing is logged. After the transaction ends, the first lookup of the set
+applies the first two tag rows to the way as it then is, and logs TAG_FATAL.
+That lookup is at the latest the one of a request that reaches the L2 16
+cycles or more after the transaction's last message at the ports. If the way
+is retired, that request is handled as in any set with a retired way. A
+maintenance Clean that looks its line up again after its snoops applies the
+rows in that lookup. A double-bit error in the tag of a way that holds no
+valid line, such as the victim way of a miss before its fill, is overwritten
+by the next write of the set and is not logged.
 
 A dirty victim read with a double-bit data error is written to memory as read
 and logged as DATA_UNCORR, because memory cannot hold the error.

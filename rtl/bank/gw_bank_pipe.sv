@@ -190,6 +190,7 @@ module gw_bank_pipe
   way_mask_t                     s5_unusable_r;
   way_mask_t                     s5_ded_inval_r;
   way_mask_t                     s5_ded_retire_r;
+  way_mask_t                     s5_double_r;
   logic                          s5_single_r;
   way_mask_t                     s5_way_mask_r;
 
@@ -211,6 +212,7 @@ module gw_bank_pipe
   logic                          s6_touch_r;
   way_mask_t                     s6_ded_inval_r;
   way_mask_t                     s6_ded_retire_r;
+  way_mask_t                     s6_poison_r;
   logic                          s6_single_r;
   logic                          s6_occ_dec_r;
   part_t                         s6_occ_dec_part_r;
@@ -219,6 +221,7 @@ module gw_bank_pipe
   logic                          s6_claim;
   way_mask_t                     s6_claim_mask;
   set_t                          s6_set;
+  way_mask_t                     wr_poison;
 
   assign s6_commit     = s6_valid_r && s6_res_r.kind == RES_COMMIT;
   assign s6_claim      = s6_commit && s6_res_r.claim;
@@ -368,6 +371,7 @@ module gw_bank_pipe
   tags_t     s3_tags;
   way_mask_t s3_single;
   way_mask_t s3_double;
+  way_mask_t s5_poison;
   tag_row_t  enc_row;
 
   assign s3_set = addr_set(s3_op_r.addr);
@@ -381,6 +385,7 @@ module gw_bank_pipe
       .o_dec_single(s3_single),
       .o_dec_double(s3_double),
       .i_enc_tags  (s5_row_r.tags),
+      .i_enc_poison(s5_poison),
       .o_enc_row   (enc_row)
   );
 
@@ -396,7 +401,7 @@ module gw_bank_pipe
     if (byp_valid && byp_set == s3_set) begin
       s4_row_r    <= wr_row;
       s4_single_r <= '0;
-      s4_double_r <= '0;
+      s4_double_r <= wr_poison;
     end else begin
       s4_row_r      <= s3_row_r;
       s4_row_r.tags <= s3_tags;
@@ -410,6 +415,7 @@ module gw_bank_pipe
 
   set_t                          s4_set;
   way_mask_t                     s4_busy;
+  way_mask_t                     s4_held;
   way_mask_t                     s4_hit_vec;
   logic                          s4_hit;
   logic       [WAY_ID_WIDTH-1:0] s4_way;
@@ -423,16 +429,19 @@ module gw_bank_pipe
   assign s4_set  = addr_set(s4_op_r.addr);
   assign s4_busy = merge_claim(s4_busy_r, s4_set, s6_claim, s6_set, s6_claim_mask);
 
+  // A follow-up pass holds its own way, which the busy mask leaves out
+  assign s4_held = (s4_op_r.pass != PASS_REQ) ? s4_busy | (way_mask_t'(1) << s4_op_r.way) : s4_busy;
+
   // Compare tags and pick the target way
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       s4_hit_vec[w] = s4_row_r.states[w].valid && !s4_double_r[w] &&
           s4_row_r.tags[w][TAG_WIDTH-1:0] == addr_tag(s4_op_r.addr);
       s4_retired[w] = !s4_row_r.states[w].valid && s4_row_r.states[w].dirty;
-      s4_ded_inval[w] = s4_double_r[w] && s4_row_r.states[w].valid && !s4_busy[w] &&
+      s4_ded_inval[w] = s4_double_r[w] && s4_row_r.states[w].valid && !s4_held[w] &&
           !s4_row_r.states[w].dirty && s4_row_r.states[w].dir == DIR_I &&
           s4_row_r.sharers[w] == '0;
-      s4_ded_retire[w] = s4_double_r[w] && s4_row_r.states[w].valid && !s4_busy[w] &&
+      s4_ded_retire[w] = s4_double_r[w] && s4_row_r.states[w].valid && !s4_held[w] &&
           !s4_ded_inval[w];
     end
     if (s4_op_r.pass != PASS_REQ || s4_op_r.by_way) begin
@@ -477,6 +486,7 @@ module gw_bank_pipe
     s5_unusable_r   <= s4_retired | s4_ded_retire | (s4_double_r & ~s4_ded_inval);
     s5_ded_inval_r  <= s4_ded_inval;
     s5_ded_retire_r <= s4_ded_retire;
+    s5_double_r     <= (byp_valid && byp_set == s4_set) ? wr_poison : s4_double_r;
     s5_way_written_r <= way_written(s4_set, s4_way, s6_commit, s6_set, s6_upd_r, s6_upd_way_r,
                                     s6_ded_inval_r | s6_ded_retire_r);
     s5_single_r     <= s4_single_r != '0;
@@ -678,6 +688,16 @@ module gw_bank_pipe
     o_rsp_slot_hdr.err          = s5_act_r.rsp_err;
   end
 
+  // Keep the error of a held way in the written row. Its line is known only
+  // to the entry that holds it, so a fresh code over the wrong tag would make
+  // the way hit for another line once the entry frees.
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      s5_poison[w] = s5_double_r[w] && s5_row_r.states[w].valid &&
+          !((s5_ded_inval_r[w] || s5_ded_retire_r[w]) && !s5_busy[w]);
+    end
+  end
+
   // Encode the tag row and the installed tag a stage ahead of the write
   tag_data_t                        new_tag;
   logic      [TAG_CHECK_WIDTH-1:0] new_check;
@@ -703,6 +723,7 @@ module gw_bank_pipe
     s6_act_r          <= s5_act_r;
     s6_row_r          <= bypass(s5_row_r, s5_set, byp_valid, byp_set, wr_row);
     s6_tag_row_r      <= (byp_valid && byp_set == s5_set) ? wr_tag_row : enc_row;
+    s6_poison_r       <= (byp_valid && byp_set == s5_set) ? wr_poison : s5_poison;
     s6_new_tag_r      <= {new_check, new_tag};
     s6_ded_inval_r    <= s5_ded_inval_r & ~s5_busy;
     s6_ded_retire_r   <= s5_ded_retire_r & ~s5_busy;
@@ -767,11 +788,14 @@ module gw_bank_pipe
   // is all zeros, which is also its code.
   always_comb begin
     wr_tag_row = s6_tag_row_r;
+    wr_poison  = s6_poison_r;
     if (s6_install_r) begin
       wr_tag_row[s6_upd_way_r] = s6_new_tag_r;
+      wr_poison[s6_upd_way_r]  = 1'b0;
     end
     if (!init_done_r) begin
       wr_tag_row = '0;
+      wr_poison  = '0;
     end
   end
 

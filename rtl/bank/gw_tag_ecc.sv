@@ -14,9 +14,14 @@ module gw_tag_ecc
     output way_mask_t                                o_dec_double,
 
     // Encode a row for writing
-    input  logic [WAYS-1:0][TAG_DATA_WIDTH-1:0] i_enc_tags,
-    output logic [WAYS-1:0][     WAY_WIDTH-1:0] o_enc_row
+    input  logic      [WAYS-1:0][TAG_DATA_WIDTH-1:0] i_enc_tags,
+    input  way_mask_t                                i_enc_poison,
+    output logic      [WAYS-1:0][     WAY_WIDTH-1:0] o_enc_row
 );
+
+  // A poisoned way is encoded as if its two lowest bits were flipped, so it
+  // keeps decoding as a double-bit error.
+  localparam logic [TAG_DATA_WIDTH-1:0] POISON_FLIP = TAG_DATA_WIDTH'(2'b11);
 
   for (genvar w = 0; w < WAYS; w++) begin : g_way
     logic [CHECK_WIDTH-1:0] enc_check;
@@ -34,7 +39,7 @@ module gw_tag_ecc
     gw_secded_enc #(
         .DATA_WIDTH(TAG_DATA_WIDTH)
     ) u_enc (
-        .i_data (i_enc_tags[w]),
+        .i_data (i_enc_tags[w] ^ (i_enc_poison[w] ? POISON_FLIP : '0)),
         .o_check(enc_check)
     );
 

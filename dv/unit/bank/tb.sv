@@ -332,6 +332,7 @@ module tb;
   int    last_activity;
   int    hit_latency;
   int    fwd_block;
+  int    rspup_block;
   int    nodata_block;
   int    wb_block;
   int    io_pct_part;
@@ -645,7 +646,7 @@ module tb;
     putm_entry = putm_valid ? putm_q[0].entry : '0;
     putm_beat  = 1'(putm_beat_n);
     putm_data  = putm_valid ? putm_q[0].value[putm_beat_n*BEAT_WIDTH+:BEAT_WIDTH] : '0;
-    rspup_valid = rspup_q.size() != 0;
+    rspup_valid = rspup_q.size() != 0 && rspup_block == 0;
     rspup       = '0;
     rspup_core  = '0;
     rspup_beat  = 1'(rspup_beat_n);
@@ -922,6 +923,7 @@ module tb;
       if (wb_block > 0) wb_block--;
       if (tok_block > 0) tok_block--;
       if (fwd_block > 0) fwd_block--;
+      if (rspup_block > 0) rspup_block--;
       if (nodata_block > 0) nodata_block--;
     end
   end
@@ -1042,6 +1044,10 @@ module tb;
     $display("[%0d] injected %0d-bit tag error at set %0d way %0d (%h)", cyc, bits, set, way, addr);
   endtask
 
+  function automatic int fatal_count();
+    return err_events.exists(ERR_TAG_FATAL) ? err_events[ERR_TAG_FATAL] : 0;
+  endfunction
+
   // Compare the directory with the L1 models once the bank is idle
   task automatic check_directory();
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -1111,6 +1117,7 @@ module tb;
     tok_metered     = 0;
     tok_stock       = 0;
     fwd_block       = 0;
+    rspup_block     = 0;
     nodata_block    = 0;
     fill_err_next   = 0;
     io_part         = '0;
@@ -1514,6 +1521,69 @@ module tb;
     if (fatal < 2) fail($sformatf("%0d fatal tag errors logged", fatal));
     if (!err_events.exists(ERR_TAG_CORR)) fail("corrected tag error not logged");
     if (!err_events.exists(ERR_DATA_UNCORR)) fail("PutM lost to a retired way not logged");
+    finish_test();
+  endtask
+
+  // Double-bit tag errors on ways that live entries hold
+  task automatic t_tag_claimed();
+    line_addr_t a, b, c, d, e, f;
+    int way_a, way_d;
+    test_name = "tag_claimed";
+    reset_env();
+
+    // A fill waiting for its CompAck. Another miss in the set runs while the
+    // way is held, and the error must survive its row write.
+    a = line(3, 90);
+    b = line(3, 91);
+    c = line(3, 92);
+    rspup_block = 400;
+    load(0, a);
+    repeat (2 * MEM_LATENCY + 20) @(posedge clk);
+    if (last_grant_err[0] != 0) fail("fill before the error got an error grant");
+    way_a = find_way(a);
+    inject_tag_error(a, 2);
+    load(1, b);
+    repeat (2 * MEM_LATENCY + 20) @(posedge clk);
+    if (last_grant_err[1] != 0) fail("miss beside a held way got an error grant");
+    if (fatal_count() != 0) fail("error on a held way logged before its release");
+    rspup_block = 0;
+    wait_idle();
+    if (fatal_count() != 0) fail("error on a held way logged with no later lookup");
+    // The next lookup retires the released way, which core 0 holds in E
+    no_check[a] = 1;
+    load(2, c);
+    wait_idle();
+    if (fatal_count() != 1) fail($sformatf("%0d fatal tag errors after the release", fatal_count()));
+    if (last_grant_err[2] != 1) fail("miss in the set of the retired way got no error grant");
+    expect_state(2, c, L_I);
+    if (dir_state(3, way_a).valid || !dir_state(3, way_a).dirty) fail("released way not retired");
+
+    // A hit waiting for its snoop. The snoop-done pass writes its own way,
+    // and a miss of another core runs in the set meanwhile.
+    d = line(1, 95);
+    e = line(1, 96);
+    f = line(1, 97);
+    req(3, REQ_READ_UNIQUE, d);
+    wait_idle();
+    way_d = find_way(d);
+    fwd_block = 60;
+    load(4, d);
+    repeat (12) @(posedge clk);
+    inject_tag_error(d, 2);
+    load(6, f);
+    wait_idle();
+    if (last_grant_err[4] != 0) fail("hit on a held way got an error grant");
+    if (last_grant_err[6] != 0) fail("miss beside a held way got an error grant");
+    if (fatal_count() != 1) fail("error on a way held for a snoop logged before its release");
+    if (!dir_state(1, way_d).valid || dir_state(1, way_d).dir != DIR_S)
+      fail("snoop-done pass did not write its own way");
+    no_check[d] = 1;
+    load(5, e);
+    wait_idle();
+    if (fatal_count() != 2) fail($sformatf("%0d fatal tag errors after the second release",
+                                           fatal_count()));
+    if (last_grant_err[5] != 1) fail("miss in the set of the second retired way got no error grant");
+    if (dir_state(1, way_d).valid || !dir_state(1, way_d).dirty) fail("second way not retired");
     finish_test();
   endtask
 
@@ -2024,6 +2094,7 @@ module tb;
     if (which == "all" || which == "chains") t_chains();
     if (which == "all" || which == "set_full") t_set_full();
     if (which == "all" || which == "tag_errors") t_tag_errors();
+    if (which == "all" || which == "tag_claimed") t_tag_claimed();
     if (which == "all" || which == "mem_error") t_mem_error();
     if (which == "all" || which == "io_lines") t_io_lines();
     if (which == "all" || which == "io_write_tokens") t_io_write_tokens();

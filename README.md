@@ -185,9 +185,13 @@ Other known issues:
   entries) was still undecided after about 40 minutes and is not part of
   `make formal`. The proof that every entry is freed within a bound is not
   written.
-- Two findings of the tracker review are open: a woken waiter holds no
-  reservation, so an entry's life has no stated bound, and a double-bit tag
-  error on a way claimed by a live entry has no defined outcome.
+- One finding of the tracker review is open: a woken waiter holds no
+  reservation, so an entry's life has no stated bound.
+- A double-bit tag error on a way that a transaction holds is handled and
+  logged only by the first lookup of the set after the transaction ends, so
+  in a set that sees no more traffic it stays unreported. The bank test
+  covers a fill waiting for its CompAck and a hit waiting for its snoop, not
+  the ways of a PutM, an I/O line operation or a maintenance operation.
 - The bank's error merge holds one report per source. A newer report from the
   lookup pipeline, the data array or the protocol checks is lost while an
   older one of the same source waits, which is at most four cycles. Only
