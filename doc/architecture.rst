@@ -604,7 +604,9 @@ When a partial I/O write is merged, a word that was read with a double-bit
 error and is not completely overwritten is written back with uncorrectable
 check bits, so the error stays visible. The encoder ``gw_data_ecc`` takes a
 poison bit per word for this, which computes the check bits over the data
-with two bits flipped while the data itself is stored unchanged.
+with two bits flipped while the data itself is stored unchanged. When the
+command's ``clean_base`` flag is set and either beat keeps such a word, the
+merge reports its done with the error flag.
 
 Open points
 -----------
@@ -871,6 +873,16 @@ invalid) and report done with the error flag. The entry keeps "not
 performed" in its error-grant flag and a data error from the done report of
 its data command, and the done report carries the OR of the two.
 
+A partial write hit that merges over the array line (``DC_MERGE``) sets
+``clean_base`` in its command when the line was clean at the decision. If the
+merge then keeps an uncorrectable word, its done report carries the error and
+the entry runs one more pass instead of freeing. That pass (``PASS_UNLIST``)
+invalidates the way without a writeback and lowers the partition's
+occupancy, and the entry's done report carries the error. The merged beats
+are already in the array, but the way is invalid, and the entry held the
+line and the way until then, so no other operation saw them. Memory still
+holds the line's value, because the line was clean.
+
 A full-line write miss keeps its writeback slot in the entry's victim fields,
 naming its own line without holding it as a victim line. It commits the slot
 at least one cycle before it frees, so the writeback buffer holds back every
@@ -893,8 +905,9 @@ writeback slot. The base read of a merge never starts the separate
 single-bit rewrite, because the merged write replaces the row, but its
 single-bit and double-bit errors are corrected and reported as usual. A
 merge or full-line write hit is done with its last array write, and a port
-read or ``DC_IO_WB`` with its second beat. Only the port read kinds report a
-data error in their done report.
+read or ``DC_IO_WB`` with its second beat. Only the port read kinds, and a
+merge over a clean base that keeps an uncorrectable word, report a data
+error in their done report.
 
 The I/O paths add these modules and functions:
 

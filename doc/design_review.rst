@@ -425,9 +425,15 @@ line, a PutM crossing an I/O snoop, full queues, errors and resets.
        dirty, so its eviction writes the bad word over memory's good copy,
        and later reads from memory see no error.
      - Medium
-     - Open. The specification's rule (the word keeps uncorrectable check
-       bits and the line is dirty) is kept. Listed in the README.
-     - None.
+     - Over a clean line the write is not performed. The merge reports the
+       kept word in its done report, the entry drops the line without a
+       writeback in one more pass, and the write is answered SLVERR, so
+       memory keeps the line's value. Over a dirty line the write is
+       performed and the word stays uncorrectable, as before. The
+       specification states both.
+     - ``data_array`` case of a clean base that keeps a double-bit word,
+       bank case ``io_merge_error`` and ``top_io_data_error`` (clean and
+       dirty lines), passing.
    * - 4
      - Full-line write misses go to memory as writebacks, which are never held
        and spend no token, so a partition that only writes whole uncached

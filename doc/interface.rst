@@ -565,9 +565,22 @@ back with SnpInv and merges its bytes over the result (the L1 owner's data
 if one answered with data, otherwise the L2 line). On a miss the line is
 first refilled and allocated in a way of the I/O partition's way mask. The
 line is left dirty with directory I. The merge writes the whole line and
-computes new check bits. A 64-bit word that was read with a double-bit error
-keeps uncorrectable check bits unless the write replaces all eight of its
-bytes, so later reads of that word still see the error.
+computes new check bits.
+
+When the merge is over the L2 line, a 64-bit word of it can read with a
+double-bit error. A word whose eight bytes the write all replaces is written
+normally and reads clean from then on. For any other such word the outcome
+depends on the line's state before the write:
+
+* Clean: the write is not performed and is answered SLVERR. The L2 drops the
+  line without writing it back, so memory keeps its copy, which holds the
+  line's value, and later reads get that copy. L1 copies stay invalidated.
+* Dirty: the write is performed and answered OKAY. The word keeps
+  uncorrectable check bits and the line stays dirty, so later reads of the
+  line still see the error until it is evicted (see errors).
+
+In both cases the read of the word logs DATA_UNCORR with the line address.
+A merge over an L1 owner's data or a refill meets no such word.
 
 Ordering
 --------
@@ -588,7 +601,8 @@ A read beat carries RRESP SLVERR when its line operation met a memory read
 error, a double-bit data error or a miss in a set with a retired way (see
 errors), and OKAY otherwise. A write is answered SLVERR when any of its line
 operations could not be performed (a FIXED burst, a refill error on a
-partial-write miss, a miss in a set with a retired way), and OKAY
+partial-write miss, a miss in a set with a retired way, a partial write
+over a clean line that keeps a word with a double-bit error), and OKAY
 otherwise. A line operation that could not
 be performed leaves the line unchanged. EXOKAY and DECERR are never sent.
 
@@ -934,7 +948,8 @@ Data single-bit error      Corrected in the data sent, and the line is          
 Data double-bit error      The data is sent with the error flag set (SLVERR on   DATA_UNCORR, address
                            the I/O port) and the line stays in place as it is.
                            A requester core gets no copy (core rule 10) and is
-                           removed from the directory.
+                           removed from the directory. A partial I/O write
+                           over the word is described in the I/O port section.
 Memory read error          The requester gets a grant with the error flag set,   MEM_READ, address
                            nothing is installed and the victim's way is left
                            invalid. An I/O read gets SLVERR.
@@ -980,7 +995,9 @@ valid line, such as the victim way of a miss before its fill, is overwritten
 by the next write of the set and is not logged.
 
 A dirty victim read with a double-bit data error is written to memory as read
-and logged as DATA_UNCORR, because memory cannot hold the error.
+and logged as DATA_UNCORR, because memory cannot hold the error. This also
+applies to a dirty line that kept an uncorrectable word through a partial I/O
+write. Reads from memory after such an eviction see no error.
 
 
 Reset and initialization

@@ -237,6 +237,7 @@ package gw_pkg;
     logic [WB_SLOT_WIDTH-1:0] wb_slot;
     line_addr_t addr;
     logic io_err;
+    logic clean_base;
   } data_cmd_t;
 
   // Error and event reports from a bank to the control block

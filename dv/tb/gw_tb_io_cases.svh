@@ -744,20 +744,45 @@
       other_word = n == 0 ? (bad_word + 1) % WORDS_PER_BEAT : $urandom_range(WORDS_PER_BEAT - 1);
       io_poisoned_line(a, bad_word / WORDS_PER_BEAT, bad_word % WORDS_PER_BEAT);
 
-      // Write into another word: performed and answered OKAY, the error stays
+      // Write into another word of the clean line: SLVERR, nothing written,
+      // and the line is dropped, so reads take memory's copy
       t0 = model.cycle;
-      io_write_and_read(io_line_write(a, word_mask(other_word)), a);
+      io_ref.bad_write[a] = 1;
+      io_push(io_line_write(a, word_mask(other_word)));
+      wait_idle();
+      io_ref.bad_write.delete(a);
+      io_ref.bad_read.delete(a);
       reg_read(R_IRQ_STATUS, status);
       reg_read(R_DATA_UNCORR_LO, lo);
       if (!status[3] || lo !== 32'(pa_of(a)))
-        model.fail($sformatf("%s: after the partial write into line 0x%0h, IRQ_STATUS 0x%08h and ERR_DATA_UNCORR_LO 0x%08h, expected DATA_UNCORR logged for the line",
+        model.fail($sformatf("%s: after the partial write into clean line 0x%0h, IRQ_STATUS 0x%08h and ERR_DATA_UNCORR_LO 0x%08h, expected DATA_UNCORR logged for the line",
                              what, a, status, lo));
-      expect_count($sformatf("%s: memory reads of line 0x%0h for the partial write", what, a),
+      io_push(io_line_read(a));
+      wait_idle();
+      op(1, OP_LOAD, a);
+      wait_idle();
+      expect_count($sformatf("%s: memory writes of line 0x%0h after the failed partial write", what, a),
+                   mem_count(1, a, t0, first), 0);
+      expect_count($sformatf("%s: memory reads of line 0x%0h for a read and a load after it was dropped", what, a),
+                   mem_count(0, a, t0, first), 2);
+      $display("tb: partial write into word %0d of clean line 0x%0h answered SLVERR, the line dropped and read again from memory",
+               other_word, a);
+
+      // Make the line dirty, then write around a new error: performed and
+      // answered OKAY, and the error stays
+      io_push(io_line_write(a, '1));
+      wait_idle();
+      wait_cycles(20);
+      inject_double(a, bad_word / WORDS_PER_BEAT, bad_word % WORDS_PER_BEAT);
+      io_ref.bad_read[a] = 1;
+      t0 = model.cycle;
+      io_write_and_read(io_line_write(a, word_mask(other_word)), a);
+      expect_count($sformatf("%s: memory reads of line 0x%0h for the partial write into the dirty line", what, a),
                    mem_count(0, a, t0, first), 0);
       read_poisoned(what, 1, OP_LOAD, a);
       read_poisoned(what, 2, OP_LOAD, a);
-      $display("tb: word %0d written around the error in word %0d, which still reads as uncorrectable", other_word,
-               bad_word);
+      $display("tb: word %0d of dirty line 0x%0h written around the error in word %0d, which still reads as uncorrectable",
+               other_word, a, bad_word);
 
       // Seven of the eight bytes leave the error in place
       io_write_and_read(io_line_write(a, word_mask(bad_word, $urandom_range(7))), a);

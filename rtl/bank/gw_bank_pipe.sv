@@ -656,6 +656,7 @@ module gw_bank_pipe
     s5_cmd.wb_slot  = i_wb_slot_id;
     s5_cmd.addr     = s5_op_r.addr;
     s5_cmd.io_err   = s5_act_r.io_err;
+    s5_cmd.clean_base = s5_act_r.clean_base;
     o_cmd_valid     = s5_commit && s5_act_r.dc;
     if (s5_act_r.miss && vic_read) begin
       s5_cmd.kind = DC_READ_WB;
@@ -743,8 +744,8 @@ module gw_bank_pipe
       s6_upd_way_r     <= s5_way_r;
       s6_upd_state_r   <= s5_act_r.upd_state;
       s6_upd_sharers_r <= s5_act_r.upd_sharers;
-      if (s5_act_r.evict) begin
-        s6_occ_dec_r      <= s5_act_r.evict_inval && tgt_state.valid;
+      if (s5_act_r.evict || s5_act_r.drop) begin
+        s6_occ_dec_r      <= (s5_act_r.evict_inval || s5_act_r.drop) && tgt_state.valid;
         s6_occ_dec_part_r <= tgt_tag[TAG_DATA_WIDTH-1-:PART_WIDTH];
       end
     end

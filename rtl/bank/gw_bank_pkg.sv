@@ -95,6 +95,8 @@ package gw_bank_pkg;
     logic dc;
     data_cmd_e dc_kind;
     logic io_err;
+    logic clean_base;
+    logic drop;
     logic upd;
     way_state_t upd_state;
     sharers_t upd_sharers;

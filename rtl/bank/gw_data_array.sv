@@ -114,6 +114,7 @@ module gw_data_array
     logic to_wb;
     logic to_io;
     logic io_err;
+    logic clean_base;
     logic from_port;
     logic late_write;
     logic [RSP_SLOT_WIDTH-1:0] rsp_slot;
@@ -391,6 +392,8 @@ module gw_data_array
   beat_strb_t                      wd_strb_r;
   beat_t                           merge_data;
   check_t                          merge_check;
+  logic                            merge_poisoned;
+  logic                            merge_err_r;
   beat_t                           merge_data_r;
   check_t                          merge_check_r;
   logic                            wr_valid_r;
@@ -491,6 +494,7 @@ module gw_data_array
     issue_ctl.to_io = head_cmd.kind == DC_READ_IO || head_cmd.kind == DC_LB_IO ||
         head_cmd.kind == DC_WRITE_IO;
     issue_ctl.io_err = issue_ctl.to_io && head_cmd.io_err;
+    issue_ctl.clean_base = head_cmd.clean_base;
     issue_ctl.from_port = head_cmd.kind == DC_IO_WB || head_late_write;
     issue_ctl.late_write = head_late_write;
     issue_ctl.rsp_slot = head_cmd.rsp_slot;
@@ -591,7 +595,8 @@ module gw_data_array
       .i_port_data  (wd_data_r),
       .i_port_strb  (wd_strb_r),
       .o_data       (merge_data),
-      .o_check      (merge_check)
+      .o_check      (merge_check),
+      .o_poisoned   (merge_poisoned)
   );
 
   always_ff @(posedge i_clk) begin
@@ -697,15 +702,26 @@ module gw_data_array
     end
   end
 
+  // Note a merge that keeps an uncorrectable word in either beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      merge_err_r <= 1'b0;
+    end else if (out_valid_r && out_ctl_r.late_write) begin
+      merge_err_r <= merge_poisoned || (out_ctl_r.beat && merge_err_r);
+    end
+  end
+
   // Complete a command with its last beat, a late write with its last array
-  // write. A merge performed over an uncorrectable base is not an error.
+  // write. A merge that keeps an uncorrectable word of a clean base is an
+  // error, because the bank then drops the line.
   assign out_done = out_valid_r && out_ctl_r.beat && !out_ctl_r.late_write;
   assign wr_done = wr_valid_r && wr_ctl_r.beat;
 
   assign o_done_valid = out_done || wr_done;
   assign o_done_entry = wr_done ? wr_ctl_r.entry : out_ctl_r.entry;
   assign o_done_kind = wr_done ? wr_ctl_r.kind : out_ctl_r.kind;
-  assign o_done_err = !wr_done && (done_err_r || out_double_r || out_ctl_r.io_err);
+  assign o_done_err = wr_done ? merge_err_r && wr_ctl_r.clean_base :
+      done_err_r || out_double_r || out_ctl_r.io_err;
 
   // Report data errors
   assign o_err_valid = out_single_r || out_double_r;

@@ -11,9 +11,10 @@ module gw_data_merge
     input beat_t      i_port_data,
     input beat_strb_t i_port_strb,
 
-    // Merged beat with new check bits
+    // Merged beat with new check bits, and whether it keeps a bad word
     output beat_t                        o_data,
-    output logic  [BEAT_CHECK_WIDTH-1:0] o_check
+    output logic  [BEAT_CHECK_WIDTH-1:0] o_check,
+    output logic                         o_poisoned
 );
 
   localparam int WORD_BYTES = BEAT_STRB_WIDTH / WORDS_PER_BEAT;
@@ -30,6 +31,8 @@ module gw_data_merge
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_word
     assign poison[word] = i_base_double[word] && !(&i_port_strb[word*WORD_BYTES+:WORD_BYTES]);
   end
+
+  assign o_poisoned = poison != '0;
 
   // Encode the merged beat
   // The decoder of the shared SECDED block has no use here

@@ -219,7 +219,8 @@ module gw_protocol
               o_act.snoop_op   = FWD_SNP_INV;
               o_act.next       = NX_SNOOP;
             end else begin
-              o_act = io_write(o_act, DC_MERGE);
+              o_act            = io_write(o_act, DC_MERGE);
+              o_act.clean_base = !i_state.dirty;
             end
           end
 
@@ -305,7 +306,8 @@ module gw_protocol
             o_act = io_write(o_act, DC_IO_WRITE);
           end
           OP_IO_WRITE_PART: begin
-            o_act = io_write(o_act, i_snoop_data ? DC_MERGE_LB : DC_MERGE);
+            o_act            = io_write(o_act, i_snoop_data ? DC_MERGE_LB : DC_MERGE);
+            o_act.clean_base = !i_snoop_data && !i_state.dirty;
           end
           OP_MNT_CLEAN: begin
             o_act.claim         = i_snoop_data;
@@ -374,12 +376,19 @@ module gw_protocol
         endcase
       end
 
-      // Error grant taken back from the directory
+      // Error grant taken back from the directory, or a partial write undone
+      // by dropping its line. That line was clean before the write, so memory
+      // still holds its value.
       default: begin
         o_act.upd         = 1'b1;
         o_act.upd_sharers = others;
         if (others == '0) begin
           o_act.upd_state.dir = DIR_I;
+        end
+        if (i_op == OP_IO_WRITE_PART) begin
+          o_act.drop        = 1'b1;
+          o_act.upd_state   = '0;
+          o_act.upd_sharers = '0;
         end
       end
     endcase

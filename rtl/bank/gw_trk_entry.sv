@@ -198,6 +198,16 @@ module gw_trk_entry
                              i_bus.done_kind == DC_LB_IO || i_bus.done_kind == DC_WRITE_IO)) begin
         s_nxt.data_err = 1'b1;
       end
+
+      // Undo a partial write over a clean line that kept a bad word. The
+      // entry still holds its line and way, because a merge always claims.
+      if (i_bus.done_err && i_bus.done_kind == DC_MERGE && s_r.op == OP_IO_WRITE_PART &&
+          s_r.phase == PH_DONE && s_r.claim) begin
+        s_nxt.data_err = 1'b1;
+        s_nxt.phase    = PH_READY;
+        s_nxt.fu_pend  = 1'b1;
+        s_nxt.pass     = PASS_UNLIST;
+      end
     end
 
     // Take line buffer beats

@@ -1044,6 +1044,31 @@ module tb;
     $display("[%0d] injected %0d-bit tag error at set %0d way %0d (%h)", cyc, bits, set, way, addr);
   endtask
 
+  // Flip two bits of one 64-bit word of a line in the data macro model. At
+  // four sets the array is one macro of 128 rows and 64 bits per word.
+  task automatic inject_data_error(line_addr_t addr, int beat, int word);
+    int set;
+    int way;
+    int row;
+    set = int'(addr[2+:SET_BITS]);
+    way = find_way(addr);
+    if (way < 0) begin
+      fail($sformatf("no way holds %h for error injection", addr));
+      return;
+    end
+    row = (set * WAYS + way) * 2 + beat;
+    for (int b = 9; b < 30; b += 20) begin
+      case (word)
+        0: u_dut.u_data_array.g_tile[0].u_data.g_macro.g_depth[0].g_width[0].g_cell.u_macro.mem[row][b] ^= 1'b1;
+        1: u_dut.u_data_array.g_tile[0].u_data.g_macro.g_depth[0].g_width[1].g_cell.u_macro.mem[row][b] ^= 1'b1;
+        2: u_dut.u_data_array.g_tile[0].u_data.g_macro.g_depth[0].g_width[2].g_cell.u_macro.mem[row][b] ^= 1'b1;
+        default: u_dut.u_data_array.g_tile[0].u_data.g_macro.g_depth[0].g_width[3].g_cell.u_macro.mem[row][b] ^= 1'b1;
+      endcase
+    end
+    $display("[%0d] injected double-bit data error at set %0d way %0d beat %0d word %0d (%h)", cyc,
+             set, way, beat, word, addr);
+  endtask
+
   function automatic int fatal_count();
     return err_events.exists(ERR_TAG_FATAL) ? err_events[ERR_TAG_FATAL] : 0;
   endfunction
@@ -1587,6 +1612,67 @@ module tb;
     finish_test();
   endtask
 
+  // Partial writes that keep a word read with a double-bit error
+  task automatic t_io_merge_error();
+    line_addr_t a, b;
+    line_t kept;
+    int uncorr;
+    test_name = "io_merge_error";
+    reset_env();
+
+    // Clean line: the write is not performed and the line is dropped
+    a = line(2, 130);
+    load(0, a);
+    wait_idle();
+    void'(send_req(0, REQ_EVICT, a));
+    wait_idle();
+    kept = gold_value(a);
+    inject_data_error(a, 1, 2);
+    io_op(OP_IO_WRITE_PART, a, io_data(), 64'h0000_0000_0000_00ff);
+    wait_idle();
+    expect_io(1, "partial write over a clean line with a kept bad word");
+    gold[a] = kept;
+    if (find_way(a) >= 0) fail("clean line kept after a failed partial write");
+    if (mem_value(a) != kept) fail("failed partial write reached memory");
+    uncorr = err_events.exists(ERR_DATA_UNCORR) ? err_events[ERR_DATA_UNCORR] : 0;
+    if (uncorr != 1) fail($sformatf("%0d uncorrectable data errors logged, expected 1", uncorr));
+    io_op(OP_IO_READ, a, '0, '0);
+    wait_idle();
+    expect_io(0, "read after a failed partial write");
+    load(1, a);
+    wait_idle();
+    expect_grant(1, RSPDN_DATA_E);
+    if (last_grant_err[1] != 0) fail("read of memory's copy got an error grant");
+
+    // The bad word fully overwritten: performed, the line is good again
+    b = line(2, 131);
+    load(2, b);
+    wait_idle();
+    void'(send_req(2, REQ_EVICT, b));
+    wait_idle();
+    inject_data_error(b, 0, 1);
+    io_op(OP_IO_WRITE_PART, b, io_data(), 64'h0000_0000_0000_ff00);
+    wait_idle();
+    expect_io(0, "partial write that replaces the bad word");
+    io_op(OP_IO_READ, b, '0, '0);
+    wait_idle();
+    expect_io(0, "read of a line whose bad word was replaced");
+
+    // Dirty line: performed, and the word stays uncorrectable
+    io_op(OP_IO_WRITE_FULL, b, io_data(), '1);
+    wait_idle();
+    inject_data_error(b, 1, 3);
+    io_op(OP_IO_WRITE_PART, b, io_data(), 64'h0000_0000_0000_000f);
+    wait_idle();
+    expect_io(0, "partial write over a dirty line with a kept bad word");
+    if (find_way(b) < 0 || !dir_state(2, find_way(b)).dirty) fail("dirty line not kept dirty");
+    no_check[b] = 1;
+    io_op(OP_IO_READ, b, '0, '0);
+    wait_idle();
+    expect_io(1, "read of the kept bad word");
+    finish_test();
+  endtask
+
   // Timeout reports under a flood of protocol errors
   task automatic t_timeout_flood();
     line_addr_t a;
@@ -2099,6 +2185,7 @@ module tb;
     if (which == "all" || which == "io_lines") t_io_lines();
     if (which == "all" || which == "io_write_tokens") t_io_write_tokens();
     if (which == "all" || which == "io_errors") t_io_errors();
+    if (which == "all" || which == "io_merge_error") t_io_merge_error();
     if (which == "all" || which == "timeout_flood") t_timeout_flood();
     if (which == "all" || which == "set_way_clean") t_set_way_clean();
     if (which == "seed") begin

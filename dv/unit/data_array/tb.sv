@@ -494,6 +494,7 @@ module tb;
   function automatic void expect_command(queued_cmd_t q);
     data_cmd_t c = q.cmd;
     logic any_double = 1'b0;
+    logic any_poison = 1'b0;
     logic io_err = c.io_err && c.kind inside {DC_READ_IO, DC_LB_IO, DC_WRITE_IO};
     for (int beat = 0; beat < 2; beat++) begin
       int row = row_of(c, beat);
@@ -543,6 +544,7 @@ module tb;
           $fatal(1, "testbench merged over a double-bit error it cannot model");
         end
         ref_array[row] = merge_bytes(data, port_data[c.entry][beat], strb);
+        any_poison |= poison != '0;
         if (poison != '0) begin
           ref_double[row] = poison;
         end else begin
@@ -581,7 +583,7 @@ module tb;
       exp_done_t d;
       d.entry = c.entry;
       d.kind = c.kind;
-      d.err = from_port(c.kind) ? 1'b0 : any_double || io_err;
+      d.err = from_port(c.kind) ? c.clean_base && any_poison : any_double || io_err;
       exp_done.push_back(d);
     end
     if (writes_merged(c.kind)) begin
@@ -728,7 +730,7 @@ module tb;
   // Queue one command
   task automatic send(data_cmd_e kind, int entry, int set, int way, int slot,
                       logic rsp_en = 1'b1, inject_e inj0 = INJ_NONE, inject_e inj1 = INJ_NONE,
-                      logic io_err = 1'b0);
+                      logic io_err = 1'b0, logic clean_base = 1'b0);
     queued_cmd_t q;
     q.cmd = '0;
     q.cmd.kind = kind;
@@ -740,6 +742,7 @@ module tb;
     q.cmd.wb_slot = WB_SLOT_WIDTH'(slot);
     q.cmd.addr = line_addr_t'({$urandom, $urandom});
     q.cmd.io_err = io_err;
+    q.cmd.clean_base = clean_base;
     q.inj[0] = inj0;
     q.inj[1] = inj1;
     lb_refs[entry]++;
@@ -954,7 +957,8 @@ module tb;
       if (kind inside {DC_FILL, DC_WRITE}) begin
         rows_written.push_back(set * WAYS + way);
       end
-      send(kind, entry, set, way, $urandom_range(0, 15), 1'($urandom_range(0, 1)));
+      send(kind, entry, set, way, $urandom_range(0, 15), 1'($urandom_range(0, 1)), INJ_NONE, INJ_NONE,
+           1'b0, 1'($urandom_range(0, 1)));
       while (cmd_q.size() > 12) begin
         @(posedge i_clk);
       end
@@ -1137,12 +1141,21 @@ module tb;
     check(row_double(row) == 4'b1001, "reference poisons words 0 and 3");
     check_line(90, 3, "two poisoned words");
 
+    $display("[%0d] io errors: a clean base that keeps a double-bit word fails its merge", cycle);
+    strb = '1;
+    strb[3*8+:8] = 8'h7f;
+    load_port(24, random_strb(0), strb);
+    send(DC_MERGE, 24, 90, 3, 0, 1'b1, INJ_NONE, INJ_NONE, 1'b0, 1'b1);
+    wait_idle();
+    check(row_double(row) == 4'b1000, "reference keeps word 3 poisoned");
+    check_line(90, 3, "failed merge over a clean base");
+
     $display("[%0d] io errors: double-bit word fully overwritten is clean", cycle);
     strb = random_strb(2);
     strb[0+:8] = 8'hff;
     strb[3*8+:8] = 8'hff;
     load_port(14, random_strb(0), strb);
-    send(DC_MERGE, 14, 90, 3, 0);
+    send(DC_MERGE, 14, 90, 3, 0, 1'b1, INJ_NONE, INJ_NONE, 1'b0, 1'b1);
     send(DC_READ_IO, 15, 90, 3, 0);
     wait_idle();
     check(row_double(row) == '0, "reference has no poisoned word left");

@@ -161,10 +161,10 @@ No test fails today.
 
 Other known issues:
 
-- A partial I/O write to a clean line with a double-bit error in a word it
-  does not fully overwrite keeps the word uncorrectable, as specified, but
-  makes the line dirty, so its eviction writes the bad word over memory's
-  good copy and later reads from memory see no error.
+- A dirty line that keeps an uncorrectable word through a partial I/O write
+  is written to memory as read when it is evicted, as specified, so later
+  reads from memory see no error. DATA_UNCORR is logged at the write and at
+  the eviction.
 - An I/O read miss installs nothing, as specified, so I/O reads of one
   uncached line each read memory in turn, one behind the other.
 - The full design meets 480 MHz in synthesis only by the layout estimate
