@@ -186,8 +186,11 @@ def run_one(row, sim, lint, build, tests):
                                     timeout=1200)
     except subprocess.TimeoutExpired:
         return row, "timeout", "wall-clock time-out (not a kill)"
-    with open(log) as handle:
-        tail = handle.read()[-2000:]
+    # read only the end, since a mutant that fails every cycle can leave a
+    # log of many GB
+    with open(log, "rb") as handle:
+        handle.seek(max(0, os.path.getsize(log) - 2000))
+        tail = handle.read().decode(errors="replace")
     if result.returncode != 0 or "TEST PASSED" not in tail:
         shutil.rmtree(root, ignore_errors=True)
         return row, "killed", ""
