@@ -351,10 +351,10 @@ registered as the set's last way frees, among other cases.
        double-bit check bits, so the error survives until the release. The
        first lookup after the release applies the retire rule and logs
        TAG_FATAL. The specification states the rule.
-     - Bank case ``tag_claimed`` (a fill waiting for its CompAck and a hit
-       waiting for its snoop, each with a miss in the set meanwhile),
-       passing. The ways of a PutM, an I/O entry and a maintenance entry
-       have no directed case.
+     - Bank case ``tag_claimed`` (a fill waiting for its CompAck, and a hit
+       and an I/O read waiting for their snoops, with misses in the set
+       meanwhile), passing. The ways of a PutM and a maintenance entry have
+       no directed case.
    * - 8
      - A miss that holds a token and then waits on its set or a writeback
        slot spends a second token when it runs again.

@@ -1551,8 +1551,8 @@ module tb;
 
   // Double-bit tag errors on ways that live entries hold
   task automatic t_tag_claimed();
-    line_addr_t a, b, c, d, e, f;
-    int way_a, way_d;
+    line_addr_t a, b, c, d, e, f, g, h;
+    int way_a, way_d, way_g;
     test_name = "tag_claimed";
     reset_env();
 
@@ -1609,6 +1609,26 @@ module tb;
                                            fatal_count()));
     if (last_grant_err[5] != 1) fail("miss in the set of the second retired way got no error grant");
     if (dir_state(1, way_d).valid || !dir_state(1, way_d).dirty) fail("second way not retired");
+
+    // An I/O read waiting for its snoop
+    g = line(2, 98);
+    h = line(2, 99);
+    req(2, REQ_READ_UNIQUE, g);
+    wait_idle();
+    way_g = find_way(g);
+    fwd_block = 60;
+    io_op(OP_IO_READ, g, '0, '0);
+    repeat (12) @(posedge clk);
+    inject_tag_error(g, 2);
+    wait_idle();
+    expect_io(0, "I/O read of a held way");
+    if (fatal_count() != 2) fail("error on a way held by an I/O read logged before its release");
+    no_check[g] = 1;
+    load(7, h);
+    wait_idle();
+    if (fatal_count() != 3) fail($sformatf("%0d fatal tag errors after the I/O release", fatal_count()));
+    if (last_grant_err[7] != 1) fail("miss in the set of the way held by the I/O read got no error grant");
+    if (dir_state(2, way_g).valid || !dir_state(2, way_g).dirty) fail("way held by the I/O read not retired");
     finish_test();
   endtask
 

@@ -190,8 +190,9 @@ Other known issues:
 - A double-bit tag error on a way that a transaction holds is handled and
   logged only by the first lookup of the set after the transaction ends, so
   in a set that sees no more traffic it stays unreported. The bank test
-  covers a fill waiting for its CompAck and a hit waiting for its snoop, not
-  the ways of a PutM, an I/O line operation or a maintenance operation.
+  covers a fill waiting for its CompAck and a core read and an I/O read
+  waiting for their snoops, not the ways of a PutM or a maintenance
+  operation.
 - The bank's error merge holds one report per source. A newer report from the
   lookup pipeline, the data array or the protocol checks is lost while an
   older one of the same source waits, which is at most four cycles. Only
