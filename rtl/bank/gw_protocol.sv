@@ -76,6 +76,17 @@ module gw_protocol
     return result;
   endfunction
 
+  // Claim the way and snoop the L1 copies first
+  function automatic action_t snoop(action_t act, sharers_t mask, fwd_op_e op);
+    action_t result;
+    result            = act;
+    result.claim      = 1'b1;
+    result.snoop_mask = mask;
+    result.snoop_op   = op;
+    result.next       = NX_SNOOP;
+    return result;
+  endfunction
+
   always_comb begin
     o_act             = '0;
     o_act.rsp_op      = RSPDN_DATA_E;
@@ -109,17 +120,11 @@ module gw_protocol
             end else if (owned && listed) begin
               o_act.proto_err = 1'b1;
             end else if (owned) begin
-              o_act.claim      = 1'b1;
-              o_act.snoop_mask = i_sharers;
-              o_act.snoop_op   = unique_op ? FWD_SNP_INV : FWD_SNP_SHARED;
-              o_act.next       = NX_SNOOP;
+              o_act = snoop(o_act, i_sharers, unique_op ? FWD_SNP_INV : FWD_SNP_SHARED);
             end else if (i_state.dir == DIR_S && !unique_op) begin
               o_act = grant_array(o_act, RSPDN_DATA_S, DIR_S, i_sharers | requester, i_state.dirty);
             end else if (i_state.dir == DIR_S && others != '0) begin
-              o_act.claim      = 1'b1;
-              o_act.snoop_mask = others;
-              o_act.snoop_op   = FWD_SNP_INV;
-              o_act.next       = NX_SNOOP;
+              o_act = snoop(o_act, others, FWD_SNP_INV);
             end else if (i_state.dir == DIR_S && listed) begin
               o_act.claim         = 1'b1;
               o_act.nodata        = 1'b1;
@@ -174,10 +179,7 @@ module gw_protocol
               o_act.refill_only = 1'b1;
               o_act.next        = NX_MISS;
             end else if (owned) begin
-              o_act.claim      = 1'b1;
-              o_act.snoop_mask = i_sharers;
-              o_act.snoop_op   = FWD_SNP_SHARED;
-              o_act.next       = NX_SNOOP;
+              o_act = snoop(o_act, i_sharers, FWD_SNP_SHARED);
             end else begin
               o_act.claim   = 1'b1;
               o_act.dc      = 1'b1;
@@ -196,10 +198,7 @@ module gw_protocol
               o_act.dc_kind = DC_IO_WB;
               o_act.next    = NX_MISS;
             end else if (i_sharers != '0) begin
-              o_act.claim      = 1'b1;
-              o_act.snoop_mask = i_sharers;
-              o_act.snoop_op   = FWD_SNP_INV;
-              o_act.next       = NX_SNOOP;
+              o_act = snoop(o_act, i_sharers, FWD_SNP_INV);
             end else begin
               o_act = io_write(o_act, DC_IO_WRITE);
             end
@@ -214,10 +213,7 @@ module gw_protocol
               o_act.miss = 1'b1;
               o_act.next = NX_MISS;
             end else if (i_sharers != '0) begin
-              o_act.claim      = 1'b1;
-              o_act.snoop_mask = i_sharers;
-              o_act.snoop_op   = FWD_SNP_INV;
-              o_act.next       = NX_SNOOP;
+              o_act = snoop(o_act, i_sharers, FWD_SNP_INV);
             end else begin
               o_act            = io_write(o_act, DC_MERGE);
               o_act.clean_base = !i_state.dirty;
@@ -226,10 +222,7 @@ module gw_protocol
 
           OP_MNT_CLEAN: begin
             if (owned) begin
-              o_act.claim      = 1'b1;
-              o_act.snoop_mask = i_sharers;
-              o_act.snoop_op   = FWD_SNP_SHARED;
-              o_act.next       = NX_SNOOP;
+              o_act = snoop(o_act, i_sharers, FWD_SNP_SHARED);
             end else if (i_hit && i_state.dirty) begin
               o_act.claim           = 1'b1;
               o_act.evict           = 1'b1;
