@@ -888,8 +888,10 @@ written at any time and applies from the next line operation.
 Writes under traffic
 --------------------
 
-Every configuration write takes effect for work admitted to a bank after the
-write completes. Work already admitted keeps the values it was admitted with.
+A write to CORE_PART, IO_PART, WAY_MASKp, SLOT_QUOTAp or TRK_TIMEOUT takes
+effect for work admitted to a bank from the third cycle after the access
+phase of the write. Work already admitted keeps the values it was admitted
+with. The table gives the effect of each register.
 
 ==================== ===========================================================
 Register             Effect on work in flight
@@ -897,20 +899,22 @@ Register             Effect on work in flight
 CORE_PART, IO_PART   Transactions already admitted keep their partition for
                      quota, way mask, tokens and counters. Installed lines keep
                      their partition tag.
-WAY_MASKp            Applies from the next victim choice of a miss admitted
-                     after the write. Lines outside the new mask stay valid.
-SLOT_QUOTAp          Applies to admissions after the write. Entries already
-                     held above a lowered quota are kept until they are freed.
+WAY_MASKp            Applies to the victim choice of misses admitted from the
+                     third cycle after the write. Lines outside the new mask
+                     stay valid.
+SLOT_QUOTAp          Applies to admissions from the third cycle after the
+                     write. Entries already held above a lowered quota are
+                     kept until they are freed.
 BW_RATEp, BW_BURSTp  The new rate and burst reach the bucket one cycle after
                      the register takes the write. A bucket above a lowered
                      burst is cut to it. Tokens already handed to a bank are
                      kept.
-TRK_TIMEOUT          Applies at once to every entry, measured from its
-                     allocation. Each entry is logged at most once, never
-                     before its age reaches the timeout, and no later than
-                     64 cycles after the later of the write and the cycle
-                     its age reaches the timeout, when its bank reports no
-                     other error in that time.
+TRK_TIMEOUT          Applies to every entry from the third cycle after the
+                     write, measured from its allocation. Each entry is
+                     logged at most once, never before its age reaches the
+                     timeout, and no later than 64 cycles after the later of
+                     the write and the cycle its age reaches the timeout,
+                     when its bank reports no other error in that time.
 IRQ_ENABLE           Applies at once.
 ==================== ===========================================================
 

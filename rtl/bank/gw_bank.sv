@@ -13,7 +13,7 @@ module gw_bank
     // Initialization sweep finished
     output logic o_init_done,
 
-    // Partition configuration, sampled at admission
+    // Partition configuration, registered on entry
     input part_t     [NUM_CORES-1:0]                  i_core_part,
     input part_t                                      i_io_part,
     input way_mask_t [NUM_PARTS-1:0]                  i_way_mask,
@@ -147,6 +147,31 @@ module gw_bank
     output logic                 o_mnt_done
 );
 
+  // Configuration registers
+  part_t     [NUM_CORES-1:0]                  core_part_r;
+  part_t                                      io_part_r;
+  way_mask_t [NUM_PARTS-1:0]                  way_mask_r;
+  logic      [NUM_PARTS-1:0][QUOTA_WIDTH-1:0] slot_quota_r;
+  logic      [         31:0]                  trk_timeout_r;
+
+  // Register the configuration on entry to keep the port delay off the
+  // tracker's timeout and quota logic. A write reaches admission a cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      core_part_r   <= '0;
+      io_part_r     <= '0;
+      way_mask_r    <= '1;
+      slot_quota_r  <= {NUM_PARTS{QUOTA_WIDTH'(TRK_POOL_SIZE)}};
+      trk_timeout_r <= '0;
+    end else begin
+      core_part_r   <= i_core_part;
+      io_part_r     <= i_io_part;
+      way_mask_r    <= i_way_mask;
+      slot_quota_r  <= i_slot_quota;
+      trk_timeout_r <= i_trk_timeout;
+    end
+  end
+
   // Pipeline and tracker interface
   logic                           issue_valid;
   issue_t                         issue;
@@ -196,10 +221,10 @@ module gw_bank
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_init_done      (o_init_done),
-      .i_core_part      (i_core_part),
-      .i_io_part        (i_io_part),
-      .i_slot_quota     (i_slot_quota),
-      .i_trk_timeout    (i_trk_timeout),
+      .i_core_part      (core_part_r),
+      .i_io_part        (io_part_r),
+      .i_slot_quota     (slot_quota_r),
+      .i_trk_timeout    (trk_timeout_r),
       .i_adm_core_valid (i_adm_core_valid),
       .i_adm_core       (i_adm_core),
       .o_adm_core_grant (o_adm_core_grant),
@@ -280,7 +305,7 @@ module gw_bank
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .o_init_done     (o_init_done),
-      .i_way_mask      (i_way_mask),
+      .i_way_mask      (way_mask_r),
       .i_issue_valid   (issue_valid),
       .i_issue         (issue),
       .o_issue_take    (issue_take),
