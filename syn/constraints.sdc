@@ -11,7 +11,11 @@ create_clock -name i_clk -period $clock_period $clock_port
 set_clock_uncertainty -setup 60.0 [get_clocks i_clk]
 set_clock_uncertainty -hold 20.0 [get_clocks i_clk]
 
-# Budget the ports as 30 % of the period for the logic outside
+# Budget the ports as 30 % of the period for the logic outside. For hold, an
+# input changes no earlier than 5 % of the period after the edge (the
+# neighbour's clock-to-output delay and a short wire), and the register that
+# takes an output is given no hold time of its own, so the output minimum is
+# zero.
 set data_inputs [delete_from_list [all_inputs] $clock_port]
 set input_max [expr {0.30 * $clock_period}]
 set input_min [expr {0.05 * $clock_period}]
