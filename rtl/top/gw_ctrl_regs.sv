@@ -51,9 +51,7 @@ module gw_ctrl_regs
     input  logic                                i_mnt_issue,
     input  logic                                i_mnt_done,
 
-    // Error events. The info field is read per kind: TAG_FATAL carries way
-    // [3:0], set [12:4] and bank [14:13]; TRK_TIMEOUT carries entry [4:0] and
-    // bank [6:5]; PROTOCOL carries ERR_PROTOCOL_INFO bits [13:0] as they are.
+    // Error events
     input logic     [NUM_BANKS-1:0] i_bank_err_valid,
     input err_evt_t [NUM_BANKS-1:0] i_bank_err,
     input logic                     i_mem_err_valid,
@@ -74,21 +72,7 @@ module gw_ctrl_regs
 
   localparam int DATA_WIDTH = APB_DATA_WIDTH;
   localparam int WORD_WIDTH = APB_ADDR_WIDTH - 2;
-  localparam int ERR_SOURCES = NUM_BANKS + 2;
-  localparam int ERR_KINDS = 8;
   localparam int STATUS_BITS = 9;
-  localparam int MNT_DONE_BIT = 8;
-  localparam int ST_TAG_CORR = int'(ERR_TAG_CORR);
-  localparam int ST_TAG_FATAL = int'(ERR_TAG_FATAL);
-  localparam int ST_DATA_CORR = int'(ERR_DATA_CORR);
-  localparam int ST_DATA_UNCORR = int'(ERR_DATA_UNCORR);
-  localparam int ST_MEM_READ = int'(ERR_MEM_READ);
-  localparam int ST_MEM_WRITE = int'(ERR_MEM_WRITE);
-  localparam int ST_PROTOCOL = int'(ERR_PROTOCOL);
-  localparam int ST_TRK_TIMEOUT = int'(ERR_TRK_TIMEOUT);
-  localparam int OCC_WIDTH = $clog2(NUM_BANKS * SETS * WAYS + 1);
-  localparam int EVT_COUNT_WIDTH = $clog2(ERR_SOURCES + 1);
-  localparam int BANK_COUNT_WIDTH = $clog2(NUM_BANKS + 1);
   localparam int ADDR_HI_WIDTH = LINE_ADDR_WIDTH - 26;
 
   // Register offsets
@@ -140,7 +124,6 @@ module gw_ctrl_regs
   // Register values and fields
   localparam logic [DATA_WIDTH-1:0] ID_VALUE = 32'h4757_0001;
   localparam logic [DATA_WIDTH-1:0] CONFIG_VALUE = {8'(NUM_BANKS), 8'(WAYS), 16'(SETS)};
-  localparam logic [STATUS_BITS-1:0] STATUS_LOGGED = 9'b0_1111_1110;
   localparam logic [QUOTA_WIDTH-1:0] QUOTA_MAX = QUOTA_WIDTH'(TRK_POOL_SIZE);
   localparam logic [QUOTA_WIDTH-1:0] QUOTA_RESET = QUOTA_WIDTH'(TRK_POOL_SIZE);
   localparam logic [BW_WIDTH-1:0] BURST_RESET = BW_WIDTH'(64);
@@ -150,14 +133,7 @@ module gw_ctrl_regs
   localparam logic [1:0] MNT_RANGE_SET_WAY = 2'd1;
   localparam logic [1:0] MNT_RANGE_INVALID = 2'd3;
 
-  // Fields of the error info
-  localparam int INFO_WAY_LSB = 0;
-  localparam int INFO_SET_LSB = 4;
-  localparam int INFO_BANK_LSB = 13;
-  localparam int INFO_ENTRY_LSB = 0;
-  localparam int INFO_TRK_BANK_LSB = 5;
   localparam int PROTOCOL_INFO_WIDTH = 14;
-  localparam logic [PROTOCOL_INFO_WIDTH-1:0] PROTOCOL_INFO_FIELDS = 14'b11_0111_0011_0111;
 
   typedef logic [DATA_WIDTH-1:0] word_t;
   typedef logic [MAX_SET_BITS-1:0] set_t;
@@ -199,10 +175,6 @@ module gw_ctrl_regs
   logic       [          NUM_PARTS-1:0]                  bw_unlimited_r;
   logic       [          NUM_PARTS-1:0][   BW_WIDTH-1:0] bw_rate_r;
   logic       [          NUM_PARTS-1:0][   BW_WIDTH-1:0] bw_burst_r;
-  logic       [        STATUS_BITS-1:0]                  irq_status_r;
-  logic       [        STATUS_BITS-1:0]                  irq_enable_r;
-  logic       [        STATUS_BITS-1:0]                  err_overflow_r;
-  logic                                                  irq_r;
 
   logic       [                    1:0]                  mnt_op_r;
   logic       [                    1:0]                  mnt_range_r;
@@ -219,21 +191,26 @@ module gw_ctrl_regs
   logic                                                  mnt_start_r;
   logic       [         DATA_WIDTH-1:0]                  mnt_count_r;
 
-  logic       [          NUM_PARTS-1:0][  OCC_WIDTH-1:0] occupancy_r;
-  logic       [          NUM_PARTS-1:0][ DATA_WIDTH-1:0] miss_count_r;
-  logic       [         DATA_WIDTH-1:0]                  tag_corr_count_r;
-  logic       [         DATA_WIDTH-1:0]                  data_corr_count_r;
-  line_addr_t                                            data_corr_addr_r;
-  line_addr_t                                            data_uncorr_addr_r;
-  line_addr_t                                            mem_read_addr_r;
-  line_addr_t                                            mem_write_addr_r;
-  line_addr_t                                            timeout_addr_r;
-  logic       [      BANK_ID_WIDTH-1:0]                  fatal_bank_r;
-  set_t                                                  fatal_set_r;
-  way_t                                                  fatal_way_r;
-  logic       [PROTOCOL_INFO_WIDTH-1:0]                  protocol_info_r;
-  logic       [      BANK_ID_WIDTH-1:0]                  timeout_bank_r;
-  trk_id_t                                               timeout_entry_r;
+  // Status, counters and logs
+  logic       [        STATUS_BITS-1:0]                  irq_status;
+  logic       [        STATUS_BITS-1:0]                  irq_enable;
+  logic       [        STATUS_BITS-1:0]                  err_overflow;
+  logic       [          NUM_PARTS-1:0][ DATA_WIDTH-1:0] occupancy;
+  logic       [          NUM_PARTS-1:0][ DATA_WIDTH-1:0] miss_count;
+  logic       [          NUM_PARTS-1:0]                  miss_clear;
+  logic       [         DATA_WIDTH-1:0]                  tag_corr_count;
+  logic       [         DATA_WIDTH-1:0]                  data_corr_count;
+  line_addr_t                                            data_corr_addr;
+  line_addr_t                                            data_uncorr_addr;
+  line_addr_t                                            mem_read_addr;
+  line_addr_t                                            mem_write_addr;
+  line_addr_t                                            timeout_addr;
+  logic       [      BANK_ID_WIDTH-1:0]                  fatal_bank;
+  set_t                                                  fatal_set;
+  way_t                                                  fatal_way;
+  logic       [PROTOCOL_INFO_WIDTH-1:0]                  protocol_info;
+  logic       [      BANK_ID_WIDTH-1:0]                  timeout_bank;
+  trk_id_t                                               timeout_entry;
 
   // ---------------------------------------------------------------------
   // Decode in the setup phase
@@ -282,11 +259,11 @@ module gw_ctrl_regs
       REG_CONFIG: rd_value = CONFIG_VALUE;
       REG_INIT_STATUS: rd_value = DATA_WIDTH'({i_init_done, 3'b0, &i_init_done});
       REG_IRQ_STATUS: begin
-        rd_value = DATA_WIDTH'(irq_status_r);
+        rd_value = DATA_WIDTH'(irq_status);
         writable = 1'b1;
       end
       REG_IRQ_ENABLE: begin
-        rd_value = DATA_WIDTH'(irq_enable_r);
+        rd_value = DATA_WIDTH'(irq_enable);
         writable = 1'b1;
       end
       REG_CORE_PART: begin
@@ -345,29 +322,29 @@ module gw_ctrl_regs
       REG_MNT_STATUS: rd_value = DATA_WIDTH'({mnt_done_r, mnt_busy_r});
       REG_MNT_COUNT: rd_value = mnt_count_r;
       REG_TAG_CORR_COUNT: begin
-        rd_value = tag_corr_count_r;
+        rd_value = tag_corr_count;
         writable = 1'b1;
       end
       REG_DATA_CORR_COUNT: begin
-        rd_value = data_corr_count_r;
+        rd_value = data_corr_count;
         writable = 1'b1;
       end
-      REG_DATA_CORR_LO: rd_value = addr_lo(data_corr_addr_r[25:0]);
-      REG_DATA_CORR_HI: rd_value = addr_hi(data_corr_addr_r[LINE_ADDR_WIDTH-1:26]);
-      REG_DATA_UNCORR_LO: rd_value = addr_lo(data_uncorr_addr_r[25:0]);
-      REG_DATA_UNCORR_HI: rd_value = addr_hi(data_uncorr_addr_r[LINE_ADDR_WIDTH-1:26]);
+      REG_DATA_CORR_LO: rd_value = addr_lo(data_corr_addr[25:0]);
+      REG_DATA_CORR_HI: rd_value = addr_hi(data_corr_addr[LINE_ADDR_WIDTH-1:26]);
+      REG_DATA_UNCORR_LO: rd_value = addr_lo(data_uncorr_addr[25:0]);
+      REG_DATA_UNCORR_HI: rd_value = addr_hi(data_uncorr_addr[LINE_ADDR_WIDTH-1:26]);
       REG_TAG_FATAL_LOC: begin
-        rd_value = DATA_WIDTH'({2'b0, fatal_bank_r, 3'b0, fatal_set_r, 12'b0, fatal_way_r});
+        rd_value = DATA_WIDTH'({2'b0, fatal_bank, 3'b0, fatal_set, 12'b0, fatal_way});
       end
-      REG_MEM_READ_LO: rd_value = addr_lo(mem_read_addr_r[25:0]);
-      REG_MEM_READ_HI: rd_value = addr_hi(mem_read_addr_r[LINE_ADDR_WIDTH-1:26]);
-      REG_MEM_WRITE_LO: rd_value = addr_lo(mem_write_addr_r[25:0]);
-      REG_MEM_WRITE_HI: rd_value = addr_hi(mem_write_addr_r[LINE_ADDR_WIDTH-1:26]);
-      REG_PROTOCOL_INFO: rd_value = DATA_WIDTH'(protocol_info_r);
-      REG_TIMEOUT_INFO: rd_value = DATA_WIDTH'({timeout_bank_r, 3'b0, timeout_entry_r});
-      REG_TIMEOUT_LO: rd_value = addr_lo(timeout_addr_r[25:0]);
-      REG_TIMEOUT_HI: rd_value = addr_hi(timeout_addr_r[LINE_ADDR_WIDTH-1:26]);
-      REG_ERR_OVERFLOW: rd_value = DATA_WIDTH'(err_overflow_r);
+      REG_MEM_READ_LO: rd_value = addr_lo(mem_read_addr[25:0]);
+      REG_MEM_READ_HI: rd_value = addr_hi(mem_read_addr[LINE_ADDR_WIDTH-1:26]);
+      REG_MEM_WRITE_LO: rd_value = addr_lo(mem_write_addr[25:0]);
+      REG_MEM_WRITE_HI: rd_value = addr_hi(mem_write_addr[LINE_ADDR_WIDTH-1:26]);
+      REG_PROTOCOL_INFO: rd_value = DATA_WIDTH'(protocol_info);
+      REG_TIMEOUT_INFO: rd_value = DATA_WIDTH'({timeout_bank, 3'b0, timeout_entry});
+      REG_TIMEOUT_LO: rd_value = addr_lo(timeout_addr[25:0]);
+      REG_TIMEOUT_HI: rd_value = addr_hi(timeout_addr[LINE_ADDR_WIDTH-1:26]);
+      REG_ERR_OVERFLOW: rd_value = DATA_WIDTH'(err_overflow);
       default: begin
         unique case (block)
           BLK_WAY_MASK: begin
@@ -390,9 +367,9 @@ module gw_ctrl_regs
             writable = 1'b1;
             refused  = i_apb_pwdata[BW_WIDTH-1:0] == '0;
           end
-          BLK_OCCUPANCY: rd_value = DATA_WIDTH'(occupancy_r[index]);
+          BLK_OCCUPANCY: rd_value = occupancy[index];
           BLK_MISS_COUNT: begin
-            rd_value = miss_count_r[index];
+            rd_value = miss_count[index];
             writable = 1'b1;
           end
           default: mapped = 1'b0;
@@ -468,7 +445,6 @@ module gw_ctrl_regs
       bw_unlimited_r   <= '1;
       bw_rate_r        <= '0;
       bw_burst_r       <= {NUM_PARTS{BURST_RESET}};
-      irq_enable_r     <= '0;
       mnt_op_r         <= '0;
       mnt_range_r      <= '0;
       mnt_addr_start_r <= '0;
@@ -481,7 +457,6 @@ module gw_ctrl_regs
       mnt_interval_r   <= MNT_INTERVAL_WIDTH'(1);
     end else if (wr_commit) begin
       unique case (wr_addr)
-        REG_IRQ_ENABLE: irq_enable_r <= i_apb_pwdata[STATUS_BITS-1:0];
         REG_CORE_PART: begin
           for (int c = 0; c < NUM_CORES; c++) begin
             core_part_r[c] <= i_apb_pwdata[4*c+:PART_WIDTH];
@@ -557,8 +532,8 @@ module gw_ctrl_regs
       mnt_start_r <= wr_start;
       mnt_count_r <= mnt_count_nxt;
       if (wr_start) begin
-        mnt_busy_r  <= 1'b1;
-        mnt_done_r  <= 1'b0;
+        mnt_busy_r <= 1'b1;
+        mnt_done_r <= 1'b0;
       end else if (i_mnt_done) begin
         mnt_busy_r <= 1'b0;
         mnt_done_r <= 1'b1;
@@ -579,209 +554,70 @@ module gw_ctrl_regs
   assign o_mnt_interval   = mnt_interval_r;
 
   // ---------------------------------------------------------------------
-  // Error events
+  // Error logs and interrupt
 
-  logic     [ERR_SOURCES-1:0] evt_valid_r;
-  err_evt_t [ERR_SOURCES-1:0] evt_r;
-
-  // Register the reports of every source
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      evt_valid_r <= '0;
-    end else begin
-      evt_valid_r <= {i_ingress_err_valid, i_mem_err_valid, i_bank_err_valid};
-    end
-    evt_r <= {i_ingress_err, i_mem_err, i_bank_err};
-  end
-
-  logic     [ERR_KINDS-1:0][    ERR_SOURCES-1:0] kind_match;
-  logic     [ERR_KINDS-1:0]                      kind_hit;
-  logic     [ERR_KINDS-1:0]                      kind_multi;
-  err_evt_t [ERR_KINDS-1:0]                      kind_evt;
-  logic     [ERR_KINDS-1:0][EVT_COUNT_WIDTH-1:0] kind_count;
-
-  // Sort the events by kind and keep the lowest source of each
-  always_comb begin
-    for (int k = 0; k < ERR_KINDS; k++) begin
-      kind_evt[k]   = '0;
-      kind_count[k] = '0;
-      for (int s = 0; s < ERR_SOURCES; s++) begin
-        kind_match[k][s] = evt_valid_r[s] && evt_r[s].kind == err_kind_e'(k);
-        kind_count[k]    = kind_count[k] + EVT_COUNT_WIDTH'(kind_match[k][s]);
-      end
-      for (int s = ERR_SOURCES - 1; s >= 0; s--) begin
-        if (kind_match[k][s]) begin
-          kind_evt[k] = evt_r[s];
-        end
-      end
-      kind_hit[k]   = kind_match[k] != '0;
-      kind_multi[k] = (kind_match[k] & (kind_match[k] - 1'b1)) != '0;
-    end
-  end
-
-  // Update status, overflow and interrupt. A clear written in the same cycle
-  // as an event acts first, so the event is logged and its bit stays set.
-  logic [STATUS_BITS-1:0] status_clear;
-  logic [STATUS_BITS-1:0] status_kept;
-  logic [STATUS_BITS-1:0] status_event;
-  logic [STATUS_BITS-1:0] status_nxt;
-  logic [STATUS_BITS-1:0] overflow_nxt;
-  logic [STATUS_BITS-1:0] enable_nxt;
-  logic [STATUS_BITS-1:0] capture;
-
-  assign status_clear = (wr_commit && wr_addr == REG_IRQ_STATUS) ?
-      i_apb_pwdata[STATUS_BITS-1:0] : '0;
-  assign status_kept = irq_status_r & ~status_clear;
-  always_comb begin
-    status_event = STATUS_BITS'(kind_hit);
-    status_event[MNT_DONE_BIT] = i_mnt_done;
-  end
-  assign status_nxt = status_kept | status_event;
-  assign capture = status_event & ~status_kept & STATUS_LOGGED;
-  assign overflow_nxt = ((err_overflow_r & ~status_clear) |
-                         (status_event & status_kept) |
-                         {1'b0, kind_multi}) & STATUS_LOGGED;
-  assign enable_nxt = (wr_commit && wr_addr == REG_IRQ_ENABLE) ?
-      i_apb_pwdata[STATUS_BITS-1:0] : irq_enable_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      irq_status_r   <= '0;
-      err_overflow_r <= '0;
-      irq_r          <= 1'b0;
-    end else begin
-      irq_status_r   <= status_nxt;
-      err_overflow_r <= overflow_nxt;
-      irq_r          <= (status_nxt & enable_nxt) != '0;
-    end
-  end
-
-  assign o_irq = irq_r;
-
-  // Capture the logs
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      data_corr_addr_r   <= '0;
-      data_uncorr_addr_r <= '0;
-      mem_read_addr_r    <= '0;
-      mem_write_addr_r   <= '0;
-      timeout_addr_r     <= '0;
-      fatal_bank_r       <= '0;
-      fatal_set_r        <= '0;
-      fatal_way_r        <= '0;
-      protocol_info_r    <= '0;
-      timeout_bank_r     <= '0;
-      timeout_entry_r    <= '0;
-    end else begin
-      if (capture[ST_TAG_FATAL]) begin
-        fatal_way_r  <= kind_evt[ST_TAG_FATAL].info[INFO_WAY_LSB+:WAY_ID_WIDTH];
-        fatal_set_r  <= kind_evt[ST_TAG_FATAL].info[INFO_SET_LSB+:MAX_SET_BITS];
-        fatal_bank_r <= kind_evt[ST_TAG_FATAL].info[INFO_BANK_LSB+:BANK_ID_WIDTH];
-      end
-      if (capture[ST_DATA_CORR]) begin
-        data_corr_addr_r <= kind_evt[ST_DATA_CORR].addr;
-      end
-      if (capture[ST_DATA_UNCORR]) begin
-        data_uncorr_addr_r <= kind_evt[ST_DATA_UNCORR].addr;
-      end
-      if (capture[ST_MEM_READ]) begin
-        mem_read_addr_r <= kind_evt[ST_MEM_READ].addr;
-      end
-      if (capture[ST_MEM_WRITE]) begin
-        mem_write_addr_r <= kind_evt[ST_MEM_WRITE].addr;
-      end
-      if (capture[ST_PROTOCOL]) begin
-        protocol_info_r <= kind_evt[ST_PROTOCOL].info[PROTOCOL_INFO_WIDTH-1:0] &
-            PROTOCOL_INFO_FIELDS;
-      end
-      if (capture[ST_TRK_TIMEOUT]) begin
-        timeout_entry_r <= kind_evt[ST_TRK_TIMEOUT].info[INFO_ENTRY_LSB+:TRK_ID_WIDTH];
-        timeout_bank_r  <= kind_evt[ST_TRK_TIMEOUT].info[INFO_TRK_BANK_LSB+:BANK_ID_WIDTH];
-        timeout_addr_r  <= kind_evt[ST_TRK_TIMEOUT].addr;
-      end
-    end
-  end
-
-  // Add to a saturating counter, clearing it first on a write
-  function automatic word_t count_saturate(word_t count, logic clear,
-                                           logic [EVT_COUNT_WIDTH-1:0] add);
-    logic [DATA_WIDTH:0] sum;
-    sum = {1'b0, clear ? '0 : count} + (DATA_WIDTH + 1)'(add);
-    return sum[DATA_WIDTH] ? '1 : sum[DATA_WIDTH-1:0];
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tag_corr_count_r  <= '0;
-      data_corr_count_r <= '0;
-    end else begin
-      tag_corr_count_r <= count_saturate(
-          tag_corr_count_r, wr_commit && wr_addr == REG_TAG_CORR_COUNT, kind_count[ST_TAG_CORR]
-      );
-      data_corr_count_r <= count_saturate(
-          data_corr_count_r, wr_commit && wr_addr == REG_DATA_CORR_COUNT, kind_count[ST_DATA_CORR]
-      );
-    end
-  end
+  gw_ctrl_errors #(
+      .STATUS_BITS        (STATUS_BITS),
+      .PROTOCOL_INFO_WIDTH(PROTOCOL_INFO_WIDTH)
+  ) u_errors (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_bank_err_valid   (i_bank_err_valid),
+      .i_bank_err         (i_bank_err),
+      .i_mem_err_valid    (i_mem_err_valid),
+      .i_mem_err          (i_mem_err),
+      .i_ingress_err_valid(i_ingress_err_valid),
+      .i_ingress_err      (i_ingress_err),
+      .i_mnt_done         (i_mnt_done),
+      .i_wdata            (i_apb_pwdata[STATUS_BITS-1:0]),
+      .i_status_write     (wr_commit && wr_addr == REG_IRQ_STATUS),
+      .i_enable_write     (wr_commit && wr_addr == REG_IRQ_ENABLE),
+      .i_tag_corr_clear   (wr_commit && wr_addr == REG_TAG_CORR_COUNT),
+      .i_data_corr_clear  (wr_commit && wr_addr == REG_DATA_CORR_COUNT),
+      .o_irq_status       (irq_status),
+      .o_irq_enable       (irq_enable),
+      .o_err_overflow     (err_overflow),
+      .o_tag_corr_count   (tag_corr_count),
+      .o_data_corr_count  (data_corr_count),
+      .o_data_corr_addr   (data_corr_addr),
+      .o_data_uncorr_addr (data_uncorr_addr),
+      .o_mem_read_addr    (mem_read_addr),
+      .o_mem_write_addr   (mem_write_addr),
+      .o_timeout_addr     (timeout_addr),
+      .o_fatal_bank       (fatal_bank),
+      .o_fatal_set        (fatal_set),
+      .o_fatal_way        (fatal_way),
+      .o_protocol_info    (protocol_info),
+      .o_timeout_bank     (timeout_bank),
+      .o_timeout_entry    (timeout_entry),
+      .o_irq              (o_irq)
+  );
 
   // ---------------------------------------------------------------------
   // Partition counters
 
-  logic  [NUM_BANKS-1:0] occ_inc_r;
-  part_t [NUM_BANKS-1:0] occ_inc_part_r;
-  logic  [NUM_BANKS-1:0] occ_dec_r;
-  part_t [NUM_BANKS-1:0] occ_dec_part_r;
-  logic  [NUM_BANKS-1:0] miss_r;
-  part_t [NUM_BANKS-1:0] miss_part_r;
-
-  // Register the bank events
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      occ_inc_r <= '0;
-      occ_dec_r <= '0;
-      miss_r    <= '0;
-    end else begin
-      occ_inc_r <= i_occ_inc;
-      occ_dec_r <= i_occ_dec;
-      miss_r    <= i_miss;
-    end
-    occ_inc_part_r <= i_occ_inc_part;
-    occ_dec_part_r <= i_occ_dec_part;
-    miss_part_r    <= i_miss_part;
-  end
-
-  logic [NUM_PARTS-1:0][BANK_COUNT_WIDTH-1:0] occ_up;
-  logic [NUM_PARTS-1:0][BANK_COUNT_WIDTH-1:0] occ_down;
-  logic [NUM_PARTS-1:0][BANK_COUNT_WIDTH-1:0] miss_add;
-  logic [NUM_PARTS-1:0]                       miss_clear;
-
-  // Count the events of each partition
+  // Clear a miss count on its write
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      occ_up[p]   = '0;
-      occ_down[p] = '0;
-      miss_add[p] = '0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        occ_up[p] = occ_up[p] + BANK_COUNT_WIDTH'(occ_inc_r[b] && occ_inc_part_r[b] == part_t'(p));
-        occ_down[p] = occ_down[p] +
-            BANK_COUNT_WIDTH'(occ_dec_r[b] && occ_dec_part_r[b] == part_t'(p));
-        miss_add[p] = miss_add[p] + BANK_COUNT_WIDTH'(miss_r[b] && miss_part_r[b] == part_t'(p));
-      end
       miss_clear[p] = wr_commit && wr_block == BLK_MISS_COUNT && wr_index == 3'(p);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      occupancy_r  <= '0;
-      miss_count_r <= '0;
-    end else begin
-      for (int p = 0; p < NUM_PARTS; p++) begin
-        occupancy_r[p]  <= occupancy_r[p] + OCC_WIDTH'(occ_up[p]) - OCC_WIDTH'(occ_down[p]);
-        miss_count_r[p] <= (miss_clear[p] ? '0 : miss_count_r[p]) + DATA_WIDTH'(miss_add[p]);
-      end
-    end
-  end
+  gw_ctrl_counters #(
+      .SETS(SETS)
+  ) u_counters (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_occ_inc     (i_occ_inc),
+      .i_occ_inc_part(i_occ_inc_part),
+      .i_occ_dec     (i_occ_dec),
+      .i_occ_dec_part(i_occ_dec_part),
+      .i_miss        (i_miss),
+      .i_miss_part   (i_miss_part),
+      .i_miss_clear  (miss_clear),
+      .o_occupancy   (occupancy),
+      .o_miss_count  (miss_count)
+  );
 
   // ---------------------------------------------------------------------
   // Assertions
@@ -812,11 +648,6 @@ module gw_ctrl_regs
       access && o_apb_pslverr |-> o_apb_prdata == '0)
   else $error("refused access returned data");
 
-  a_irq_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_irq == ((irq_status_r & irq_enable_r) != '0))
-  else $error("o_irq differs from the enabled status");
-
   a_mnt_done_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mnt_done |-> mnt_busy_r)
   else $error("maintenance completion with no command running");
@@ -829,18 +660,7 @@ module gw_ctrl_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_start |-> !mnt_busy_r)
   else $error("maintenance command started while busy");
 
-  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_occ_check
-    a_occupancy_no_underflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (OCC_WIDTH + 1)'(occupancy_r[p]) + (OCC_WIDTH + 1)'(occ_up[p]) >=
-            (OCC_WIDTH + 1)'(occ_down[p]))
-    else $error("occupancy of partition %0d below zero", p);
-
-    a_occupancy_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(occupancy_r[p]) <= NUM_BANKS * SETS * WAYS)
-    else $error("occupancy of partition %0d above the cache size", p);
-
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part_check
     a_way_mask_nonzero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) way_mask_r[p] != '0)
     else $error("way mask of partition %0d is zero", p);

@@ -3,6 +3,8 @@ rtl/top/gw_core_ingress.sv
 rtl/top/gw_core_egress.sv
 rtl/top/gw_wb_buffer.sv
 rtl/top/gw_mem_if.sv
+rtl/top/gw_ctrl_errors.sv
+rtl/top/gw_ctrl_counters.sv
 rtl/top/gw_ctrl_regs.sv
 rtl/top/gw_bw_regulator.sv
 rtl/top/gw_maint.sv

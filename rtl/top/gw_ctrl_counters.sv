@@ -1,0 +1,110 @@
+// Partition counters
+
+module gw_ctrl_counters
+  import gw_pkg::*;
+#(
+    parameter int SETS = DEFAULT_SETS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Partition events of each bank
+    input logic  [NUM_BANKS-1:0] i_occ_inc,
+    input part_t [NUM_BANKS-1:0] i_occ_inc_part,
+    input logic  [NUM_BANKS-1:0] i_occ_dec,
+    input part_t [NUM_BANKS-1:0] i_occ_dec_part,
+    input logic  [NUM_BANKS-1:0] i_miss,
+    input part_t [NUM_BANKS-1:0] i_miss_part,
+
+    // Write to MISS_COUNTp
+    input logic [NUM_PARTS-1:0] i_miss_clear,
+
+    // Register views
+    output logic [NUM_PARTS-1:0][APB_DATA_WIDTH-1:0] o_occupancy,
+    output logic [NUM_PARTS-1:0][APB_DATA_WIDTH-1:0] o_miss_count
+);
+
+  localparam int DATA_WIDTH = APB_DATA_WIDTH;
+  localparam int OCC_WIDTH = $clog2(NUM_BANKS * SETS * WAYS + 1);
+  localparam int BANK_COUNT_WIDTH = $clog2(NUM_BANKS + 1);
+
+  logic [NUM_PARTS-1:0][OCC_WIDTH-1:0] occupancy_r;
+  logic [NUM_PARTS-1:0][DATA_WIDTH-1:0] miss_count_r;
+
+  logic [NUM_BANKS-1:0] occ_inc_r;
+  part_t [NUM_BANKS-1:0] occ_inc_part_r;
+  logic [NUM_BANKS-1:0] occ_dec_r;
+  part_t [NUM_BANKS-1:0] occ_dec_part_r;
+  logic [NUM_BANKS-1:0] miss_r;
+  part_t [NUM_BANKS-1:0] miss_part_r;
+
+  // Register the bank events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occ_inc_r <= '0;
+      occ_dec_r <= '0;
+      miss_r    <= '0;
+    end else begin
+      occ_inc_r <= i_occ_inc;
+      occ_dec_r <= i_occ_dec;
+      miss_r    <= i_miss;
+    end
+    occ_inc_part_r <= i_occ_inc_part;
+    occ_dec_part_r <= i_occ_dec_part;
+    miss_part_r    <= i_miss_part;
+  end
+
+  logic [NUM_PARTS-1:0][BANK_COUNT_WIDTH-1:0] occ_up;
+  logic [NUM_PARTS-1:0][BANK_COUNT_WIDTH-1:0] occ_down;
+  logic [NUM_PARTS-1:0][BANK_COUNT_WIDTH-1:0] miss_add;
+
+  // Count the events of each partition
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      occ_up[p]   = '0;
+      occ_down[p] = '0;
+      miss_add[p] = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        occ_up[p] = occ_up[p] + BANK_COUNT_WIDTH'(occ_inc_r[b] && occ_inc_part_r[b] == part_t'(p));
+        occ_down[p] = occ_down[p] +
+            BANK_COUNT_WIDTH'(occ_dec_r[b] && occ_dec_part_r[b] == part_t'(p));
+        miss_add[p] = miss_add[p] + BANK_COUNT_WIDTH'(miss_r[b] && miss_part_r[b] == part_t'(p));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occupancy_r  <= '0;
+      miss_count_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        occupancy_r[p]  <= occupancy_r[p] + OCC_WIDTH'(occ_up[p]) - OCC_WIDTH'(occ_down[p]);
+        miss_count_r[p] <= (i_miss_clear[p] ? '0 : miss_count_r[p]) + DATA_WIDTH'(miss_add[p]);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_view
+    assign o_occupancy[p]  = DATA_WIDTH'(occupancy_r[p]);
+    assign o_miss_count[p] = miss_count_r[p];
+  end
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_occ_check
+    a_occupancy_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (OCC_WIDTH + 1)'(occupancy_r[p]) + (OCC_WIDTH + 1)'(occ_up[p]) >=
+            (OCC_WIDTH + 1)'(occ_down[p]))
+    else $error("occupancy of partition %0d below zero", p);
+
+    a_occupancy_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(occupancy_r[p]) <= NUM_BANKS * SETS * WAYS)
+    else $error("occupancy of partition %0d above the cache size", p);
+  end
+`endif
+
+endmodule
