@@ -40,8 +40,8 @@ module gw_data_array
     output logic                       o_rsp_wr_err,
 
     // Beat 1 of this response slot is written in the next cycle
-    output logic                       o_rsp_next_valid,
-    output logic  [RSP_SLOT_WIDTH-1:0] o_rsp_next_slot,
+    output logic                      o_rsp_next_valid,
+    output logic [RSP_SLOT_WIDTH-1:0] o_rsp_next_slot,
 
     // Writeback buffer beats
     output logic                      o_wbd_valid,
@@ -88,12 +88,6 @@ module gw_data_array
   localparam int LB_ADDR_BITS = $clog2(LB_ROWS);
   localparam int WORD_INDEX_BITS = $clog2(WORDS_PER_BEAT);
 
-  // Command queue and staging sizes
-  localparam int CMD_PTR_BITS = $clog2(CMD_DEPTH);
-  localparam int CMD_COUNT_BITS = $clog2(CMD_DEPTH + 1);
-  localparam int STAGE_DEPTH = 4;
-  localparam int STAGE_COUNT_BITS = $clog2(STAGE_DEPTH + 1);
-
   // Copies of the scrub and merge selects, one for each word of each tile's
   // write data
   localparam int SELECT_COPIES = TILES * WORDS_PER_BEAT;
@@ -122,20 +116,6 @@ module gw_data_array
     line_addr_t addr;
   } beat_ctl_t;
 
-  function automatic logic reads_line_buffer(data_cmd_e kind);
-    return kind == DC_FILL || kind == DC_WRITE || kind == DC_LB_RSP || kind == DC_LB_WB ||
-        kind == DC_LB_IO || kind == DC_WRITE_IO || kind == DC_MERGE_LB;
-  endfunction
-
-  // Kinds that write the array from the merge stage rather than at issue
-  function automatic logic writes_late(data_cmd_e kind);
-    return kind == DC_IO_WRITE || kind == DC_MERGE || kind == DC_MERGE_LB;
-  endfunction
-
-  function automatic logic [CMD_PTR_BITS-1:0] next_ptr(logic [CMD_PTR_BITS-1:0] ptr);
-    return (ptr == CMD_PTR_BITS'(CMD_DEPTH - 1)) ? '0 : ptr + 1'b1;
-  endfunction
-
   function automatic tile_t row_tile(row_t row);
     return TILE_BITS'(row >> MACRO_ADDR_BITS);
   endfunction
@@ -148,7 +128,6 @@ module gw_data_array
   logic                     lb_rd_en;
   logic  [LB_ADDR_BITS-1:0] lb_rd_addr;
   beat_t                    lb_rd_data;
-  logic                     lb_rd_pending_r;
 
   // Grant the write port: refill, then snoop data, then PutM data
   assign o_lb_fill_ready = 1'b1;
@@ -185,227 +164,118 @@ module gw_data_array
 
   // Command queue
 
-  data_cmd_t                        cmd_mem_r         [CMD_DEPTH];
-  logic      [    CMD_PTR_BITS-1:0] cmd_wr_ptr_r;
-  logic      [    CMD_PTR_BITS-1:0] cmd_rd_ptr_r;
-  logic      [  CMD_COUNT_BITS-1:0] cmd_count_r;
-  logic      [  CMD_COUNT_BITS-1:0] cmd_count_nxt;
-  logic      [  CMD_COUNT_BITS-1:0] cmd_count_kept;
-  logic      [  CMD_COUNT_BITS-1:0] cmd_count_taken;
-  logic      [  CMD_FREE_WIDTH-1:0] cmd_free_r;
-  logic      [  CMD_FREE_WIDTH-1:0] cmd_free_nxt;
-  logic      [  CMD_FREE_WIDTH-1:0] cmd_free_kept;
-  logic      [  CMD_FREE_WIDTH-1:0] cmd_free_taken;
-  logic                             issue_beat_r;
-  logic      [    CMD_PTR_BITS-1:0] fetch_ptr_r;
-  logic      [  CMD_COUNT_BITS-1:0] fetch_dist_r;
-  logic                             fetch_beat_r;
+  data_cmd_t head_cmd;
+  logic      head_beat;
+  logic      head_reads_array;
+  logic      head_writes_array;
+  logic      head_late_write;
+  row_t      head_row;
+  logic      issue;
+  logic      stage_pop;
+  beat_t     stage_data;
+  check_t    stage_check;
+  check_t    lb_rd_check;
 
-  data_cmd_t                        head_cmd;
-  logic                             head_valid;
-  logic                             head_from_lb;
-  logic                             head_reads_array;
-  logic                             head_writes_array;
-  logic                             head_late_write;
-  row_t                             head_row;
-  logic                             issue;
-  logic                             pop;
+  logic      scrub_write;
+  logic      merge_write;
+  logic      merge_write_nxt;
+  logic      rewrite_nxt;
+  logic      rewrite_r;
+  row_t      rewrite_row_r;
 
-  data_cmd_e                        fetch_kind;
-  trk_id_t                          fetch_entry;
-  logic                             fetch_pending;
-  logic                             fetch_from_lb;
-  logic                             fetch_advance;
-
-  logic                             stage_empty;
-  logic                             stage_full;
-  logic      [STAGE_COUNT_BITS-1:0] stage_count;
-  beat_t                            stage_data;
-  check_t                           stage_check;
-  check_t                           lb_rd_check;
-  logic                             stage_pop;
-
-  logic                             scrub_write;
-  logic                             merge_write;
-  logic                             merge_write_nxt;
-  logic                             rewrite_nxt;
-  logic                             rewrite_r;
-  row_t                             rewrite_row_r;
-  logic                             issue_block_r;
-
-  // Store commands
-  // The tail entry is written in every cycle that the queue has room, with
-  // or without a command, so that the late command valid drives only the
-  // pointers and counts. An entry past the tail is never read.
-  always_ff @(posedge i_clk) begin
-    if (cmd_free_r != '0) begin
-      cmd_mem_r[cmd_wr_ptr_r] <= i_cmd;
-    end
-  end
-
-  // Decode the head
-  assign head_cmd = cmd_mem_r[cmd_rd_ptr_r];
-  assign head_valid = cmd_count_r != '0;
-  assign head_from_lb = reads_line_buffer(head_cmd.kind);
-  assign head_reads_array = head_cmd.kind == DC_READ_RSP || head_cmd.kind == DC_READ_WB ||
-      head_cmd.kind == DC_READ_IO || head_cmd.kind == DC_MERGE;
-  assign head_writes_array = head_cmd.kind == DC_FILL || head_cmd.kind == DC_WRITE ||
-      head_cmd.kind == DC_WRITE_IO;
-  assign head_late_write = writes_late(head_cmd.kind);
-  assign head_row = {head_cmd.set[SET_BITS-1:0], head_cmd.way, issue_beat_r};
-
-  // Issue one beat; scrub and merge writes take the array ahead of the queue
-  assign issue = head_valid && !issue_block_r && (!head_from_lb || !stage_empty);
-  assign pop = issue && issue_beat_r;
-  assign stage_pop = issue && head_from_lb;
-
-  // Fetch line buffer beats ahead of issue
-  assign fetch_kind = cmd_mem_r[fetch_ptr_r].kind;
-  assign fetch_entry = cmd_mem_r[fetch_ptr_r].entry;
-  assign fetch_pending = fetch_dist_r < cmd_count_r;
-  assign fetch_from_lb = reads_line_buffer(fetch_kind);
-  assign lb_rd_en = fetch_pending && fetch_from_lb && (32'(stage_count) + 32'(lb_rd_pending_r) < STAGE_DEPTH);
-  assign lb_rd_addr = {fetch_entry, fetch_beat_r};
-  assign fetch_advance = fetch_pending && (fetch_from_lb ? lb_rd_en && fetch_beat_r : 1'b1);
-
-  // Count queue entries
-  // Both counts are prepared with and without a new command, because the
-  // command comes late from the commit stage of the lookup pipeline.
-  always_comb begin
-    cmd_count_kept  = pop ? cmd_count_r - 1'b1 : cmd_count_r;
-    cmd_count_taken = pop ? cmd_count_r : cmd_count_r + 1'b1;
-    cmd_free_kept   = pop ? cmd_free_r + 1'b1 : cmd_free_r;
-    cmd_free_taken  = pop ? cmd_free_r : cmd_free_r - 1'b1;
-    cmd_count_nxt   = i_cmd_valid ? cmd_count_taken : cmd_count_kept;
-    cmd_free_nxt    = i_cmd_valid ? cmd_free_taken : cmd_free_kept;
-  end
-
-  // Update pointers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmd_wr_ptr_r <= '0;
-      cmd_rd_ptr_r <= '0;
-      cmd_count_r <= '0;
-      cmd_free_r <= CMD_FREE_WIDTH'(CMD_DEPTH);
-      issue_beat_r <= 1'b0;
-      issue_block_r <= 1'b0;
-      fetch_ptr_r <= '0;
-      fetch_dist_r <= '0;
-      fetch_beat_r <= 1'b0;
-      lb_rd_pending_r <= 1'b0;
-    end else begin
-      if (i_cmd_valid) begin
-        cmd_wr_ptr_r <= next_ptr(cmd_wr_ptr_r);
-      end
-      if (pop) begin
-        cmd_rd_ptr_r <= next_ptr(cmd_rd_ptr_r);
-      end
-      cmd_count_r <= cmd_count_nxt;
-      cmd_free_r  <= cmd_free_nxt;
-      if (issue) begin
-        issue_beat_r <= !issue_beat_r;
-      end
-      // Hold issue for a rewrite of the array, and for one cycle behind the
-      // last beat of a late write. A beat issued right behind that beat
-      // would reach its scrub in the cycle of the second merged write.
-      issue_block_r <= rewrite_nxt || (pop && head_late_write);
-      if (fetch_advance) begin
-        fetch_ptr_r <= next_ptr(fetch_ptr_r);
-      end
-      fetch_dist_r <= fetch_dist_r + CMD_COUNT_BITS'(fetch_advance) - CMD_COUNT_BITS'(pop);
-      if (lb_rd_en) begin
-        fetch_beat_r <= !fetch_beat_r;
-      end
-      lb_rd_pending_r <= lb_rd_en;
-    end
-  end
-
-  assign o_cmd_free = cmd_free_r;
-
-  // Stage line buffer beats with their check bits for issue
-  // Encode as the beat leaves the line buffer to keep the encoder out of the
-  // cycle that selects and writes the macro.
-  gw_fifo #(
-      .WIDTH(BEAT_WIDTH + BEAT_CHECK_WIDTH),
-      .DEPTH(STAGE_DEPTH)
-  ) u_stage (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (lb_rd_pending_r),
-      .i_data ({lb_rd_check, lb_rd_data}),
-      .o_full (stage_full),
-      .i_pop  (stage_pop),
-      .o_data ({stage_check, stage_data}),
-      .o_empty(stage_empty),
-      .o_count(stage_count)
+  gw_data_queue #(
+      .CMD_DEPTH     (CMD_DEPTH),
+      .CMD_FREE_WIDTH(CMD_FREE_WIDTH)
+  ) u_queue (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cmd_valid        (i_cmd_valid),
+      .i_cmd              (i_cmd),
+      .o_cmd_free         (o_cmd_free),
+      .o_lb_rd_en         (lb_rd_en),
+      .o_lb_rd_addr       (lb_rd_addr),
+      .i_lb_rd_data       (lb_rd_data),
+      .i_lb_rd_check      (lb_rd_check),
+      .o_head             (head_cmd),
+      .o_head_beat        (head_beat),
+      .o_head_reads_array (head_reads_array),
+      .o_head_writes_array(head_writes_array),
+      .o_head_late_write  (head_late_write),
+      .o_issue            (issue),
+      .i_rewrite          (rewrite_nxt),
+      .o_stage_pop        (stage_pop),
+      .o_stage_data       (stage_data),
+      .o_stage_check      (stage_check)
   );
+
+  assign head_row = {head_cmd.set[SET_BITS-1:0], head_cmd.way, head_beat};
 
   // Data macros
 
-  logic                            array_en;
-  logic                            array_we;
-  row_t                            array_row;
-  tile_t                           array_tile;
-  beat_t                           array_data      [TILES];
-  check_t                          array_check     [TILES];
-  beat_t                           macro_data      [TILES];
-  check_t                          macro_check     [TILES];
-  beat_t                           tile_data_r     [TILES];
-  check_t                          tile_check_r    [TILES];
+  logic                             array_en;
+  logic                             array_we;
+  row_t                             array_row;
+  tile_t                            array_tile;
+  beat_t                            array_data        [TILES];
+  check_t                           array_check       [TILES];
+  beat_t                            macro_data        [TILES];
+  check_t                           macro_check       [TILES];
+  beat_t                            tile_data_r       [TILES];
+  check_t                           tile_check_r      [TILES];
 
-  beat_ctl_t                       mac_ctl_r;
-  beat_ctl_t                       sel_ctl_r;
-  beat_ctl_t                       cor_ctl_r;
+  beat_ctl_t                        mac_ctl_r;
+  beat_ctl_t                        sel_ctl_r;
+  beat_ctl_t                        cor_ctl_r;
   // The output stage has no use for writes_array
   /* verilator lint_off UNUSEDSIGNAL */
-  beat_ctl_t                       out_ctl_r;
+  beat_ctl_t                        out_ctl_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            mac_valid_r;
-  logic                            sel_valid_r;
-  logic                            cor_valid_r;
-  logic                            out_valid_r;
-  beat_t                           out_data_r;
-  check_t                          out_check_r;
+  logic                             mac_valid_r;
+  logic                             sel_valid_r;
+  logic                             cor_valid_r;
+  logic                             out_valid_r;
+  beat_t                            out_data_r;
+  check_t                           out_check_r;
 
-  beat_ctl_t                       issue_ctl;
-  beat_t                           mac_lb_data_r;
-  beat_t                           sel_lb_data_r;
-  beat_t                           cor_data_r;
-  check_t                          cor_check_r;
-  beat_t                           dec_data;
-  check_t                          dec_check;
-  logic      [ WORDS_PER_BEAT-1:0] dec_single;
-  logic      [ WORDS_PER_BEAT-1:0] dec_double;
-  logic      [WORD_INDEX_BITS-1:0] dec_word;
-  logic                            out_single_r;
-  logic                            out_double_r;
-  logic      [ WORDS_PER_BEAT-1:0] out_double_word_r;
-  logic      [WORD_INDEX_BITS-1:0] out_word_r;
-  logic                            done_err_r;
-  logic                            younger_write;
-  logic                            scrub_early;
-  logic                            scrub_write_nxt;
-  logic      [   SELECT_COPIES-1:0] scrub_copy_r;
+  beat_ctl_t                        issue_ctl;
+  beat_t                            mac_lb_data_r;
+  beat_t                            sel_lb_data_r;
+  beat_t                            cor_data_r;
+  check_t                           cor_check_r;
+  beat_t                            dec_data;
+  check_t                           dec_check;
+  logic       [ WORDS_PER_BEAT-1:0] dec_single;
+  logic       [ WORDS_PER_BEAT-1:0] dec_double;
+  logic       [WORD_INDEX_BITS-1:0] dec_word;
+  logic                             out_single_r;
+  logic                             out_double_r;
+  logic       [ WORDS_PER_BEAT-1:0] out_double_word_r;
+  logic       [WORD_INDEX_BITS-1:0] out_word_r;
+  logic                             done_err_r;
+  logic                             younger_write;
+  logic                             scrub_early;
+  logic                             scrub_write_nxt;
+  logic       [  SELECT_COPIES-1:0] scrub_copy_r;
 
-  beat_t                           wd_data_r;
-  beat_strb_t                      wd_strb_r;
-  beat_t                           merge_data;
-  check_t                          merge_check;
-  beat_t                           merge_data_r;
-  check_t                          merge_check_r;
-  logic                            wr_valid_r;
-  logic                            out_done;
-  logic                            wr_done;
+  beat_t                            wd_data_r;
+  beat_strb_t                       wd_strb_r;
+  beat_t                            merge_data;
+  check_t                           merge_check;
+  beat_t                            merge_data_r;
+  check_t                           merge_check_r;
+  logic                             wr_valid_r;
+  logic                             out_done;
+  logic                             wr_done;
   // The write stage uses the entry, kind, beat and row
   /* verilator lint_off UNUSEDSIGNAL */
-  beat_ctl_t                       wr_ctl_r;
+  beat_ctl_t                        wr_ctl_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [   SELECT_COPIES-1:0] merge_copy_r;
+  logic       [  SELECT_COPIES-1:0] merge_copy_r;
 
   // Drive the array port
-  assign array_en  = rewrite_r || (issue && (head_reads_array || head_writes_array));
-  assign array_we  = rewrite_r || (issue && head_writes_array);
-  assign array_row = rewrite_r ? rewrite_row_r : head_row;
+  assign array_en   = rewrite_r || (issue && (head_reads_array || head_writes_array));
+  assign array_we   = rewrite_r || (issue && head_writes_array);
+  assign array_row  = rewrite_r ? rewrite_row_r : head_row;
   assign array_tile = row_tile(array_row);
 
   // Encode line buffer beats and correct read data
@@ -481,7 +351,7 @@ module gw_data_array
   always_comb begin
     issue_ctl.kind = head_cmd.kind;
     issue_ctl.entry = head_cmd.entry;
-    issue_ctl.beat = issue_beat_r;
+    issue_ctl.beat = head_beat;
     issue_ctl.from_array = head_reads_array;
     issue_ctl.writes_array = head_writes_array;
     issue_ctl.to_rsp = head_cmd.kind == DC_READ_RSP || head_cmd.kind == DC_LB_RSP ||
@@ -721,31 +591,12 @@ module gw_data_array
   // Assertions
 
 `ifndef SYNTHESIS
-  a_cmd_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> cmd_count_r < CMD_COUNT_BITS'(CMD_DEPTH))
-  else $error("data command pushed into a full queue");
-
-  a_free_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_cmd_free) + 32'(cmd_count_r) == CMD_DEPTH);
 
   a_rsp_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rsp_next_valid |=> o_rsp_wr_valid && o_rsp_wr_beat && o_rsp_wr_slot == $past(o_rsp_next_slot));
-
-  a_fetch_within_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_dist_r <= cmd_count_r);
-
-  a_fetch_ahead_of_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> fetch_dist_r != '0 || fetch_advance);
-
-  a_stage_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(stage_count) + 32'(lb_rd_pending_r) <= STAGE_DEPTH);
-
-  a_stage_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lb_rd_pending_r |-> !stage_full);
-
-  a_stage_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_pop |-> !stage_empty);
+    o_rsp_next_valid |=> o_rsp_wr_valid && o_rsp_wr_beat && o_rsp_wr_slot == $past(
+      o_rsp_next_slot
+  ));
 
   a_one_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rsp_wr_valid && o_wbd_valid));
@@ -780,11 +631,6 @@ module gw_data_array
   ) && $stable(
       i_lb_putm_data
   ));
-
-  a_legal_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> i_cmd.kind inside {
-    DC_READ_RSP, DC_READ_WB, DC_FILL, DC_WRITE, DC_LB_RSP, DC_LB_WB, DC_READ_IO, DC_LB_IO,
-    DC_WRITE_IO, DC_IO_WRITE, DC_IO_WB, DC_MERGE, DC_MERGE_LB});
 
   a_merge_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_write |-> !scrub_write && !issue)
@@ -830,9 +676,5 @@ module gw_data_array
   a_set_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> 32'(i_cmd.set) < SETS);
 `endif
-
-  if (CMD_DEPTH < 2 || CMD_DEPTH >= (1 << CMD_FREE_WIDTH)) begin : g_depth_check
-    $error("CMD_DEPTH must be at least 2 and fit o_cmd_free");
-  end
 
 endmodule
