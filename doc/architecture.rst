@@ -46,11 +46,12 @@ Transaction tracker       ``gw_tracker``, ``gw_trk_admit``, ``gw_trk_chain``,   
                           ``gw_trk_entry``, ``gw_trk_snoop``, ``gw_trk_wait``
 Protocol engine           ``gw_protocol``                                        in the design
 Replacement, partitioning ``gw_repl``                                            in the design
-Data array                ``gw_data_array``, ``gw_data_ecc``,                    in the design
-                          ``gw_data_merge``
+Data array                ``gw_data_array``, ``gw_data_queue``,                  in the design
+                          ``gw_data_ecc``, ``gw_data_merge``
 Memory interface          ``gw_mem_if``, ``gw_wb_buffer``                        in the design
 Bandwidth regulator       ``gw_bw_regulator``                                    in the design
-Control block             ``gw_ctrl_regs``                                       in the design
+Control block             ``gw_ctrl_regs``, ``gw_ctrl_errors``,                  in the design
+                          ``gw_ctrl_counters``
 I/O-coherent port         ``gw_io_port``, ``gw_io_rd``, ``gw_io_wr``             in the design
 Maintenance engine        ``gw_maint``                                           in the design
 Common blocks             ``gw_pkg``, ``gw_ram_1p``, ``gw_ram_2p``,              in the design
@@ -120,6 +121,13 @@ core waits at most nine grants of that bank. It grants at most one message
 per cycle, only to a source for which a tracker entry is free, and allocates
 the entry in the same cycle, so a message never reaches a bank that cannot
 hold it. Partition settings are sampled here and kept in the entry.
+
+The bank registers the partition map, way masks, slot quotas and tracker
+timeout where they enter it, so that the input delay of those ports ends at a
+register and never reaches the tracker's quota and timeout logic. A
+configuration write therefore reaches admission one cycle after the control
+block takes it. When the write applies is given in the interface
+specification.
 
 Lookup pipeline
 ---------------
@@ -567,6 +575,13 @@ six kinds of command.
 * Line buffer to writeback slot, for line buffer data that goes straight to
   memory.
 
+The data array is built from two modules. ``gw_data_queue`` holds the command
+queue, reads the line buffer ahead of issue, stages each beat read with its
+check bits, and issues one beat per cycle from the head command.
+``gw_data_array`` holds the line buffer and the macros, the read path, the
+merge of I/O write data and the scrub, and holds the queue's issue in the
+cycle in which it rewrites a row.
+
 The read path registers the macro outputs, selects the macro and corrects each
 64-bit word in separate stages. Each macro tile selects its own write data
 between the line buffer stage and a corrected beat, under its own copies of
@@ -966,6 +981,20 @@ ingress report events to it (error kind, line address and a short info field),
 and it keeps the logs and counters. Configuration values are sampled by work
 at admission, so a write never changes work already in flight. The register
 map and the error behaviour are in the interface specification.
+
+================== ==========================================================
+Module             Contents
+================== ==========================================================
+gw_ctrl_regs       APB phases, address decode and read values, the
+                   configuration and maintenance registers
+gw_ctrl_errors     Event sort by kind, interrupt status, enable and overflow,
+                   the error logs and the correction counts, ``o_irq``
+gw_ctrl_counters   Occupancy and miss counters of each partition
+================== ==========================================================
+
+``gw_ctrl_regs`` decodes every write from the address taken in the setup
+phase and passes the two submodules a write strobe for each register they
+hold.
 
 
 Reset and initialization
