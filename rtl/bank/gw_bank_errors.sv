@@ -42,9 +42,13 @@ module gw_bank_errors
         if (pick[s]) begin
           o_err <= held_err_r[s];
         end
-        if (i_valid[s] && (!held_r[s] || pick[s])) begin
-          held_r[s]     <= 1'b1;
+        // Load the report into a free holder whether or not it is valid, so
+        // that the valid, which comes late from the tracker, sets only the flag
+        if (!held_r[s] || pick[s]) begin
           held_err_r[s] <= i_err[s];
+        end
+        if (i_valid[s] && (!held_r[s] || pick[s])) begin
+          held_r[s] <= 1'b1;
         end else if (pick[s]) begin
           held_r[s] <= 1'b0;
         end

@@ -91,6 +91,14 @@ module gw_trk_admit
     valid[ADM_SRC_MAINT] = i_adm_maint_valid;
     msg[ADM_SRC_MAINT]   = i_adm_maint;
     part[ADM_SRC_MAINT]  = '0;
+
+    // Clear the way fields of the cores and the I/O port, which never send a
+    // set and way operation, so that only the maintenance grant selects them.
+    // Their full select was the slowest path from the admission ports.
+    for (int s = 0; s < ADM_SRC_MAINT; s++) begin
+      msg[s].by_way = 1'b0;
+      msg[s].way    = '0;
+    end
   end
 
   // Find the free reserved entry of each core, lowest first
