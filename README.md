@@ -129,9 +129,9 @@ Each figure names the make target that measured it.
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) |
 | Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make test` (`top_fairness`) |
 | Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack +43 ps by the layout estimate, met; -597 ps with an ideal clock and wide nets unbuffered, on a path from the lookup pipeline's commit register into the data array's command queue | `make synth` |
-| One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -39 ps, missed, on the path from the tracker timeout input port to the tracker's timeout bound register | `make pnr` |
-| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +35, +413 and +9 ps | `make pnr` |
-| One bank after layout, routing | every net routed, no DRC | met | `make pnr` |
+| One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -69 ps, missed, on the path from the response slot availability port through the tracker's wait logic into an entry's state (best of the last two runs -58 ps, see the known issues) | `make pnr` |
+| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +12, +391 and +7 ps | `make pnr` |
+| One bank after layout, routing | every net routed, no DRC | met (no unrouted net, no router DRC violation, no open or dead end) | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
 | Synthesized full design (`SETS=512`, 1,042,836 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (built and run in 25 s) | `make gls` |
 | Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.5% of lines (3,383 of 3,400), 99.4% of branches (994 of 1,000), 83 of 83 cover points, 3 line exclusions with reasons | `make coverage` |
@@ -141,9 +141,12 @@ Each figure names the make target that measured it.
 The memory model behind the measurements has a fixed 60-cycle read latency.
 The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
 cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
-unlimited and slot quotas at their reset value of 16. The synthesis figures
-are from the design as committed. The layout estimate, which places the
-netlist and buffers its wide nets, is the figure the 480 MHz check uses. With
+unlimited and slot quotas at their reset value of 16. The synthesis,
+gate-level and coverage figures are from the design before the bank
+registered its configuration inputs and before the control block and the
+data array were split into submodules, and were not measured again. The
+layout estimate, which places the netlist and buffers its wide nets, is the
+figure the 480 MHz check uses. With
 an ideal clock and unbuffered wide nets every unit still shows negative slack
 (tracker -459 ps, lookup pipeline -504 ps, data array -597 ps, ingress -77 ps,
 egress -571 ps, memory interface -537 ps, regulator -514 ps, maintenance
@@ -173,13 +176,25 @@ Other known issues:
   data array, the egress, the memory interface, the regulator and the
   maintenance engine, and through the tracker's issue pick. The token check
   that full-line I/O write misses now make at commit lengthened the commit
-  path: the same run before that change gave -459 ps. One bank after layout
-  (`make pnr`) misses slow-corner setup by 39 ps, on the path from the
-  tracker timeout port (which carries 30% of the period as input delay)
-  through the bound subtraction. The run before the write-budget change
-  missed by 32 ps on the commit path to the writeback slot allocation port.
-  Two rounds of retiming went into these paths earlier, so the misses stay
-  listed.
+  path: the same run before that change gave -459 ps.
+- One bank after layout (`make pnr`) misses slow-corner setup. The bank now
+  registers its configuration inputs where they enter it, which took the
+  tracker timeout port (the earlier -39 ps path) off the critical paths. The
+  worst paths now start at handshake input ports of the bank (admission
+  valids, response slot availability, rsp up) and end in a tracker entry's
+  state or the bank's error holder. Hold buffers make up about half of their
+  delay. The ports carry a minimum input delay of 5% of the period while the
+  clock reaches the registers about 430 ps after the edge, so every short
+  path from a port needs about 350 ps of hold buffers, and hold repair puts
+  many of them on nets that the long paths share. The first run after the
+  register stage gave -58 ps (admission valid to an entry's way field). The
+  second attempt selected an admission's way fields by the maintenance grant
+  alone and loaded the error holder without its valid. It gave -69 ps on
+  another port path, with the way-field endpoints at -47 ps or better, so the
+  difference between runs is as large as the change. Both runs also miss on
+  the commit path to the writeback slot allocation port (-13 and -38 ps).
+  Registering the handshake inputs would add a cycle to every hit, against
+  the 14-cycle latency target.
 - The tracker's one-owner-per-line proof is bounded (depth 14 at four
   entries). An unbounded attempt (property-directed reachability at three
   entries) was still undecided after about 40 minutes and is not part of
@@ -212,5 +227,12 @@ Other known issues:
 - The I/O port's unit test drives INCR bursts that cross a 4 KiB boundary,
   which the specification leaves undefined, and a line whose write strobes
   are all zero is issued as a partial write.
-- A write to TRK_TIMEOUT holds tracker frees for two cycles, and a new slot
-  quota or partition map reaches admission one cycle later than before.
+- A write to TRK_TIMEOUT holds tracker frees for two cycles. Because each
+  bank registers its configuration inputs, a configuration write reaches a
+  bank one cycle after the control block takes it.
+- The lookup pipeline reads a partition's way mask at the victim choice and
+  does not keep the mask the miss was admitted with. A miss admitted a few
+  cycles before a WAY_MASKp write, or one that waits for a busy way and is
+  issued again after the write, therefore chooses its victim under the new
+  mask, while the interface specification says that misses admitted before
+  the write use the old mask.
