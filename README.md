@@ -128,12 +128,12 @@ Each figure names the make target that measured it.
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) |
 | Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make test` (`top_fairness`) |
-| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack +43 ps by the layout estimate, met; -597 ps with an ideal clock and wide nets unbuffered, on a path from the lookup pipeline's commit register into the data array's command queue | `make synth` |
+| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack +51 ps by the layout estimate, met; -459 ps with an ideal clock and wide nets unbuffered, on a path through the tracker's issue pick back to its issue register | `make synth` |
 | One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -69 ps, missed, on the path from the response slot availability port through the tracker's wait logic into an entry's state (best of the last two runs -58 ps, see the known issues) | `make pnr` |
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +12, +391 and +7 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met (no unrouted net, no router DRC violation, no open or dead end) | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
-| Synthesized full design (`SETS=512`, 1,042,836 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (built and run in 25 s) | `make gls` |
+| Synthesized full design (`SETS=512`, 1,048,263 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (built and run in 53 s) | `make gls` |
 | Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.5% of lines (3,383 of 3,400), 99.4% of branches (994 of 1,000), 83 of 83 cover points, 3 line exclusions with reasons | `make coverage` |
 | I/O partition at a rate of 16 lines per 1,024 cycles (BURST 4), streaming full-line write misses | within the budget | 16 lines in each window after the first (35 in the first, after an idle spell), against 250 to 256 when unlimited | `make test` (`top_io_write_budget_s1`) |
 | I/O port alone, 256-byte INCR bursts over the four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 on hits and misses, reads and writes of hits together 15.7 each; memory 11.9 and 15.6 bytes per cycle in the miss phases | `make test` (`top_io_throughput`) |
@@ -141,19 +141,20 @@ Each figure names the make target that measured it.
 The memory model behind the measurements has a fixed 60-cycle read latency.
 The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
 cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
-unlimited and slot quotas at their reset value of 16. The synthesis,
-gate-level and coverage figures are from the design before the bank
-registered its configuration inputs and before the control block and the
-data array were split into submodules, and were not measured again. The
-layout estimate, which places the netlist and buffers its wide nets, is the
-figure the 480 MHz check uses. With
-an ideal clock and unbuffered wide nets every unit still shows negative slack
-(tracker -459 ps, lookup pipeline -504 ps, data array -597 ps, ingress -77 ps,
-egress -571 ps, memory interface -537 ps, regulator -514 ps, maintenance
-engine -513 ps, I/O port -61 ps, each the worst path ending in the unit),
-except the control block (+12 ps). Most of these paths start at the lookup
-pipeline's commit register. The layout figures are from one run
-of `make pnr` on the design as committed.
+unlimited and slot quotas at their reset value of 16. The coverage figures
+are from the design before the bank registered its configuration inputs and
+before the control block and the data array were split into submodules, and
+were not measured again. The synthesis, gate-level and layout figures are
+from one run each of `make synth`, `make gls` and `make pnr` on the design as
+committed. The layout estimate, which places the netlist and buffers its
+wide nets, is the figure the 480 MHz check uses. With an ideal clock and
+unbuffered wide nets most units show negative slack (tracker -459 ps, lookup
+pipeline -425 ps, data array -325 ps, egress -313 ps, memory interface
+-258 ps, regulator -226 ps, maintenance engine -239 ps, I/O port -250 ps,
+each the worst path ending in the unit), while the ingress (+84 ps) and the
+control block (+117 ps) meet the clock. The paths into the data array, the
+memory interface, the regulator and the maintenance engine start at the
+lookup pipeline's commit register.
 
 ## Known issues
 
@@ -171,12 +172,12 @@ Other known issues:
 - An I/O read miss installs nothing, as specified, so I/O reads of one
   uncached line each read memory in turn, one behind the other.
 - The full design meets 480 MHz in synthesis only by the layout estimate
-  (+43 ps). With an ideal clock and unbuffered wide nets it misses by 597 ps,
-  and the worst paths run from the lookup pipeline's commit decision into the
-  data array, the egress, the memory interface, the regulator and the
-  maintenance engine, and through the tracker's issue pick. The token check
-  that full-line I/O write misses now make at commit lengthened the commit
-  path: the same run before that change gave -459 ps.
+  (+51 ps). With an ideal clock and unbuffered wide nets it misses by 459 ps
+  through the tracker's issue pick, and the paths from the lookup pipeline's
+  commit decision into the data array, the memory interface, the regulator
+  and the maintenance engine miss by 226 to 325 ps. The run before the bank
+  registered its configuration inputs gave -597 ps, on the commit path into
+  the data array's command queue.
 - One bank after layout (`make pnr`) misses slow-corner setup. The bank now
   registers its configuration inputs where they enter it, which took the
   tracker timeout port (the earlier -39 ps path) off the critical paths. The
@@ -210,10 +211,11 @@ Other known issues:
   `GLS_TEST`, the same run also passed `random_mix`, `reset_mid`, `mem_err`,
   `evict_dirty`, `latency`, `split_l1` and `ctrl_traffic` on seed 1, each in
   under 4 minutes, on a netlist of the design before the tracker was rebuilt.
-  On the design as committed `smoke` and `io_random` (seed 1, cores and the
-  I/O master together, 271 s) were run and passed. Cell delays are not
-  simulated, and `data_error`, `ctrl_errors`, `io_data_error` and
-  `error_data_shared` cannot run on the netlist.
+  On the design as committed only `smoke` was run, and passed. `io_random`
+  (seed 1, cores and the I/O master together, 271 s) passed on the netlist
+  of the design before the bank registered its configuration inputs. Cell
+  delays are not simulated, and `data_error`, `ctrl_errors`, `io_data_error`
+  and `error_data_shared` cannot run on the netlist.
 - Simulator memory grows with simulated time even without assertions (about
   2.2 GB after 12,000 cycles of random traffic), so running the top-level
   tests with many parallel jobs needs several GB per job.
