@@ -232,6 +232,11 @@ Other known issues:
 - A write to TRK_TIMEOUT holds tracker frees for two cycles. Because each
   bank registers its configuration inputs, a configuration write reaches a
   bank one cycle after the control block takes it.
+- The 64-cycle bound on logging a timed-out entry rests on the tracker's own
+  worst case (2 x 32 cycles when every entry owes a report at once). The
+  bank's configuration register, the bank's error merge and the control
+  block's event register each add a cycle before the log, so that worst case
+  is not shown to meet the bound. The directed test checks one entry.
 - The lookup pipeline reads a partition's way mask at the victim choice and
   does not keep the mask the miss was admitted with. A miss admitted a few
   cycles before a WAY_MASKp write, or one that waits for a busy way and is
