@@ -235,7 +235,7 @@ Other known issues:
 - The 64-cycle bound on logging a timed-out entry rests on the tracker's own
   worst case (2 x 32 cycles when every entry owes a report at once). The
   bank's configuration register, the bank's error merge and the control
-  block's event register each add a cycle before the log, so that worst case
+  block's event register add cycles before the log, so that worst case
   is not shown to meet the bound. The directed test checks one entry.
 - The lookup pipeline reads a partition's way mask at the victim choice and
   does not keep the mask the miss was admitted with. A miss admitted a few
