@@ -4,10 +4,12 @@ class gw_tb_apb;
   gw_tb_cfg cfg;
   virtual gw_tb_apb_if vif;
   int timeout = 64;
+  semaphore bus;
 
   function new(gw_tb_cfg cfg);
     this.cfg = cfg;
     vif = apb_vif;
+    bus = new(1);
   endfunction
 
   function void idle();
@@ -25,6 +27,9 @@ class gw_tb_apb;
                           logic [APB_DATA_WIDTH-1:0] wdata, output logic [APB_DATA_WIDTH-1:0] rdata,
                           output bit ok, output bit slverr);
     int waited;
+
+    // Let one thread at a time use the bus
+    bus.get(1);
     @(posedge vif.clk);
     vif.psel <= 1'b1;
     vif.penable <= 1'b0;
@@ -44,5 +49,6 @@ class gw_tb_apb;
     rdata = vif.prdata;
     slverr = (vif.pslverr === 1'b1);
     idle();
+    bus.put(1);
   endtask
 endclass

@@ -264,8 +264,9 @@
     // Open the discard window of every line an Invalidate can reach, those
     // first stored while it runs included
     if (m.op == MNT_INVAL) begin
-      foreach (model.golden[a]) if (mnt_covers(m, a)) model.discard_open[a] = 1;
-      foreach (mnt_universe[i]) if (mnt_covers(m, mnt_universe[i])) model.discard_open[mnt_universe[i]] = 1;
+      model.discard_repeats = m.range != RANGE_ADDR;
+      foreach (model.golden[a]) if (mnt_covers(m, a)) model.open_discard(a);
+      foreach (mnt_universe[i]) if (mnt_covers(m, mnt_universe[i])) model.open_discard(mnt_universe[i]);
     end
 
     mnt_program(m);
@@ -288,6 +289,7 @@
     end
     t_done = model.cycle;
     mnt_done_cycle = t_done;
+    if (m.op == MNT_INVAL) model.close_discards();
     if (!completed) begin
       model.fail($sformatf("maintenance %s: no MNT_DONE interrupt within %0d cycles", mnt_name(m),
                            limit - t_start));
@@ -299,7 +301,7 @@
     foreach (owed[i]) begin
       line_addr_t a;
       a = owed[i];
-      if (!model.last_store.exists(a) || model.last_store[a] >= t_start) continue;
+      if (!model.last_store.exists(a) || model.last_store[a] >= t_start || model.loss_open.exists(a)) continue;
       foreach (mem[p]) if (mem[p].b_done.exists(a) && mem[p].b_done[a] > last_b) last_b = mem[p].b_done[a];
       foreach (mem[p])
         if (mem[p].writes_open.exists(a))
@@ -313,9 +315,10 @@
     // Settle covered lines stored before the start, now equal to memory
     if (m.op != MNT_INVAL && mnt_exact(m))
       foreach (model.discard_open[a])
-        if (mnt_covers(m, a) && (!model.last_store.exists(a) || model.last_store[a] < t_start)) begin
+        if (mnt_covers(m, a) && (!model.last_store.exists(a) || model.last_store[a] < t_start)
+            && !model.loss_open.exists(a)) begin
           model.golden[a] = gw_tb_mem::read_line(a);
-          model.discard_open.delete(a);
+          model.close_copy(a);
         end
 
     // Check status, count and the interrupt

@@ -18,6 +18,7 @@
     inject_word = word;
     rows_before = inject_rows;
     inject_request++;
+    model.poisoned[a] = 1;
     wait_cycles(2);
     if (inject_rows - rows_before != 1)
       model.fail($sformatf("data error: %0d rows of the data array held beat %0d of line 0x%0h, expected one",

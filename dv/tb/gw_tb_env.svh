@@ -140,6 +140,7 @@ class gw_tb_env;
       default: begin
         ctrl_preset();
         io_preset();
+        all_preset();
       end
     endcase
   endfunction
@@ -164,7 +165,8 @@ class gw_tb_env;
     apb.idle();
 
     // Keep the I/O master idle unless an I/O case runs
-    io_on = cfg.test.substr(0, 2) == "io_";
+    io_on = cfg.test.substr(0, 2) == "io_" || cfg.test == "all_mix";
+    if (cfg.test == "ctrl_errors" || cfg.test == "io_data_error") model.strict_errors = 0;
     model.io_track = io_on;
     io_ref = new(model);
     io = new(io_vif, io_ref);
@@ -204,6 +206,7 @@ class gw_tb_env;
         bit known;
         run_ctrl(known);
         if (!known) run_io(known);
+        if (!known) run_all(known);
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
     endcase
@@ -220,7 +223,8 @@ class gw_tb_env;
         ->cycle_done;
         continue;
       end
-      if (in_reset && (cfg.test == "reset_mid" || cfg.test == "random_init" || cfg.test == "io_reset"))
+      if (in_reset && (cfg.test == "reset_mid" || cfg.test == "random_init" || cfg.test == "io_reset"
+                       || cfg.test == "all_mix"))
         check_reset_outputs();
       else begin
         foreach (l1[c]) if (cfg.active[c]) l1[c].sample();
@@ -856,10 +860,12 @@ class gw_tb_env;
   `include "gw_tb_io_cases.svh"
   `include "gw_tb_io_budget.svh"
   `include "gw_tb_plan_cases.svh"
+  `include "gw_tb_all_cases.svh"
 
   task finish();
     if (model.errors == 0) foreach (l1[c]) if (cfg.active[c]) l1[c].final_check();
     if (io_on) io_final_check();
+    if (model.errors == 0) model.check_read_errors();
     summary();
     if (model.errors > 0) $fatal(1, "TEST FAILED: %0d errors", model.errors);
     if (measure_missed) $fatal(1, "TEST FAILED: a measured target was missed");

@@ -5,6 +5,8 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
 
   // Line values that the beats so far of each read's current line operation allow
   line_data_t op_values[int][$];
+  longint op_keys[int][$];
+  bit op_failed[int];
   line_addr_t op_line[int];
   gw_io_data_t op_first[int];
   int op_first_beat[int];
@@ -30,6 +32,8 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
   virtual function void restart();
     super.restart();
     op_values.delete();
+    op_keys.delete();
+    op_failed.delete();
     op_line.delete();
   endfunction
 
@@ -89,9 +93,9 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
       for (int k = 0; k < GW_IO_LINE_BYTES; k++)
         if (b.bytes.exists({l, 6'(k)})) d[k*8+:8] = b.bytes[{l, 6'(k)}];
       if (b.pieces[l] > 1) begin
-        model.io_write_accepted(l, b.serial, b.first_mask[l], d);
-        model.io_write_accepted(l, b.serial, b.mask[l] ^ b.first_mask[l], d);
-      end else model.io_write_accepted(l, b.serial, b.mask[l], d);
+        model.io_write_accepted(l, b.serial, b.first_mask[l], d, int'(b.id));
+        model.io_write_accepted(l, b.serial, b.mask[l] ^ b.first_mask[l], d, int'(b.id));
+      end else model.io_write_accepted(l, b.serial, b.mask[l], d, int'(b.id));
     end
     writes_open.push_back(b);
   endfunction
@@ -110,6 +114,7 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
     line_data_t values[$];
     longint keys[$];
     line_data_t kept[$];
+    longint kept_keys[$];
     bit new_op;
     l = gw_io_line_of(b.beat_addr(n));
     new_op = n == 0 || !op_line.exists(b.serial) || op_line[b.serial] != l;
@@ -123,6 +128,12 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
     end
     expected = AXI_RESP_OKAY;
     if (b.is_fixed() || bad_read.exists(l)) expected = AXI_RESP_SLVERR;
+
+    // A line operation that met a memory read error or a data error
+    if (new_op) op_failed.delete(b.serial);
+    if (resp === AXI_RESP_SLVERR && expected == AXI_RESP_OKAY && new_op && model.take_read_error(l))
+      op_failed[b.serial] = 1;
+    if (op_failed.exists(b.serial)) expected = AXI_RESP_SLVERR;
     if (resp !== expected) begin
       fail($sformatf("%s beat %0d (line 0x%0h): RRESP %0d, expected %0d", b.describe(), n, l, resp,
                      expected));
@@ -137,11 +148,15 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
     if (new_op || !op_values.exists(b.serial)) begin
       model.io_candidates(l, b.accept_cycle, values, keys);
       op_values[b.serial] = values;
+      op_keys[b.serial] = keys;
       op_first[b.serial] = data;
       op_first_beat[b.serial] = n;
     end
     for (int i = 0; i < op_values[b.serial].size(); i++)
-      if (beat_matches(b, n, data, op_values[b.serial][i])) kept.push_back(op_values[b.serial][i]);
+      if (beat_matches(b, n, data, op_values[b.serial][i])) begin
+        kept.push_back(op_values[b.serial][i]);
+        kept_keys.push_back(op_keys[b.serial][i]);
+      end
     if (kept.size() == 0) begin
       line_data_t now;
       now = model.value_of(l);
@@ -169,19 +184,41 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
       return;
     end
     op_values[b.serial] = kept;
-    if (n == b.len) op_values.delete(b.serial);
+    op_keys[b.serial] = kept_keys;
+
+    // Only memory's copy fits, so the line lost its value
+    begin
+      bit only_copy;
+      only_copy = kept_keys.size() > 0;
+      foreach (kept_keys[i]) if (kept_keys[i] >= 0) only_copy = 0;
+      if (only_copy && kept_keys.size() == 1) model.take_copy(l, kept[0]);
+    end
+    if (n == b.len) begin
+      op_values.delete(b.serial);
+      op_keys.delete(b.serial);
+    end
   endfunction
 
   // A write response: its code, then its bytes become the lines' values
   virtual function void answer_write(gw_tb_io_burst b, logic [1:0] resp);
     logic [1:0] expected;
+    bit failed[line_addr_t];
     expected = AXI_RESP_OKAY;
     if (b.is_fixed()) expected = AXI_RESP_SLVERR;
     foreach (b.lines[i]) if (bad_write.exists(b.lines[i])) expected = AXI_RESP_SLVERR;
+
+    // A partial write miss whose refill met a memory read error is not
+    // performed, and each such line answers one read error
+    if (resp === AXI_RESP_SLVERR && expected == AXI_RESP_OKAY) begin
+      foreach (b.lines[i])
+        if (b.mask[b.lines[i]] != '1 && model.take_read_error(b.lines[i])) failed[b.lines[i]] = 1;
+      if (failed.num() > 0) expected = AXI_RESP_SLVERR;
+    end
     if (resp !== expected) fail($sformatf("%s: BRESP %0d, expected %0d", b.describe(), resp, expected));
     if (expected != AXI_RESP_OKAY) wr_slverr++;
     model.note($sformatf("io: %s answered", b.describe()));
-    foreach (b.lines[i]) model.io_write_answered(b.lines[i], b.serial, !bad_write.exists(b.lines[i]));
+    foreach (b.lines[i])
+      model.io_write_answered(b.lines[i], b.serial, !bad_write.exists(b.lines[i]) && !failed.exists(b.lines[i]));
     b.answered = 1;
     b.answer_cycle = cycle;
     if (cycle - b.accept_cycle > worst_write) begin

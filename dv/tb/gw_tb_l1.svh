@@ -641,6 +641,7 @@ class gw_tb_l1;
     // Error grant: a data message of the request's kind, and no copy
     if (it.hdr.err) begin
       n_error_grants++;
+      model.check_error_grant(core, a);
       if (!is_data_rspdn(op)
           || (p.op == REQ_READ_SHARED && op == RSPDN_DATA_M)
           || (p.op != REQ_READ_SHARED && op != RSPDN_DATA_M))

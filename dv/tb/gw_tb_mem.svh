@@ -255,7 +255,9 @@ class gw_tb_mem;
       // A line leaves the L2 only after every L1 copy is recalled, so what
       // is written must be the latest value in the line's store order, which
       // can already hold I/O writes not yet answered
-      if (d !== model.value_of(aw.addr) && model.io_explain(aw.addr, d) < 0 && !model.io_older_value(aw.addr, d))
+      if (d === model.value_of(aw.addr)) model.note_mem_version(aw.addr);
+      else if (model.io_explain(aw.addr, d) >= 0) model.note_mem_version(aw.addr);
+      else if (!model.io_older_value(aw.addr, d))
         for (int w = 0; w < WORDS_PER_LINE; w++)
           if (d[w*64+:64] !== model.value_of(aw.addr)[w*64+:64]) begin
             model.fail($sformatf("memory port %0d: write of line 0x%0h word %0d carries 0x%016h (%s), latest is 0x%016h (%s)",
@@ -288,6 +290,7 @@ class gw_tb_mem;
         if (r_cur.err) begin
           read_errors++;
           read_error_lines.push_back(r_cur.addr);
+          model.note_read_error(r_cur.addr);
         end
       end
     end

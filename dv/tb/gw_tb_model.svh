@@ -22,11 +22,31 @@ class gw_tb_model;
   // Progress
   longint last_progress;
 
-  // Cycle of the last store per line, and lines an Invalidate may have
-  // discarded, whose next value can be the memory copy instead
+  // Cycle of the last store per line
   longint last_store[line_addr_t];
-  bit discard_open[line_addr_t];
+
+  // Lines whose value can turn into memory's copy, with the cycle that
+  // allowed it: an Invalidate covering the line, or a memory write error of
+  // it. Memory's copy can only come back through a memory read of the line
+  // after that cycle. The value such a read would have led to, with I/O
+  // writes taken since, is kept beside the latest value until a read shows
+  // which one the line holds.
+  longint discard_open[line_addr_t];
+  bit discard_done[line_addr_t];
+  bit discard_repeats;
+  longint loss_open[line_addr_t];
+  line_data_t alt_values[line_addr_t][$];
+  longint last_mem_read[line_addr_t];
   longint discards_seen;
+  longint losses_seen;
+
+  // Memory read errors not yet answered by an error grant or SLVERR, and
+  // lines with an injected double-bit data error
+  bit strict_errors = 1;
+  int read_err_open[line_addr_t];
+  bit poisoned[line_addr_t];
+  longint read_errors_taken;
+  longint poison_errors;
 
   // Counts
   longint loads_checked;
@@ -66,6 +86,8 @@ class gw_tb_model;
   // in the order they must be performed
   typedef struct {
     int serial;
+    int id;
+    bit maybe_lost;
     logic [LINE_WIDTH/8-1:0] mask;
     line_data_t data;
   } io_piece_t;
@@ -77,6 +99,7 @@ class gw_tb_model;
   typedef struct {
     longint serial;
     longint ended;
+    bit by_full_write;
     line_data_t value;
   } io_version_t;
   bit io_track;
@@ -87,11 +110,13 @@ class gw_tb_model;
   longint io_seen_early;
   longint io_ambiguous;
   longint io_old_writebacks;
-  longint io_full_commit[line_addr_t];
+  longint io_order_commits;
 
-  // An older value of a line can still reach memory after a full-line I/O
-  // write miss was answered, from a writeback buffered ahead of it
-  localparam longint IO_HISTORY_CYCLES = 5000;
+  // Version of the value memory was last written with, per line. An older
+  // value can still reach memory after full-line I/O write misses of the
+  // line were answered, from a writeback buffered ahead of them, but never
+  // after another kind of change, which needs the line back in the L2.
+  longint mem_version[line_addr_t];
 
   function new(gw_tb_cfg cfg);
     this.cfg = cfg;
@@ -113,26 +138,120 @@ class gw_tb_model;
   endfunction
 
   // Every change of a line's value goes through here
-  function void set_value(line_addr_t a, line_data_t d);
+  function void set_value(line_addr_t a, line_data_t d, bit full_write = 0);
     if (io_track) begin
       io_version_t v;
+      int keep;
       v.serial = version.exists(a) ? version[a] : 0;
       v.ended = cycle;
+      v.by_full_write = full_write;
       v.value = value_of(a);
       history[a].push_back(v);
-      while (history[a].size() > 0 && history[a][0].ended < io_oldest_read
-             && history[a][0].ended < cycle - IO_HISTORY_CYCLES)
+
+      // Keep what open reads can return and the values a buffered
+      // writeback can still carry
+      keep = history[a].size() - 1;
+      while (keep > 0 && history[a][keep-1].by_full_write) keep--;
+      while (keep > 0 && history[a][0].ended < io_oldest_read) begin
         void'(history[a].pop_front());
+        keep--;
+      end
     end
     version[a] = (version.exists(a) ? version[a] : 0) + 1;
     golden[a] = d;
   endfunction
 
+  // Open a window in which the line may turn into memory's copy
+  function void open_discard(line_addr_t a);
+    discard_open[a] = cycle;
+    discard_done.delete(a);
+  endfunction
+
+  // The Invalidate has completed, so the next read of the line settles it
+  function void close_discards();
+    foreach (discard_open[a]) discard_done[a] = 1;
+    discard_repeats = 0;
+  endfunction
+
+  function bit refilled_since(line_addr_t a, longint since);
+    return last_mem_read.exists(a) && last_mem_read[a] >= since;
+  endfunction
+
+  function bit copy_allowed(line_addr_t a);
+    return (discard_open.exists(a) && refilled_since(a, discard_open[a]))
+      || (loss_open.exists(a) && refilled_since(a, loss_open[a]));
+  endfunction
+
+  // Values the line can hold besides the latest one: memory's copy, that
+  // copy with I/O writes taken after a refill, and values without an I/O
+  // write that a discard may have dropped after it was performed
+  function void copy_values(line_addr_t a, ref line_data_t values[$]);
+    values.delete();
+    if (copy_allowed(a)) values.push_back(gw_tb_mem::read_line(a));
+    if (alt_values.exists(a)) for (int i = 0; i < alt_values[a].size(); i++) values.push_back(alt_values[a][i]);
+  endfunction
+
+  function bit has_alternatives(line_addr_t a);
+    return copy_allowed(a) || alt_values.exists(a);
+  endfunction
+
+  function void copy_apply(line_addr_t a, io_piece_t p);
+    line_data_t values[$];
+    line_data_t next[$];
+    copy_values(a, values);
+    if (p.maybe_lost) values.push_back(value_of(a));
+    foreach (values[i]) begin
+      line_data_t d;
+      bit seen;
+      d = (p.maybe_lost && i == values.size() - 1) ? values[i] : io_apply(values[i], p);
+      seen = 0;
+      foreach (next[j]) if (next[j] === d) seen = 1;
+      if (!seen && next.size() < 16) next.push_back(d);
+    end
+    alt_values[a] = next;
+  endfunction
+
+  function void close_copy(line_addr_t a);
+    discard_open.delete(a);
+    discard_done.delete(a);
+    loss_open.delete(a);
+    alt_values.delete(a);
+  endfunction
+
+  // A read showed a memory-based value, which becomes the line's value
+  function void take_copy(line_addr_t a, line_data_t d);
+    if (discard_open.exists(a)) discards_seen++;
+    else losses_seen++;
+    note($sformatf("line 0x%0h seen with memory's copy", a));
+    set_value(a, d);
+
+    // I/O writes not yet answered may have been performed before the line
+    // was dropped
+    if (io_pending.exists(a)) for (int i = 0; i < io_pending[a].size(); i++) io_pending[a][i].maybe_lost = 1;
+
+    // A set and way walk can meet the line again in another way after its
+    // refill, so the window stays open until the command completes
+    if (discard_repeats && discard_open.exists(a) && !discard_done.exists(a)) begin
+      discard_open[a] = cycle;
+      loss_open.delete(a);
+      alt_values.delete(a);
+    end else close_copy(a);
+  endfunction
+
+  // A read showed the latest value
+  function void saw_latest(line_addr_t a);
+    alt_values.delete(a);
+    if (discard_open.exists(a) && discard_done.exists(a)) close_copy(a);
+    else if (!discard_open.exists(a) && loss_open.exists(a) && refilled_since(a, loss_open[a])) close_copy(a);
+  endfunction
+
   // Queue the bytes of one I/O write line operation
   function void io_write_accepted(line_addr_t a, int serial, logic [LINE_WIDTH/8-1:0] mask,
-                                  line_data_t data);
+                                  line_data_t data, int id = -1);
     io_piece_t p;
     p.serial = serial;
+    p.id = id;
+    p.maybe_lost = 0;
     p.mask = mask;
     p.data = data;
     io_pending[a].push_back(p);
@@ -149,13 +268,34 @@ class gw_tb_model;
     if (k <= 0) return;
     // Keep the value between two operations, which a read may have seen
     for (int i = 0; i < k; i++) begin
-      if (io_pending[a][0].mask == '1) io_full_commit[a] = cycle;
-      set_value(a, io_apply(value_of(a), io_pending[a].pop_front()));
+      io_piece_t p;
+      p = io_pending[a].pop_front();
+      if (has_alternatives(a) || p.maybe_lost) copy_apply(a, p);
+      set_value(a, io_apply(value_of(a), p), p.mask == '1);
     end
     if (io_pending[a].size() == 0) io_pending.delete(a);
     if (!store_count.exists(a)) store_count[a] = 0;
     store_count[a] += k;
+    last_store[a] = cycle;
     io_commits += k;
+  endfunction
+
+  // A write seen performed means every earlier write of its id was too
+  function void io_commit_earlier(int id, int serial);
+    line_addr_t lines[$];
+    if (id < 0) return;
+    foreach (io_pending[a]) lines.push_back(a);
+    foreach (lines[i]) begin
+      int k;
+      k = 0;
+      while (k < io_pending[lines[i]].size() && io_pending[lines[i]][k].id == id
+             && io_pending[lines[i]][k].serial < serial)
+        k++;
+      if (k > 0) begin
+        io_order_commits += k;
+        io_commit(lines[i], k);
+      end
+    end
   endfunction
 
   // Commit the pending operations of one burst on a line when it is answered
@@ -172,26 +312,46 @@ class gw_tb_model;
     end
   endfunction
 
-  // Data seen leaving the L2 that only I/O writes in flight explain: the
-  // first k of them were performed, so commit them. Returns k, or -1 when no
-  // number of them explains the data.
-  function int io_explain(line_addr_t a, line_data_t seen);
+  // Number of pending I/O writes of the line that, applied to a base
+  // value, give the data seen, or -1
+  function int io_prefix(line_addr_t a, line_data_t base, line_data_t seen);
     line_data_t d;
-    int found;
-    d = value_of(a);
-    if (seen === d) begin
-      if (io_pending.exists(a) && io_apply(d, io_pending[a][0]) === d) io_ambiguous++;
-      return 0;
-    end
+    d = base;
+    if (seen === d) return 0;
     if (!io_pending.exists(a)) return -1;
-    found = -1;
     for (int i = 0; i < io_pending[a].size(); i++) begin
       d = io_apply(d, io_pending[a][i]);
-      if (found < 0 && seen === d) found = i + 1;
+      if (seen === d) return i + 1;
     end
+    return -1;
+  endfunction
+
+  // Data seen leaving the L2 that only I/O writes in flight, or memory's
+  // copy where the line may have lost its value, explain: the first k writes
+  // were performed, so commit them and every earlier write of their ids.
+  // Returns k, or -1 when nothing explains the data.
+  function int io_explain(line_addr_t a, line_data_t seen);
+    int found;
+    found = io_prefix(a, value_of(a), seen);
+    if (found == 0 && io_pending.exists(a) && io_apply(seen, io_pending[a][0]) === seen) io_ambiguous++;
+    if (found >= 0) saw_latest(a);
+    if (found < 0 && has_alternatives(a)) begin
+      line_data_t values[$];
+      copy_values(a, values);
+      foreach (values[i])
+        if (found < 0) begin
+          found = io_prefix(a, values[i], seen);
+          if (found >= 0) take_copy(a, values[i]);
+        end
+    end
+    if (found < 0) return -1;
     if (found > 0) begin
+      int id, serial;
+      id = io_pending[a][found-1].id;
+      serial = io_pending[a][found-1].serial;
       io_seen_early++;
       io_commit(a, found);
+      io_commit_earlier(id, serial);
     end
     return found;
   endfunction
@@ -221,16 +381,35 @@ class gw_tb_model;
         values.push_back(d);
         keys.push_back(serial * 64 + i + 1);
       end
+
+    // Values after a lost value, marked by negative keys
+    if (has_alternatives(a)) begin
+      line_data_t copies[$];
+      copy_values(a, copies);
+      foreach (copies[i]) begin
+        values.push_back(copies[i]);
+        keys.push_back(-1 - i);
+      end
+    end
   endfunction
 
+  // A memory write of an older value: only values that full-line I/O
+  // writes replaced since, none older than memory's last write of the line
   function bit io_older_value(line_addr_t a, line_data_t d);
-    if (!history.exists(a) || !io_full_commit.exists(a) || io_full_commit[a] < cycle - IO_HISTORY_CYCLES) return 0;
-    for (int i = 0; i < history[a].size(); i++)
-      if (history[a][i].ended >= cycle - IO_HISTORY_CYCLES && history[a][i].value === d) begin
+    if (!history.exists(a)) return 0;
+    for (int i = history[a].size() - 1; i >= 0 && history[a][i].by_full_write; i--) begin
+      if (mem_version.exists(a) && history[a][i].serial < mem_version[a]) return 0;
+      if (history[a][i].value === d) begin
         io_old_writebacks++;
+        mem_version[a] = history[a][i].serial;
         return 1;
       end
+    end
     return 0;
+  endfunction
+
+  function void note_mem_version(line_addr_t a);
+    mem_version[a] = version.exists(a) ? version[a] : 0;
   endfunction
 
   function void io_history_dump(line_addr_t a);
@@ -249,7 +428,7 @@ class gw_tb_model;
     golden.delete();
     foreach (mem[a]) golden[a] = mem[a];
     io_pending.delete();
-    io_full_commit.delete();
+    mem_version.delete();
     history.delete();
     version.delete();
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -265,6 +444,12 @@ class gw_tb_model;
     putm_data.delete();
     last_store.delete();
     discard_open.delete();
+    discard_done.delete();
+    loss_open.delete();
+    alt_values.delete();
+    last_mem_read.delete();
+    read_err_open.delete();
+    poisoned.delete();
     last_progress = cycle;
   endfunction
 
@@ -363,15 +548,52 @@ class gw_tb_model;
   endfunction
 
   function void note_mem_read(line_addr_t a);
+    last_mem_read[a] = cycle;
     if (replay_wait.exists(a)) begin
       victim_replays++;
       replay_wait.delete(a);
     end
   endfunction
 
-  // A write error loses the line's data, so the latest value is memory's
+  // A write error loses the data written. The line keeps its value while it
+  // stays in the L2, and reads after it was refilled see memory's copy.
   function void lose_write(line_addr_t a, line_data_t old);
-    set_value(a, old);
+    loss_open[a] = cycle;
+    alt_values.delete(a);
+  endfunction
+
+  // A memory read error owes exactly one error grant or SLVERR of its line
+  function void note_read_error(line_addr_t a);
+    if (!read_err_open.exists(a)) read_err_open[a] = 0;
+    read_err_open[a]++;
+  endfunction
+
+  // An error response for a line: explained by a data error in the line or
+  // by a memory read error of it not yet answered
+  function bit take_read_error(line_addr_t a);
+    if (poisoned.exists(a)) begin
+      poison_errors++;
+      return 1;
+    end
+    if (!read_err_open.exists(a) || read_err_open[a] == 0) return 0;
+    read_err_open[a]--;
+    if (read_err_open[a] == 0) read_err_open.delete(a);
+    read_errors_taken++;
+    return 1;
+  endfunction
+
+  function void check_error_grant(int core, line_addr_t a);
+    if (strict_errors && !take_read_error(a))
+      fail($sformatf("core %0d: error grant for line 0x%0h with no memory read error or data error to answer",
+                     core, a));
+  endfunction
+
+  // Every memory read error was answered
+  function void check_read_errors();
+    if (!strict_errors) return;
+    foreach (read_err_open[a])
+      fail($sformatf("line 0x%0h: %0d memory read errors never answered by an error grant or SLVERR", a,
+                     read_err_open[a]));
   endfunction
 
   // Data that leaves the L2 with an uncorrectable error becomes the line's value
@@ -394,19 +616,17 @@ class gw_tb_model;
     line_data_t exp;
     exp = value_of(a);
     data_checks++;
-    if (seen !== exp && io_explain(a, seen) > 0) exp = seen;
-    if (seen !== exp && discard_open.exists(a) && seen === gw_tb_mem::read_line(a)) begin
-      note($sformatf("line 0x%0h discarded by Invalidate, memory copy taken", a));
-      set_value(a, seen);
-      discards_seen++;
-      exp = seen;
-    end
+    if (seen === exp) saw_latest(a);
+    else if (io_explain(a, seen) >= 0) exp = seen;
     if (seen !== exp) begin
       for (int w = 0; w < WORDS_PER_LINE; w++)
         if (seen[w*64+:64] !== exp[w*64+:64]) begin
-          fail($sformatf("core %0d %s line 0x%0h word %0d: expected 0x%016h (%s), seen 0x%016h (%s)",
+          fail($sformatf("core %0d %s line 0x%0h word %0d: expected 0x%016h (%s), seen 0x%016h (%s), memory holds 0x%016h%s",
                          core, what, a, w, exp[w*64+:64], word_origin(exp[w*64+:64]),
-                         seen[w*64+:64], word_origin(seen[w*64+:64])));
+                         seen[w*64+:64], word_origin(seen[w*64+:64]), gw_tb_mem::read_line(a)[w*64+:64],
+                         copy_allowed(a) ? ", memory's copy allowed" :
+                         discard_open.exists(a) ? $sformatf(", Invalidate window open at cycle %0d, no refill since", discard_open[a]) :
+                         loss_open.exists(a) ? $sformatf(", write lost at cycle %0d, no refill since", loss_open[a]) : ""));
           break;
         end
     end
