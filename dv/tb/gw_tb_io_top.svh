@@ -190,7 +190,7 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
     begin
       bit only_copy;
       only_copy = kept_keys.size() > 0;
-      foreach (kept_keys[i]) if (kept_keys[i] >= 0) only_copy = 0;
+      foreach (kept_keys[i]) if (kept_keys[i] >= 0 || kept_keys[i] <= -1000) only_copy = 0;
       if (only_copy && kept_keys.size() == 1) model.take_copy(l, kept[0]);
     end
     if (n == b.len) begin
@@ -208,17 +208,22 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
     foreach (b.lines[i]) if (bad_write.exists(b.lines[i])) expected = AXI_RESP_SLVERR;
 
     // A partial write miss whose refill met a memory read error is not
-    // performed, and each such line answers one read error
+    // performed. Which of the lines with a read error failed is not seen,
+    // so each of them may or may not have been performed.
     if (resp === AXI_RESP_SLVERR && expected == AXI_RESP_OKAY) begin
       foreach (b.lines[i])
-        if (b.mask[b.lines[i]] != '1 && model.take_read_error(b.lines[i])) failed[b.lines[i]] = 1;
-      if (failed.num() > 0) expected = AXI_RESP_SLVERR;
+        if (b.mask[b.lines[i]] != '1 && model.read_error_open(b.lines[i])) failed[b.lines[i]] = 1;
+      if (failed.num() > 0) begin
+        expected = AXI_RESP_SLVERR;
+        model.claims_min++;
+        model.claims_max += failed.num();
+      end
     end
     if (resp !== expected) fail($sformatf("%s: BRESP %0d, expected %0d", b.describe(), resp, expected));
     if (expected != AXI_RESP_OKAY) wr_slverr++;
     model.note($sformatf("io: %s answered", b.describe()));
     foreach (b.lines[i])
-      model.io_write_answered(b.lines[i], b.serial, !bad_write.exists(b.lines[i]) && !failed.exists(b.lines[i]));
+      model.io_write_answered(b.lines[i], b.serial, !bad_write.exists(b.lines[i]), failed.exists(b.lines[i]));
     b.answered = 1;
     b.answer_cycle = cycle;
     if (cycle - b.accept_cycle > worst_write) begin

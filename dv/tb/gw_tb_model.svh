@@ -88,6 +88,7 @@ class gw_tb_model;
     int serial;
     int id;
     bit maybe_lost;
+    bit maybe_failed;
     logic [LINE_WIDTH/8-1:0] mask;
     line_data_t data;
   } io_piece_t;
@@ -102,6 +103,7 @@ class gw_tb_model;
     bit by_full_write;
     line_data_t value;
   } io_version_t;
+  io_version_t alt_history[line_addr_t][$];
   bit io_track;
   longint io_oldest_read;
   longint version[line_addr_t];
@@ -111,6 +113,7 @@ class gw_tb_model;
   longint io_ambiguous;
   longint io_old_writebacks;
   longint io_order_commits;
+  longint io_lost_writes;
 
   // Version of the value memory was last written with, per line. An older
   // value can still reach memory after full-line I/O write misses of the
@@ -195,15 +198,33 @@ class gw_tb_model;
     return copy_allowed(a) || alt_values.exists(a);
   endfunction
 
+  // Keep the values a line may have held while an I/O read can still return them
+  function void retire_alternatives(line_addr_t a);
+    line_data_t values[$];
+    if (!io_track || !has_alternatives(a)) return;
+    copy_values(a, values);
+    foreach (values[i]) begin
+      io_version_t v;
+      v.serial = -1;
+      v.ended = cycle;
+      v.by_full_write = 0;
+      v.value = values[i];
+      alt_history[a].push_back(v);
+    end
+    while (alt_history[a].size() > 0 && alt_history[a][0].ended < io_oldest_read) void'(alt_history[a].pop_front());
+  endfunction
+
   function void copy_apply(line_addr_t a, io_piece_t p);
     line_data_t values[$];
     line_data_t next[$];
     copy_values(a, values);
-    if (p.maybe_lost) values.push_back(value_of(a));
+
+    retire_alternatives(a);
+    if (p.maybe_lost || p.maybe_failed) values.push_back(value_of(a));
     foreach (values[i]) begin
       line_data_t d;
       bit seen;
-      d = (p.maybe_lost && i == values.size() - 1) ? values[i] : io_apply(values[i], p);
+      d = ((p.maybe_lost || p.maybe_failed) && i == values.size() - 1) ? values[i] : io_apply(values[i], p);
       seen = 0;
       foreach (next[j]) if (next[j] === d) seen = 1;
       if (!seen && next.size() < 16) next.push_back(d);
@@ -212,6 +233,7 @@ class gw_tb_model;
   endfunction
 
   function void close_copy(line_addr_t a);
+    retire_alternatives(a);
     discard_open.delete(a);
     discard_done.delete(a);
     loss_open.delete(a);
@@ -240,6 +262,7 @@ class gw_tb_model;
 
   // A read showed the latest value
   function void saw_latest(line_addr_t a);
+    retire_alternatives(a);
     alt_values.delete(a);
     if (discard_open.exists(a) && discard_done.exists(a)) close_copy(a);
     else if (!discard_open.exists(a) && loss_open.exists(a) && refilled_since(a, loss_open[a])) close_copy(a);
@@ -252,6 +275,7 @@ class gw_tb_model;
     p.serial = serial;
     p.id = id;
     p.maybe_lost = 0;
+    p.maybe_failed = 0;
     p.mask = mask;
     p.data = data;
     io_pending[a].push_back(p);
@@ -270,7 +294,14 @@ class gw_tb_model;
     for (int i = 0; i < k; i++) begin
       io_piece_t p;
       p = io_pending[a].pop_front();
-      if (has_alternatives(a) || p.maybe_lost) copy_apply(a, p);
+
+      // A write performed after the line was dropped would have taken back
+      // every L1 copy, so a copy held now shows it was dropped with the line
+      if (p.maybe_lost && any_holder(a)) begin
+        io_lost_writes++;
+        continue;
+      end
+      if (has_alternatives(a) || p.maybe_lost || p.maybe_failed) copy_apply(a, p);
       set_value(a, io_apply(value_of(a), p), p.mask == '1);
     end
     if (io_pending[a].size() == 0) io_pending.delete(a);
@@ -298,13 +329,16 @@ class gw_tb_model;
     end
   endfunction
 
-  // Commit the pending operations of one burst on a line when it is answered
-  function void io_write_answered(line_addr_t a, int serial, bit performed);
+  // Commit the pending operations of one burst on a line when it is
+  // answered. An unsure line may or may not have been performed, so the
+  // value without it stays possible until a read shows which.
+  function void io_write_answered(line_addr_t a, int serial, bit performed, bit unsure = 0);
     int last;
     if (!io_pending.exists(a)) return;
     last = -1;
     for (int i = 0; i < io_pending[a].size(); i++) if (io_pending[a][i].serial == serial) last = i;
     if (last < 0) return;
+    if (unsure) for (int i = 0; i <= last; i++) if (io_pending[a][i].serial == serial) io_pending[a][i].maybe_failed = 1;
     if (performed) io_commit(a, last + 1);
     else begin
       for (int i = last; i >= 0; i--) if (io_pending[a][i].serial == serial) io_pending[a].delete(i);
@@ -382,13 +416,28 @@ class gw_tb_model;
         keys.push_back(serial * 64 + i + 1);
       end
 
-    // Values after a lost value, marked by negative keys
-    if (has_alternatives(a)) begin
+    // Values after a lost value, earlier ones included, each with any
+    // prefix of the pending writes, marked by negative keys
+    begin
       line_data_t copies[$];
-      copy_values(a, copies);
+      int current;
+      if (has_alternatives(a)) copy_values(a, copies);
+      current = copies.size();
+      if (alt_history.exists(a))
+        for (int i = 0; i < alt_history[a].size(); i++)
+          if (alt_history[a][i].ended >= since) copies.push_back(alt_history[a][i].value);
       foreach (copies[i]) begin
-        values.push_back(copies[i]);
-        keys.push_back(-1 - i);
+        longint key;
+        key = i < current ? -1 - i : -1000 - i;
+        d = copies[i];
+        values.push_back(d);
+        keys.push_back(key);
+        if (io_pending.exists(a))
+          for (int k = 0; k < io_pending[a].size(); k++) begin
+            d = io_apply(d, io_pending[a][k]);
+            values.push_back(d);
+            keys.push_back(-1000);
+          end
       end
     end
   endfunction
@@ -447,8 +496,11 @@ class gw_tb_model;
     discard_done.delete();
     loss_open.delete();
     alt_values.delete();
+    alt_history.delete();
     last_mem_read.delete();
     read_err_open.delete();
+    claims_min = 0;
+    claims_max = 0;
     poisoned.delete();
     last_progress = cycle;
   endfunction
@@ -488,7 +540,10 @@ class gw_tb_model;
   function void note_request_done(line_addr_t a);
     if (!req_open.exists(a)) return;
     req_open[a]--;
-    if (req_open[a] <= 0) req_open.delete(a);
+    if (req_open[a] <= 0) begin
+      req_open.delete(a);
+      req_sent.delete(a);
+    end
   endfunction
 
   function longint request_cycle(line_addr_t a);
@@ -582,6 +637,16 @@ class gw_tb_model;
     return 1;
   endfunction
 
+  // A write answered SLVERR by a refill error of one of its partial lines,
+  // where the lines' errors could also belong to other requests: it answers
+  // at least one and at most that many of the errors left at the end
+  longint claims_min;
+  longint claims_max;
+
+  function bit read_error_open(line_addr_t a);
+    return read_err_open.exists(a) && read_err_open[a] > 0;
+  endfunction
+
   function void check_error_grant(int core, line_addr_t a);
     if (strict_errors && !take_read_error(a))
       fail($sformatf("core %0d: error grant for line 0x%0h with no memory read error or data error to answer",
@@ -590,10 +655,15 @@ class gw_tb_model;
 
   // Every memory read error was answered
   function void check_read_errors();
+    longint left;
     if (!strict_errors) return;
-    foreach (read_err_open[a])
-      fail($sformatf("line 0x%0h: %0d memory read errors never answered by an error grant or SLVERR", a,
-                     read_err_open[a]));
+    left = 0;
+    foreach (read_err_open[a]) left += read_err_open[a];
+    if (left < claims_min || left > claims_max) begin
+      fail($sformatf("%0d memory read errors left unanswered by an error grant or SLVERR, and writes answered SLVERR account for %0d to %0d of them",
+                     left, claims_min, claims_max));
+      foreach (read_err_open[a]) $display("model:   line 0x%0h, %0d memory read errors unanswered", a, read_err_open[a]);
+    end
   endfunction
 
   // Data that leaves the L2 with an uncorrectable error becomes the line's value

@@ -190,11 +190,36 @@
     $display("tb: early misses took %0d ways of 8 to 11 and %0d of 12 to 15", early_mid,
              writes_of(high, t0));
 
-    // Run eight misses under the new mask, one at a time
+    // Run eight misses under the new mask, one at a time. Every line of the
+    // set is dirty, so the one memory write during each miss names its
+    // victim, which must sit in a way of the new mask.
     t1 = model.cycle;
     for (int i = 0; i < 8; i++) begin
+      line_addr_t victims[$];
+      longint t_miss;
+      t_miss = model.cycle;
       late.push_back(fresh_line(case_set, case_bank));
       make_dirty(i % 4, late[i]);
+      wait_cycles(100);
+      foreach (low[k]) if (mem_count(1, low[k], t_miss, first) > 0) victims.push_back(low[k]);
+      foreach (mid[k]) if (mem_count(1, mid[k], t_miss, first) > 0) victims.push_back(mid[k]);
+      foreach (high[k]) if (mem_count(1, high[k], t_miss, first) > 0) victims.push_back(high[k]);
+      foreach (early[k]) if (mem_count(1, early[k], t_miss, first) > 0) victims.push_back(early[k]);
+      for (int k = 0; k < i; k++) if (mem_count(1, late[k], t_miss, first) > 0) victims.push_back(late[k]);
+      if (victims.size() != 1)
+        model.fail($sformatf("%s: late miss %0d of line 0x%0h wrote back %0d lines of the set, expected one victim",
+                             what, i, late[i], victims.size()));
+      foreach (victims[k]) begin
+        bit allowed;
+        allowed = 0;
+        foreach (high[j]) if (high[j] == victims[k]) allowed = 1;
+        foreach (late[j]) if (late[j] == victims[k]) allowed = 1;
+        foreach (early[j]) if (early[j] == victims[k]) allowed = 1;
+        foreach (survivors[j]) if (survivors[j] == victims[k]) allowed = 0;
+        if (!allowed)
+          model.fail($sformatf("%s: late miss %0d of line 0x%0h under mask 0xf000 evicted line 0x%0h, which sits in ways 0 to 11",
+                               what, i, late[i], victims[k]));
+      end
     end
     wait_cycles(300);
 
@@ -211,10 +236,23 @@
                            late.size()));
     $display("tb: late misses evicted %0d lines of ways 12 to 15", late_count);
 
-    // Lines kept in ways 0 to 11 still hit
+    // Lines kept in ways 0 to 11 still hit, and so do the early lines that
+    // took ways 8 to 11 under the old mask, which no late miss may evict
     t1 = model.cycle;
     foreach (low[i]) op(7, OP_LOAD, low[i]);
     foreach (survivors[i]) op(6, OP_LOAD, survivors[i]);
+    foreach (early[i]) op(5, OP_LOAD, early[i]);
+    wait_idle();
+    begin
+      int early_hits;
+      early_hits = 0;
+      foreach (early[i]) if (mem_count(0, early[i], t1, first) == 0) early_hits++;
+      if (early_hits < early_mid)
+        model.fail($sformatf("%s: %0d early lines still hit, but %0d of them took ways 8 to 11, outside the new mask",
+                             what, early_hits, early_mid));
+      $display("tb: %0d early lines still hit, %0d of them in ways 8 to 11", early_hits, early_mid);
+    end
+    foreach (early[i]) op(5, OP_EVICT, early[i]);
     wait_idle();
     foreach (low[i])
       if (mem_count(0, low[i], t1, first) != 0)
