@@ -71,6 +71,8 @@
     n["io writes seen before response"] = model.io_seen_early;
     n["io writes ordered by id"] = model.io_order_commits;
     n["older value written behind full-line writes"] = model.io_old_writebacks;
+    n["io writes dropped with their line"] = model.io_lost_writes;
+    n["writes answered SLVERR on a refill error"] = model.claims_min;
   endfunction
 
   function void all_show(string when);

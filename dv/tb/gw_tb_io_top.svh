@@ -133,6 +133,10 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
     if (new_op) op_failed.delete(b.serial);
     if (resp === AXI_RESP_SLVERR && expected == AXI_RESP_OKAY && new_op && model.take_read_error(l))
       op_failed[b.serial] = 1;
+
+    // A read error a directed case expects is answered here too
+    if (resp === AXI_RESP_SLVERR && bad_read.exists(l) && new_op && model.read_error_open(l))
+      void'(model.take_read_error(l));
     if (op_failed.exists(b.serial)) expected = AXI_RESP_SLVERR;
     if (resp !== expected) begin
       fail($sformatf("%s beat %0d (line 0x%0h): RRESP %0d, expected %0d", b.describe(), n, l, resp,
@@ -205,7 +209,11 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
     bit failed[line_addr_t];
     expected = AXI_RESP_OKAY;
     if (b.is_fixed()) expected = AXI_RESP_SLVERR;
-    foreach (b.lines[i]) if (bad_write.exists(b.lines[i])) expected = AXI_RESP_SLVERR;
+    foreach (b.lines[i])
+      if (bad_write.exists(b.lines[i])) begin
+        expected = AXI_RESP_SLVERR;
+        if (resp === AXI_RESP_SLVERR && model.read_error_open(b.lines[i])) void'(model.take_read_error(b.lines[i]));
+      end
 
     // A partial write miss whose refill met a memory read error is not
     // performed. Which of the lines with a read error failed is not seen,

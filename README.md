@@ -81,6 +81,55 @@ layout and equivalence checking) and `gls` (a top-level test on the
 synthesized netlist). The tools behind each step are listed in
 `tools/README.rst`.
 
+### Mixed random test
+
+`top_all_mix` runs every source of traffic and error together on eight
+seeds. The eight cores, each with an instruction and a data L1, work on 60
+shared lines and six private lines each, and the I/O master sends every
+burst kind (INCR, WRAP, FIXED, narrow, unaligned, exclusive) to 44 of the
+shared lines. Alongside run maintenance commands of every operation over
+every kind of range, register writes of the partition map, way masks, slot
+quotas, bandwidth budgets and tracker timeout, memory read and write errors
+(2% and 3% of transfers), and random ready, valid and credit backpressure on
+every channel the testbench drives. Between maintenance commands the test
+injects single-bit data errors into lines under traffic and, on lines of
+sets that no traffic reaches, single- and double-bit tag errors and
+double-bit data errors, each with its logged outcome checked. Halfway
+through, the L2 is reset with the cores and the I/O master busy, and the
+cores, the APB port and the I/O port are then accessed in the first cycle
+each can take a transfer. The test prints its event counts every 5,000
+cycles and fails when any kind of event stays below its minimum, listed at
+the end of `dv/tb/gw_tb_all_cases.svh`.
+
+The scoreboard expects the latest value of a line in its store order on
+every read, with two exceptions that the specification allows:
+
+- After an Invalidate covering the line, or a memory write error of the
+  line, a read may return memory's copy (with I/O writes merged after the
+  refill), but only if memory was read for the line after that event. For
+  an address range this is allowed once per line, and for a set and way or
+  whole-cache range until the command completes, because the walk can meet
+  the line again in another way after its refill.
+- An I/O write answered after the line was seen with memory's copy may
+  have been dropped with the line, and a partial write answered SLVERR may
+  have failed on any of its lines that had a memory read error. The value
+  without such a write stays possible until a read shows which one the line
+  holds, and a write is taken as dropped when an L1 still holds the line at
+  its response, because performing it would have taken that copy back.
+- An I/O read may return any value the line held while the read was open.
+
+A memory write must carry the latest value, or an older one only when
+full-line I/O write misses alone replaced it since, and never a value older
+than memory's last write of the line. Every memory read error must be
+answered by exactly one error grant or SLVERR of its line, and an error
+grant or SLVERR with no memory read error or data error to answer fails.
+Because a write response does not show which line failed, a write answered
+SLVERR counts for at least one and at most all of the read errors of its
+partial lines, and the total is checked at the end. An I/O write seen
+performed implies that every earlier write of its id is performed too. The
+error accounting is off in `ctrl_errors` and `io_data_error`, whose retired
+ways give error grants that no memory read error explains.
+
 ### Coverage
 
 `make coverage` builds every testbench of `dv/tests.list` in Verilator with
@@ -199,16 +248,29 @@ Other known issues:
   I/O master together, 271 s) were run and passed. Cell delays are not
   simulated, and `data_error`, `ctrl_errors`, `io_data_error` and
   `error_data_shared` cannot run on the netlist.
-- Simulator memory grows with simulated time even without assertions (about
-  2.2 GB after 12,000 cycles of random traffic), so running the top-level
-  tests with many parallel jobs needs several GB per job.
+- The reported growth of simulator memory with simulated time (about 2.2 GB
+  after 12,000 cycles of random traffic) was not reproduced with the
+  simulator version in `tools/README.rst`. The peak resident size was
+  0.6 GB for `smoke`, 0.9 GB for `random_mix` (7,000 cycles) and 0.9 to
+  1.3 GB, rising and falling, over 110,000 cycles of `io_random` with
+  3,000 operations per core, and about 1.1 GB for `all_mix`. The testbench
+  objects that still grow with simulated time are the port event logs of
+  the tests that set `log_events`, the latency samples of the measured
+  tests and the per-line tables of the model and the memory model, which
+  grow with the number of distinct lines (the streaming measurement tests
+  touch a new line with every miss). The cycle of the last request of a
+  line is now dropped when its last request is granted.
+- The tag entries' positions in a tag RAM row are not specified, so the
+  tag cases of `all_mix` find the bits of a line's entry by the change the
+  line's installation makes. The last write of a tag row can stay out of
+  the RAM model until the next write of that RAM, so a second line is
+  installed before the row is read, and a case is left out (and counted)
+  when the row still shows no change. The way field of
+  ERR_TAG_FATAL_LOC is not checked for the same reason.
 - The maintenance engine's completion waits for every writeback buffered when
   its last line operation ended, not only those of the lines it covers, and
   set and way operations on one set run one at a time in a bank. A set and
   way operation that keeps finding its way claimed can wait indefinitely.
-- Under traffic, the scoreboard accepts either the latest value or memory's
-  copy for lines covered by a running Invalidate, so a wrongly discarded line
-  inside the range is caught only by the directed test.
 - The I/O port's unit test drives INCR bursts that cross a 4 KiB boundary,
   which the specification leaves undefined, and a line whose write strobes
   are all zero is issued as a partial write.
