@@ -301,7 +301,9 @@
     foreach (owed[i]) begin
       line_addr_t a;
       a = owed[i];
-      if (!model.last_store.exists(a) || model.last_store[a] >= t_start || model.loss_open.exists(a)) continue;
+      if (!model.last_store.exists(a) || model.last_store[a] >= t_start || model.loss_open.exists(a)
+          || model.io_pending.exists(a))
+        continue;
       foreach (mem[p]) if (mem[p].b_done.exists(a) && mem[p].b_done[a] > last_b) last_b = mem[p].b_done[a];
       foreach (mem[p])
         if (mem[p].writes_open.exists(a))
