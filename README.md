@@ -260,6 +260,15 @@ Other known issues:
   grow with the number of distinct lines (the streaming measurement tests
   touch a new line with every miss). The cycle of the last request of a
   line is now dropped when its last request is granted.
+- The scoreboard still allows some outcomes that it cannot tell apart at
+  the ports. After a discard or a lost write it accepts memory's copy and
+  that copy with any later I/O writes, a write answered SLVERR may have
+  failed on any of its partial lines with a read error, and the maintenance
+  completion check leaves out lines with an I/O write still unanswered. The
+  rule that an I/O write seen performed implies every earlier write of its
+  id was never needed in the `all_mix` seeds, because no earlier write of
+  the same id was still unanswered when a later one was seen, so that order
+  is checked only through the response order.
 - The tag entries' positions in a tag RAM row are not specified, so the
   tag cases of `all_mix` find the bits of a line's entry by the change the
   line's installation makes. The last write of a tag row can stay out of
