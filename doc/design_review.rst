@@ -103,7 +103,9 @@ First review
        PutM finding no line in the set is logged and dropped, and a set and
        way invalidate clears the way. Both cases log a fatal error.
      - Bank case ``tag_errors`` (double-bit tag errors on a clean unshared way
-       and on a dirty way owned by a core), passing.
+       and on a dirty way owned by a core), passing. Bank case
+       ``set_way_tag_error`` (a set and way Invalidate that finds the error on a
+       dirty way leaves it retired, and a second one clears it), passing.
    * - 6
      - Entry E0 misses on A with victim V and has a single successor field. A
        request for V links behind E0, a request for A then also finds E0 as

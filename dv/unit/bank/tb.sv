@@ -1887,6 +1887,61 @@ module tb;
     finish_test();
   endtask
 
+  // Set and way Invalidate as the first lookup of a dirty way whose tag has a
+  // double-bit error. The pass sees a valid way and no hit, so it leaves the
+  // way to the pipeline's retire rule, and a later Invalidate clears it.
+  task automatic t_set_way_tag_error();
+    line_addr_t a;
+    line_addr_t b;
+    int set;
+    int way;
+    int fatal;
+    test_name = "set_way_tag_error";
+    reset_env();
+    set = 1;
+    a = line(set, 30);
+    b = line(set, 31);
+
+    // Make the line dirty in the bank with no L1 copy
+    req(0, REQ_READ_UNIQUE, a);
+    wait_idle();
+    store(0, a);
+    send_putm(0, a);
+    wait_idle();
+    way = find_way(a);
+    if (way < 0 || !dir_state(set, way).dirty || dir_sharers(set, way) != '0) begin
+      fail("line not dirty and unshared before the error");
+      finish_test();
+      return;
+    end
+    no_check[a] = 1;
+
+    // Lose its address, then invalidate the way
+    inject_tag_error(a, 2);
+    mnt_by_way(OP_MNT_INVAL, set, way);
+    wait_idle();
+    fatal = err_events.exists(ERR_TAG_FATAL) ? err_events[ERR_TAG_FATAL] : 0;
+    if (fatal != 1) fail($sformatf("%0d fatal tag errors logged, expected 1", fatal));
+    if (dir_state(set, way).valid || !dir_state(set, way).dirty)
+      fail($sformatf("way %0d not retired: valid %0b dirty %0b", way, dir_state(set, way).valid,
+                     dir_state(set, way).dirty));
+    load(1, b);
+    wait_idle();
+    if (last_grant_err[1] != 1) fail("miss in the set of the retired way got no error grant");
+    expect_state(1, b, L_I);
+    $display("[%0d] %s: way %0d retired by the Invalidate's own lookup", cyc, test_name, way);
+
+    // Clear the retired way and miss again
+    mnt_by_way(OP_MNT_INVAL, set, way);
+    wait_idle();
+    if (dir_state(set, way) != '0) fail($sformatf("way %0d not cleared by the second Invalidate", way));
+    load(1, b);
+    wait_idle();
+    expect_grant(1, RSPDN_DATA_E);
+    if (last_grant_err[1] != 0) fail("miss after the clear got an error grant");
+    finish_test();
+  endtask
+
   // Random mix on a few lines
   task automatic t_random(int seed, int ops, int lines, int io_pct = 0);
     int done;
@@ -1991,6 +2046,7 @@ module tb;
     if (which == "all" || which == "io_write_tokens") t_io_write_tokens();
     if (which == "all" || which == "io_errors") t_io_errors();
     if (which == "all" || which == "set_way_clean") t_set_way_clean();
+    if (which == "all" || which == "set_way_tag_error") t_set_way_tag_error();
     if (which == "seed") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 4;

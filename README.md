@@ -188,9 +188,6 @@ Other known issues:
 - Two findings of the tracker review are open: a woken waiter holds no
   reservation, so an entry's life has no stated bound, and a double-bit tag
   error on a way claimed by a live entry has no defined outcome.
-- Mutation row 27 (the retired-way check of a set and way Invalidate or
-  Flush) survives and is waived: the mutant only adds a rewrite of the zero
-  state of an invalid clean way. The equivalence is argued, not proved.
 - At gate level only `smoke` runs by default. Given each test by name in
   `GLS_TEST`, the same run also passed `random_mix`, `reset_mid`, `mem_err`,
   `evict_dirty`, `latency`, `split_l1` and `ctrl_traffic` on seed 1, each in
