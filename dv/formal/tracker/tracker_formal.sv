@@ -3,8 +3,23 @@
 module tracker_formal
   import gw_pkg::*;
   import gw_bank_pkg::*;
+  import gw_trk_pkg::*;
 #(
-    parameter int ENTRIES = 4
+    parameter int ENTRIES = 4,
+
+    // Progress check and the response times it assumes, in cycles
+    parameter bit PROGRESS      = 1'b0,
+    parameter int ISSUE_WAIT    = 2,
+    parameter int RESULT_WAIT   = 4,
+    parameter int DONE_WAIT     = 4,
+    parameter int SNOOP_WAIT    = 4,
+    parameter int ACK_WAIT      = 4,
+    parameter int MEMORY_WAIT   = 4,
+    parameter int PUTM_WAIT     = 2,
+    parameter int SEND_WAIT     = 2,
+    parameter int RESOURCE_WAIT = 4,
+    parameter int RETRIES       = 1,
+    parameter int LIFE_BOUND    = 64
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -54,7 +69,6 @@ module tracker_formal
   issue_t issue;
   logic [ENTRIES-1:0] flight_r;
   pass_e pass_r[ENTRIES];
-  logic [ENTRIES-1:0] stolen_seen_r;
   logic [1:0] dc_count_r[ENTRIES];
   logic [TRK_ENTRIES-1:0] stolen;
 
@@ -207,20 +221,15 @@ module tracker_formal
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
       if (!i_rst_n) begin
-        flight_r[e]      <= 1'b0;
-        stolen_seen_r[e] <= 1'b0;
-        dc_count_r[e]    <= '0;
-        pass_r[e]        <= PASS_REQ;
+        flight_r[e]   <= 1'b0;
+        dc_count_r[e] <= '0;
+        pass_r[e]     <= PASS_REQ;
       end else begin
         if (i_issue_take && int'(issue.entry) == e) begin
-          flight_r[e]      <= 1'b1;
-          pass_r[e]        <= issue.pass;
-          stolen_seen_r[e] <= stolen[e];
+          flight_r[e] <= 1'b1;
+          pass_r[e]   <= issue.pass;
         end else if (i_res_valid && int'(i_res.entry) == e) begin
-          flight_r[e]      <= 1'b0;
-          stolen_seen_r[e] <= 1'b0;
-        end else if (stolen[e]) begin
-          stolen_seen_r[e] <= 1'b1;
+          flight_r[e] <= 1'b0;
         end
         dc_count_r[e] <= dc_count_r[e] +
             2'(i_res_valid && int'(i_res.entry) == e && i_res.kind == RES_COMMIT && i_res.data_cmd) -
@@ -230,7 +239,8 @@ module tracker_formal
   end
 
   // Behave as the pipeline: take only what is offered, answer only passes in
-  // flight, relink a stolen first pass, finish only counted data commands
+  // flight, relink a first pass whose entry is stolen when it decides, finish
+  // only counted data commands
   always_comb begin
     if (started_r && i_rst_n) begin
       assume (!i_issue_take || issue_valid);
@@ -238,7 +248,9 @@ module tracker_formal
                                                  RES_WAIT_RSP, RES_WAIT_WB, RES_REPLAY});
       assume (!i_res_valid || i_res.next inside {NX_FREE, NX_ACK, NX_SNOOP, NX_MISS, NX_EVICT, NX_REPLAY});
       assume (!i_res_valid || (int'(i_res.entry) < ENTRIES && flight_r[i_res.entry]));
-      assume (!i_res_valid || !(pass_r[i_res.entry] == PASS_REQ && stolen_seen_r[i_res.entry]) ||
+      assume (!i_res_valid || !i_res.vic_valid ||
+              (i_res.next inside {NX_MISS, NX_EVICT} && pass_r[i_res.entry] == PASS_REQ));
+      assume (!i_res_valid || !(pass_r[i_res.entry] == PASS_REQ && stolen[i_res.entry]) ||
               i_res.kind == RES_RELINK);
       assume (!i_done_valid || (int'(i_done_entry) < ENTRIES && dc_count_r[i_done_entry] != '0));
       assume (!i_fill_take || int'(i_fill_entry) < ENTRIES);
@@ -246,5 +258,193 @@ module tracker_formal
       assume (!i_rspup_valid || int'(i_rspup.l2_txn.entry) < ENTRIES);
     end
   end
+
+  // ---------------------------------------------------------------------
+  // Progress: with the environment answering within the times above, every
+  // allocated entry frees within LIFE_BOUND cycles of its allocation
+
+  if (PROGRESS) begin : g_progress
+    localparam int CW = 8;
+
+    logic [NUM_CORES-1:0] rsp_avail_core;
+    logic                 issue_wait;
+    logic                 fwd_wait;
+    logic                 nodata_wait;
+    logic [ENTRIES-1:0]   result_wait;
+    logic [ENTRIES-1:0]   done_wait;
+    logic [ENTRIES-1:0]   snoop_wait;
+    logic [ENTRIES-1:0]   ack_wait;
+    logic [ENTRIES-1:0]   memory_wait;
+    logic [ENTRIES-1:0]   putm_wait;
+    logic [ENTRIES-1:0]   resource_wait;
+    logic [ENTRIES-1:0]   retry;
+    logic [ENTRIES-1:0]   claim_in_set;
+    logic                 life_ok;
+
+    logic [CW-1:0] issue_count_r;
+    logic [CW-1:0] fwd_count_r;
+    logic [CW-1:0] nodata_count_r;
+    logic [CW-1:0] result_count_r[ENTRIES];
+    logic [CW-1:0] done_count_r[ENTRIES];
+    logic [CW-1:0] snoop_count_r[ENTRIES];
+    logic [CW-1:0] ack_count_r[ENTRIES];
+    logic [CW-1:0] memory_count_r[ENTRIES];
+    logic [CW-1:0] putm_count_r[ENTRIES];
+    logic [CW-1:0] resource_count_r[ENTRIES];
+    logic [CW-1:0] retry_count_r[ENTRIES];
+
+    assign rsp_avail_core = i_rsp_slot_avail;
+
+    // Conditions that wait on the environment
+    always_comb begin
+      issue_wait  = issue_valid && !i_issue_take;
+      fwd_wait    = fwd_valid && !i_fwd_ready;
+      nodata_wait = nodata_valid && !i_nodata_ready;
+      for (int e = 0; e < ENTRIES; e++) begin
+        entry_t s;
+        s = u_dut.state[e];
+        result_wait[e] = flight_r[e] && !(i_res_valid && int'(i_res.entry) == e);
+        done_wait[e] = dc_count_r[e] != '0 && !(i_done_valid && int'(i_done_entry) == e);
+        snoop_wait[e] = s.valid && (s.snp_wait & ~s.snp_pend) != '0 && !u_dut.snp_resp[e];
+        ack_wait[e] = s.valid && s.phase == PH_ACK && !u_dut.ack[e];
+        memory_wait[e] = s.valid && s.phase == PH_MISS && s.refill && s.fill_beats != 2'b11 &&
+            !(i_fill_take && int'(i_fill_entry) == e);
+        putm_wait[e] = s.valid && s.op == OP_PUTM && s.putm_beats != 2'b11 &&
+            !(i_putm_take && int'(i_putm_entry) == e);
+        resource_wait[e] = (u_dut.cond[e].wait_token && !i_tok_avail[s.part]) ||
+            (u_dut.cond[e].wait_rsp && !rsp_avail_core[s.src[CORE_ID_WIDTH-1:0]]) ||
+            (u_dut.cond[e].wait_wb && !i_wb_slot_avail);
+        retry[e] = i_res_valid && int'(i_res.entry) == e &&
+            !(pass_r[e] == PASS_REQ && stolen[e]) &&
+            (i_res.kind != RES_COMMIT || i_res.next == NX_REPLAY);
+        claim_in_set[e] = u_dut.state[e].valid && u_dut.state[e].claim &&
+            u_dut.state[e].set == i_res.set && int'(i_res.entry) != e;
+      end
+    end
+
+    // Count the cycles of each wait
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        issue_count_r  <= '0;
+        fwd_count_r    <= '0;
+        nodata_count_r <= '0;
+      end else begin
+        issue_count_r  <= issue_wait ? issue_count_r + 1'b1 : '0;
+        fwd_count_r    <= fwd_wait ? fwd_count_r + 1'b1 : '0;
+        nodata_count_r <= nodata_wait ? nodata_count_r + 1'b1 : '0;
+      end
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (!i_rst_n) begin
+          result_count_r[e]   <= '0;
+          done_count_r[e]     <= '0;
+          snoop_count_r[e]    <= '0;
+          ack_count_r[e]      <= '0;
+          memory_count_r[e]   <= '0;
+          putm_count_r[e]     <= '0;
+          resource_count_r[e] <= '0;
+          retry_count_r[e]    <= '0;
+        end else begin
+          result_count_r[e]   <= result_wait[e] ? result_count_r[e] + 1'b1 : '0;
+          done_count_r[e]     <= done_wait[e] ? done_count_r[e] + 1'b1 : '0;
+          snoop_count_r[e]    <= snoop_wait[e] ? snoop_count_r[e] + 1'b1 : '0;
+          ack_count_r[e]      <= ack_wait[e] ? ack_count_r[e] + 1'b1 : '0;
+          memory_count_r[e]   <= memory_wait[e] ? memory_count_r[e] + 1'b1 : '0;
+          putm_count_r[e]     <= putm_wait[e] ? putm_count_r[e] + 1'b1 : '0;
+          resource_count_r[e] <= resource_wait[e] ? resource_count_r[e] + 1'b1 : '0;
+          if (u_dut.adm_go && u_dut.adm_onehot[e]) begin
+            retry_count_r[e] <= '0;
+          end else if (retry[e]) begin
+            retry_count_r[e] <= retry_count_r[e] + 1'b1;
+          end
+        end
+      end
+    end
+
+    // Answer within the stated times, and decide as the pipeline does
+    always_comb begin
+      if (started_r && i_rst_n) begin
+        assume (int'(issue_count_r) < ISSUE_WAIT);
+        assume (int'(fwd_count_r) < SEND_WAIT);
+        assume (int'(nodata_count_r) < SEND_WAIT);
+        for (int e = 0; e < ENTRIES; e++) begin
+          assume (int'(result_count_r[e]) < RESULT_WAIT);
+          assume (int'(done_count_r[e]) < DONE_WAIT);
+          assume (int'(snoop_count_r[e]) < SNOOP_WAIT);
+          assume (int'(ack_count_r[e]) < ACK_WAIT);
+          assume (int'(memory_count_r[e]) < MEMORY_WAIT);
+          assume (int'(putm_count_r[e]) < PUTM_WAIT);
+          assume (int'(resource_count_r[e]) < RESOURCE_WAIT);
+          assume (!retry[e] || int'(retry_count_r[e]) < RETRIES);
+        end
+        if (i_res_valid && i_res.kind == RES_COMMIT) begin
+          // Grants and CompAcks go to cores only
+          assume (!(i_res.next == NX_ACK || i_res.nodata) ||
+                  int'(u_dut.state[i_res.entry].src) < NUM_CORES);
+          // A miss refills or writes its own line, an eviction has a victim
+          assume (i_res.next != NX_MISS || i_res.refill || i_res.vic_valid);
+          assume (i_res.next != NX_EVICT || i_res.vic_valid);
+          assume (!(i_res.vic_valid && i_res.vic_read) || i_res.data_cmd);
+          // Later passes end the entry, hand it to its CompAck or replay it,
+          // and the pass that takes back an error grant ends it
+          assume (pass_r[i_res.entry] == PASS_REQ || i_res.next inside {NX_FREE, NX_ACK, NX_REPLAY});
+          assume (pass_r[i_res.entry] != PASS_UNLIST || i_res.next == NX_FREE);
+        end
+        // A set wait names a set in which another entry claims a way
+        assume (!(i_res_valid && i_res.kind == RES_WAIT_SET) || i_res.set_released ||
+                claim_in_set != '0);
+        // The victim read is the entry's one data command while it runs
+        assume (!(i_done_valid && u_dut.state[i_done_entry].vic_read) ||
+                i_done_kind inside {DC_READ_WB, DC_IO_WB});
+      end
+    end
+
+    always_comb begin
+      life_ok = 1'b1;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (u_dut.state[e].valid && int'(u_dut.state[e].age) >= LIFE_BOUND) begin
+          life_ok = 1'b0;
+        end
+      end
+    end
+
+    a_entry_life :
+    assert property (@(posedge i_clk) !started_r || !i_rst_n || life_ok);
+  end
+
+  // Passes in flight are ready heads that the tracker no longer holds, and
+  // every other ready head waits in the queue or the issue register
+  logic flight_ok;
+  logic place_ok;
+  logic count_ok;
+
+  always_comb begin
+    flight_ok = 1'b1;
+    place_ok  = 1'b1;
+    count_ok  = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (flight_r[e] && (!u_dut.cond[e].head || u_dut.state[e].phase != PH_READY ||
+                          u_dut.state[e].fu_pend || pass_r[e] != u_dut.state[e].pass ||
+                          u_dut.u_props.in_queue[e] || u_dut.u_props.in_issue[e])) begin
+        flight_ok = 1'b0;
+      end
+      if (u_dut.cond[e].head && u_dut.state[e].phase == PH_READY && !u_dut.state[e].fu_pend &&
+          2'(flight_r[e]) + 2'(u_dut.u_props.in_queue[e]) + 2'(u_dut.u_props.in_issue[e]) != 2'd1)
+      begin
+        place_ok = 1'b0;
+      end
+      if (dc_count_r[e] != u_dut.state[e].dc_pend) begin
+        count_ok = 1'b0;
+      end
+    end
+  end
+
+  a_flight_head :
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || flight_ok);
+
+  a_ready_placed :
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || place_ok);
+
+  a_commands_counted :
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || count_ok);
 
 endmodule

@@ -1,0 +1,321 @@
+// Tracker chain and ownership invariants
+
+module gw_trk_props
+  import gw_pkg::*;
+  import gw_bank_pkg::*;
+  import gw_trk_pkg::*;
+#(
+    parameter int ENTRIES = TRK_ENTRIES
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input entry_t      [ENTRIES-1:0] state,
+    input entry_cond_t [ENTRIES-1:0] cond,
+    input logic                      issue_valid_r,
+    input issue_t                    issue_r
+);
+
+  function automatic logic live_id(trk_id_t id);
+    return int'(id) < ENTRIES;
+  endfunction
+
+  // Entries in the new-work queue and the issue register
+  logic [ENTRIES-1:0] in_queue;
+  logic [ENTRIES-1:0] in_issue;
+  logic               queue_ok;
+
+  always_comb begin
+    in_queue = '0;
+    in_issue = '0;
+    queue_ok = 1'b1;
+    for (int i = 0; i < ENTRIES; i++) begin
+      int      slot;
+      trk_id_t id;
+      slot = (int'(u_new_queue.rd_ptr_r) + i) % ENTRIES;
+      id   = u_new_queue.mem[slot];
+      if (i < int'(u_new_queue.count_r)) begin
+        if (!live_id(id) || in_queue[id]) begin
+          queue_ok = 1'b0;
+        end else begin
+          in_queue[id] = 1'b1;
+        end
+      end
+    end
+    if (int'(u_new_queue.count_r) > ENTRIES || int'(u_new_queue.rd_ptr_r) >= ENTRIES ||
+        int'(u_new_queue.wr_ptr_r) >= ENTRIES ||
+        int'(u_new_queue.wr_ptr_r) != (int'(u_new_queue.rd_ptr_r) + int'(u_new_queue.count_r)) % ENTRIES ||
+        u_new_queue.full_r != (int'(u_new_queue.count_r) == ENTRIES) ||
+        u_new_queue.empty_r != (u_new_queue.count_r == '0)) begin
+      queue_ok = 1'b0;
+    end
+    if (issue_valid_r && live_id(issue_r.entry)) begin
+      in_issue[issue_r.entry] = 1'b1;
+    end
+  end
+
+  // Per-entry rules
+  logic links_live_ok;
+  logic evict_ok;
+  logic req_succ_ok;
+  logic vic_succ_ok;
+  logic hand_ok;
+  logic stolen_ok;
+  logic fu_pend_ok;
+  logic queued_ok;
+  logic issue_ok;
+  logic cam_ok;
+  logic reg_ok;
+  logic free_ok;
+
+  always_comb begin
+    links_live_ok = 1'b1;
+    evict_ok      = 1'b1;
+    req_succ_ok   = 1'b1;
+    vic_succ_ok   = 1'b1;
+    hand_ok       = 1'b1;
+    stolen_ok     = 1'b1;
+    fu_pend_ok    = 1'b1;
+    queued_ok     = 1'b1;
+    issue_ok      = !issue_valid_r || live_id(issue_r.entry);
+    cam_ok        = 1'b1;
+    reg_ok        = 1'b1;
+    free_ok       = 1'b1;
+
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_t s;
+      s = state[e];
+
+      // Fields that only a live entry holds
+      if (!s.valid && (s.in_chain || s.req_succ_v || s.hand_v || s.vic_hold || s.evicting ||
+                       s.stolen || s.fu_pend || s.claim || s.dc_pend != '0 || s.nodata_pend ||
+                       s.wbc_pend || s.vic_read || s.snp_pend != '0 || s.snp_wait != '0)) begin
+        links_live_ok = 1'b0;
+      end
+      if ((s.vic_hold && !s.evicting) || (s.vic_succ_v && !s.vic_hold)) begin
+        links_live_ok = 1'b0;
+      end
+
+      // An entry evicts only while it misses
+      if ((s.evicting && (!cond[e].head || s.phase != PH_MISS)) ||
+          ((s.wbc_pend || s.vic_read) && !s.evicting) ||
+          (s.wbc_pend && (s.vic_wb || s.vic_read || s.snp_pend != '0 || s.snp_wait != '0)) ||
+          (s.vic_hold && s.vic_addr == s.addr) ||
+          ((s.snp_pend != '0 || s.snp_wait != '0) && !s.evicting && s.phase != PH_SNOOP)) begin
+        evict_ok = 1'b0;
+      end
+
+      // A request successor waits on the same line
+      if (s.req_succ_v) begin
+        if (!live_id(s.req_succ) || int'(s.req_succ) == e || !s.in_chain) begin
+          req_succ_ok = 1'b0;
+        end else if (!state[s.req_succ].valid || !state[s.req_succ].in_chain ||
+                     state[s.req_succ].phase != PH_CHAIN || state[s.req_succ].stolen ||
+                     state[s.req_succ].fu_pend || state[s.req_succ].addr != s.addr) begin
+          req_succ_ok = 1'b0;
+        end
+      end
+
+      // A victim successor waits on the victim line, or runs stolen
+      if (s.vic_succ_v) begin
+        if (!live_id(s.vic_succ) || int'(s.vic_succ) == e) begin
+          vic_succ_ok = 1'b0;
+        end else if (!state[s.vic_succ].valid || !state[s.vic_succ].in_chain ||
+                     state[s.vic_succ].addr != s.vic_addr || state[s.vic_succ].fu_pend ||
+                     (state[s.vic_succ].phase == PH_CHAIN) == state[s.vic_succ].stolen) begin
+          vic_succ_ok = 1'b0;
+        end
+      end
+
+      // A hand record names the victim holder of a done head's line
+      if (s.hand_v) begin
+        if (!live_id(s.hand) || int'(s.hand) == e || !cond[e].head || s.phase != PH_DONE ||
+            s.claim) begin
+          hand_ok = 1'b0;
+        end else if (!state[s.hand].vic_hold || state[s.hand].vic_addr != s.addr ||
+                     state[s.hand].vic_succ_v) begin
+          hand_ok = 1'b0;
+        end
+      end
+
+      // A stolen entry is an open head in flight, named by its holder
+      if (s.stolen) begin
+        logic named;
+        named = 1'b0;
+        for (int h = 0; h < ENTRIES; h++) begin
+          if (h != e && state[h].vic_hold && state[h].vic_succ_v && int'(state[h].vic_succ) == e)
+          begin
+            named = 1'b1;
+          end
+        end
+        if (!named || !cond[e].open_head || s.phase != PH_READY || s.fu_pend) begin
+          stolen_ok = 1'b0;
+        end
+      end
+
+      // A follow-up is a ready head, not yet queued or loaded
+      if (s.fu_pend && (!cond[e].head || s.phase != PH_READY || in_queue[e] || in_issue[e])) begin
+        fu_pend_ok = 1'b0;
+      end
+
+      // The queue and the issue register hold ready heads
+      if (in_queue[e] && (!cond[e].open_head || s.phase != PH_READY || s.op == OP_PUTM ||
+                          in_issue[e])) begin
+        queued_ok = 1'b0;
+      end
+      if (in_issue[e] && (!cond[e].head || s.phase != PH_READY || issue_r.pass != s.pass)) begin
+        issue_ok = 1'b0;
+      end
+
+      // An entry outside every chain is the one in the CAM stage
+      if (s.valid && !s.in_chain) begin
+        if (!u_chain.cam_valid_r || int'(u_chain.cam_id_r) != e ||
+            u_chain.cam_msg_r.addr != s.addr || u_chain.cam_msg_r.op != s.op ||
+            u_chain.cam_onehot_r != ENTRIES'(1) << e || s.phase != PH_READY ||
+            s.pass != PASS_REQ || s.hand_v || s.vic_hold || s.evicting || s.claim ||
+            s.dc_pend != '0 || in_queue[e] || in_issue[e]) begin
+          cam_ok = 1'b0;
+        end
+      end
+
+      // A victim being registered, with the entries of its line
+      if (u_chain.reg_pend_r && int'(u_chain.reg_holder_id_r) == e) begin
+        if (!s.vic_hold || s.vic_succ_v || u_chain.reg_holder_r != ENTRIES'(1) << e ||
+            u_chain.reg_same_r[e]) begin
+          reg_ok = 1'b0;
+        end
+        for (int f = 0; f < ENTRIES; f++) begin
+          if (u_chain.reg_same_r[f] && state[f].valid && state[f].addr != s.vic_addr) begin
+            reg_ok = 1'b0;
+          end
+        end
+      end
+
+      // The registered free pick is still ready
+      if (u_wait.free_sel_r[e] && (!cond[e].free_ready || !cond[e].head || s.vic_hold)) begin
+        free_ok = 1'b0;
+      end
+    end
+    if (u_chain.cam_valid_r && (!live_id(u_chain.cam_id_r) || !state[u_chain.cam_id_r].valid ||
+                                state[u_chain.cam_id_r].in_chain)) begin
+      cam_ok = 1'b0;
+    end
+    if (u_chain.reg_pend_r && !live_id(u_chain.reg_holder_id_r)) begin
+      reg_ok = 1'b0;
+    end
+  end
+
+  // Rules between two entries: one head per line, and the heads of a held
+  // victim line are the ones the holder is about to take over or has taken
+  logic head_ok;
+  logic vic_head_ok;
+  logic pred_ok;
+
+  always_comb begin
+    head_ok     = 1'b1;
+    vic_head_ok = 1'b1;
+    pred_ok     = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      logic named;
+      logic led;
+      named = 1'b0;
+      led   = 1'b0;
+      for (int f = 0; f < ENTRIES; f++) begin
+        if ((state[f].req_succ_v && int'(state[f].req_succ) == e) ||
+            (state[f].vic_succ_v && int'(state[f].vic_succ) == e)) begin
+          named = 1'b1;
+        end
+        if (f != e && ((cond[f].head && state[f].addr == state[e].addr) ||
+                       (state[f].vic_hold && state[f].vic_addr == state[e].addr))) begin
+          led = 1'b1;
+        end
+      end
+
+      // A waiting entry sits behind a head or a victim holder of its line
+      if (state[e].valid && state[e].in_chain && state[e].phase == PH_CHAIN && !(named && led)) begin
+        pred_ok = 1'b0;
+      end
+
+      for (int f = 0; f < ENTRIES; f++) begin
+        if (f != e) begin
+          if (state[e].req_succ_v && state[f].req_succ_v && int'(state[e].req_succ) == f &&
+              int'(state[f].req_succ) == e) begin
+            pred_ok = 1'b0;
+          end
+          if (f > e && cond[e].head && cond[f].head && state[e].addr == state[f].addr) begin
+            head_ok = 1'b0;
+          end
+          if (state[e].vic_hold && cond[f].head && state[f].addr == state[e].vic_addr &&
+              !((u_chain.reg_pend_r && int'(u_chain.reg_holder_id_r) == e &&
+                 u_chain.reg_same_r[f] && (cond[f].open_head ||
+                                           (state[f].phase == PH_DONE && !state[f].claim))) ||
+                (state[f].stolen && state[e].vic_succ_v && int'(state[e].vic_succ) == f) ||
+                (state[f].phase == PH_DONE && !state[f].claim && state[f].hand_v &&
+                 int'(state[f].hand) == e))) begin
+            vic_head_ok = 1'b0;
+          end
+          if (f > e && ((state[e].req_succ_v && state[f].req_succ_v &&
+                         state[e].req_succ == state[f].req_succ) ||
+                        (state[e].vic_succ_v && state[f].vic_succ_v &&
+                         state[e].vic_succ == state[f].vic_succ))) begin
+            pred_ok = 1'b0;
+          end
+          if (state[e].req_succ_v && state[f].vic_succ_v && state[e].req_succ == state[f].vic_succ)
+          begin
+            pred_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Assertions
+
+  a_links_live :
+  assert property (@(posedge i_clk) !i_rst_n || links_live_ok);
+
+  a_evict_in_miss :
+  assert property (@(posedge i_clk) !i_rst_n || evict_ok);
+
+  a_req_succ_waits :
+  assert property (@(posedge i_clk) !i_rst_n || req_succ_ok);
+
+  a_vic_succ_waits :
+  assert property (@(posedge i_clk) !i_rst_n || vic_succ_ok);
+
+  a_hand_done_head :
+  assert property (@(posedge i_clk) !i_rst_n || hand_ok);
+
+  a_stolen_named :
+  assert property (@(posedge i_clk) !i_rst_n || stolen_ok);
+
+  a_follow_up_head :
+  assert property (@(posedge i_clk) !i_rst_n || fu_pend_ok);
+
+  a_queue_heads :
+  assert property (@(posedge i_clk) !i_rst_n || (queue_ok && queued_ok));
+
+  a_issue_head :
+  assert property (@(posedge i_clk) !i_rst_n || issue_ok);
+
+  a_cam_entry :
+  assert property (@(posedge i_clk) !i_rst_n || cam_ok);
+
+  a_victim_register :
+  assert property (@(posedge i_clk) !i_rst_n || reg_ok);
+
+  a_free_pick_ready :
+  assert property (@(posedge i_clk) !i_rst_n || free_ok);
+
+  a_one_head_per_line :
+  assert property (@(posedge i_clk) !i_rst_n || head_ok);
+
+  a_victim_line_heads :
+  assert property (@(posedge i_clk) !i_rst_n || vic_head_ok);
+
+  a_one_predecessor :
+  assert property (@(posedge i_clk) !i_rst_n || pred_ok);
+
+endmodule
+
+bind gw_tracker gw_trk_props #(.ENTRIES(ENTRIES)) u_props (.*);
