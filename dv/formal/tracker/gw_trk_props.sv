@@ -1,5 +1,14 @@
 // Tracker chain and ownership invariants
 
+// The simulator evaluates the checks once per cycle, at the falling edge,
+// because every entry's age moves each cycle and would rerun the pairwise
+// loops in every delta. All inputs are registers, so the result is the same.
+`ifdef FORMAL
+`define GW_TRK_PROPS_EVAL always_comb
+`else
+`define GW_TRK_PROPS_EVAL always @(negedge i_clk)
+`endif
+
 module gw_trk_props
   import gw_pkg::*;
   import gw_bank_pkg::*;
@@ -19,12 +28,24 @@ module gw_trk_props
     return int'(id) < ENTRIES;
   endfunction
 
+  // Head f of the line that entry h holds as its victim
+  function automatic logic vic_head_fits(int h, int f);
+    if (!(state[h].vic_hold && cond[f].head && state[f].addr == state[h].vic_addr)) begin
+      return 1'b1;
+    end
+    return (u_chain.reg_pend_r && int'(u_chain.reg_holder_id_r) == h && u_chain.reg_same_r[f] &&
+            (cond[f].open_head || (state[f].phase == PH_DONE && !state[f].claim))) ||
+        (state[f].stolen && state[h].vic_succ_v && int'(state[h].vic_succ) == f) ||
+        (state[f].phase == PH_DONE && !state[f].claim && state[f].hand_v &&
+         int'(state[f].hand) == h);
+  endfunction
+
   // Entries in the new-work queue and the issue register
   logic [ENTRIES-1:0] in_queue;
   logic [ENTRIES-1:0] in_issue;
   logic               queue_ok;
 
-  always_comb begin
+  `GW_TRK_PROPS_EVAL begin
     in_queue = '0;
     in_issue = '0;
     queue_ok = 1'b1;
@@ -67,7 +88,7 @@ module gw_trk_props
   logic reg_ok;
   logic free_ok;
 
-  always_comb begin
+  `GW_TRK_PROPS_EVAL begin
     links_live_ok = 1'b1;
     evict_ok      = 1'b1;
     req_succ_ok   = 1'b1;
@@ -204,64 +225,86 @@ module gw_trk_props
     end
   end
 
-  // Rules between two entries: one head per line, and the heads of a held
-  // victim line are the ones the holder is about to take over or has taken
-  logic head_ok;
-  logic vic_head_ok;
-  logic pred_ok;
+  // Rules between two entries: one predecessor, one head per line, and the
+  // heads of a held victim line are the ones the holder is about to take over
+  // or has taken
+  logic [ENTRIES-1:0] recheck;
+  logic               head_ok;
+  logic               vic_head_ok;
+  logic               pred_ok;
 
-  always_comb begin
+  // Compare a pair again only when one of them changed. The proof compares
+  // every pair in every cycle.
+`ifdef FORMAL
+  assign recheck = '1;
+`else
+  entry_t [ENTRIES-1:0] last_state;
+  logic   [ENTRIES+TRK_ID_WIDTH:0] last_reg;
+
+  always @(negedge i_clk) begin
+    logic [ENTRIES+TRK_ID_WIDTH:0] reg_now;
+    reg_now = {u_chain.reg_pend_r, u_chain.reg_holder_id_r, u_chain.reg_same_r};
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_t now;
+      now       = state[e];
+      now.age   = '0;
+      recheck[e] = now != last_state[e] || reg_now != last_reg;
+      last_state[e] = now;
+    end
+    last_reg = reg_now;
+  end
+`endif
+
+  `GW_TRK_PROPS_EVAL begin
+    logic [ENTRIES-1:0] named;
     head_ok     = 1'b1;
     vic_head_ok = 1'b1;
     pred_ok     = 1'b1;
+
+    // Every entry is named by at most one successor field, and two entries
+    // never name each other
+    named = '0;
+    for (int f = 0; f < ENTRIES; f++) begin
+      if (state[f].req_succ_v && live_id(state[f].req_succ)) begin
+        if (named[state[f].req_succ] || (state[state[f].req_succ].req_succ_v &&
+                                         int'(state[state[f].req_succ].req_succ) == f)) begin
+          pred_ok = 1'b0;
+        end
+        named[state[f].req_succ] = 1'b1;
+      end
+      if (state[f].vic_succ_v && live_id(state[f].vic_succ)) begin
+        if (named[state[f].vic_succ]) begin
+          pred_ok = 1'b0;
+        end
+        named[state[f].vic_succ] = 1'b1;
+      end
+    end
+
     for (int e = 0; e < ENTRIES; e++) begin
-      logic named;
-      logic led;
-      named = 1'b0;
-      led   = 1'b0;
-      for (int f = 0; f < ENTRIES; f++) begin
-        if ((state[f].req_succ_v && int'(state[f].req_succ) == e) ||
-            (state[f].vic_succ_v && int'(state[f].vic_succ) == e)) begin
-          named = 1'b1;
-        end
-        if (f != e && ((cond[f].head && state[f].addr == state[e].addr) ||
-                       (state[f].vic_hold && state[f].vic_addr == state[e].addr))) begin
-          led = 1'b1;
-        end
-      end
-
       // A waiting entry sits behind a head or a victim holder of its line
-      if (state[e].valid && state[e].in_chain && state[e].phase == PH_CHAIN && !(named && led)) begin
-        pred_ok = 1'b0;
+      if (state[e].valid && state[e].in_chain && state[e].phase == PH_CHAIN) begin
+        logic led;
+        led = 1'b0;
+        for (int f = 0; f < ENTRIES; f++) begin
+          if (f != e && ((cond[f].head && state[f].addr == state[e].addr) ||
+                         (state[f].vic_hold && state[f].vic_addr == state[e].addr))) begin
+            led = 1'b1;
+          end
+        end
+        if (!named[e] || !led) begin
+          pred_ok = 1'b0;
+        end
       end
 
-      for (int f = 0; f < ENTRIES; f++) begin
-        if (f != e) begin
-          if (state[e].req_succ_v && state[f].req_succ_v && int'(state[e].req_succ) == f &&
-              int'(state[f].req_succ) == e) begin
-            pred_ok = 1'b0;
-          end
-          if (f > e && cond[e].head && cond[f].head && state[e].addr == state[f].addr) begin
-            head_ok = 1'b0;
-          end
-          if (state[e].vic_hold && cond[f].head && state[f].addr == state[e].vic_addr &&
-              !((u_chain.reg_pend_r && int'(u_chain.reg_holder_id_r) == e &&
-                 u_chain.reg_same_r[f] && (cond[f].open_head ||
-                                           (state[f].phase == PH_DONE && !state[f].claim))) ||
-                (state[f].stolen && state[e].vic_succ_v && int'(state[e].vic_succ) == f) ||
-                (state[f].phase == PH_DONE && !state[f].claim && state[f].hand_v &&
-                 int'(state[f].hand) == e))) begin
-            vic_head_ok = 1'b0;
-          end
-          if (f > e && ((state[e].req_succ_v && state[f].req_succ_v &&
-                         state[e].req_succ == state[f].req_succ) ||
-                        (state[e].vic_succ_v && state[f].vic_succ_v &&
-                         state[e].vic_succ == state[f].vic_succ))) begin
-            pred_ok = 1'b0;
-          end
-          if (state[e].req_succ_v && state[f].vic_succ_v && state[e].req_succ == state[f].vic_succ)
-          begin
-            pred_ok = 1'b0;
+      if (recheck[e]) begin
+        for (int f = 0; f < ENTRIES; f++) begin
+          if (f != e) begin
+            if (cond[e].head && cond[f].head && state[e].addr == state[f].addr) begin
+              head_ok = 1'b0;
+            end
+            if (!vic_head_fits(e, f) || !vic_head_fits(f, e)) begin
+              vic_head_ok = 1'b0;
+            end
           end
         end
       end
@@ -317,5 +360,7 @@ module gw_trk_props
   assert property (@(posedge i_clk) !i_rst_n || pred_ok);
 
 endmodule
+
+`undef GW_TRK_PROPS_EVAL
 
 bind gw_tracker gw_trk_props #(.ENTRIES(ENTRIES)) u_props (.*);

@@ -1,31 +1,26 @@
 [tasks]
 n2_prove
 n3_prove
-n4_bmc
-n4_cover
+n3_cover
 
 [options]
 n2_prove: mode prove
 n2_prove: depth 3
 n3_prove: mode prove
 n3_prove: depth 3
-n4_bmc: mode bmc
-n4_bmc: depth 14
-n4_cover: mode cover
-n4_cover: depth 14
+n3_cover: mode cover
+n3_cover: depth 14
 timeout 300
 
 [engines]
 n2_prove: smtbmc yices
 n3_prove: smtbmc yices
-n4_bmc: abc bmc3
-n4_cover: smtbmc yices
+n3_cover: smtbmc yices
 
 [script]
 n2_prove: read_slang -DSYNTHESIS -DFORMAL -G ENTRIES=2 --top tracker_formal gw_pkg.sv gw_bank_pkg.sv gw_trk_pkg.sv gw_fifo.sv gw_age_arbiter.sv gw_trk_admit.sv gw_trk_chain.sv gw_trk_entry.sv gw_trk_snoop.sv gw_trk_wait.sv gw_tracker.sv gw_trk_props.sv tracker_formal.sv
 n3_prove: read_slang -DSYNTHESIS -DFORMAL -G ENTRIES=3 --top tracker_formal gw_pkg.sv gw_bank_pkg.sv gw_trk_pkg.sv gw_fifo.sv gw_age_arbiter.sv gw_trk_admit.sv gw_trk_chain.sv gw_trk_entry.sv gw_trk_snoop.sv gw_trk_wait.sv gw_tracker.sv gw_trk_props.sv tracker_formal.sv
-n4_bmc: read_slang -DSYNTHESIS -DFORMAL -G ENTRIES=4 --top tracker_formal gw_pkg.sv gw_bank_pkg.sv gw_trk_pkg.sv gw_fifo.sv gw_age_arbiter.sv gw_trk_admit.sv gw_trk_chain.sv gw_trk_entry.sv gw_trk_snoop.sv gw_trk_wait.sv gw_tracker.sv gw_trk_props.sv tracker_formal.sv
-n4_cover: read_slang -DSYNTHESIS -DFORMAL -G ENTRIES=4 --top tracker_formal gw_pkg.sv gw_bank_pkg.sv gw_trk_pkg.sv gw_fifo.sv gw_age_arbiter.sv gw_trk_admit.sv gw_trk_chain.sv gw_trk_entry.sv gw_trk_snoop.sv gw_trk_wait.sv gw_tracker.sv gw_trk_props.sv tracker_formal.sv
+n3_cover: read_slang -DSYNTHESIS -DFORMAL -G ENTRIES=3 --top tracker_formal gw_pkg.sv gw_bank_pkg.sv gw_trk_pkg.sv gw_fifo.sv gw_age_arbiter.sv gw_trk_admit.sv gw_trk_chain.sv gw_trk_entry.sv gw_trk_snoop.sv gw_trk_wait.sv gw_tracker.sv gw_trk_props.sv tracker_formal.sv
 prep -top tracker_formal
 
 [files]

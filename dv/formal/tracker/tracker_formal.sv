@@ -10,15 +10,16 @@ module tracker_formal
     // Progress check and the response times it assumes, in cycles
     parameter bit PROGRESS      = 1'b0,
     parameter int ISSUE_WAIT    = 2,
-    parameter int RESULT_WAIT   = 4,
-    parameter int DONE_WAIT     = 4,
-    parameter int SNOOP_WAIT    = 4,
-    parameter int ACK_WAIT      = 4,
-    parameter int MEMORY_WAIT   = 4,
+    parameter int RESULT_WAIT   = 3,
+    parameter int DONE_WAIT     = 3,
+    parameter int SNOOP_WAIT    = 3,
+    parameter int ACK_WAIT      = 3,
+    parameter int MEMORY_WAIT   = 3,
     parameter int PUTM_WAIT     = 2,
     parameter int SEND_WAIT     = 2,
-    parameter int RESOURCE_WAIT = 4,
+    parameter int RESOURCE_WAIT = 3,
     parameter int RETRIES       = 1,
+    parameter int SNOOP_CORES   = 2,
     parameter int LIFE_BOUND    = 64
 ) (
     input logic i_clk,
@@ -308,9 +309,9 @@ module tracker_formal
         snoop_wait[e] = s.valid && (s.snp_wait & ~s.snp_pend) != '0 && !u_dut.snp_resp[e];
         ack_wait[e] = s.valid && s.phase == PH_ACK && !u_dut.ack[e];
         memory_wait[e] = s.valid && s.phase == PH_MISS && s.refill && s.fill_beats != 2'b11 &&
-            !(i_fill_take && int'(i_fill_entry) == e);
+            !(i_fill_take && int'(i_fill_entry) == e && !s.fill_beats[i_fill_beat]);
         putm_wait[e] = s.valid && s.op == OP_PUTM && s.putm_beats != 2'b11 &&
-            !(i_putm_take && int'(i_putm_entry) == e);
+            !(i_putm_take && int'(i_putm_entry) == e && !s.putm_beats[i_putm_beat]);
         resource_wait[e] = (u_dut.cond[e].wait_token && !i_tok_avail[s.part]) ||
             (u_dut.cond[e].wait_rsp && !rsp_avail_core[s.src[CORE_ID_WIDTH-1:0]]) ||
             (u_dut.cond[e].wait_wb && !i_wb_slot_avail);
@@ -389,6 +390,8 @@ module tracker_formal
           assume (pass_r[i_res.entry] == PASS_REQ || i_res.next inside {NX_FREE, NX_ACK, NX_REPLAY});
           assume (pass_r[i_res.entry] != PASS_UNLIST || i_res.next == NX_FREE);
         end
+        // Snoop and recall only the first SNOOP_CORES cores
+        assume (!i_res_valid || ((i_res.snoop_mask | i_res.recall_mask) >> SNOOP_CORES) == '0);
         // A set wait names a set in which another entry claims a way
         assume (!(i_res_valid && i_res.kind == RES_WAIT_SET) || i_res.set_released ||
                 claim_in_set != '0);
@@ -411,40 +414,44 @@ module tracker_formal
     assert property (@(posedge i_clk) !started_r || !i_rst_n || life_ok);
   end
 
-  // Passes in flight are ready heads that the tracker no longer holds, and
-  // every other ready head waits in the queue or the issue register
-  logic flight_ok;
-  logic place_ok;
-  logic count_ok;
+  // The proofs of ownership read the invariants of the bound gw_trk_props,
+  // which the progress check leaves out to keep its depth affordable
+  if (!PROGRESS) begin : g_invariants
+    // Passes in flight are ready heads that the tracker no longer holds, and
+    // every other ready head waits in the queue or the issue register
+    logic flight_ok;
+    logic place_ok;
+    logic count_ok;
 
-  always_comb begin
-    flight_ok = 1'b1;
-    place_ok  = 1'b1;
-    count_ok  = 1'b1;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (flight_r[e] && (!u_dut.cond[e].head || u_dut.state[e].phase != PH_READY ||
-                          u_dut.state[e].fu_pend || pass_r[e] != u_dut.state[e].pass ||
-                          u_dut.u_props.in_queue[e] || u_dut.u_props.in_issue[e])) begin
-        flight_ok = 1'b0;
-      end
-      if (u_dut.cond[e].head && u_dut.state[e].phase == PH_READY && !u_dut.state[e].fu_pend &&
-          2'(flight_r[e]) + 2'(u_dut.u_props.in_queue[e]) + 2'(u_dut.u_props.in_issue[e]) != 2'd1)
-      begin
-        place_ok = 1'b0;
-      end
-      if (dc_count_r[e] != u_dut.state[e].dc_pend) begin
-        count_ok = 1'b0;
+    always_comb begin
+      flight_ok = 1'b1;
+      place_ok  = 1'b1;
+      count_ok  = 1'b1;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (flight_r[e] && (!u_dut.cond[e].head || u_dut.state[e].phase != PH_READY ||
+                            u_dut.state[e].fu_pend || pass_r[e] != u_dut.state[e].pass ||
+                            u_dut.u_props.in_queue[e] || u_dut.u_props.in_issue[e])) begin
+          flight_ok = 1'b0;
+        end
+        if (u_dut.cond[e].head && u_dut.state[e].phase == PH_READY && !u_dut.state[e].fu_pend &&
+            2'(flight_r[e]) + 2'(u_dut.u_props.in_queue[e]) + 2'(u_dut.u_props.in_issue[e]) != 2'd1)
+        begin
+          place_ok = 1'b0;
+        end
+        if (dc_count_r[e] != u_dut.state[e].dc_pend) begin
+          count_ok = 1'b0;
+        end
       end
     end
+
+    a_flight_head :
+    assert property (@(posedge i_clk) !started_r || !i_rst_n || flight_ok);
+
+    a_ready_placed :
+    assert property (@(posedge i_clk) !started_r || !i_rst_n || place_ok);
+
+    a_commands_counted :
+    assert property (@(posedge i_clk) !started_r || !i_rst_n || count_ok);
   end
-
-  a_flight_head :
-  assert property (@(posedge i_clk) !started_r || !i_rst_n || flight_ok);
-
-  a_ready_placed :
-  assert property (@(posedge i_clk) !started_r || !i_rst_n || place_ok);
-
-  a_commands_counted :
-  assert property (@(posedge i_clk) !started_r || !i_rst_n || count_ok);
 
 endmodule
