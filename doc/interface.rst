@@ -649,9 +649,9 @@ is logged as usual and does not stop the command.
 On a retired way (see errors), a set and way Invalidate or Flush clears the
 way and discards its data, and a Clean leaves it retired. A whole-cache
 command acts way by way, so it does the same. An Invalidate or Flush whose
-own lookup finds a double-bit tag error on a dirty or shared way retires the
-way like any other operation and leaves it retired, and a second one clears
-it.
+own lookup finds a double-bit tag error on a way that is dirty or has an L1
+copy retires the way like any other operation and leaves it retired, and a
+second one clears it.
 
 
 Registers
