@@ -3,6 +3,7 @@
 // The simulator evaluates the checks once per cycle, at the falling edge,
 // because every entry's age moves each cycle and would rerun the pairwise
 // loops in every delta. All inputs are registers, so the result is the same.
+// verilator lint_off BLKSEQ
 `ifdef FORMAL
 `define GW_TRK_PROPS_EVAL always_comb
 `else
@@ -21,7 +22,9 @@ module gw_trk_props
     input entry_t      [ENTRIES-1:0] state,
     input entry_cond_t [ENTRIES-1:0] cond,
     input logic                      issue_valid_r,
+    // verilator lint_off UNUSEDSIGNAL
     input issue_t                    issue_r
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   function automatic logic live_id(trk_id_t id);
@@ -50,7 +53,9 @@ module gw_trk_props
     in_issue = '0;
     queue_ok = 1'b1;
     for (int i = 0; i < ENTRIES; i++) begin
+      // verilator lint_off UNUSEDSIGNAL
       int      slot;
+      // verilator lint_on UNUSEDSIGNAL
       trk_id_t id;
       slot = (int'(u_new_queue.rd_ptr_r) + i) % ENTRIES;
       id   = u_new_queue.mem[slot];
@@ -103,7 +108,9 @@ module gw_trk_props
     free_ok       = 1'b1;
 
     for (int e = 0; e < ENTRIES; e++) begin
+      // verilator lint_off UNUSEDSIGNAL
       entry_t s;
+      // verilator lint_on UNUSEDSIGNAL
       s = state[e];
 
       // Fields that only a live entry holds
@@ -362,5 +369,6 @@ module gw_trk_props
 endmodule
 
 `undef GW_TRK_PROPS_EVAL
+// verilator lint_on BLKSEQ
 
 bind gw_tracker gw_trk_props #(.ENTRIES(ENTRIES)) u_props (.*);

@@ -2,4 +2,5 @@ rtl/gw_pkg.sv
 -f rtl/common/common.f
 -f rtl/common/macro_models.f
 -f rtl/bank/bank.f
+dv/formal/tracker/gw_trk_props.sv
 dv/unit/bank/tb.sv
