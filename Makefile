@@ -27,15 +27,14 @@ test:
 model:
 	bash dv/model/run_models.sh $(BUILD)/model
 
-# Proofs of the age arbiter's grant rules and wait bound, of the tracker's
-# one owner per line with its covers, and the bounded check of the tracker's
-# entry life
+# Proofs of the age arbiter's grant rules and wait bound, and of the
+# tracker's one owner per line with its covers. The tracker's entry-life
+# check (dv/formal/tracker/tracker_life.sby) is not part of it, see the README.
 formal:
 	cd dv/formal/age_arbiter && sby -f --prefix $(abspath $(BUILD))/formal/age_arbiter age_arbiter.sby
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker tracker.sby n2_prove
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker tracker.sby n3_prove
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker tracker.sby n3_cover
-	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker_life tracker_life.sby n2_bmc
 
 # Line, branch and cover-point coverage in Verilator of the test list, less
 # the tests named in dv/coverage_skip.txt

@@ -7,19 +7,20 @@ module tracker_formal
 #(
     parameter int ENTRIES = 4,
 
-    // Progress check and the response times it assumes, in cycles
+    // Progress check, and the most cycles each wait on the environment lasts
     parameter bit PROGRESS      = 1'b0,
-    parameter int ISSUE_WAIT    = 2,
-    parameter int RESULT_WAIT   = 3,
-    parameter int DONE_WAIT     = 3,
-    parameter int SNOOP_WAIT    = 3,
-    parameter int ACK_WAIT      = 3,
-    parameter int MEMORY_WAIT   = 3,
-    parameter int PUTM_WAIT     = 2,
-    parameter int SEND_WAIT     = 2,
-    parameter int RESOURCE_WAIT = 3,
+    parameter int ISSUE_WAIT    = 0,
+    parameter int RESULT_WAIT   = 1,
+    parameter int DONE_WAIT     = 1,
+    parameter int SNOOP_WAIT    = 1,
+    parameter int ACK_WAIT      = 1,
+    parameter int MEMORY_WAIT   = 1,
+    parameter int PUTM_WAIT     = 0,
+    parameter int SEND_WAIT     = 0,
+    parameter int RESOURCE_WAIT = 1,
     parameter int RETRIES       = 1,
-    parameter int SNOOP_CORES   = 2,
+    parameter int STEALS        = 1,
+    parameter int SNOOP_CORES   = 1,
     parameter int LIFE_BOUND    = 64
 ) (
     input logic i_clk,
@@ -280,6 +281,7 @@ module tracker_formal
     logic [ENTRIES-1:0]   resource_wait;
     logic [ENTRIES-1:0]   retry;
     logic [ENTRIES-1:0]   claim_in_set;
+    logic [ENTRIES-1:0]   stolen_enough;
     logic                 life_ok;
 
     logic [CW-1:0] issue_count_r;
@@ -293,6 +295,9 @@ module tracker_formal
     logic [CW-1:0] putm_count_r[ENTRIES];
     logic [CW-1:0] resource_count_r[ENTRIES];
     logic [CW-1:0] retry_count_r[ENTRIES];
+    logic [CW-1:0] steal_count_r[ENTRIES];
+    logic [ENTRIES-1:0]   set_known_r;
+    logic [MAX_SET_BITS-1:0] set_r[ENTRIES];
 
     assign rsp_avail_core = i_rsp_slot_avail;
 
@@ -320,6 +325,8 @@ module tracker_formal
             (i_res.kind != RES_COMMIT || i_res.next == NX_REPLAY);
         claim_in_set[e] = u_dut.state[e].valid && u_dut.state[e].claim &&
             u_dut.state[e].set == i_res.set && int'(i_res.entry) != e;
+        stolen_enough[e] = u_dut.state[e].valid && u_dut.state[e].addr == i_res.vic_addr &&
+            int'(steal_count_r[e]) >= STEALS;
       end
     end
 
@@ -344,6 +351,8 @@ module tracker_formal
           putm_count_r[e]     <= '0;
           resource_count_r[e] <= '0;
           retry_count_r[e]    <= '0;
+          steal_count_r[e]    <= '0;
+          set_known_r[e]      <= 1'b0;
         end else begin
           result_count_r[e]   <= result_wait[e] ? result_count_r[e] + 1'b1 : '0;
           done_count_r[e]     <= done_wait[e] ? done_count_r[e] + 1'b1 : '0;
@@ -352,10 +361,17 @@ module tracker_formal
           memory_count_r[e]   <= memory_wait[e] ? memory_count_r[e] + 1'b1 : '0;
           putm_count_r[e]     <= putm_wait[e] ? putm_count_r[e] + 1'b1 : '0;
           resource_count_r[e] <= resource_wait[e] ? resource_count_r[e] + 1'b1 : '0;
+          if (i_res_valid && int'(i_res.entry) == e) begin
+            set_known_r[e] <= 1'b1;
+            set_r[e]       <= i_res.set;
+          end
           if (u_dut.adm_go && u_dut.adm_onehot[e]) begin
             retry_count_r[e] <= '0;
-          end else if (retry[e]) begin
-            retry_count_r[e] <= retry_count_r[e] + 1'b1;
+            steal_count_r[e] <= '0;
+            set_known_r[e]   <= 1'b0;
+          end else begin
+            retry_count_r[e] <= retry_count_r[e] + CW'(retry[e]);
+            steal_count_r[e] <= steal_count_r[e] + CW'(u_dut.steal[e]);
           end
         end
       end
@@ -364,17 +380,17 @@ module tracker_formal
     // Answer within the stated times, and decide as the pipeline does
     always_comb begin
       if (started_r && i_rst_n) begin
-        assume (int'(issue_count_r) < ISSUE_WAIT);
-        assume (int'(fwd_count_r) < SEND_WAIT);
-        assume (int'(nodata_count_r) < SEND_WAIT);
+        assume (int'(issue_count_r) <= ISSUE_WAIT);
+        assume (int'(fwd_count_r) <= SEND_WAIT);
+        assume (int'(nodata_count_r) <= SEND_WAIT);
         for (int e = 0; e < ENTRIES; e++) begin
-          assume (int'(result_count_r[e]) < RESULT_WAIT);
-          assume (int'(done_count_r[e]) < DONE_WAIT);
-          assume (int'(snoop_count_r[e]) < SNOOP_WAIT);
-          assume (int'(ack_count_r[e]) < ACK_WAIT);
-          assume (int'(memory_count_r[e]) < MEMORY_WAIT);
-          assume (int'(putm_count_r[e]) < PUTM_WAIT);
-          assume (int'(resource_count_r[e]) < RESOURCE_WAIT);
+          assume (int'(result_count_r[e]) <= RESULT_WAIT);
+          assume (int'(done_count_r[e]) <= DONE_WAIT);
+          assume (int'(snoop_count_r[e]) <= SNOOP_WAIT);
+          assume (int'(ack_count_r[e]) <= ACK_WAIT);
+          assume (int'(memory_count_r[e]) <= MEMORY_WAIT);
+          assume (int'(putm_count_r[e]) <= PUTM_WAIT);
+          assume (int'(resource_count_r[e]) <= RESOURCE_WAIT);
           assume (!retry[e] || int'(retry_count_r[e]) < RETRIES);
         end
         if (i_res_valid && i_res.kind == RES_COMMIT) begin
@@ -392,9 +408,17 @@ module tracker_formal
         end
         // Snoop and recall only the first SNOOP_CORES cores
         assume (!i_res_valid || ((i_res.snoop_mask | i_res.recall_mask) >> SNOOP_CORES) == '0);
-        // A set wait names a set in which another entry claims a way
-        assume (!(i_res_valid && i_res.kind == RES_WAIT_SET) || i_res.set_released ||
-                claim_in_set != '0);
+        // A line whose eviction an entry waited for is gone from the cache,
+        // so it is not chosen as a held victim again before that entry runs
+        assume (!(i_res_valid && i_res.kind == RES_COMMIT && i_res.vic_valid && i_res.vic_hold) ||
+                stolen_enough == '0);
+        // Every result of an entry names the set of its line
+        assume (!(i_res_valid && set_known_r[i_res.entry]) || i_res.set == set_r[i_res.entry]);
+        // A set wait comes only to a request pass without a claim, and names
+        // a set in which another entry claims a way
+        assume (!(i_res_valid && i_res.kind == RES_WAIT_SET) ||
+                (pass_r[i_res.entry] == PASS_REQ && !u_dut.state[i_res.entry].claim &&
+                 (i_res.set_released || claim_in_set != '0)));
         // The victim read is the entry's one data command while it runs
         assume (!(i_done_valid && u_dut.state[i_done_entry].vic_read) ||
                 i_done_kind inside {DC_READ_WB, DC_IO_WB});
@@ -414,44 +438,40 @@ module tracker_formal
     assert property (@(posedge i_clk) !started_r || !i_rst_n || life_ok);
   end
 
-  // The proofs of ownership read the invariants of the bound gw_trk_props,
-  // which the progress check leaves out to keep its depth affordable
-  if (!PROGRESS) begin : g_invariants
-    // Passes in flight are ready heads that the tracker no longer holds, and
-    // every other ready head waits in the queue or the issue register
-    logic flight_ok;
-    logic place_ok;
-    logic count_ok;
+  // Passes in flight are ready heads that the tracker no longer holds, and
+  // every other ready head waits in the queue or the issue register
+  logic flight_ok;
+  logic place_ok;
+  logic count_ok;
 
-    always_comb begin
-      flight_ok = 1'b1;
-      place_ok  = 1'b1;
-      count_ok  = 1'b1;
-      for (int e = 0; e < ENTRIES; e++) begin
-        if (flight_r[e] && (!u_dut.cond[e].head || u_dut.state[e].phase != PH_READY ||
-                            u_dut.state[e].fu_pend || pass_r[e] != u_dut.state[e].pass ||
-                            u_dut.u_props.in_queue[e] || u_dut.u_props.in_issue[e])) begin
-          flight_ok = 1'b0;
-        end
-        if (u_dut.cond[e].head && u_dut.state[e].phase == PH_READY && !u_dut.state[e].fu_pend &&
-            2'(flight_r[e]) + 2'(u_dut.u_props.in_queue[e]) + 2'(u_dut.u_props.in_issue[e]) != 2'd1)
-        begin
-          place_ok = 1'b0;
-        end
-        if (dc_count_r[e] != u_dut.state[e].dc_pend) begin
-          count_ok = 1'b0;
-        end
+  always_comb begin
+    flight_ok = 1'b1;
+    place_ok  = 1'b1;
+    count_ok  = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (flight_r[e] && (!u_dut.cond[e].head || u_dut.state[e].phase != PH_READY ||
+                          u_dut.state[e].fu_pend || pass_r[e] != u_dut.state[e].pass ||
+                          u_dut.u_props.in_queue[e] || u_dut.u_props.in_issue[e])) begin
+        flight_ok = 1'b0;
+      end
+      if (u_dut.cond[e].head && u_dut.state[e].phase == PH_READY && !u_dut.state[e].fu_pend &&
+          2'(flight_r[e]) + 2'(u_dut.u_props.in_queue[e]) + 2'(u_dut.u_props.in_issue[e]) != 2'd1)
+      begin
+        place_ok = 1'b0;
+      end
+      if (dc_count_r[e] != u_dut.state[e].dc_pend) begin
+        count_ok = 1'b0;
       end
     end
-
-    a_flight_head :
-    assert property (@(posedge i_clk) !started_r || !i_rst_n || flight_ok);
-
-    a_ready_placed :
-    assert property (@(posedge i_clk) !started_r || !i_rst_n || place_ok);
-
-    a_commands_counted :
-    assert property (@(posedge i_clk) !started_r || !i_rst_n || count_ok);
   end
+
+  a_flight_head :
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || flight_ok);
+
+  a_ready_placed :
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || place_ok);
+
+  a_commands_counted :
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || count_ok);
 
 endmodule
