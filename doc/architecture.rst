@@ -246,8 +246,8 @@ gw_trk_wait    Wake-ups of waiting entries, the free pick, the timeout check
 
 The parameter ``ENTRIES`` (32 by default) sets the entry count of all six
 modules, and ``RESERVED`` (two) the entries reserved per core. The formal
-check runs the tracker at four entries with no reserved entries, so every
-entry is then in the shared pool.
+proofs run the tracker at two and three entries with no reserved entries, so
+every entry is then in the shared pool.
 
 Entry state
 ~~~~~~~~~~~
@@ -485,18 +485,128 @@ frees while it holds a victim line.
 
 An entry owns its request line from the commit of its request pass until it
 frees, except while it is done without a claimed way, and it owns its victim
-line until the eviction ends. ``make formal`` checks with SymbiYosys, at four
-entries, that at most one entry owns a line in every cycle up to 14 cycles
-after reset. This is a bounded check, not an unbounded proof. The harness
-keeps every line in a two-line space and behaves as the pipeline. It takes
-only what is offered, answers only passes in flight, relinks a stolen request
-pass and finishes only counted data commands. The pipeline's claim rules enter
-as assumptions: a request pass does not commit on a line held as another
-entry's victim, and no owned line is chosen as a held victim. A full-line
-write miss and an address-range eviction name their own line in the victim
-fields without holding it, so the bounded check covers them as well. Cover statements in
-the same run reach a steal, a hand-off and the wake of a victim successor
-within seven cycles of reset.
+line until the eviction ends. ``make formal`` proves with SymbiYosys that at
+most one entry owns a line in every reachable state, at two entries and at
+three entries. Both are unbounded proofs by k-induction (smtbmc with Yices,
+induction depth 3), and took 11 s and 38 s here, with 76 s for the whole of
+``make formal``. Two entries is the smallest tracker in which two entries
+meet on one line, and three is the smallest in which a hand-off occurs. Four
+entries and more are not proved.
+
+The induction needs the invariants below. They are assertions of the same
+run, proved with it, and they sit in the bound module ``gw_trk_props``
+(``dv/formal/tracker/gw_trk_props.sv``). The tracker, bank and top-level
+testbenches include that module, so every simulation checks them at 32
+entries as well. To save simulator time it compares a pair of entries only in
+a cycle in which one of the two changed, while the proof compares every pair
+in every cycle.
+
+======================== ============================================================
+Assertion                Rule
+======================== ============================================================
+``a_links_live``         A free entry holds no chain, claim, victim, snoop, data
+                         command or send state. A held victim implies an eviction,
+                         and a victim successor implies a held victim.
+``a_evict_in_miss``      An evicting entry is a head in the miss phase, its victim is
+                         another line, and a pending writeback commit follows the
+                         victim read and the recalls.
+``a_req_succ_waits``     A request successor is another live entry of the same line,
+                         chained, not stolen and with no follow-up pending.
+``a_vic_succ_waits``     A victim successor is a live entry of the victim line, either
+                         chained or stolen and still running.
+``a_hand_done_head``     A ``hand`` record belongs to a head that is done without a
+                         claim, and names an entry that holds its line as a victim
+                         and has no victim successor yet.
+``a_stolen_named``       A stolen entry is an open head, ready and in flight, and its
+                         holder's victim successor names it.
+``a_follow_up_head``     A pending follow-up belongs to a ready head that is neither
+                         queued nor in the issue register.
+``a_queue_heads``        The new-work queue's pointers agree with its count, and it
+                         holds distinct open heads that are ready and no PutM.
+``a_issue_head``         The issue register holds a ready head with the pass it has
+                         now.
+``a_cam_entry``          An entry outside every chain is the entry in the CAM stage,
+                         fresh from allocation, and the CAM stage names such an entry.
+``a_victim_register``    A victim being registered is held by its entry, and the
+                         entries recorded with it that are still live are on its line.
+``a_free_pick_ready``    The registered free pick is a head ready to free that holds
+                         no victim.
+``a_one_head_per_line``  Two heads never share a line.
+``a_victim_line_heads``  A head of a line held as another entry's victim is the one
+                         the holder registers now, the one it has stolen, or a done
+                         head without a claim whose ``hand`` names the holder.
+``a_one_predecessor``    No entry is named by two successor fields, two entries
+                         never name each other, and a chained entry is named and
+                         sits behind a head or a victim holder of its line.
+======================== ============================================================
+
+The harness ``tracker_formal`` keeps every line in a two-line space and behaves
+as the pipeline. It takes only what is offered, answers only passes in flight,
+relinks a request pass whose entry is stolen when its result arrives, and
+finishes only counted data commands. A victim comes only with a request pass
+that goes on to a miss or an eviction. The pipeline's claim rules enter as
+assumptions: a request pass does not commit on a line held as another entry's
+victim, and no owned line is chosen as a held victim. A full-line write miss
+and an address-range eviction name their own line in the victim fields without
+holding it, so the proof covers them as well. The harness also asserts that a
+pass in flight belongs to a ready head that the tracker no longer holds, that
+every other ready head waits in the queue or the issue register, and that its
+count of data commands matches the entry's. The claim of a way by at most one
+entry depends on the pipeline's victim choice, which the harness leaves free,
+so it is checked in simulation only. A cover run at three entries in ``make
+formal`` reaches a steal within seven cycles of reset and a hand-off and the
+wake of a victim successor within eight.
+
+Progress
+~~~~~~~~
+
+The progress property is written in the harness (``a_entry_life``, with
+``PROGRESS`` set). It states that, at two entries, every entry frees within
+``LIFE_BOUND`` cycles of its allocation when the environment answers within
+the times below. No bound has been established yet, and the check is not
+part of ``make formal``. With the times below, bounded runs of
+``dv/formal/tracker/tracker_life.sby`` (abc bmc3) found an entry still live
+40 cycles after allocation at depth 43, and another 50 cycles after
+allocation at depth 53. Both are legal runs of the harness, in which one
+entry goes through two misses, a steal, a CompAck and the pass that takes
+back an error grant. Any bound is therefore above 50 cycles, and a bounded
+check that could confirm one needs a depth of about 60 cycles or more, which
+took over six minutes here and does not fit the time of ``make formal``.
+
+==================== ======= ===================================================
+Parameter            Value   Assumption, in cycles of waiting at most
+==================== ======= ===================================================
+``ISSUE_WAIT``       0       The pipeline takes an issue in the cycle it is
+                             offered.
+``RESULT_WAIT``      1       A pass gets its result after it is taken.
+``DONE_WAIT``        1       A counted data command is done.
+``SNOOP_WAIT``       1       An entry with a snoop out gets its next response.
+``ACK_WAIT``         1       An entry waiting for CompAck gets it.
+``MEMORY_WAIT``      1       A refill delivers its next beat.
+``PUTM_WAIT``        0       A PutM delivers its next beat.
+``SEND_WAIT``        0       The snoop and response channels take a message.
+``RESOURCE_WAIT``    1       A token, response slot or writeback slot that an
+                             entry waits for becomes free.
+==================== ======= ===================================================
+
+Three more parameters limit the pipeline's choices. ``RETRIES`` (1) is the
+number of results per entry that end in a wait, a replay or a relink other
+than a stolen one. ``STEALS`` (1) is the number of times an entry is stolen,
+because a line whose eviction an entry waited for is gone from the cache and
+cannot be chosen as a victim again until that entry runs. ``SNOOP_CORES`` (1)
+limits snoops and recalls to core 0. The results also follow the pipeline's
+own rules. Grants and CompAcks go to cores, a miss refills or writes its own
+line, an eviction has a victim, a victim read comes with a data command and
+is the entry's only one while it runs, a pass other than the request pass
+ends the entry, waits for its CompAck or replays it, the pass that takes back
+an error grant ends the entry, and a set wait names a set in which another
+live entry claims a way.
+
+The check therefore says nothing about finding 4 of the tracker review (a
+woken waiter holds no reservation), which ``RETRIES`` assumes away. All these
+are parameters of ``tracker_formal``, so you can point the check at the
+response times of the specification by changing them in
+``dv/formal/tracker/tracker_life.sby``.
 
 Protocol engine
 ---------------

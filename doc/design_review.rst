@@ -120,7 +120,9 @@ First review
      - Bank cases ``chains`` (requests to the request line and the victim
        line of one miss, a request in the cycle its blocker frees) and
        ``set_full``, passing. ``top_dr6_busy_set``, passing. ``tracker``, passing.
-       Not built: the formal proof that every entry is freed within a bound.
+       Not built: a proof that every entry is freed within a bound. The
+       property is written, but at two entries the harness reaches lives of
+       50 cycles, and no bound was confirmed within an affordable depth.
    * - 7
      - With one in-order bank input and a data pair reserved at issue, a read
        cannot issue right after another read and the Evict behind it cannot
@@ -295,7 +297,9 @@ registered as the set's last way frees, among other cases.
        request becomes the head of V.
      - Assertions ``a_vic_link_free`` and ``a_vic_succ_line`` in every
        simulation. ``tracker``, ``bank`` and the pipeline model in ``make
-       model``, passing.
+       model``, passing. The one-owner proof of ``make formal``, unbounded at
+       two and three entries, with ``a_vic_succ_waits`` and
+       ``a_victim_line_heads`` among its invariants, passing.
    * - 2
      - A committed head frees and hands its successor to the victim holder
        named in its ``hand`` field, while that holder's eviction ends in the
@@ -304,7 +308,9 @@ registered as the set's last way frees, among other cases.
      - A hand-off to a holder releasing in the same cycle makes the successor
        ready instead.
      - Assertion ``a_hand_held``, and the cover of a hand-off in ``make
-       formal``, passing.
+       formal`` (three entries), passing. The one-owner proof of ``make
+       formal``, unbounded at three entries, with ``a_hand_done_head`` among
+       its invariants, passing.
    * - 3
      - A clean victim is released in the cycle after it registers. The steal
        or ``hand`` step acts on the registration one cycle later and parks a
@@ -320,7 +326,8 @@ registered as the set's last way frees, among other cases.
      - None yet. The reservation belongs in the commit stage of the lookup
        pipeline. The architecture states the limitation.
      - Not built: a stress test with a full response buffer that checks the
-       age of every entry.
+       age of every entry. The progress check of ``make formal`` allows one
+       retry per entry, so it does not cover this case.
    * - 5
      - The timeout reporting bound was not stated. With a short timeout the
        reports of freeing entries starved the sweep, and a flood of protocol

@@ -180,11 +180,20 @@ Other known issues:
   missed by 32 ps on the commit path to the writeback slot allocation port.
   Two rounds of retiming went into these paths earlier, so the misses stay
   listed.
-- The tracker's one-owner-per-line proof is bounded (depth 14 at four
-  entries). An unbounded attempt (property-directed reachability at three
-  entries) was still undecided after about 40 minutes and is not part of
-  `make formal`. The proof that every entry is freed within a bound is not
-  written.
+- The tracker's one-owner-per-line proof is unbounded only at two and three
+  entries. Nothing is proved at four entries or more. The bounded check at
+  four entries (14 cycles) was dropped from `make formal`, because with the
+  invariants of the proof added it took almost four minutes. The claim of a
+  way by at most one entry is checked in simulation only, because it rests
+  on the lookup pipeline's victim choice, which the harness leaves free.
+- No bound on a tracker entry's life is proved. The progress property and
+  its assumed response times are written (`a_entry_life` in
+  `dv/formal/tracker/tracker_formal.sv`, run by `tracker_life.sby`), but at
+  two entries the harness reaches entries still live 50 cycles after
+  allocation (depth 53), so the check fails at its current `LIFE_BOUND` of
+  50. A depth that could confirm a larger bound takes longer than
+  `make formal` allows, so the check is not part of it. Its retry limit also
+  assumes away the missing reservation of woken waiters.
 - Two findings of the tracker review are open: a woken waiter holds no
   reservation, so an entry's life has no stated bound, and a double-bit tag
   error on a way claimed by a live entry has no defined outcome.
