@@ -266,7 +266,7 @@ module tracker_formal
   // allocated entry frees within LIFE_BOUND cycles of its allocation
 
   if (PROGRESS) begin : g_progress
-    localparam int CW = 8;
+    localparam int COUNT_WIDTH = 8;
 
     logic [NUM_CORES-1:0] rsp_avail_core;
     logic                 issue_wait;
@@ -284,18 +284,18 @@ module tracker_formal
     logic [ENTRIES-1:0]   stolen_enough;
     logic                 life_ok;
 
-    logic [CW-1:0] issue_count_r;
-    logic [CW-1:0] fwd_count_r;
-    logic [CW-1:0] nodata_count_r;
-    logic [CW-1:0] result_count_r[ENTRIES];
-    logic [CW-1:0] done_count_r[ENTRIES];
-    logic [CW-1:0] snoop_count_r[ENTRIES];
-    logic [CW-1:0] ack_count_r[ENTRIES];
-    logic [CW-1:0] memory_count_r[ENTRIES];
-    logic [CW-1:0] putm_count_r[ENTRIES];
-    logic [CW-1:0] resource_count_r[ENTRIES];
-    logic [CW-1:0] retry_count_r[ENTRIES];
-    logic [CW-1:0] steal_count_r[ENTRIES];
+    logic [COUNT_WIDTH-1:0] issue_count_r;
+    logic [COUNT_WIDTH-1:0] fwd_count_r;
+    logic [COUNT_WIDTH-1:0] nodata_count_r;
+    logic [COUNT_WIDTH-1:0] result_count_r[ENTRIES];
+    logic [COUNT_WIDTH-1:0] done_count_r[ENTRIES];
+    logic [COUNT_WIDTH-1:0] snoop_count_r[ENTRIES];
+    logic [COUNT_WIDTH-1:0] ack_count_r[ENTRIES];
+    logic [COUNT_WIDTH-1:0] memory_count_r[ENTRIES];
+    logic [COUNT_WIDTH-1:0] putm_count_r[ENTRIES];
+    logic [COUNT_WIDTH-1:0] resource_count_r[ENTRIES];
+    logic [COUNT_WIDTH-1:0] retry_count_r[ENTRIES];
+    logic [COUNT_WIDTH-1:0] steal_count_r[ENTRIES];
     logic [ENTRIES-1:0]   set_known_r;
     logic [MAX_SET_BITS-1:0] set_r[ENTRIES];
 
@@ -370,8 +370,8 @@ module tracker_formal
             steal_count_r[e] <= '0;
             set_known_r[e]   <= 1'b0;
           end else begin
-            retry_count_r[e] <= retry_count_r[e] + CW'(retry[e]);
-            steal_count_r[e] <= steal_count_r[e] + CW'(u_dut.steal[e]);
+            retry_count_r[e] <= retry_count_r[e] + COUNT_WIDTH'(retry[e]);
+            steal_count_r[e] <= steal_count_r[e] + COUNT_WIDTH'(u_dut.steal[e]);
           end
         end
       end
