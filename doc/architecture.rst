@@ -565,13 +565,13 @@ The progress property is written in the harness (``a_entry_life``, with
 ``LIFE_BOUND`` cycles of its allocation when the environment answers within
 the times below. No bound has been established yet, and the check is not
 part of ``make formal``. With the times below, bounded runs of
-``dv/formal/tracker/tracker_life.sby`` (abc bmc3) found an entry still live
-40 cycles after allocation at depth 43, and another 50 cycles after
-allocation at depth 53. Both are legal runs of the harness, in which one
-entry goes through two misses, a steal, a CompAck and the pass that takes
-back an error grant. Any bound is therefore above 50 cycles, and a bounded
-check that could confirm one needs a depth of about 60 cycles or more, which
-took over six minutes here and does not fit the time of ``make formal``.
+``dv/formal/tracker/tracker_life.sby`` (abc bmc3) found entries still live
+40, 50 and 64 cycles after allocation, at depths 43, 53 and 67. These are
+legal runs of the harness, in which an entry goes through two misses, a
+steal, a set wait behind the other entry, a CompAck and the pass that takes
+back an error grant. Any bound is therefore above 64 cycles. The run to
+depth 67 took 15.5 minutes here, so a run deep enough to confirm a bound
+does not fit the time of ``make formal``.
 
 ==================== ======= ===================================================
 Parameter            Value   Assumption, in cycles of waiting at most

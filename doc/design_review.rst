@@ -122,7 +122,7 @@ First review
        ``set_full``, passing. ``top_dr6_busy_set``, passing. ``tracker``, passing.
        Not built: a proof that every entry is freed within a bound. The
        property is written, but at two entries the harness reaches lives of
-       50 cycles, and no bound was confirmed within an affordable depth.
+       64 cycles, and no bound was confirmed within an affordable depth.
    * - 7
      - With one in-order bank input and a data pair reserved at issue, a read
        cannot issue right after another read and the Evict behind it cannot

@@ -189,11 +189,12 @@ Other known issues:
 - No bound on a tracker entry's life is proved. The progress property and
   its assumed response times are written (`a_entry_life` in
   `dv/formal/tracker/tracker_formal.sv`, run by `tracker_life.sby`), but at
-  two entries the harness reaches entries still live 50 cycles after
-  allocation (depth 53), so the check fails at its current `LIFE_BOUND` of
-  50. A depth that could confirm a larger bound takes longer than
-  `make formal` allows, so the check is not part of it. Its retry limit also
-  assumes away the missing reservation of woken waiters.
+  two entries the harness reaches entries still live 50 and 64 cycles after
+  allocation (depths 53 and 67), so the check fails at its current
+  `LIFE_BOUND` of 50. The run to depth 67 took 15.5 minutes, so a depth
+  that could confirm a larger bound does not fit `make formal`, and the
+  check is not part of it. Its retry limit also assumes away the missing
+  reservation of woken waiters.
 - Two findings of the tracker review are open: a woken waiter holds no
   reservation, so an entry's life has no stated bound, and a double-bit tag
   error on a way claimed by a live entry has no defined outcome.
