@@ -245,11 +245,21 @@ Other known issues:
   the commit path to the writeback slot allocation port (-13 and -38 ps).
   Registering the handshake inputs would add a cycle to every hit, against
   the 14-cycle latency target.
-- The tracker's one-owner-per-line proof is bounded (depth 14 at four
-  entries). An unbounded attempt (property-directed reachability at three
-  entries) was still undecided after about 40 minutes and is not part of
-  `make formal`. The proof that every entry is freed within a bound is not
-  written.
+- The tracker's one-owner-per-line proof is unbounded only at two and three
+  entries. Nothing is proved at four entries or more. The bounded check at
+  four entries (14 cycles) was dropped from `make formal`, because with the
+  invariants of the proof added it took almost four minutes. The claim of a
+  way by at most one entry is checked in simulation only, because it rests
+  on the lookup pipeline's victim choice, which the harness leaves free.
+- No bound on a tracker entry's life is proved. The progress property and
+  its assumed response times are written (`a_entry_life` in
+  `dv/formal/tracker/tracker_formal.sv`, run by `tracker_life.sby`), but at
+  two entries the harness reaches entries still live 50 and 64 cycles after
+  allocation (depths 53 and 67), so the check fails at its current
+  `LIFE_BOUND` of 50. The run to depth 67 took 15.5 minutes, so a depth
+  that could confirm a larger bound does not fit `make formal`, and the
+  check is not part of it. Its retry limit also assumes away the missing
+  reservation of woken waiters.
 - One finding of the tracker review is open: a woken waiter holds no
   reservation, so an entry's life has no stated bound.
 - A double-bit tag error on a way that a transaction holds is handled and
@@ -262,9 +272,6 @@ Other known issues:
   lookup pipeline, the data array or the protocol checks is lost while an
   older one of the same source waits, which is at most four cycles. Only
   timeout reports wait for their turn.
-- Mutation row 27 (the retired-way check of a set and way Invalidate or
-  Flush) survives and is waived: the mutant only adds a rewrite of the zero
-  state of an invalid clean way. The equivalence is argued, not proved.
 - At gate level only `smoke` runs by default. Given each test by name in
   `GLS_TEST`, the same run also passed `random_mix`, `reset_mid`, `mem_err`,
   `evict_dirty`, `latency`, `split_l1` and `ctrl_traffic` on seed 1, each in
