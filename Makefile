@@ -27,11 +27,13 @@ test:
 model:
 	bash dv/model/run_models.sh $(BUILD)/model
 
-# Proofs of the age arbiter's grant rules and wait bound, and of the
-# tracker's one owner per line
+# Proofs of the age arbiter's grant rules and wait bound, the tracker's one
+# owner per line, the ingress credits and delivery, the memory interface's
+# same-line order and the I/O port's order and counts
 formal:
 	cd dv/formal/age_arbiter && sby -f --prefix $(abspath $(BUILD))/formal/age_arbiter age_arbiter.sby
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker tracker.sby
+	cd dv/formal/ingress && timeout 600 sby -f --prefix $(abspath $(BUILD))/formal/ingress ingress.sby
 
 # Line, branch and cover-point coverage in Verilator of the test list, less
 # the tests named in dv/coverage_skip.txt
