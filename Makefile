@@ -33,7 +33,8 @@ model:
 formal:
 	cd dv/formal/age_arbiter && sby -f --prefix $(abspath $(BUILD))/formal/age_arbiter age_arbiter.sby
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker tracker.sby
-	cd dv/formal/ingress && timeout 600 sby -f --prefix $(abspath $(BUILD))/formal/ingress ingress.sby
+	cd dv/formal/ingress && timeout 600 sby -f -j 2 --prefix $(abspath $(BUILD))/formal/ingress ingress.sby
+	cd dv/formal/mem_if && timeout 600 sby -f -j 2 --prefix $(abspath $(BUILD))/formal/mem_if mem_if.sby
 
 # Line, branch and cover-point coverage in Verilator of the test list, less
 # the tests named in dv/coverage_skip.txt

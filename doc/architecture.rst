@@ -625,6 +625,36 @@ offers its lowest free slot from a register. It finds the next offer both
 with and without an allocation in the current cycle, and the allocation, which
 comes late from the commit stage, selects between the two.
 
+The checker ``gw_mem_if_check`` is bound into ``gw_mem_if`` in the memory
+interface and top-level testbenches and in ``make formal``. It follows every
+committed write from its commit to its write response, and every refill read
+from the bank's request to its second fill beat. It checks that:
+
+* a refill leaves its read queue only while no write of its line is
+  buffered or waiting for its response, and not in the cycle such a write is
+  committed,
+* a write address reaches the AXI port only for a committed write not yet
+  sent, with its line, and only when no older write of the same line is
+  still unanswered,
+* a write response answers a write that was sent,
+* a bank asks for one refill per tracker entry at a time, and the refill
+  address leaves once, for the line that the entry asked for, and
+* the two fill beats reach the entry that asked, beat 0 then beat 1, once
+  each.
+
+``make formal`` checks these properties by bounded model checking with ABC
+``bmc3`` to a depth of 10 cycles, counting the reset cycle (about two minutes
+with the cover run). This is a bounded check, not an unbounded proof. The
+harness drives banks 0 and 1 on the first port, with four tracker entries and
+four lines each, and leaves the second port idle, because it is the same
+logic. Its memory answers each read with two
+beats and each write once after the write's data, and holds what it offers.
+Within the bound a refill completes, a refill is held behind a write of its
+line and a second write of a line is linked behind the first. The first
+write response can arrive only in cycle 10, just past the bound, which the
+cover run shows, so the release of a held write is checked only in
+simulation.
+
 The bandwidth regulator keeps one token bucket per partition, counted in
 lines, which fills at the partition's rate up to its burst size. It hands
 tokens out to a small stock per partition in each bank, and a miss spends one

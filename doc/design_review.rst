@@ -407,7 +407,10 @@ line, a PutM crossing an I/O snoop, full queues, errors and resets.
      - The entry commits its slot at least one cycle before it frees and
        reports done.
      - Bank case ``io_lines`` checks the commit before the done report,
-       passing. ``top_io_random`` on four seeds, passing.
+       passing. ``top_io_random`` on four seeds, passing. The memory
+       interface check that a refill waits while a committed write of its
+       line is unanswered, in every simulation and bounded to a depth of 10
+       cycles in ``make formal``, passing.
    * - 3
      - A partial write to a clean line with a double-bit error in a word it
        does not fully overwrite. The merge poisons the word and makes the line

@@ -2,6 +2,7 @@
 -f rtl/common/macro_models.f
 +incdir+dv/tb
 dv/formal/ingress/gw_ingress_core_check.sv
+dv/formal/mem_if/gw_mem_if_check.sv
 dv/tb/gw_tb_ifs.sv
 dv/tb/gw_tb_pkg.sv
 dv/tb/gw_tb_data_probe.sv

@@ -185,6 +185,12 @@ Other known issues:
   entries) was still undecided after about 40 minutes and is not part of
   `make formal`. The proof that every entry is freed within a bound is not
   written.
+- The memory interface's same-line order and refill checks are bounded in
+  `make formal`, to a depth of 10 cycles counting the reset cycle. Within
+  10 cycles no write response reaches the memory interface, so the release
+  of a write held behind an older write of its line is checked only in
+  simulation. Property-directed reachability on the memory interface was
+  still undecided after about five minutes and is not part of `make formal`.
 - Two findings of the tracker review are open: a woken waiter holds no
   reservation, so an entry's life has no stated bound, and a double-bit tag
   error on a way claimed by a live entry has no defined outcome.
