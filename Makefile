@@ -35,6 +35,7 @@ formal:
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker tracker.sby
 	cd dv/formal/ingress && timeout 600 sby -f -j 2 --prefix $(abspath $(BUILD))/formal/ingress ingress.sby
 	cd dv/formal/mem_if && timeout 600 sby -f -j 2 --prefix $(abspath $(BUILD))/formal/mem_if mem_if.sby
+	cd dv/formal/io_port && timeout 600 sby -f -j 2 --prefix $(abspath $(BUILD))/formal/io_port io_port.sby
 
 # Line, branch and cover-point coverage in Verilator of the test list, less
 # the tests named in dv/coverage_skip.txt

@@ -830,6 +830,36 @@ The bank must observe these rules:
 The port checks these rules with assertions, together with the AXI handshake
 rules on both sides and the stability of the admission offers.
 
+I/O port checks
+---------------
+
+The checkers ``gw_io_rd_check`` and ``gw_io_wr_check`` are bound into
+``gw_io_rd`` and ``gw_io_wr`` in the I/O port and top-level testbenches and
+in ``make formal``. They follow every accepted burst by its table row, with
+its id, its length and the bursts accepted before it, and check that:
+
+* no burst is taken into a row that is still open, and at most 16 read and
+  16 write bursts are outstanding,
+* every read beat leaves the buffer for the oldest open read burst of its
+  id, the last beat is beat AxLEN + 1, and RLAST ends only a burst whose last
+  beat was sent,
+* write data goes to the bursts in address order, with WLAST on beat
+  AxLEN + 1, and
+* every write response answers the oldest open write burst of its id, once,
+  after all its beats are in and its line operations are done.
+
+``make formal`` checks the read side and the write side each on its own, with
+the admission mux of ``gw_io_port`` replaced by the bank rules above. Both
+are bounded model checks with ABC ``bmc3``, to a depth of 14 cycles on the
+read side (about 75 seconds) and 11 cycles on the write side (about 35
+seconds), counting the reset cycle. They are not unbounded proofs. The harnesses use four ids, four
+tracker entries per bank, bursts of one to four beats and a 256-byte address
+space, and the write side leaves out data fetches, because no check looks at
+data. Cover runs reach four open bursts on each side, the last beat of a
+read burst with other bursts open, and a write response with another burst
+of its id open, all within nine cycles. The 16-burst limit itself is reached
+only in simulation.
+
 Serving line operations in the bank
 -----------------------------------
 

@@ -3,6 +3,8 @@
 +incdir+dv/tb
 dv/formal/ingress/gw_ingress_core_check.sv
 dv/formal/mem_if/gw_mem_if_check.sv
+dv/formal/io_port/gw_io_rd_check.sv
+dv/formal/io_port/gw_io_wr_check.sv
 dv/tb/gw_tb_ifs.sv
 dv/tb/gw_tb_pkg.sv
 dv/tb/gw_tb_data_probe.sv

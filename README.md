@@ -191,6 +191,11 @@ Other known issues:
   of a write held behind an older write of its line is checked only in
   simulation. Property-directed reachability on the memory interface was
   still undecided after about five minutes and is not part of `make formal`.
+- The I/O port's order and count checks are bounded in `make formal`, to a
+  depth of 14 cycles on the read side and 11 on the write side, counting the
+  reset cycle, so the 16-burst limits are reached only in simulation.
+  Property-directed reachability on the write side was still undecided after
+  about five minutes and is not part of `make formal`.
 - Two findings of the tracker review are open: a woken waiter holds no
   reservation, so an entry's life has no stated bound, and a double-bit tag
   error on a way claimed by a live entry has no defined outcome.
