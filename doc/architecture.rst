@@ -106,6 +106,38 @@ another core's snoops.
 Credits into the L2 are returned only after every bank has finished its
 initialization sweep.
 
+Ingress proof
+-------------
+
+The checker ``gw_ingress_core_check`` is bound into every ``gw_ingress_core``
+in the ingress and top-level testbenches and in ``make formal``. It counts the
+credits that the core holds from the core's own port, follows every request
+and PutM from its slot to its grant, and counts rsp up messages from their
+acceptance to the pop of their last beat. It checks that:
+
+* for each channel, the credits at the core, the messages buffered, the
+  credits owed and the credit on the wire add up to the channel's depth
+  (8, 4 and 4),
+* a message is accepted exactly when the core holds a credit, and never into
+  a slot that is still held,
+* every grant hands on a held message to the bank of its address, with its
+  op, address and transaction unchanged, and the message is no longer held
+  afterwards, and
+* a writeback slot is released only after its PutM was granted.
+
+``make formal`` proves these properties for one ``gw_ingress_core`` at full
+size by k-induction of depth 2 (smtbmc with Bitwuzla, about one minute), so
+they hold in every reachable state. The harness gives the core an eight-line
+address space and zero data, lets the core send without a credit, and has the
+banks take only offered candidates and release only granted writeback slots.
+Strengthening invariants in the harness tie the checker's record to the slot
+bits, the per-bank order FIFOs and the rsp up queue. A cover run reaches a
+full request buffer and a delivery of each channel by cycle 12.
+
+The proof does not cover the PutM data streams or the rsp up routing of
+``gw_core_ingress``, which the eight cores share. Delivery is proved as a
+safety property, so a message that a bank never grants is not found by it.
+
 
 Bank
 ====

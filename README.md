@@ -196,6 +196,10 @@ Other known issues:
   reset cycle, so the 16-burst limits are reached only in simulation.
   Property-directed reachability on the write side was still undecided after
   about five minutes and is not part of `make formal`.
+- The ingress proof covers one core's `gw_ingress_core`. The PutM data
+  streams and the rsp up routing of `gw_core_ingress` are checked only by
+  their own assertions in simulation, and message delivery is proved as a
+  safety property, not as progress.
 - Two findings of the tracker review are open: a woken waiter holds no
   reservation, so an entry's life has no stated bound, and a double-bit tag
   error on a way claimed by a live entry has no defined outcome.
