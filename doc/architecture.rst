@@ -681,6 +681,8 @@ harness drives banks 0 and 1 on the first port, with four tracker entries and
 four lines each, and leaves the second port idle, because it is the same
 logic. Its memory answers each read with two
 beats and each write once after the write's data, and holds what it offers.
+The harness also lets a bank ask for one refill per entry at a time, so that
+check is tested only in simulation.
 Within the bound a refill completes, a refill is held behind a write of its
 line and a second write of a line is linked behind the first. The first
 write response can arrive only in cycle 10, just past the bound, which the
@@ -887,7 +889,9 @@ read side (about 75 seconds) and 11 cycles on the write side (about 35
 seconds), counting the reset cycle. They are not unbounded proofs. The harnesses use four ids, four
 tracker entries per bank, bursts of one to four beats and a 256-byte address
 space, and the write side leaves out data fetches, because no check looks at
-data. Cover runs reach four open bursts on each side, the last beat of a
+data. The write harness drives WLAST from the checker's beat count and sends
+data only for accepted addresses, so the WLAST part of the data order check
+is tested only in simulation. Cover runs reach four open bursts on each side, the last beat of a
 read burst with other bursts open, and a write response with another burst
 of its id open, all within nine cycles. The 16-burst limit itself is reached
 only in simulation.
