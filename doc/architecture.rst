@@ -891,9 +891,10 @@ tracker entries per bank, bursts of one to four beats and a 256-byte address
 space, and the write side leaves out data fetches, because no check looks at
 data. The write harness drives WLAST from the checker's beat count and sends
 data only for accepted addresses, so the WLAST part of the data order check
-is tested only in simulation. Cover runs reach four open bursts on each side, the last beat of a
-read burst with other bursts open, and a write response with another burst
-of its id open, all within nine cycles. The 16-burst limit itself is reached
+is tested only in simulation. Cover runs reach four open bursts on each side by cycle 7, the last
+beat of a read burst that follows an older burst of its id by cycle 11, and
+a write response that follows an older burst of its id by cycle 9, so the
+order checks are exercised within the bounds. The 16-burst limit itself is reached
 only in simulation.
 
 Serving line operations in the bank

@@ -164,11 +164,19 @@ module io_rd_formal
     end
   end
 
-  // Reach a burst answered behind another of its id, and four bursts open
+  // Reach a burst answered behind an older burst of its id, and four bursts open
+  logic [IO_MAX_READS-1:0] same_id_before;
+
+  always_comb begin
+    for (int row = 0; row < IO_MAX_READS; row++) begin
+      same_id_before[row] = u_dut.u_check.older_r[u_dut.r_burst_r][row] &&
+          u_dut.u_check.id_r[row] == u_dut.u_check.id_r[u_dut.r_burst_r];
+    end
+  end
+
   c_rd_same_id :
   cover property (@(posedge i_clk) i_rst_n && u_dut.r_issue && u_dut.r_last_beat &&
-                  u_dut.u_check.open_r != '0 && u_dut.u_check.id_r[u_dut.r_burst_r] ==
-                  IO_ID_WIDTH'(0) && u_dut.r_info_r.len != '0);
+                  same_id_before != '0);
 
   c_rd_four_open :
   cover property (@(posedge i_clk) i_rst_n && u_dut.u_check.outstanding_r == 5'd4);

@@ -146,11 +146,18 @@ module io_wr_formal
     end
   end
 
-  // Reach a response behind another of its id, and four bursts open
+  // Reach a response behind an older burst of its id, and four bursts open
+  logic [IO_MAX_WRITES-1:0] same_id_before;
+
+  always_comb begin
+    for (int row = 0; row < IO_MAX_WRITES; row++) begin
+      same_id_before[row] = u_dut.u_check.older_r[u_dut.b_burst_r][row] &&
+          u_dut.u_check.id_r[row] == u_dut.u_check.id_r[u_dut.b_burst_r];
+    end
+  end
+
   c_wr_same_id :
-  cover property (@(posedge i_clk) i_rst_n && bvalid && i_io_bready &&
-                  u_dut.u_check.outstanding_r == 5'd2 && bid == IO_ID_WIDTH'(0) &&
-                  u_dut.u_check.id_r[0] == u_dut.u_check.id_r[1]);
+  cover property (@(posedge i_clk) i_rst_n && bvalid && i_io_bready && same_id_before != '0);
 
   c_wr_four_open :
   cover property (@(posedge i_clk) i_rst_n && u_dut.u_check.outstanding_r == 5'd4);
