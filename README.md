@@ -189,8 +189,10 @@ Other known issues:
   `make formal`, to a depth of 10 cycles counting the reset cycle. Within
   10 cycles no write response reaches the memory interface, so the release
   of a write held behind an older write of its line is checked only in
-  simulation. Property-directed reachability on the memory interface was
-  still undecided after about five minutes and is not part of `make formal`.
+  simulation. Property-directed reachability on the memory interface, and
+  k-induction of its writeback checks with invariants on the chain of
+  same-line writes, were each still undecided after about five minutes and
+  are not part of `make formal`.
 - The I/O port's order and count checks are bounded in `make formal`, to a
   depth of 14 cycles on the read side and 11 on the write side, counting the
   reset cycle, so the 16-burst limits are reached only in simulation.
