@@ -107,6 +107,38 @@ another core's snoops.
 Credits into the L2 are returned only after every bank has finished its
 initialization sweep.
 
+Ingress proof
+-------------
+
+The checker ``gw_ingress_core_check`` is bound into every ``gw_ingress_core``
+in the ingress and top-level testbenches and in ``make formal``. It counts the
+credits that the core holds from the core's own port, follows every request
+and PutM from its slot to its grant, and counts rsp up messages from their
+acceptance to the pop of their last beat. It checks that:
+
+* for each channel, the credits at the core, the messages buffered, the
+  credits owed and the credit on the wire add up to the channel's depth
+  (8, 4 and 4),
+* a message is accepted exactly when the core holds a credit, and never into
+  a slot that is still held,
+* every grant hands on a held message to the bank of its address, with its
+  op, address and transaction unchanged, and the message is no longer held
+  afterwards, and
+* a writeback slot is released only after its PutM was granted.
+
+``make formal`` proves these properties for one ``gw_ingress_core`` at full
+size by k-induction of depth 2 (smtbmc with Bitwuzla, about one minute), so
+they hold in every reachable state. The harness gives the core an eight-line
+address space and zero data, lets the core send without a credit, and has the
+banks take only offered candidates and release only granted writeback slots.
+Strengthening invariants in the harness tie the checker's record to the slot
+bits, the per-bank order FIFOs and the rsp up queue. A cover run reaches a
+full request buffer and a delivery of each channel by cycle 12.
+
+The proof does not cover the PutM data streams or the rsp up routing of
+``gw_core_ingress``, which the eight cores share. Delivery is proved as a
+safety property, so a message that a bank never grants is not found by it.
+
 
 Bank
 ====
@@ -770,6 +802,38 @@ offers its lowest free slot from a register. It finds the next offer both
 with and without an allocation in the current cycle, and the allocation, which
 comes late from the commit stage, selects between the two.
 
+The checker ``gw_mem_if_check`` is bound into ``gw_mem_if`` in the memory
+interface and top-level testbenches and in ``make formal``. It follows every
+committed write from its commit to its write response, and every refill read
+from the bank's request to its second fill beat. It checks that:
+
+* a refill leaves its read queue only while no write of its line is
+  buffered or waiting for its response, and not in the cycle such a write is
+  committed,
+* a write address reaches the AXI port only for a committed write not yet
+  sent, with its line, and only when no older write of the same line is
+  still unanswered,
+* a write response answers a write that was sent,
+* a bank asks for one refill per tracker entry at a time, and the refill
+  address leaves once, for the line that the entry asked for, and
+* the two fill beats reach the entry that asked, beat 0 then beat 1, once
+  each.
+
+``make formal`` checks these properties by bounded model checking with ABC
+``bmc3`` to a depth of 10 cycles, counting the reset cycle (about two minutes
+with the cover run). This is a bounded check, not an unbounded proof. The
+harness drives banks 0 and 1 on the first port, with four tracker entries and
+four lines each, and leaves the second port idle, because it is the same
+logic. Its memory answers each read with two
+beats and each write once after the write's data, and holds what it offers.
+The harness also lets a bank ask for one refill per entry at a time, so that
+check is tested only in simulation.
+Within the bound a refill completes, a refill is held behind a write of its
+line and a second write of a line is linked behind the first. The first
+write response can arrive only in cycle 10, just past the bound, which the
+cover run shows, so the release of a held write is checked only in
+simulation.
+
 The bandwidth regulator keeps one token bucket per partition, counted in
 lines, which fills at the partition's rate up to its burst size. It hands
 tokens out to a small stock per partition in each bank, and a miss spends one
@@ -944,6 +1008,39 @@ The bank must observe these rules:
 
 The port checks these rules with assertions, together with the AXI handshake
 rules on both sides and the stability of the admission offers.
+
+I/O port checks
+---------------
+
+The checkers ``gw_io_rd_check`` and ``gw_io_wr_check`` are bound into
+``gw_io_rd`` and ``gw_io_wr`` in the I/O port and top-level testbenches and
+in ``make formal``. They follow every accepted burst by its table row, with
+its id, its length and the bursts accepted before it, and check that:
+
+* no burst is taken into a row that is still open, and at most 16 read and
+  16 write bursts are outstanding,
+* every read beat leaves the buffer for the oldest open read burst of its
+  id, the last beat is beat AxLEN + 1, and RLAST ends only a burst whose last
+  beat was sent,
+* write data goes to the bursts in address order, with WLAST on beat
+  AxLEN + 1, and
+* every write response answers the oldest open write burst of its id, once,
+  after all its beats are in and its line operations are done.
+
+``make formal`` checks the read side and the write side each on its own, with
+the admission mux of ``gw_io_port`` replaced by the bank rules above. Both
+are bounded model checks with ABC ``bmc3``, to a depth of 14 cycles on the
+read side (about 75 seconds) and 11 cycles on the write side (about 35
+seconds), counting the reset cycle. They are not unbounded proofs. The harnesses use four ids, four
+tracker entries per bank, bursts of one to four beats and a 256-byte address
+space, and the write side leaves out data fetches, because no check looks at
+data. The write harness drives WLAST from the checker's beat count and sends
+data only for accepted addresses, so the WLAST part of the data order check
+is tested only in simulation. Cover runs reach four open bursts on each side by cycle 7, the last
+beat of a read burst that follows an older burst of its id by cycle 11, and
+a write response that follows an older burst of its id by cycle 9, so the
+order checks are exercised within the bounds. The 16-burst limit itself is reached
+only in simulation.
 
 Serving line operations in the bank
 -----------------------------------

@@ -272,6 +272,23 @@ Other known issues:
   lookup pipeline, the data array or the protocol checks is lost while an
   older one of the same source waits, which is at most four cycles. Only
   timeout reports wait for their turn.
+- The memory interface's same-line order and refill checks are bounded in
+  `make formal`, to a depth of 10 cycles counting the reset cycle. Within
+  10 cycles no write response reaches the memory interface, so the release
+  of a write held behind an older write of its line is checked only in
+  simulation. Property-directed reachability on the memory interface, and
+  k-induction of its writeback checks with invariants on the chain of
+  same-line writes, were each still undecided after about five minutes and
+  are not part of `make formal`.
+- The I/O port's order and count checks are bounded in `make formal`, to a
+  depth of 14 cycles on the read side and 11 on the write side, counting the
+  reset cycle, so the 16-burst limits are reached only in simulation.
+  Property-directed reachability on the write side was still undecided after
+  about five minutes and is not part of `make formal`.
+- The ingress proof covers one core's `gw_ingress_core`. The PutM data
+  streams and the rsp up routing of `gw_core_ingress` are checked only by
+  their own assertions in simulation, and message delivery is proved as a
+  safety property, not as progress.
 - At gate level only `smoke` runs by default. Given each test by name in
   `GLS_TEST`, the same run also passed `random_mix`, `reset_mid`, `mem_err`,
   `evict_dirty`, `latency`, `split_l1` and `ctrl_traffic` on seed 1, each in
