@@ -140,6 +140,7 @@ class gw_tb_env;
       default: begin
         ctrl_preset();
         io_preset();
+        bound_preset();
       end
     endcase
   endfunction
@@ -204,6 +205,7 @@ class gw_tb_env;
         bit known;
         run_ctrl(known);
         if (!known) run_io(known);
+        if (!known) run_bound(known);
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
     endcase
@@ -856,6 +858,7 @@ class gw_tb_env;
   `include "gw_tb_io_cases.svh"
   `include "gw_tb_io_budget.svh"
   `include "gw_tb_plan_cases.svh"
+  `include "gw_tb_bound_cases.svh"
 
   task finish();
     if (model.errors == 0) foreach (l1[c]) if (cfg.active[c]) l1[c].final_check();

@@ -281,6 +281,35 @@ module tb;
   // Test plan cover points at the ports
   bind gw_l2 gw_tb_cover u_tb_cover (.*);
 
+  // Tracker entry lives
+  bind gw_tracker gw_tb_life_probe #(
+    .BANK(BANK_ID)
+  ) u_tb_life_probe (
+    .clk            (i_clk),
+    .rst_n          (i_rst_n),
+    .adm_core_grant (o_adm_core_grant),
+    .adm_io_grant   (o_adm_io_grant),
+    .adm_maint_grant(o_adm_maint_grant),
+    .adm_entry      (o_adm_entry),
+    .rspup_valid    (i_rspup_valid),
+    .rspup          (i_rspup),
+    .rspup_ready    (o_rspup_ready),
+    .fwd_valid      (o_fwd_valid),
+    .fwd            (o_fwd),
+    .fwd_ready      (i_fwd_ready),
+    .nodata_valid   (o_nodata_valid),
+    .nodata_hdr     (o_nodata_hdr),
+    .nodata_ready   (i_nodata_ready),
+    .done_valid     (i_done_valid),
+    .done_entry     (i_done_entry),
+    .fill_take      (i_fill_take),
+    .fill_entry     (i_fill_entry),
+    .putm_take      (i_putm_take),
+    .putm_entry     (i_putm_entry),
+    .io_done_valid  (o_io_done_valid),
+    .io_done_entry  (o_io_done_entry)
+  );
+
   // RAM models for the error cases: dump a whole array of one bank into
   // gw_tb_env::ram_dump, or flip up to two bits of one row
   if (SETS == 16) begin : g_ram_access
