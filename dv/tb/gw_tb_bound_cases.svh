@@ -24,6 +24,9 @@
   longint mon_rd[NUM_MEM_PORTS][int];
   int mon_aw_ids[NUM_MEM_PORTS][$];
   longint mon_wr[NUM_MEM_PORTS][int];
+  int most_writes_open[NUM_MEM_PORTS];
+  longint credits_held_cycles[NUM_CORES];
+  longint watched_cycles;
 
   function string env_time_name(int k);
     case (k)
@@ -72,6 +75,7 @@
           cfg.evict_permille = 20;
           cfg.mem_ready_pct = 60;
           cfg.mem_b_delay_max = 400;
+          cfg.max_outstanding = 4;
         end
         if (cfg.test == "bound_tokens") begin
           cfg.max_outstanding = 8;
@@ -134,7 +138,9 @@
     forever begin
       @(cycle_done);
       if (!env_watch) continue;
+      watched_cycles++;
       for (int c = 0; c < NUM_CORES; c++) begin
+        if (cfg.active[c] && l1[c].rspdn_given == 0) credits_held_cycles[c]++;
         if (core_vif[c].fwd_valid === 1'b1) mon_snp[c][int'(core_vif[c].fwd.l2_txn)] = model.cycle;
 
         // Snoop answers and CompAck, timed at their last beat
@@ -175,6 +181,7 @@
 
       // Refills from AR to the last R beat, writebacks from the last W beat to B
       for (int p = 0; p < NUM_MEM_PORTS; p++) begin
+        if (mem[p].writes_open.size() > most_writes_open[p]) most_writes_open[p] = mem[p].writes_open.size();
         if (mem_vif[p].arvalid === 1'b1 && mem_vif[p].arready === 1'b1)
           mon_rd[p][int'(mem_vif[p].arid)] = model.cycle;
         if (mem_vif[p].rvalid === 1'b1 && mem_vif[p].rready === 1'b1 && mem_vif[p].rlast === 1'b1
@@ -241,7 +248,10 @@
       env_seen[k] = 0;
       env_count[k] = 0;
     end
+    watched_cycles = 0;
+    foreach (most_writes_open[p]) most_writes_open[p] = 0;
     foreach (mon_dn_msgs[c]) begin
+      credits_held_cycles[c] = 0;
       mon_dn_msgs[c].delete();
       mon_snp[c].delete();
       mon_grant[c].delete();
@@ -275,6 +285,13 @@
         model.fail($sformatf("%s: the testbench broke its stated %s (%0d seen, %0d stated), so the bound does not apply",
                              what, env_time_name(k), env_seen[k], env_stated[k]));
     end
+
+    $display("tb: %s: most memory writes open on one port %0d and %0d, of %0d writeback slots behind each port",
+             what, most_writes_open[0], most_writes_open[1], 2 * WB_BUF_LINES);
+    for (int c = 0; c < NUM_CORES; c++)
+      if (credits_held_cycles[c] * 10 > watched_cycles)
+        $display("tb: %s: the L2 held no rsp down credit of core %0d in %0d of %0d cycles", what, c,
+                 credits_held_cycles[c], watched_cycles);
 
     // Lives seen by the probe
     worst = gw_tb_life_pkg::worst_with_open();
@@ -389,13 +406,14 @@
     set_irq_enable(32'(1) << IRQ_MNT_DONE);
     bound_begin(what);
 
-    // Build 40 lines per partition over four sets of every bank
+    // Build 64 lines per partition over two sets of every bank, twice what
+    // the ways of those sets can hold
     for (int p = 0; p < 4; p++)
-      for (int i = 0; i < 40; i++) parts[p].push_back(fresh_line(i % 4, (i / 4) % NUM_BANKS));
+      for (int i = 0; i < 64; i++) parts[p].push_back(fresh_line(1 + i % 2, (i / 2) % NUM_BANKS));
     foreach (pools[c]) pools[c] = parts[c/2];
     foreach (parts[p]) mnt_universe = {mnt_universe, parts[p]};
     writes_before = mem_writes();
-    $display("tb: %s: stores on 160 lines in four sets per bank, write responses up to %0d cycles late", what,
+    $display("tb: %s: stores on 256 lines in two sets per bank, write responses up to %0d cycles late", what,
              cfg.mem_b_delay_max);
     bound_traffic_on = 1;
     fork
@@ -428,18 +446,18 @@
     wait_idle();
     check_first_access();
 
-    // Partition 1 at 8 lines per 1024 cycles, 2 at 64, 3 at 512 and idle
+    // Partition 1 at 4 lines per 1024 cycles, 2 at 32, 3 at 64 and idle
     wr(R_CORE_PART, 32'h3300_2110);
     wr(R_BW_BURST + 12'h4, 32'd2);
-    wr(R_BW_RATE + 12'h4, 32'd8);
+    wr(R_BW_RATE + 12'h4, 32'd4);
     wr(R_BW_BURST + 12'h8, 32'd4);
-    wr(R_BW_RATE + 12'h8, 32'd64);
-    wr(R_BW_BURST + 12'hC, 32'd8);
-    wr(R_BW_RATE + 12'hC, 32'd512);
+    wr(R_BW_RATE + 12'h8, 32'd32);
+    wr(R_BW_BURST + 12'hC, 32'd4);
+    wr(R_BW_RATE + 12'hC, 32'd64);
     for (int p = 0; p < 4; p++) wr(R_MISS_COUNT + 12'(4 * p), 32'h0);
     bound_begin(what);
-    if (env_stated[T_TOKEN] < 128)
-      model.fail($sformatf("%s: stated T_K %0d, but partition 1 gains one token every 128 cycles", what,
+    if (env_stated[T_TOKEN] < 256)
+      model.fail($sformatf("%s: stated T_K %0d, but partition 1 gains one token every 256 cycles", what,
                            env_stated[T_TOKEN]));
 
     // Streams of misses from partitions 1 and 2, hits from partition 0 and 3
@@ -468,6 +486,9 @@
     $display("tb: %s: misses per partition over %0d cycles: %0d %0d %0d %0d", what, model.cycle - t0, misses[0],
              misses[1], misses[2], misses[3]);
     if (misses[1] == 0) model.fail($sformatf("%s: partition 1 completed no miss", what));
+    if (misses[1] > (model.cycle - t0) * 100 / 1024 + 40)
+      model.fail($sformatf("%s: partition 1 read %0d lines, more than its rate and every spare token allow", what,
+                           misses[1]));
     bound_end(what);
   endtask
 
