@@ -85,7 +85,8 @@
           cfg.ops_per_core = 400;
         end
         if (cfg.test == "bound_mnt_claimed") begin
-          cfg.max_outstanding = 2;
+          cfg.max_outstanding = 1;
+          cfg.l1_ways = 8;
           cfg.op_pct = 100;
           cfg.evict_permille = 0;
         end
@@ -503,13 +504,14 @@
     wait_idle();
     check_first_access();
 
-    // Cores 1 and 2 in partition 1 with twelve ways
+    // Cores 1 and 2 in partition 1 with three ways, so that their two misses
+    // keep two of the three claimed and never all three
     wr(R_CORE_PART, 32'h0000_0110);
-    wr(R_WAY_MASK + 12'h4, 32'h0000_FFF0);
+    wr(R_WAY_MASK + 12'h4, 32'h0000_0070);
     set_irq_enable(32'(1) << IRQ_MNT_DONE);
     bound_begin(what);
     limit = bound_life(TRK_ENTRIES - 1);
-    $display("tb: %s: cores 1 and 2 miss on set %0d of bank %0d, at most two misses each in flight, in a mask of twelve ways",
+    $display("tb: %s: cores 1 and 2 miss on set %0d of bank %0d, one miss each in flight, in a mask of ways 4 to 6",
              what, set, bank);
     for (int c = 1; c <= 2; c++) begin
       l1[c].stream_set = set;
@@ -522,11 +524,11 @@
 
     // Each Flush must complete within 6 L for its wait and L for its own life
     worst = 0;
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < 12; i++) begin
       mnt_cmd_t m;
       bit completed;
       longint t0, took;
-      m = mnt_sw_cmd(MNT_FLUSH, set, set, 4 + i, 4 + i, 4'(1) << bank);
+      m = mnt_sw_cmd(MNT_FLUSH, set, set, 4 + i % 3, 4 + i % 3, 4'(1) << bank);
       t0 = model.cycle;
       mnt_run_bounded(m, 7 * limit, completed, took);
       if (took > worst) worst = took;

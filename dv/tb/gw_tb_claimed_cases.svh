@@ -3,7 +3,99 @@
   task test_tag_claimed();
   endtask
 
+  // Compare a line with its expected value byte by byte
+  function int compare_bytes(string what, line_data_t seen, line_data_t expected);
+    int bad;
+    bad = 0;
+    for (int k = 0; k < GW_IO_LINE_BYTES; k++)
+      if (seen[k*8+:8] !== expected[k*8+:8]) begin
+        if (bad < 8)
+          model.fail($sformatf("%s: byte %0d (word %0d) is 0x%02h, expected 0x%02h", what, k, k / 8, seen[k*8+:8],
+                               expected[k*8+:8]));
+        bad++;
+      end
+    return bad;
+  endfunction
+
+  // A partial I/O write into a clean line whose word has a double-bit error,
+  // then the line flushed to memory and read back by the I/O port and a core
   task test_io_poison_evict();
+    string what;
+    line_addr_t a;
+    line_data_t expected, seen;
+    logic [GW_IO_LINE_BYTES-1:0] mask;
+    logic [APB_DATA_WIDTH-1:0] status;
+    gw_tb_io_burst w;
+    int bad_word, other_word;
+    bit completed;
+    longint t0, first;
+    what = "io_poison_evict";
+    io_case_start();
+    io_timing(100, 100);
+    for (int n = 0; n < 2; n++) begin
+      a = fresh_line(5 + n, n + 1);
+      bad_word = n == 0 ? 1 : 6;
+      other_word = n == 0 ? 2 : 3;
+      io_poisoned_line(a, bad_word / WORDS_PER_BEAT, bad_word % WORDS_PER_BEAT);
+      wr(R_IRQ_STATUS, 32'hFFFF);
+
+      // Write all of one word and the low four bytes of the bad word
+      mask = word_mask(other_word);
+      for (int k = 0; k < 4; k++) mask[bad_word*8+k] = 1'b1;
+      w = io_line_write(a, mask);
+      t0 = model.cycle;
+      io_push(w);
+      wait_idle();
+      if (!w.answered) model.fail($sformatf("%s: write of line 0x%0h not answered", what, a));
+      expect_count($sformatf("%s: memory reads of line 0x%0h for the partial write", what, a), mem_count(0, a, t0, first), 0);
+
+      // Expect the bad word as read, with the written bytes over it
+      expected = model.value_of(a);
+      for (int i = 0; i < 2; i++) begin
+        int b;
+        b = bad_word * 64 + (i == 0 ? INJECT_BIT_A : INJECT_BIT_B);
+        if (!mask[b/8]) expected[b] = ~expected[b];
+      end
+      $display("tb: %s: line 0x%0h, word %0d written, bytes 0 to 3 of word %0d written over its double-bit error", what,
+               a, other_word, bad_word);
+
+      // Flush the line and compare memory byte by byte
+      model.corrupt(a, expected);
+      io_ref.bad_read.delete(a);
+      set_irq_enable(32'(1) << IRQ_MNT_DONE);
+      wr(R_IRQ_STATUS, 32'(1) << 3);
+      mnt_run(mnt_addr_cmd(MNT_FLUSH, a, a), completed);
+      set_irq_enable(32'h0);
+      wr(R_IRQ_STATUS, 32'(1) << IRQ_MNT_DONE);
+      seen = gw_tb_mem::read_line(a);
+      if (compare_bytes($sformatf("%s: memory copy of line 0x%0h after the Flush", what, a), seen, expected) == 0)
+        $display("tb: %s: memory holds line 0x%0h as specified, word %0d as read with the written bytes over it", what,
+                 a, bad_word);
+      rd(R_IRQ_STATUS, status);
+      if (!status[3]) model.fail($sformatf("%s: the Flush wrote line 0x%0h with a double-bit error and logged no DATA_UNCORR (IRQ_STATUS 0x%08h)",
+                                           what, a, status));
+      else expect_addr_log(R_DATA_UNCORR_LO, a, $sformatf("%s: Flush of line 0x%0h", what, a));
+      wr(R_IRQ_STATUS, 32'(1) << 3);
+
+      // Read it back from memory through the I/O port and a core
+      io_push(io_line_read(a));
+      wait_idle();
+      t0 = model.cycle;
+      op(2, OP_LOAD, a);
+      wait_idle();
+      begin
+        tb_event_t found[$];
+        grants_of(2, a, t0, found);
+        if (found.size() != 1 || found[0].err)
+          model.fail($sformatf("%s: core 2 load of line 0x%0h from memory: %0d grants, error flag %0d", what, a,
+                               found.size(), found.size() > 0 ? found[0].err : 0));
+      end
+      expect_count($sformatf("%s: memory reads of line 0x%0h after the Flush", what, a), mem_count(0, a, t0, first), 1);
+      op(2, OP_EVICT, a);
+      wait_idle();
+      $display("tb: %s: line 0x%0h read back from memory by the I/O port and core 2", what, a);
+    end
+    io_case_end(what);
   endtask
 
   // Core 7, which no agent runs, floods one bank with stray CompAcks. They
