@@ -496,9 +496,10 @@
   // Set and way Flushes on ways that misses of one set keep claiming
   task test_bound_mnt_claimed();
     string what;
-    int bank, set;
+    int bank, set, waited;
     longint worst, limit;
     what = "bound_mnt_claimed";
+    waited = 0;
     bank = 1;
     set = 6;
     wait_idle();
@@ -532,6 +533,7 @@
       t0 = model.cycle;
       mnt_run_bounded(m, 7 * limit, completed, took);
       if (took > worst) worst = took;
+      if (took > 60) waited++;
       if (!completed) break;
       wait_cycles($urandom_range(50, 200));
     end
@@ -542,6 +544,8 @@
     end
     $display("tb: %s: worst set and way Flush %0d cycles from START to MNT_DONE, bound %0d (6 L + L)", what, worst,
              7 * limit);
+    $display("tb: %s: %0d of 12 Flushes took over 60 cycles, so they found their way claimed", what, waited);
+    if (waited == 0) model.fail($sformatf("%s: no Flush found its way claimed, so the case was not reached", what));
     bound_end(what);
     wr(R_IRQ_STATUS, 32'(1) << IRQ_MNT_DONE);
     set_irq_enable(32'h0);

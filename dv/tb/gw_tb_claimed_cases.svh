@@ -233,7 +233,7 @@
     wait_cycles(50);
     wr(R_IRQ_STATUS, (32'(1) << IRQ_TIMEOUT) | (32'(1) << IRQ_PROTOCOL));
 
-    // Flood the stuck entry's own bank, where the bound is not stated
+    // Flood the stuck entry's own bank, where the limit is 256 cycles
     y = fresh_line(4, 0);
     $display("tb: %s: core 7 floods bank 0, its ReadUnique of line 0x%0h in bank 0 holds its CompAck", what, y);
     flood_on = 1;
@@ -243,19 +243,29 @@
     wait_cycles(50);
     flood_start = model.cycle;
     core7_stuck(y, 2, sent, granted, id);
-    deadline = granted + longint'(timeout) + 64 + 2;
+    deadline = granted + longint'(timeout) + 256 + 2;
     wait_timeout_irq(granted + longint'(timeout) + 3000, seen);
     flood_on = 0;
     wait_cycles(4);
+    $display("tb: %s: %0d stray CompAcks sent, request at %0d, grant at %0d, timeout interrupt at %0d, latest allowed %0d",
+             what, flood_sent, sent, granted, seen, deadline);
     if (seen < 0) begin
-      $display("tb: %s: no timeout report in 3000 cycles of flood, which the bank's other errors allow", what);
-      wait_timeout_irq(model.cycle + 200, seen);
+      model.fail($sformatf("%s: no timeout report within 3000 cycles of the entry's age reaching %0d while its own bank reported protocol errors (limit 256 cycles)",
+                           what, timeout));
+      wait_timeout_irq(model.cycle + 300, seen);
       $display("tb: %s: after the flood stopped, timeout interrupt at %0d", what, seen);
-    end else
-      $display("tb: %s: timeout interrupt at %0d during the flood of its own bank, %0d cycles past the unflooded limit",
-               what, seen, seen - deadline);
+    end else if (seen > deadline)
+      model.fail($sformatf("%s: timeout report of bank 0 at cycle %0d, past %0d (256 cycles after the entry's age reached %0d, plus two for the interrupt)",
+                           what, seen, deadline, timeout));
     if (seen >= 0 && seen < sent + longint'(timeout))
       model.fail($sformatf("%s: timeout report at cycle %0d, before the entry's age could reach %0d", what, seen, timeout));
+    if (seen >= 0) begin
+      rd(R_TIMEOUT_INFO, info);
+      rd_addr_log(R_TIMEOUT_LO, logged);
+      if (info[9:8] != 2'(id.bank) || info[4:0] != id.entry || logged !== y)
+        model.fail($sformatf("%s: ERR_TIMEOUT_INFO 0x%08h line 0x%0h, expected bank %0d entry %0d line 0x%0h", what, info,
+                             logged, id.bank, id.entry, y));
+    end
     core7_rspup(RSPUP_COMP_ACK, id);
     core7_rspup_credits--;
     wait_cycles(50);
