@@ -1,6 +1,334 @@
 // Errors on claimed ways and error floods
 
+  localparam int HELD_WAY = 5;
+  localparam int HELD_BANK = 3;
+
+  // Tag row bits that an install into one way changed. The width of a way's
+  // field in the row depends on SETS, so the bits are taken from the change
+  // and checked to lie within one field.
+  task automatic way_bits_changed(int bank, int set, int way, logic [639:0] prior, output int bits[$]);
+    wait_cycles(20);
+    ram_read(RAM_TAG, bank);
+    bits.delete();
+    for (int i = 0; i < 640; i++) if (ram_dump[set][i] !== prior[i]) bits.push_back(i);
+    if (bits.size() < 2 || bits[bits.size()-1] - bits[0] >= 40)
+      model.fail($sformatf("install into way %0d of set %0d, bank %0d changed %0d tag row bits, %0d to %0d", way, set,
+                           bank, bits.size(), bits.size() > 0 ? bits[0] : -1, bits.size() > 0 ? bits[bits.size()-1] : -1));
+  endtask
+
+  task automatic tag_row(int bank, int set, output logic [639:0] row);
+    ram_read(RAM_TAG, bank);
+    row = ram_dump[set];
+  endtask
+
+  // Flip two tag bits of a way, taken from an install of it
+  task automatic flip_way(int bank, int set, int way, int bits[$]);
+    if (bits.size() < 2) return;
+    ram_flip(RAM_TAG, bank, set, bits[0], bits[bits.size()-1]);
+    $display("tb: [%0d] double-bit error put into the tag of way %0d, set %0d, bank %0d", model.cycle, way, set, bank);
+  endtask
+
+  task automatic expect_tag_fatal(string what, int bank, int set, int way);
+    logic [APB_DATA_WIDTH-1:0] status, loc;
+    rd(R_IRQ_STATUS, status);
+    rd(R_TAG_FATAL_LOC, loc);
+    if (!status[1])
+      model.fail($sformatf("%s: IRQ_STATUS 0x%08h without TAG_FATAL", what, status));
+    else if (loc[29:28] != 2'(bank) || loc[24:16] != 9'(set) || loc[3:0] != 4'(way))
+      model.fail($sformatf("%s: ERR_TAG_FATAL_LOC 0x%08h, expected bank %0d set %0d way %0d", what, loc, bank, set, way));
+  endtask
+
+  task automatic expect_no_tag_fatal(string what);
+    logic [APB_DATA_WIDTH-1:0] status;
+    rd(R_IRQ_STATUS, status);
+    if (status[1]) model.fail($sformatf("%s: TAG_FATAL logged (IRQ_STATUS 0x%08h)", what, status));
+  endtask
+
+  // One load and the grant it got
+  task automatic load_grant(int core, line_addr_t a, output tb_event_t g);
+    tb_event_t found[$];
+    longint t0;
+    t0 = model.cycle;
+    op(core, OP_LOAD, a);
+    wait_idle();
+    grants_of(core, a, t0, found);
+    g.op = -1;
+    g.err = 0;
+    g.cycle = -1;
+    if (found.size() != 1)
+      model.fail($sformatf("core %0d load of line 0x%0h: %0d grants, expected one", core, a, found.size()));
+    else g = found[0];
+  endtask
+
+  // Clear a set of one bank with a set and way Invalidate
+  task automatic clear_set(int bank, int set);
+    bit completed;
+    logic [APB_DATA_WIDTH-1:0] status;
+    set_irq_enable(32'(1) << IRQ_MNT_DONE);
+    mnt_run(mnt_sw_cmd(MNT_INVAL, set, set, 0, WAYS - 1, 4'(1) << bank), completed);
+    set_irq_enable(32'h0);
+    rd(R_IRQ_STATUS, status);
+    wr(R_IRQ_STATUS, status);
+  endtask
+
+  // Core 7 answers every snoop with SnpResp_I and returns every credit, and
+  // sends the CompAcks that a case queues
+  rspup_msg_t core7_up_q[$];
+  bit core7_second_beat;
+  tb_event_t g_found[$];
+
+  task core7_driver();
+    int credits, fwd_owed, dn_owed;
+    credits = RSPUP_CREDITS;
+    fwd_owed = 0;
+    dn_owed = 0;
+    forever begin
+      @(cycle_done);
+      if (core_vif[7].rspup_credit === 1'b1) credits++;
+      if (core_vif[7].fwd_valid === 1'b1) begin
+        rspup_msg_t m;
+        m.op = RSPUP_SNP_RESP_I;
+        m.l2_txn = core_vif[7].fwd.l2_txn;
+        m.data = '0;
+        core7_up_q.push_back(m);
+        fwd_owed++;
+        $display("tb: [%0d] core 7 answers %s of line 0x%0h with SnpResp_I", model.cycle, core_vif[7].fwd.op.name(),
+                 core_vif[7].fwd.addr);
+      end
+      if (core_vif[7].rspdn_valid === 1'b1) begin
+        if (core7_second_beat) core7_second_beat = 0;
+        else begin
+          dn_owed++;
+          core7_second_beat = is_data_rspdn(core_vif[7].rspdn.hdr.op);
+        end
+      end
+      if (core7_up_q.size() > 0 && credits > 0) begin
+        core_vif[7].rspup <= core7_up_q.pop_front();
+        core_vif[7].rspup_valid <= 1'b1;
+        credits--;
+      end else core_vif[7].rspup_valid <= 1'b0;
+      core_vif[7].fwd_credit <= fwd_owed > 0;
+      if (fwd_owed > 0) fwd_owed--;
+      core_vif[7].rspdn_credit <= dn_owed > 0;
+      if (dn_owed > 0) dn_owed--;
+    end
+  endtask
+
+  // Victim way of a miss while its recall is held back
+  task automatic held_victim(string what);
+    line_addr_t v, n, z;
+    logic [639:0] row;
+    int bits[$], set;
+    tb_event_t g, found[$];
+    longint t0, first;
+    set = 9;
+    v = fresh_line(set, HELD_BANK);
+    n = fresh_line(set, HELD_BANK);
+    z = fresh_line(set, HELD_BANK);
+    tag_row(HELD_BANK, set, row);
+    op(0, OP_STORE, v);
+    wait_idle();
+    way_bits_changed(HELD_BANK, set, HELD_WAY, row, bits);
+
+    // Miss of core 1 into the single way, whose recall of core 0 waits
+    l1[0].hold_fwd = 1;
+    t0 = model.cycle;
+    op(1, OP_LOAD, n);
+    while (snoop_count(0, v, t0, FWD_SNP_INV) == 0 && model.cycle - t0 < 2000) wait_cycles(1);
+    if (snoop_count(0, v, t0, FWD_SNP_INV) == 0) model.fail($sformatf("%s: no recall of line 0x%0h", what, v));
+    flip_way(HELD_BANK, set, HELD_WAY, bits);
+    op(2, OP_LOAD, z);
+    wait_cycles(100);
+    l1[0].hold_fwd = 0;
+    wait_idle();
+    wait_cycles(20);
+
+    // The fill writes a fresh tag, so nothing is logged and the line hits
+    grants_of(1, n, t0, found);
+    if (found.size() != 1 || found[0].err)
+      model.fail($sformatf("%s: the miss of line 0x%0h got %0d grants, error flag %0d", what, n, found.size(),
+                           found.size() > 0 ? found[0].err : 0));
+    grants_of(2, z, t0, found);
+    if (found.size() != 1 || found[0].err)
+      model.fail($sformatf("%s: the miss of line 0x%0h beside the held way got %0d grants, error flag %0d", what, z,
+                           found.size(), found.size() > 0 ? found[0].err : 0));
+    if (mem_count(1, v, t0, first) != 1)
+      model.fail($sformatf("%s: the dirty victim 0x%0h was written %0d times, expected once", what, v,
+                           mem_count(1, v, t0, first)));
+    expect_no_tag_fatal($sformatf("%s, after the fill", what));
+    t0 = model.cycle;
+    load_grant(3, n, g);
+    if (g.err || mem_count(0, n, t0, first) != 0)
+      model.fail($sformatf("%s: line 0x%0h after its fill: error flag %0d, %0d memory reads", what, n, g.err,
+                           mem_count(0, n, t0, first)));
+    expect_no_tag_fatal($sformatf("%s, after a hit on the filled way", what));
+    $display("tb: %s: victim way with a double-bit tag error while its recall waited, fill and hit checked", what);
+    clear_set(HELD_BANK, set);
+  endtask
+
+  // Way of a fill whose CompAck core 7 holds back
+  task automatic held_fill(string what);
+    line_addr_t n, z, y;
+    logic [639:0] row;
+    int bits[$], set, waited;
+    tb_event_t g;
+    rspdn_hdr_t h;
+    logic [APB_DATA_WIDTH-1:0] status;
+    longint t_ack, t0, first;
+    set = 10;
+    n = fresh_line(set, HELD_BANK);
+    z = fresh_line(set, HELD_BANK);
+    y = fresh_line(set, HELD_BANK);
+    tag_row(HELD_BANK, set, row);
+
+    // ReadShared from core 7, granted DataE, CompAck held
+    core7_req(REQ_READ_SHARED, n, 5);
+    waited = 0;
+    while (core_vif[7].rspdn_valid !== 1'b1 && waited < 2000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    h = core_vif[7].rspdn.hdr;
+    if (waited >= 2000 || h.op != RSPDN_DATA_E || h.err)
+      model.fail($sformatf("%s: core 7 ReadShared of line 0x%0h got %s error %0d", what, n, h.op.name(), h.err));
+    wait_cycles(10);
+    way_bits_changed(HELD_BANK, set, HELD_WAY, row, bits);
+    flip_way(HELD_BANK, set, HELD_WAY, bits);
+
+    // Another miss in the set neither hits nor logs the held way
+    load_grant(2, z, g);
+    if (g.err) model.fail($sformatf("%s: miss of line 0x%0h beside the held way got an error grant", what, z));
+    expect_no_tag_fatal($sformatf("%s, while the fill waits for its CompAck", what));
+
+    // CompAck, then a miss 20 cycles later finds the way retired
+    begin
+      rspup_msg_t m;
+      m.op = RSPUP_COMP_ACK;
+      m.l2_txn = h.l2_txn;
+      m.data = '0;
+      core7_up_q.push_back(m);
+    end
+    while (core7_up_q.size() > 0) wait_cycles(1);
+    t_ack = model.cycle;
+    wait_cycles(20);
+    load_grant(3, y, g);
+    if (!g.err) model.fail($sformatf("%s: miss of line 0x%0h after the release got %s without the error flag", what, y,
+                                     grant_name(g.op)));
+    expect_tag_fatal($sformatf("%s, after the CompAck", what), HELD_BANK, set, HELD_WAY);
+    t0 = model.cycle;
+    load_grant(4, n, g);
+    if (!g.err) model.fail($sformatf("%s: the retired line 0x%0h hit or was refilled", what, n));
+    if (mem_count(0, n, t0, first) != 0) model.fail($sformatf("%s: line 0x%0h read from memory in a set with a retired way", what, n));
+    $display("tb: %s: fill way with a double-bit tag error before its CompAck, retired after it", what);
+    clear_set(HELD_BANK, set);
+    load_grant(3, fresh_line(set, HELD_BANK), g);
+    if (g.err) model.fail($sformatf("%s: a miss still gets an error grant after the set and way Invalidate", what));
+  endtask
+
+  // Way of a PutM, with the error put in at several delays after it is sent.
+  // A miss in the set follows the error at once. When that miss finds the
+  // way held, it gets a clean grant and nothing is logged until a later
+  // lookup; otherwise it retires the way itself.
+  task automatic held_putm(string what, output int held, output int early);
+    logic [APB_DATA_WIDTH-1:0] status, status_z;
+    held = 0;
+    early = 0;
+    for (int d = 0; d < 16; d++) begin
+      line_addr_t x, z, y;
+      logic [639:0] row;
+      int bits[$], set, bank;
+      tb_event_t g, gz;
+      longint t0, first, last;
+      bank = d % 3;
+      set = 11 + d % 5;
+      x = fresh_line(set, bank);
+      z = fresh_line(set, bank);
+      y = fresh_line(set, bank);
+      tag_row(bank, set, row);
+      op(0, OP_STORE, x);
+      wait_idle();
+      way_bits_changed(bank, set, HELD_WAY, row, bits);
+      wr(R_IRQ_STATUS, 32'h1FF);
+
+      // PutM, then the error and a miss in the set after d cycles
+      t0 = model.cycle;
+      op(0, OP_EVICT, x);
+      while (core_vif[0].wb_valid !== 1'b1 && model.cycle - t0 < 200) wait_cycles(1);
+      wait_cycles(d);
+      flip_way(bank, set, HELD_WAY, bits);
+      op(2, OP_LOAD, z);
+      wait_idle();
+      grants_of(2, z, t0, g_found);
+      gz = g_found.size() > 0 ? g_found[0] : g;
+      rd(R_IRQ_STATUS, status_z);
+      if (wback_count(0, x, t0, last) != 1)
+        model.fail($sformatf("%s, delay %0d: PutM of line 0x%0h got %0d WbAck", what, d, x, wback_count(0, x, t0, last)));
+
+      // The line is lost either way, so memory's copy is the line's value
+      model.corrupt(x, gw_tb_mem::read_line(x));
+      wait_cycles(20);
+      load_grant(3, y, g);
+      if (!g.err) model.fail($sformatf("%s, delay %0d: miss of line 0x%0h after the PutM got %s without the error flag",
+                                       what, d, y, grant_name(g.op)));
+      expect_tag_fatal($sformatf("%s, delay %0d", what, d), bank, set, HELD_WAY);
+      if (mem_count(1, x, t0, first) != 0)
+        model.fail($sformatf("%s, delay %0d: line 0x%0h written to memory from a retired way", what, d, x));
+      rd(R_IRQ_STATUS, status);
+      if (status[3]) expect_addr_log(R_DATA_UNCORR_LO, x, $sformatf("%s, delay %0d: PutM dropped", what, d));
+
+      // Sort the case by what the miss beside the PutM saw
+      if (!status_z[1] && !gz.err) begin
+        held++;
+        if (status[3]) model.fail($sformatf("%s, delay %0d: the PutM held its way but DATA_UNCORR was logged", what, d));
+        $display("tb: %s: error %0d cycles after the PutM's first beat: the PutM held the way, the miss beside it was clean",
+                 what, d);
+      end else begin
+        early++;
+        if (!status_z[1] || !gz.err)
+          model.fail($sformatf("%s, delay %0d: the miss beside the PutM got error flag %0d with IRQ_STATUS 0x%08h, expected both or neither of the error grant and TAG_FATAL",
+                               what, d, gz.err, status_z));
+        $display("tb: %s: error %0d cycles after the PutM's first beat: the miss beside it retired the way%s", what, d,
+                 status[3] ? ", and the PutM's data was dropped" : "");
+      end
+      clear_set(bank, set);
+    end
+  endtask
+
+  // Double-bit tag errors on ways that transactions hold
   task test_tag_claimed();
+    string what;
+    bit ok;
+    int held, early;
+    what = "tag_claimed";
+    if (cfg.sets != 16) begin
+      model.fail("tag error cases need SETS 16");
+      return;
+    end
+    wait_idle();
+    check_first_access();
+
+    // Cores 0, 1 and 7 in partition 1, which places lines in one way only
+    wr(R_CORE_PART, 32'h1000_0011);
+    wr(R_WAY_MASK + 12'h4, 32'(1) << HELD_WAY);
+    core_vif[7].rspdn_credit <= 1'b1;
+    core_vif[7].fwd_credit <= 1'b1;
+    wait_cycles(2);
+    core_vif[7].rspdn_credit <= 1'b0;
+    core_vif[7].fwd_credit <= 1'b0;
+    fork
+      core7_driver();
+    join_none
+    $display("tb: %s: partition 1 (cores 0, 1 and 7) places lines in way %0d only", what, HELD_WAY);
+
+    $display("tb: %s: victim way of a miss", what);
+    held_victim(what);
+    $display("tb: %s: fill waiting for its CompAck", what);
+    held_fill(what);
+    $display("tb: %s: way of a PutM", what);
+    held_putm(what, held, early);
+    $display("tb: %s: PutM cases, %0d with the way held, %0d with the error found by the PutM", what, held, early);
+    if (held == 0) model.fail($sformatf("%s: no delay put the error into the way while the PutM held it", what));
+    drain();
   endtask
 
   // Compare a line with its expected value byte by byte
