@@ -276,17 +276,19 @@
       rd(R_IRQ_STATUS, status);
       if (status[3]) expect_addr_log(R_DATA_UNCORR_LO, x, $sformatf("%s, delay %0d: PutM dropped", what, d));
 
-      // Sort the case by what the miss beside the PutM saw
-      if (!status_z[1] && !gz.err) begin
+      // Sort the case by the grant of the miss beside the PutM. Its own fill
+      // can be the first lookup after the release, so TAG_FATAL can follow
+      // a clean grant.
+      if (!gz.err) begin
         held++;
         if (status[3]) model.fail($sformatf("%s, delay %0d: the PutM held its way but DATA_UNCORR was logged", what, d));
-        $display("tb: %s: error %0d cycles after the PutM's first beat: the PutM held the way, the miss beside it was clean",
-                 what, d);
+        $display("tb: %s: error %0d cycles after the PutM's first beat: the PutM held the way, the miss beside it was clean%s",
+                 what, d, status_z[1] ? " and its fill logged TAG_FATAL" : "");
       end else begin
         early++;
-        if (!status_z[1] || !gz.err)
-          model.fail($sformatf("%s, delay %0d: the miss beside the PutM got error flag %0d with IRQ_STATUS 0x%08h, expected both or neither of the error grant and TAG_FATAL",
-                               what, d, gz.err, status_z));
+        if (!status_z[1])
+          model.fail($sformatf("%s, delay %0d: the miss beside the PutM got an error grant, but IRQ_STATUS reads 0x%08h",
+                               what, d, status_z));
         $display("tb: %s: error %0d cycles after the PutM's first beat: the miss beside it retired the way%s", what, d,
                  status[3] ? ", and the PutM's data was dropped" : "");
       end
@@ -326,7 +328,8 @@
     held_fill(what);
     $display("tb: %s: way of a PutM", what);
     held_putm(what, held, early);
-    $display("tb: %s: PutM cases, %0d with the way held, %0d with the error found by the PutM", what, held, early);
+    $display("tb: %s: PutM cases, %0d with the way held, %0d with the way retired by the miss beside it", what, held,
+             early);
     if (held == 0) model.fail($sformatf("%s: no delay put the error into the way while the PutM held it", what));
     drain();
   endtask
