@@ -116,6 +116,11 @@
 
   task run_bound(output bit known);
     known = 1;
+`ifdef GW_GLS
+    // Refuse the cases that need the tracker probe or the RAM models
+    if (cfg.test.substr(0, 5) == "bound_" || cfg.test == "tag_claimed" || cfg.test == "io_poison_evict")
+      $fatal(1, "TEST FAILED: test %s reaches into the RTL hierarchy and is not available at gate level", cfg.test);
+`endif
     case (cfg.test)
       "bound_rsp_full": test_bound_rsp_full();
       "bound_wb_full": test_bound_wb_full();

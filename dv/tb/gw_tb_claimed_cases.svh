@@ -348,17 +348,72 @@
     return bad;
   endfunction
 
-  // A partial I/O write into a clean line whose word has a double-bit error,
-  // then the line flushed to memory and read back by the I/O port and a core
+  // Write all of one word and the low four bytes of the poisoned word
+  function logic [GW_IO_LINE_BYTES-1:0] poison_mask(int bad_word, int other_word);
+    logic [GW_IO_LINE_BYTES-1:0] mask;
+    mask = word_mask(other_word);
+    for (int k = 0; k < 4; k++) mask[bad_word*8+k] = 1'b1;
+    return mask;
+  endfunction
+
+  // The line as the L2 holds it: the poisoned word as read, under the bytes
+  // that a write replaced
+  function line_data_t as_read(line_data_t d, int bad_word, logic [GW_IO_LINE_BYTES-1:0] mask);
+    for (int i = 0; i < 2; i++) begin
+      int b;
+      b = bad_word * 64 + (i == 0 ? INJECT_BIT_A : INJECT_BIT_B);
+      if (!mask[b/8]) d[b] = ~d[b];
+    end
+    return d;
+  endfunction
+
+  task automatic expect_uncorr(string what, line_addr_t a);
+    logic [APB_DATA_WIDTH-1:0] status;
+    rd(R_IRQ_STATUS, status);
+    if (!status[3]) model.fail($sformatf("%s: no DATA_UNCORR logged (IRQ_STATUS 0x%08h)", what, status));
+    else expect_addr_log(R_DATA_UNCORR_LO, a, what);
+    wr(R_IRQ_STATUS, 32'(1) << 3);
+  endtask
+
+  // Flush a line and compare memory with its expected value byte by byte
+  task automatic flush_and_compare(string what, line_addr_t a, line_data_t expected, int writes);
+    bit completed;
+    longint t0, first;
+    t0 = model.cycle;
+    set_irq_enable(32'(1) << IRQ_MNT_DONE);
+    mnt_run(mnt_addr_cmd(MNT_FLUSH, a, a), completed);
+    set_irq_enable(32'h0);
+    wr(R_IRQ_STATUS, 32'(1) << IRQ_MNT_DONE);
+    expect_count($sformatf("%s: memory writes of line 0x%0h for the Flush", what, a), mem_count(1, a, t0, first), writes);
+    if (compare_bytes($sformatf("%s: memory copy of line 0x%0h after the Flush", what, a), gw_tb_mem::read_line(a),
+                      expected) == 0)
+      $display("tb: %s: memory holds line 0x%0h as specified, all 64 bytes compared", what, a);
+  endtask
+
+  // Read a line back from memory through the I/O port and a core, with no error
+  task automatic read_back(string what, line_addr_t a);
+    tb_event_t g;
+    longint t0, first;
+    io_push(io_line_read(a));
+    wait_idle();
+    t0 = model.cycle;
+    load_grant(2, a, g);
+    if (g.err) model.fail($sformatf("%s: core 2 load of line 0x%0h from memory got the error flag", what, a));
+    expect_count($sformatf("%s: memory reads of line 0x%0h for the core's load", what, a), mem_count(0, a, t0, first), 1);
+    op(2, OP_EVICT, a);
+    wait_idle();
+    $display("tb: %s: line 0x%0h read back from memory by the I/O port and core 2", what, a);
+  endtask
+
+  // Partial I/O writes that keep a word read with a double-bit error, into a
+  // clean line and into a dirty one, then the line flushed and read back
   task test_io_poison_evict();
     string what;
     line_addr_t a;
-    line_data_t expected, seen;
+    line_data_t original, expected;
     logic [GW_IO_LINE_BYTES-1:0] mask;
-    logic [APB_DATA_WIDTH-1:0] status;
     gw_tb_io_burst w;
     int bad_word, other_word;
-    bit completed;
     longint t0, first;
     what = "io_poison_evict";
     io_case_start();
@@ -367,64 +422,51 @@
       a = fresh_line(5 + n, n + 1);
       bad_word = n == 0 ? 1 : 6;
       other_word = n == 0 ? 2 : 3;
-      io_poisoned_line(a, bad_word / WORDS_PER_BEAT, bad_word % WORDS_PER_BEAT);
-      wr(R_IRQ_STATUS, 32'hFFFF);
+      mask = poison_mask(bad_word, other_word);
 
-      // Write all of one word and the low four bytes of the bad word
-      mask = word_mask(other_word);
-      for (int k = 0; k < 4; k++) mask[bad_word*8+k] = 1'b1;
+      // Clean line: the write is refused and the L2 drops the line
+      io_poisoned_line(a, bad_word / WORDS_PER_BEAT, bad_word % WORDS_PER_BEAT);
+      original = model.value_of(a);
+      wr(R_IRQ_STATUS, 32'hFFFF);
+      io_ref.bad_write[a] = 1;
       w = io_line_write(a, mask);
       t0 = model.cycle;
       io_push(w);
       wait_idle();
       if (!w.answered) model.fail($sformatf("%s: write of line 0x%0h not answered", what, a));
-      expect_count($sformatf("%s: memory reads of line 0x%0h for the partial write", what, a), mem_count(0, a, t0, first), 0);
-
-      // Expect the bad word as read, with the written bytes over it
-      expected = model.value_of(a);
-      for (int i = 0; i < 2; i++) begin
-        int b;
-        b = bad_word * 64 + (i == 0 ? INJECT_BIT_A : INJECT_BIT_B);
-        if (!mask[b/8]) expected[b] = ~expected[b];
-      end
-      $display("tb: %s: line 0x%0h, word %0d written, bytes 0 to 3 of word %0d written over its double-bit error", what,
-               a, other_word, bad_word);
-
-      // Flush the line and compare memory byte by byte
-      model.corrupt(a, expected);
+      io_ref.bad_write.delete(a);
       io_ref.bad_read.delete(a);
-      set_irq_enable(32'(1) << IRQ_MNT_DONE);
-      wr(R_IRQ_STATUS, 32'(1) << 3);
-      mnt_run(mnt_addr_cmd(MNT_FLUSH, a, a), completed);
-      set_irq_enable(32'h0);
-      wr(R_IRQ_STATUS, 32'(1) << IRQ_MNT_DONE);
-      seen = gw_tb_mem::read_line(a);
-      if (compare_bytes($sformatf("%s: memory copy of line 0x%0h after the Flush", what, a), seen, expected) == 0)
-        $display("tb: %s: memory holds line 0x%0h as specified, word %0d as read with the written bytes over it", what,
-                 a, bad_word);
-      rd(R_IRQ_STATUS, status);
-      if (!status[3]) model.fail($sformatf("%s: the Flush wrote line 0x%0h with a double-bit error and logged no DATA_UNCORR (IRQ_STATUS 0x%08h)",
-                                           what, a, status));
-      else expect_addr_log(R_DATA_UNCORR_LO, a, $sformatf("%s: Flush of line 0x%0h", what, a));
-      wr(R_IRQ_STATUS, 32'(1) << 3);
+      expect_count($sformatf("%s: memory reads of line 0x%0h for the partial write", what, a), mem_count(0, a, t0, first), 0);
+      expect_count($sformatf("%s: memory writes of line 0x%0h for the partial write", what, a), mem_count(1, a, t0, first), 0);
+      expect_uncorr($sformatf("%s: partial write into clean line 0x%0h", what, a), a);
+      $display("tb: %s: clean line 0x%0h, word %0d and bytes 0 to 3 of word %0d written, answered SLVERR as specified",
+               what, a, other_word, bad_word);
+      flush_and_compare($sformatf("%s, clean line", what), a, original, 0);
+      read_back($sformatf("%s, clean line", what), a);
 
-      // Read it back from memory through the I/O port and a core
+      // Dirty line: the write is performed and the eviction writes the word as read
+      a = fresh_line(7 + n, n + 1);
+      op(0, OP_STORE, a, other_word);
+      wait_idle();
+      op(0, OP_EVICT, a);
+      wait_idle();
+      wait_cycles(20);
+      inject_double(a, bad_word / WORDS_PER_BEAT, bad_word % WORDS_PER_BEAT);
+      io_ref.bad_read[a] = 1;
+      wr(R_IRQ_STATUS, 32'hFFFF);
+      w = io_line_write(a, mask);
+      io_push(w);
+      wait_idle();
+      expect_uncorr($sformatf("%s: partial write into dirty line 0x%0h", what, a), a);
       io_push(io_line_read(a));
       wait_idle();
-      t0 = model.cycle;
-      op(2, OP_LOAD, a);
-      wait_idle();
-      begin
-        tb_event_t found[$];
-        grants_of(2, a, t0, found);
-        if (found.size() != 1 || found[0].err)
-          model.fail($sformatf("%s: core 2 load of line 0x%0h from memory: %0d grants, error flag %0d", what, a,
-                               found.size(), found.size() > 0 ? found[0].err : 0));
-      end
-      expect_count($sformatf("%s: memory reads of line 0x%0h after the Flush", what, a), mem_count(0, a, t0, first), 1);
-      op(2, OP_EVICT, a);
-      wait_idle();
-      $display("tb: %s: line 0x%0h read back from memory by the I/O port and core 2", what, a);
+      wr(R_IRQ_STATUS, 32'(1) << 3);
+      expected = as_read(model.value_of(a), bad_word, mask);
+      model.corrupt(a, expected);
+      io_ref.bad_read.delete(a);
+      flush_and_compare($sformatf("%s, dirty line", what), a, expected, 1);
+      expect_uncorr($sformatf("%s: Flush of dirty line 0x%0h", what, a), a);
+      read_back($sformatf("%s, dirty line", what), a);
     end
     io_case_end(what);
   endtask
