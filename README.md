@@ -107,8 +107,9 @@ seed.
 The gate-level build reads the testbench list `dv/tb/gls.f` and defines
 `GW_GLS`. The netlist has no RTL hierarchy, so that build leaves out the
 testbench blocks that read or flip bits of the RAM models. The `data_error`,
-`ctrl_errors`, `io_data_error` and `error_data_shared` tests need those blocks
-and stop with a failure there.
+`ctrl_errors`, `io_data_error`, `error_data_shared`, `tag_claimed`,
+`io_poison_evict` and entry life (`bound_*`) tests need those blocks or the
+tracker probe and stop with a failure there.
 
 In every build, the testbench asserts that the control outputs of `gw_l2`
 are known (neither X nor Z) on each clock edge from the first one after reset
@@ -157,7 +158,19 @@ of `make pnr` on the design as committed.
 Each test named here fails today and stays in the suite. The test runner
 reports it as a known issue without failing the run.
 
-No test fails today.
+- `top_tag_claimed`: a double-bit tag error in the way of a fill that waits
+  for its CompAck is never logged and the way is not retired once the
+  CompAck is in, and the same error in the way of a PutM between its lookup
+  and its data write is lost the same way. The specification's rule for a way
+  held by a transaction (Errors) asks for TAG_FATAL and the retire rule at
+  the first lookup after the release.
+- `top_timeout_flood`: while core 7 floods bank 0 with stray CompAcks, a stuck
+  entry of bank 0 is not reported for 3,000 cycles. TRK_TIMEOUT allows 256
+  cycles while the bank reports other errors (Writes under traffic).
+- `top_io_poison_evict`: a partial I/O write into a clean line that keeps a
+  word with a double-bit error is performed and answered OKAY, and the Flush
+  then writes the poisoned word to memory. The I/O port section asks for
+  SLVERR, the line dropped and memory's copy kept.
 
 Other known issues:
 
@@ -199,6 +212,19 @@ Other known issues:
   I/O master together, 271 s) were run and passed. Cell delays are not
   simulated, and `data_error`, `ctrl_errors`, `io_data_error` and
   `error_data_shared` cannot run on the netlist.
+- The entry life tests (`top_bound_*`) see each allocation at the tracker's
+  admission ports but not the free, so a life is measured to the entry's last
+  message at the tracker's ports, and a life that ends silently is caught
+  only by TRK_TIMEOUT, which those tests set one cycle past the bound. The
+  bound is taken at A = 31 because the probe cannot count live entries. It
+  comes to about 100,000 cycles against worst lives of a few thousand, so
+  these tests catch starvation, not a slow path within the bound. Set waits,
+  which the bound does not cover, are not detected, and `top_bound_wb_full`
+  can meet them (two cores with up to four misses each in a mask of eight
+  ways).
+- `top_bound_mnt_claimed` checks each set and way Flush against 7 x L from
+  START to MNT_DONE, the stated 6 x L for its wait and one more L for its
+  own life.
 - Simulator memory grows with simulated time even without assertions (about
   2.2 GB after 12,000 cycles of random traffic), so running the top-level
   tests with many parallel jobs needs several GB per job.
