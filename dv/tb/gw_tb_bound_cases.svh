@@ -62,8 +62,9 @@
         cfg.snp_keep_pct = 50;
         if (cfg.test == "bound_rsp_full") begin
           cfg.rspdn_depth = 4;
-          cfg.ops_per_core = 1500;
-          cfg.op_pct = 60;
+          cfg.ops_per_core = 2000;
+          cfg.op_pct = 100;
+          cfg.max_outstanding = 12;
           cfg.store_pct = 40;
           cfg.evict_permille = 10;
         end
