@@ -26,6 +26,7 @@
   longint mon_wr[NUM_MEM_PORTS][int];
   int most_writes_open[NUM_MEM_PORTS];
   longint credits_held_cycles[NUM_CORES];
+  int most_waiting[NUM_BANKS];
   longint watched_cycles;
 
   function string env_time_name(int k);
@@ -64,7 +65,9 @@
           cfg.rspdn_depth = 4;
           cfg.ops_per_core = 2000;
           cfg.op_pct = 100;
-          cfg.max_outstanding = 12;
+          cfg.max_outstanding = 16;
+          cfg.l1_sets = 16;
+          cfg.l1_ways = 4;
           cfg.store_pct = 40;
           cfg.evict_permille = 10;
         end
@@ -93,6 +96,7 @@
         end
       end
       "tag_claimed": begin
+        cfg.max_errors = 40;
         cfg.snp_keep_pct = 100;
         cfg.evict_permille = 0;
         cfg.log_events = 1;
@@ -100,6 +104,7 @@
         cfg.max_cycles = 800000;
       end
       "io_poison_evict": begin
+        cfg.max_errors = 40;
         cfg.snp_keep_pct = 100;
         cfg.evict_permille = 0;
         cfg.log_events = 1;
@@ -134,6 +139,22 @@
     endcase
   endtask
 
+  // Transactions of a core sent to one bank and not yet answered
+  function int core_waiting(int c, int bank);
+    int n;
+    n = 0;
+    foreach (l1[c].pend[t]) begin
+      if (l1[c].pend[t].kind == PEND_NONE || line_bank(l1[c].pend[t].addr) != bank) continue;
+      if (l1[c].pend[t].kind == PEND_PUTM) begin
+        bit queued;
+        queued = 0;
+        foreach (l1[c].wb_q[i]) if (int'(l1[c].wb_q[i].txn) == t) queued = 1;
+        if (!queued) n++;
+      end else if (l1[c].pend[t].accept_cycle >= 0) n++;
+    end
+    return n;
+  endfunction
+
   // Note the longest response time of one kind
   function void env_see(int k, longint t);
     env_count[k]++;
@@ -146,6 +167,8 @@
       @(cycle_done);
       if (!env_watch) continue;
       watched_cycles++;
+      for (int b = 0; b < NUM_BANKS; b++)
+        if (l1[0].rspdn_given == 0 && core_waiting(0, b) > most_waiting[b]) most_waiting[b] = core_waiting(0, b);
       for (int c = 0; c < NUM_CORES; c++) begin
         if (cfg.active[c] && l1[c].rspdn_given == 0) credits_held_cycles[c]++;
         if (core_vif[c].fwd_valid === 1'b1) mon_snp[c][int'(core_vif[c].fwd.l2_txn)] = model.cycle;
@@ -257,6 +280,7 @@
     end
     watched_cycles = 0;
     foreach (most_writes_open[p]) most_writes_open[p] = 0;
+    foreach (most_waiting[b]) most_waiting[b] = 0;
     foreach (mon_dn_msgs[c]) begin
       credits_held_cycles[c] = 0;
       mon_dn_msgs[c].delete();
@@ -366,10 +390,12 @@
     wait_idle();
     check_first_access();
     bound_begin(what);
-    pool = shared_pool(40);
+    // Put every line in bank 0, so that core 0 can have more transactions
+    // there than its eight response slots of the bank
+    for (int i = 0; i < 40; i++) pool.push_back(fresh_line(i % cfg.sets, 0));
     foreach (pools[c]) pools[c] = pool;
     l1[0].store_pct_override = 70;
-    $display("tb: %s: core 0 returns rsp down credits only 20 of every 220 cycles, all cores on %0d shared lines",
+    $display("tb: %s: core 0 returns rsp down credits only 20 of every 220 cycles, all cores on %0d shared lines of bank 0",
              what, pool.size());
     bound_traffic_on = 1;
     fork
@@ -382,6 +408,11 @@
     l1[0].store_pct_override = -1;
     $display("tb: %s: core 0 %0d grants, %0d snoops, the other cores %0d grants", what, l1[0].n_grants,
              l1[0].n_snoops, sum_grants() - l1[0].n_grants);
+    $display("tb: %s: at most %0d transactions of core 0 waited for an answer from bank 0 while the L2 held no credit of it, against eight response slots",
+             what, most_waiting[0]);
+    if (most_waiting[0] <= RSP_LINES_PER_CORE)
+      model.fail($sformatf("%s: core 0 never had more than %0d transactions in bank 0, so its response slots there never ran out",
+                           what, RSP_LINES_PER_CORE));
     bound_end(what);
   endtask
 
