@@ -261,7 +261,7 @@
   endfunction
 
   // Start the check with nothing in flight: stated times, the timeout set
-  // just past the bound, and the probe armed
+  // to the bound, which no entry may reach, and the probe armed
   task automatic bound_begin(string what);
     bit ok;
     longint limit;
@@ -271,7 +271,7 @@
     if (!read_env_times()) return;
     limit = bound_life(TRK_ENTRIES - 1);
     if (limit >= 64'hFFFF_FFFF) model.fail($sformatf("%s: bound %0d does not fit TRK_TIMEOUT", what, limit));
-    reg_write(R_TRK_TIMEOUT, 32'(limit + 1), ok);
+    reg_write(R_TRK_TIMEOUT, 32'(limit), ok);
     gw_tb_life_pkg::clear();
     gw_tb_life_pkg::bound = int'(limit);
     foreach (env_seen[k]) begin
@@ -294,7 +294,7 @@
       env_monitor();
     join_none
     $display("tb: %s: U %0d cycles, bound L %0d cycles at A = %0d (the probe cannot see frees, so A is taken at its largest), TRK_TIMEOUT %0d",
-             what, bound_unit(), limit, TRK_ENTRIES - 1, limit + 1);
+             what, bound_unit(), limit, TRK_ENTRIES - 1, limit);
     for (int k = 0; k < T_KINDS; k++) $display("tb: %s: stated %s %0d cycles", what, env_time_name(k), env_stated[k]);
   endtask
 
@@ -340,13 +340,13 @@
     if (gw_tb_life_pkg::allocs == 0) model.fail($sformatf("%s: the probe saw no allocation", what));
     foreach (gw_tb_life_pkg::violations[i]) model.fail($sformatf("%s: %s", what, gw_tb_life_pkg::violations[i]));
 
-    // The tracker's own timeout, set just past the bound
+    // The tracker's own timeout, set to the bound
     rd(R_IRQ_STATUS, status);
     if (status[IRQ_TIMEOUT]) begin
       rd(R_TIMEOUT_INFO, info);
       rd_addr_log(R_TIMEOUT_LO, a);
-      model.fail($sformatf("%s: bank %0d entry %0d (line 0x%0h) reached TRK_TIMEOUT %0d, past the bound", what,
-                           info[9:8], info[4:0], a, limit + 1));
+      model.fail($sformatf("%s: bank %0d entry %0d (line 0x%0h) reached TRK_TIMEOUT %0d, the bound", what,
+                           info[9:8], info[4:0], a, limit));
     end
     if (status[IRQ_PROTOCOL]) model.fail($sformatf("%s: protocol error logged, IRQ_STATUS 0x%08h", what, status));
     gw_tb_life_pkg::bound = 0;

@@ -3,7 +3,7 @@
 package gw_tb_life_pkg;
   import gw_pkg::*;
 
-  // Bound in cycles checked at every act of an entry, 0 for none
+  // Bound in cycles that no entry's age may reach, checked at every act, 0 for none
   int bound;
 
   // Lives closed by the entry's next allocation
@@ -99,10 +99,10 @@ module gw_tb_life_probe
     if (!live[e]) return;
     last_at[e] = cycle;
     gw_tb_life_pkg::open_last[BANK][e] = cycle;
-    if (gw_tb_life_pkg::bound > 0 && !flagged[e] && cycle - alloc_at[e] > gw_tb_life_pkg::bound) begin
+    if (gw_tb_life_pkg::bound > 0 && !flagged[e] && cycle - alloc_at[e] >= gw_tb_life_pkg::bound) begin
       flagged[e] = 1;
       gw_tb_life_pkg::violations.push_back($sformatf(
-          "bank %0d entry %0d of %s: %s at age %0d, past the bound of %0d", BANK, e,
+          "bank %0d entry %0d of %s: %s at age %0d, not below the bound of %0d", BANK, e,
           gw_tb_life_pkg::source_name(source[e]), what, cycle - alloc_at[e], gw_tb_life_pkg::bound));
     end
   endfunction

@@ -215,7 +215,7 @@ Other known issues:
 - The entry life tests (`top_bound_*`) see each allocation at the tracker's
   admission ports but not the free, so a life is measured to the entry's last
   message at the tracker's ports, and a life that ends silently is caught
-  only by TRK_TIMEOUT, which those tests set one cycle past the bound. The
+  only by TRK_TIMEOUT, which those tests set to the bound. The
   bound is taken at A = 31 because the probe cannot count live entries. It
   comes to about 100,000 cycles against worst lives of a few thousand, so
   these tests catch starvation, not a slow path within the bound. Set waits,
