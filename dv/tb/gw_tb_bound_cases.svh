@@ -324,8 +324,15 @@
         $display("tb: %s: the L2 held no rsp down credit of core %0d in %0d of %0d cycles", what, c,
                  credits_held_cycles[c], watched_cycles);
 
-    // Lives seen by the probe
+    // Lives seen by the probe, against the bound and the bound the seen times give
     worst = gw_tb_life_pkg::worst_with_open();
+    begin
+      longint seen_unit;
+      seen_unit = 6 * longint'(TRK_ENTRIES + 48) + 2 * env_seen[T_SNP] + env_seen[T_ACK] + env_seen[T_RD]
+        + env_seen[T_WR] + env_stated[T_TOKEN] + 16 * env_seen[T_CREDIT];
+      $display("tb: %s: with the response times seen, U would be %0d and L at A = %0d would be %0d", what, seen_unit,
+               TRK_ENTRIES - 1, longint'(TRK_ENTRIES + 3) * seen_unit);
+    end
     $display("tb: %s: %0d allocations, %0d lives closed by a reuse of the entry", what, gw_tb_life_pkg::allocs,
              gw_tb_life_pkg::lives);
     for (int s = 0; s < NUM_CORES + 2; s++)
