@@ -1,4 +1,4 @@
-// Entry life bound and claimed-way cases
+// Entry life bound cases
 
   localparam int T_SNP = 0;
   localparam int T_ACK = 1;
@@ -392,11 +392,11 @@
     pool_t pool;
     pool_t pools[NUM_CORES];
     string what;
-    longint held_before;
     what = "bound_rsp_full";
     wait_idle();
     check_first_access();
     bound_begin(what);
+
     // Put every line in bank 0, so that core 0 can have more transactions
     // there than its eight response slots of the bank
     for (int i = 0; i < 40; i++) pool.push_back(fresh_line(i % cfg.sets, 0));

@@ -173,8 +173,7 @@
     int bits[$], set, waited;
     tb_event_t g;
     rspdn_hdr_t h;
-    logic [APB_DATA_WIDTH-1:0] status;
-    longint t_ack, t0, first;
+    longint t0, first;
     set = 10;
     n = fresh_line(set, HELD_BANK);
     z = fresh_line(set, HELD_BANK);
@@ -209,7 +208,6 @@
       core7_up_q.push_back(m);
     end
     while (core7_up_q.size() > 0) wait_cycles(1);
-    t_ack = model.cycle;
     wait_cycles(20);
     load_grant(3, y, g);
     if (!g.err) model.fail($sformatf("%s: miss of line 0x%0h after the release got %s without the error flag", what, y,
@@ -546,7 +544,7 @@
     string what;
     logic [APB_DATA_WIDTH-1:0] status, over, info;
     line_addr_t x, y, logged;
-    longint sent, granted, seen, deadline, flood_start;
+    longint sent, granted, seen, deadline;
     l2_txn_t id;
     int timeout;
     what = "timeout_flood";
@@ -614,7 +612,6 @@
       core7_flood(0);
     join_none
     wait_cycles(50);
-    flood_start = model.cycle;
     core7_stuck(y, 2, sent, granted, id);
     deadline = granted + longint'(timeout) + 256 + 2;
     wait_timeout_irq(granted + longint'(timeout) + 3000, seen);
