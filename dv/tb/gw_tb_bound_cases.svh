@@ -95,7 +95,7 @@
           cfg.evict_permille = 0;
         end
       end
-      "tag_claimed": begin
+      "tag_held": begin
         cfg.max_errors = 40;
         cfg.snp_keep_pct = 100;
         cfg.evict_permille = 0;
@@ -124,7 +124,7 @@
     known = 1;
 `ifdef GW_GLS
     // Refuse the cases that need the tracker probe or the RAM models
-    if (cfg.test.substr(0, 5) == "bound_" || cfg.test == "tag_claimed" || cfg.test == "io_poison_evict")
+    if (cfg.test.substr(0, 5) == "bound_" || cfg.test == "tag_held" || cfg.test == "io_poison_evict")
       $fatal(1, "TEST FAILED: test %s reaches into the RTL hierarchy and is not available at gate level", cfg.test);
 `endif
     case (cfg.test)
@@ -132,7 +132,7 @@
       "bound_wb_full": test_bound_wb_full();
       "bound_tokens": test_bound_tokens();
       "bound_mnt_claimed": test_bound_mnt_claimed();
-      "tag_claimed": test_tag_claimed();
+      "tag_held": test_tag_held();
       "io_poison_evict": test_io_poison_evict();
       "timeout_flood": test_timeout_flood();
       default: known = 0;

@@ -1,4 +1,4 @@
-// Errors on claimed ways and error floods
+// Errors on held ways and error floods
 
   localparam int HELD_WAY = 5;
   localparam int HELD_BANK = 3;
@@ -295,11 +295,11 @@
   endtask
 
   // Double-bit tag errors on ways that transactions hold
-  task test_tag_claimed();
+  task test_tag_held();
     string what;
     bit ok;
     int held, early;
-    what = "tag_claimed";
+    what = "tag_held";
     if (cfg.sets != 16) begin
       model.fail("tag error cases need SETS 16");
       return;

@@ -107,7 +107,7 @@ seed.
 The gate-level build reads the testbench list `dv/tb/gls.f` and defines
 `GW_GLS`. The netlist has no RTL hierarchy, so that build leaves out the
 testbench blocks that read or flip bits of the RAM models. The `data_error`,
-`ctrl_errors`, `io_data_error`, `error_data_shared`, `tag_claimed`,
+`ctrl_errors`, `io_data_error`, `error_data_shared`, `tag_held`,
 `io_poison_evict` and entry life (`bound_*`) tests need those blocks or the
 tracker probe and stop with a failure there.
 
@@ -158,7 +158,7 @@ of `make pnr` on the design as committed.
 Each test named here fails today and stays in the suite. The test runner
 reports it as a known issue without failing the run.
 
-- `top_tag_claimed`: a double-bit tag error in the way of a fill that waits
+- `top_tag_held`: a double-bit tag error in the way of a fill that waits
   for its CompAck is never logged and the way is not retired once the
   CompAck is in, and the same error in the way of a PutM between its lookup
   and its data write is lost the same way. The specification's rule for a way
