@@ -141,6 +141,7 @@ class gw_tb_env;
         ctrl_preset();
         io_preset();
         all_preset();
+        bound_preset();
       end
     endcase
   endfunction
@@ -207,6 +208,7 @@ class gw_tb_env;
         run_ctrl(known);
         if (!known) run_io(known);
         if (!known) run_all(known);
+        if (!known) run_bound(known);
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
     endcase
@@ -861,6 +863,7 @@ class gw_tb_env;
   `include "gw_tb_io_budget.svh"
   `include "gw_tb_plan_cases.svh"
   `include "gw_tb_all_cases.svh"
+  `include "gw_tb_bound_cases.svh"
 
   task finish();
     if (model.errors == 0) foreach (l1[c]) if (cfg.active[c]) l1[c].final_check();

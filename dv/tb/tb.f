@@ -7,6 +7,7 @@ dv/formal/mem_if/gw_mem_if_check.sv
 dv/formal/io_port/gw_io_rd_check.sv
 dv/formal/io_port/gw_io_wr_check.sv
 dv/tb/gw_tb_ifs.sv
+dv/tb/gw_tb_life_probe.sv
 dv/tb/gw_tb_pkg.sv
 dv/tb/gw_tb_data_probe.sv
 dv/tb/gw_tb_cover.sv
