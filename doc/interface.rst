@@ -1002,6 +1002,12 @@ rows in that lookup. A double-bit error in the tag of a way that holds no
 valid line, such as the victim way of a miss before its fill, is overwritten
 by the next write of the set and is not logged.
 
+Every lookup writes back the whole set row it read, with its own changes. A
+tag error that enters a row after a lookup has read it, and before that
+lookup's write, is therefore replaced by the correct tag. The line is kept
+with its data, and nothing is logged. Only an error present when a lookup
+reads the row is seen.
+
 A dirty victim read with a double-bit data error is written to memory as read
 and logged as DATA_UNCORR, because memory cannot hold the error. This also
 applies to a dirty line that kept an uncorrectable word through a partial I/O

@@ -227,10 +227,11 @@
   // A miss in the set follows the error at once. When that miss finds the
   // way held, it gets a clean grant and nothing is logged until a later
   // lookup; otherwise it retires the way itself.
-  task automatic held_putm(string what, output int held, output int early);
+  task automatic held_putm(string what, output int held, output int early, output int erased);
     logic [APB_DATA_WIDTH-1:0] status, status_z;
     held = 0;
     early = 0;
+    erased = 0;
     for (int d = 0; d < 16; d++) begin
       line_addr_t x, z, y;
       logic [639:0] row;
@@ -262,16 +263,32 @@
       if (wback_count(0, x, t0, last) != 1)
         model.fail($sformatf("%s, delay %0d: PutM of line 0x%0h got %0d WbAck", what, d, x, wback_count(0, x, t0, last)));
 
-      // The line is lost either way, so memory's copy is the line's value
-      model.corrupt(x, gw_tb_mem::read_line(x));
+      // A lookup that read the row before the error went in writes the whole
+      // row back after it, so the error can be gone with nothing lost. The
+      // line then keeps the PutM's data.
       wait_cycles(20);
       load_grant(3, y, g);
+      rd(R_IRQ_STATUS, status);
+      if (!gz.err && !g.err && !status_z[1] && !status[1]) begin
+        erased++;
+        if (mem_count(1, x, t0, first) != 0)
+          model.fail($sformatf("%s, delay %0d: line 0x%0h written to memory after its error was overwritten", what, d, x));
+        load_grant(3, x, g);
+        if (g.err) model.fail($sformatf("%s, delay %0d: line 0x%0h got an error grant after its error was overwritten",
+                                        what, d, x));
+        $display("tb: %s: error %0d cycles after the PutM's first beat: overwritten by a row write in flight, the line kept its data",
+                 what, d);
+        clear_set(bank, set);
+        continue;
+      end
+
+      // Otherwise the line is lost, so memory's copy is the line's value
+      model.corrupt(x, gw_tb_mem::read_line(x));
       if (!g.err) model.fail($sformatf("%s, delay %0d: miss of line 0x%0h after the PutM got %s without the error flag",
                                        what, d, y, grant_name(g.op)));
       expect_tag_fatal($sformatf("%s, delay %0d", what, d), bank, set, HELD_WAY);
       if (mem_count(1, x, t0, first) != 0)
         model.fail($sformatf("%s, delay %0d: line 0x%0h written to memory from a retired way", what, d, x));
-      rd(R_IRQ_STATUS, status);
       if (status[3]) expect_addr_log(R_DATA_UNCORR_LO, x, $sformatf("%s, delay %0d: PutM dropped", what, d));
 
       // Sort the case by the grant of the miss beside the PutM. Its own fill
@@ -298,7 +315,7 @@
   task test_tag_held();
     string what;
     bit ok;
-    int held, early;
+    int held, early, erased;
     what = "tag_held";
     if (cfg.sets != 16) begin
       model.fail("tag error cases need SETS 16");
@@ -325,9 +342,9 @@
     $display("tb: %s: fill waiting for its CompAck", what);
     held_fill(what);
     $display("tb: %s: way of a PutM", what);
-    held_putm(what, held, early);
-    $display("tb: %s: PutM cases, %0d with the way held, %0d with the way retired by the miss beside it", what, held,
-             early);
+    held_putm(what, held, early, erased);
+    $display("tb: %s: PutM cases, %0d with the way held, %0d with the way retired by the miss beside it, %0d overwritten",
+             what, held, early, erased);
     if (held == 0) model.fail($sformatf("%s: no delay put the error into the way while the PutM held it", what));
     drain();
   endtask

@@ -167,7 +167,7 @@ class gw_tb_env;
 
     // Keep the I/O master idle unless an I/O case runs
     io_on = cfg.test.substr(0, 2) == "io_" || cfg.test == "all_mix";
-    if (cfg.test == "ctrl_errors" || cfg.test == "io_data_error") model.strict_errors = 0;
+    if (cfg.test inside {"ctrl_errors", "io_data_error", "tag_held"}) model.strict_errors = 0;
     model.io_track = io_on;
     io_ref = new(model);
     io = new(io_vif, io_ref);

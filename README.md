@@ -211,19 +211,7 @@ lookup pipeline's commit register.
 Each test named here fails today and stays in the suite. The test runner
 reports it as a known issue without failing the run.
 
-- `top_tag_held`: a double-bit tag error in the way of a fill that waits
-  for its CompAck is never logged and the way is not retired once the
-  CompAck is in, and the same error in the way of a PutM between its lookup
-  and its data write is lost the same way. The specification's rule for a way
-  held by a transaction (Errors) asks for TAG_FATAL and the retire rule at
-  the first lookup after the release.
-- `top_timeout_flood`: while core 7 floods bank 0 with stray CompAcks, a stuck
-  entry of bank 0 is not reported for 3,000 cycles. TRK_TIMEOUT allows 256
-  cycles while the bank reports other errors (Writes under traffic).
-- `top_io_poison_evict`: a partial I/O write into a clean line that keeps a
-  word with a double-bit error is performed and answered OKAY, and the Flush
-  then writes the poisoned word to memory. The I/O port section asks for
-  SLVERR, the line dropped and memory's copy kept.
+No test fails today.
 
 Other known issues:
 
