@@ -144,7 +144,7 @@ response or writeback slot reserved at the same point, and the data array
 serves the queue one beat per cycle. Issue pauses only while the queue cannot
 take the worst case of the operations already between issue and commit. An
 operation that finds a resource missing at its commit stage is returned to
-the tracker and replayed later.
+the tracker and waits for it, as described under waits and reservations.
 
 Operations on one line or one way are ordered at the commit stage (cycle 7).
 The tracker's busy-way mask for the set is read in cycle 4. A claim reaches
@@ -156,7 +156,10 @@ chose in the previous cycle. A hit and a miss both commit in cycle 7. The miss
 excludes the claimed ways from its victim choice. A hit on a claimed way is
 returned to the tracker and waits behind the entry that claimed it (see the
 transaction tracker). A set and way operation on a claimed way waits on the
-set instead.
+set instead, and its way is withheld until it commits. Cycle 4 reads the
+withheld ways of the set together with the busy-way mask and merges nothing
+into them. A miss leaves a withheld way out of its victim choice, and a first
+pass that is not a set and way operation and hits a withheld way is replayed.
 
 The write stage takes its tag row ready encoded. Cycle 7 encodes the row as
 carried and the tag that a miss installs, and cycle 8 only places that tag in
@@ -186,7 +189,8 @@ Cycle Work
 5     Tag SECDED correction
 6     Way compare, hit and directory decision
 7     Claimed-way check, token check and victim choice for a miss, commit
-      with its data command and response or writeback slot, tag row of the
+      with its data command and response or writeback slot (each checked
+      against the reservation flags registered in cycle 6), tag row of the
       write encoded
 8     Set row written, result to the tracker, data array read of beat 0
 9     Macro outputs registered
@@ -241,7 +245,8 @@ gw_trk_chain   Line CAM, link decision, relations of a newly registered victim
 gw_trk_entry   One entry, instantiated once per entry
 gw_trk_snoop   Rsp up matching, snoop sender, sender of responses without data,
                writeback slot commits
-gw_trk_wait    Wake-ups of waiting entries, the free pick, the timeout check
+gw_trk_wait    Reservations, wake-ups of waiting entries, the free pick, the
+               timeout check
 ============== ==================================================================
 
 The parameter ``ENTRIES`` (32 by default) sets the entry count of all six
@@ -372,13 +377,52 @@ run again.
 Waits, frees and the busy-way mask
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Token, response slot and writeback slot waits are level waits. One waiting
-entry whose resource is available is woken per cycle. A woken entry holds no
-reservation of its resource, so an operation already in the pipeline can take
-it first and the entry waits again. A set wait is woken by every way release
-in its set. At most one entry frees per cycle, so at most one way of a set is
-released per cycle. The release set is driven from the register of the free
-pick.
+A set wait is woken by every way release in its set. At most one entry frees
+per cycle, so at most one way of a set is released per cycle. The release set
+is driven from the register of the free pick.
+
+Waits on the other resources are served through reservations. The bank has
+seventeen of them: the response slots of each core (eight), the writeback
+slots, and the token stock of each partition (eight). Each is a register that
+names the entry holding it. Every cycle, the oldest waiting entry whose
+resource has no holder becomes its holder. Age is allocation order, kept in an
+age matrix over the entries that is updated at every allocation, so the pick
+is the oldest entry of its own resource as well. A holder is woken, with no
+other entry, while its resource is available. Its issue carries a flag for
+each reservation it holds, copied from the holder registers when the issue
+register loads.
+
+The commit stage takes a resource only when it is available and the pass
+either holds its reservation or finds the resource free of claims. A
+resource is free of claims when it has no holder and no entry waits on it.
+The tracker registers these flags from the holder registers and the wait
+phases of the entries, a cycle ahead of their use. Response slots add one rule, because the
+sixteen lines of the buffer are shared by the cores. A pass for core c is also
+refused while a holder for another core d exists and the slots of d are
+available, so the next free line goes to that holder. Nothing else spends a
+bank's response slots, writeback slots or token stock, so a woken holder finds
+its resource at the commit stage.
+
+A refused pass waits on the resource it missed. Passes check the response
+slot first, then the token, the victim and the writeback slot. A holder keeps
+its reservation when it is refused for the same resource or for one checked
+after it, so a miss that holds a token keeps it while it waits for a victim or
+a writeback slot. Any other result (a commit, a relink, a refusal for a
+resource checked earlier) and a free release the reservation.
+
+The wait flags lag a refusal by two cycles (the result register and the
+phase). A pass that reaches the commit stage in that window can take the
+resource if it comes back at once, so a waiter can be passed by at most two
+newer passes before it is covered. From then on it is passed
+only by holders, and holders are chosen by age.
+
+The busy-way mask for the set that the pipeline names in cycle 4 has a bit
+for every way claimed by another live entry, including an entry on its
+unlisting pass, whose claim stays until it frees. The withheld mask of the
+same set has a bit for the way of every other entry that is a set and way
+operation, has waited on its way and has not committed its request pass. The
+entry sets its withhold flag with the wait result and clears it at the commit
+of its request pass or at its free.
 
 The busy-way mask for the set that the pipeline names in cycle 4 has a bit
 for every way claimed by another live entry, including an entry on its
@@ -474,6 +518,15 @@ A set wait registered as the set's last way frees.
   back to ready. A release during W's pass arrives as the pipeline's release
   flag, and a later release wakes W through its own set compare.
 
+A hit refused for a response slot that frees a cycle later.
+  Hit H of core c is refused at the commit stage in cycle t because the
+  buffer is full. A slot frees in t+1, and hit G, newer and also of core c,
+  reaches the commit stage in t+2. The wait flag of c is not yet registered,
+  so G takes the slot and H waits on. H becomes the holder in t+3, and from
+  then on every other pass for c, and every pass for another core while
+  slots of c are available, is refused. The next slot that
+  frees goes to H.
+
 Proof and assertions
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -481,7 +534,8 @@ Each module ends with concurrent assertions on its handshakes, its one-hot
 picks and its invariants, among them at most one owner per line and at most
 one claim per way. The simulator also checks that every successor and
 ``hand`` field names an entry that still holds the line, and that no entry
-frees while it holds a victim line.
+frees while it holds a victim line. A simulation can also check the life
+bound of every entry, as the interface specification describes.
 
 An entry owns its request line from the commit of its request pass until it
 frees, except while it is done without a claimed way, and it owns its victim
@@ -596,9 +650,13 @@ the decision is for, but it holds its way for the few cycles of the write.
 The directed cases written from the model counterexamples run as the
 ``top_model_*`` tests.
 
-A waiter woken by a freed resource holds no reservation, and a double-bit tag
-error on a way claimed by a live entry has no defined outcome. Both belong to
-the commit stage of the lookup pipeline.
+A double-bit tag error on a way claimed by a live entry has no defined
+outcome. It belongs to the commit stage of the lookup pipeline.
+
+A miss that finds every way of its partition's mask claimed waits on its set
+without a reservation. A newer miss of the same set that reaches the commit
+stage before the woken miss replays can take the released way, so the life
+bound of the interface specification does not cover misses that wait on a set.
 
 The commit decision of cycle 7 does not yet close timing at 480 MHz. The data
 array's command queue, the egress slot counters and the writeback buffer only

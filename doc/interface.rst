@@ -484,6 +484,72 @@ Refill read and writeback of one line       The L2 never has more than one trans
 =========================================== ===================================================
 
 
+Progress
+========
+
+Every request gets exactly one grant, and every tracker entry frees within a
+bound. The bound depends on the response times of the environment, counted
+in cycles at the ports of the L2, and on the work that was in the bank when
+the entry was allocated.
+
+====== ======================================================================
+Symbol Longest response time
+====== ======================================================================
+T_S    A snoop on fwd to the last beat of its answer on rsp up
+T_A    The last beat of a grant on rsp down to its CompAck on rsp up
+T_R    The AR handshake of a refill to its last R beat
+T_W    The last W beat of a writeback to its B handshake
+T_C    A message on rsp down to the credit pulse that returns it
+T_K    Gain of one token by a partition with a limited budget (0 when every
+       budget is unlimited)
+====== ======================================================================
+
+An entry allocated in a bank while A other entries of that bank are live
+frees within
+
+  L = (A + 4) x U cycles of its allocation, where
+  U = 6 x P + 2 x T_S + T_A + T_R + T_W + T_K + 16 x T_C and
+  P = ENTRIES + 48 (80 at 32 entries).
+
+P bounds one pass through the lookup pipeline, from ready to result, with
+the follow-up rotation and a full data command queue ahead of it. U bounds
+the work of one entry once nothing else holds what it needs. A is at most 31.
+The four extra terms cover newer work that can get ahead of an entry: a
+reservation holder chosen before it waited, a miss that takes its line over
+as a victim, a set and way operation that withholds its way, and the passes
+that commit while its wait is being registered.
+
+Waiting entries are served in age order. The response slots of each core,
+the writeback slots and the token stock of each partition have one
+reservation each, given to the oldest waiting entry, and no newer pass takes
+that resource while the holder waits. A core whose own slots are all in use
+(eight in a bank) holds back only its own responses.
+
+A set and way operation that finds its way held by a transaction waits for
+it. From two cycles after that wait starts, the way is never chosen as a
+victim and no new request on its line is decided, so the operation commits
+within 6 x L cycles of the start of its wait. The six covers the
+transaction that holds the way and at most five passes that were between
+issue and commit when the wait began.
+
+The bound assumes the following:
+
+* The cores obey the core rules and the memory returns every response.
+* No configuration register is written during the entry's life.
+* No miss finds every way of its partition's mask in its set held by other
+  transactions. Such a miss waits for the set without a reservation, and
+  the bound does not cover it.
+* No error is reported during the entry's life.
+
+The testbench can check the bound in simulation. The tracker then asserts,
+for every live entry, that its age stays below L. The check is off by
+default. It is enabled by the plusarg ``+GW_TRK_BOUND`` together with the
+plusargs ``+GW_T_SNP=``, ``+GW_T_ACK=``, ``+GW_T_RD=``, ``+GW_T_WR=``,
+``+GW_T_CREDIT=`` and ``+GW_T_TOKEN=``, which give T_S, T_A, T_R, T_W, T_C
+and T_K in cycles. A missing time with ``+GW_TRK_BOUND`` ends the run with a
+fatal error.
+
+
 Memory ports
 ============
 
