@@ -154,11 +154,18 @@ module gw_bank
   logic      [  MAX_SET_BITS-1:0] busy_set;
   trk_id_t                        busy_entry;
   way_mask_t                      busy_mask;
+  way_mask_t                      withheld_mask;
   logic                           release_valid;
   logic      [  MAX_SET_BITS-1:0] release_set;
   logic                           res_valid;
   result_t                        res;
   logic      [   TRK_ENTRIES-1:0] stolen;
+
+  // Reservations for waiting entries
+  logic [NUM_CORES-1:0]                rsp_block;
+  logic [NUM_CORES-1:0][NUM_CORES-1:0] rsp_ahead;
+  logic [NUM_PARTS-1:0]                tok_block;
+  logic                                wb_block;
 
   // Data array interface
   logic                           cmd_valid;
@@ -259,6 +266,11 @@ module gw_bank
       .i_busy_set       (busy_set),
       .i_busy_entry     (busy_entry),
       .o_busy_mask      (busy_mask),
+      .o_withheld_mask  (withheld_mask),
+      .o_rsp_block      (rsp_block),
+      .o_rsp_ahead      (rsp_ahead),
+      .o_tok_block      (tok_block),
+      .o_wb_block       (wb_block),
       .i_res_valid      (res_valid),
       .i_res            (res),
       .o_stolen         (stolen),
@@ -287,6 +299,11 @@ module gw_bank
       .o_busy_set      (busy_set),
       .o_busy_entry    (busy_entry),
       .i_busy_mask     (busy_mask),
+      .i_withheld_mask (withheld_mask),
+      .i_rsp_block     (rsp_block),
+      .i_rsp_ahead     (rsp_ahead),
+      .i_tok_block     (tok_block),
+      .i_wb_block      (wb_block),
       .i_release_valid (release_valid),
       .i_release_set   (release_set),
       .o_res_valid     (res_valid),

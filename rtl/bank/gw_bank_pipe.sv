@@ -19,10 +19,11 @@ module gw_bank_pipe
     input  issue_t i_issue,
     output logic   o_issue_take,
 
-    // Busy ways of the set in the second stage
+    // Busy and withheld ways of the set in the second stage
     output logic      [MAX_SET_BITS-1:0] o_busy_set,
     output trk_id_t                      o_busy_entry,
     input  way_mask_t                    i_busy_mask,
+    input  way_mask_t                    i_withheld_mask,
     input  logic                         i_release_valid,
     input  logic      [MAX_SET_BITS-1:0] i_release_set,
 
@@ -35,6 +36,12 @@ module gw_bank_pipe
     output logic                           o_cmd_valid,
     output data_cmd_t                      o_cmd,
     input  logic      [CMD_FREE_WIDTH-1:0] i_cmd_free,
+
+    // Resources reserved for waiting entries
+    input logic [NUM_CORES-1:0]                i_rsp_block,
+    input logic [NUM_CORES-1:0][NUM_CORES-1:0] i_rsp_ahead,
+    input logic [NUM_PARTS-1:0]                i_tok_block,
+    input logic                                i_wb_block,
 
     // Memory tokens
     input  logic  [NUM_PARTS-1:0] i_tok_avail,
@@ -192,6 +199,14 @@ module gw_bank_pipe
   way_mask_t                     s5_ded_retire_r;
   logic                          s5_single_r;
   way_mask_t                     s5_way_mask_r;
+
+  way_mask_t                     s3_withheld_r;
+  way_mask_t                     s4_withheld_r;
+  way_mask_t                     s5_withheld_r;
+  logic                          s5_rsp_blocked_r;
+  logic       [   NUM_CORES-1:0] s5_rsp_ahead_r;
+  logic                          s5_tok_blocked_r;
+  logic                          s5_wb_blocked_r;
 
   logic                          s6_valid_r;
   // The write stage uses a few fields of the operation and of its decision
@@ -474,13 +489,25 @@ module gw_bank_pipe
     s5_ahead_r      <= s5_valid_r && addr_set(s5_op_r.addr) == s4_set;
     s5_act_r        <= s4_act;
     s5_way_r        <= s4_way;
-    s5_unusable_r   <= s4_retired | s4_ded_retire | (s4_double_r & ~s4_ded_inval);
+    s5_unusable_r   <= s4_retired | s4_ded_retire | (s4_double_r & ~s4_ded_inval) | s4_withheld_r;
     s5_ded_inval_r  <= s4_ded_inval;
     s5_ded_retire_r <= s4_ded_retire;
     s5_way_written_r <= way_written(s4_set, s4_way, s6_commit, s6_set, s6_upd_r, s6_upd_way_r,
                                     s6_ded_inval_r | s6_ded_retire_r);
     s5_single_r     <= s4_single_r != '0;
     s5_way_mask_r   <= i_way_mask[s4_op_r.part];
+  end
+
+  // Carry the withheld ways, and register the reservation checks of the
+  // commit stage so that it only combines them with the resources it finds
+  always_ff @(posedge i_clk) begin
+    s3_withheld_r    <= i_withheld_mask;
+    s4_withheld_r    <= s3_withheld_r;
+    s5_withheld_r    <= s4_withheld_r;
+    s5_rsp_blocked_r <= !s4_op_r.resv_rsp && i_rsp_block[s4_op_r.src[CORE_ID_WIDTH-1:0]];
+    s5_rsp_ahead_r   <= i_rsp_ahead[s4_op_r.src[CORE_ID_WIDTH-1:0]];
+    s5_tok_blocked_r <= !s4_op_r.resv_tok && i_tok_block[s4_op_r.part];
+    s5_wb_blocked_r  <= !s4_op_r.resv_wb && i_wb_block;
   end
 
   // ---------------------------------------------------------------------
@@ -491,6 +518,9 @@ module gw_bank_pipe
   logic       [CORE_ID_WIDTH-1:0] s5_core;
   way_mask_t                      s5_invalid;
   way_mask_t                      s5_cand;
+  logic                           rsp_ok;
+  logic                           tok_ok;
+  logic                           wb_ok;
   logic                           vic_found;
   logic       [ WAY_ID_WIDTH-1:0] vic_way;
   way_state_t                     vic_state;
@@ -515,6 +545,12 @@ module gw_bank_pipe
   assign s5_set  = addr_set(s5_op_r.addr);
   assign s5_core = s5_op_r.src[CORE_ID_WIDTH-1:0];
   assign s5_busy = (s5_ahead_r && s6_claim) ? s5_busy_r | s6_claim_mask : s5_busy_r;
+
+  // Resources the pass may take
+  assign rsp_ok = i_rsp_slot_avail[s5_core] && !s5_rsp_blocked_r &&
+      (s5_rsp_ahead_r & i_rsp_slot_avail) == '0;
+  assign tok_ok = i_tok_avail[s5_op_r.part] && !s5_tok_blocked_r;
+  assign wb_ok = i_wb_slot_avail && !s5_wb_blocked_r;
 
   // Choose the victim among unclaimed ways of the partition
   always_comb begin
@@ -565,25 +601,28 @@ module gw_bank_pipe
       s5_kind = RES_RELINK;
     end else if (s5_op_r.pass == PASS_REQ && s5_act_r.uses_way && s5_busy[s5_way_r]) begin
       s5_kind = s5_op_r.by_way ? RES_WAIT_SET : RES_RELINK;
+    end else if (s5_op_r.pass == PASS_REQ && !s5_op_r.by_way && s5_act_r.uses_way &&
+                 s5_withheld_r[s5_way_r]) begin
+      s5_kind = RES_REPLAY;
     end else if (s5_op_r.pass == PASS_REQ && s5_op_r.by_way && (s5_way_written_r ||
         way_written(s5_set, s5_way_r, s6_commit, s6_set, s6_upd_r, s6_upd_way_r,
                     s6_ded_inval_r | s6_ded_retire_r))) begin
       s5_kind = RES_REPLAY;
-    end else if (s5_act_r.rsp && !i_rsp_slot_avail[s5_core]) begin
+    end else if (s5_act_r.rsp && !rsp_ok) begin
       s5_kind = RES_WAIT_RSP;
     end else if (s5_act_r.miss) begin
-      if (!i_tok_avail[s5_op_r.part]) begin
+      if (!tok_ok) begin
         s5_kind = RES_WAIT_TOKEN;
       end else if (!vic_found) begin
         s5_kind = RES_WAIT_SET;
-      end else if (vic_need_wb && !i_wb_slot_avail) begin
+      end else if (vic_need_wb && !wb_ok) begin
         s5_kind = RES_WAIT_WB;
       end
-    end else if ((s5_act_r.refill_only || s5_act_r.wb_only) && !i_tok_avail[s5_op_r.part]) begin
+    end else if ((s5_act_r.refill_only || s5_act_r.wb_only) && !tok_ok) begin
       s5_kind = RES_WAIT_TOKEN;
-    end else if (s5_act_r.wb_only && !i_wb_slot_avail) begin
+    end else if (s5_act_r.wb_only && !wb_ok) begin
       s5_kind = RES_WAIT_WB;
-    end else if (s5_act_r.evict && ev_need_wb && !i_wb_slot_avail) begin
+    end else if (s5_act_r.evict && ev_need_wb && !wb_ok) begin
       s5_kind = RES_WAIT_WB;
     end
     s5_commit = s5_valid_r && s5_kind == RES_COMMIT;
@@ -879,6 +918,15 @@ module gw_bank_pipe
   a_victim_unclaimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s5_commit && s5_act_r.miss |-> !s5_busy[vic_way] && !s5_unusable_r[vic_way]);
+
+  a_withheld_not_victim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && s5_act_r.miss |-> !s5_withheld_r[vic_way]);
+
+  a_withheld_not_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && s5_op_r.pass == PASS_REQ && !s5_op_r.by_way && s5_act_r.uses_way |->
+    !s5_withheld_r[s5_way_r]);
 
   a_victim_in_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -29,6 +29,9 @@ package gw_bank_pkg;
     logic owner_kept;
     logic fill_err;
     logic err_grant;
+    logic resv_rsp;
+    logic resv_tok;
+    logic resv_wb;
   } issue_t;
 
   // Outcome of a pass, returned to the tracker

@@ -98,10 +98,17 @@ module gw_tracker
     output issue_t o_issue,
     input  logic   i_issue_take,
 
-    // Busy ways of a set, for the pipeline
+    // Busy and withheld ways of a set, for the pipeline
     input  logic      [MAX_SET_BITS-1:0] i_busy_set,
     input  trk_id_t                      i_busy_entry,
     output way_mask_t                    o_busy_mask,
+    output way_mask_t                    o_withheld_mask,
+
+    // Resources reserved for waiting entries
+    output logic [NUM_CORES-1:0]                o_rsp_block,
+    output logic [NUM_CORES-1:0][NUM_CORES-1:0] o_rsp_ahead,
+    output logic [NUM_PARTS-1:0]                o_tok_block,
+    output logic                                o_wb_block,
 
     // Pass results, and heads whose pass must give up their line
     input  logic                      i_res_valid,
@@ -187,6 +194,9 @@ module gw_tracker
 
   // Waits, frees and timeout reports
   logic        [      ENTRIES-1:0] wake_level;
+  logic        [      ENTRIES-1:0] hold_rsp;
+  logic        [      ENTRIES-1:0] hold_tok;
+  logic        [      ENTRIES-1:0] hold_wb;
   logic        [      ENTRIES-1:0] free_sel;
   logic                            free_go;
   logic                            free_quota;
@@ -273,7 +283,8 @@ module gw_tracker
       .o_wake_vic      (wake_vic),
       .i_busy_set      (i_busy_set),
       .i_busy_entry    (i_busy_entry),
-      .o_busy_mask     (o_busy_mask)
+      .o_busy_mask     (o_busy_mask),
+      .o_withheld_mask (o_withheld_mask)
   );
 
   gw_trk_snoop #(
@@ -335,9 +346,20 @@ module gw_tracker
       .i_state         (state),
       .i_cond          (cond),
       .i_alloc         (adm_go ? adm_onehot : '0),
+      .i_steal         (steal),
+      .i_res_valid     (i_res_valid),
+      .i_res_entry     (i_res.entry),
+      .i_res_kind      (i_res.kind),
       .i_tok_avail     (i_tok_avail),
       .i_rsp_slot_avail(i_rsp_slot_avail),
       .i_wb_slot_avail (i_wb_slot_avail),
+      .o_hold_rsp      (hold_rsp),
+      .o_hold_tok      (hold_tok),
+      .o_hold_wb       (hold_wb),
+      .o_rsp_block     (o_rsp_block),
+      .o_rsp_ahead     (o_rsp_ahead),
+      .o_tok_block     (o_tok_block),
+      .o_wb_block      (o_wb_block),
       .i_trk_timeout   (i_trk_timeout),
       .i_err_busy      (proto_err),
       .o_wake_level    (wake_level),
@@ -489,6 +511,9 @@ module gw_tracker
       entry_issue[e].owner_kept = state[e].owner_kept;
       entry_issue[e].fill_err   = state[e].fill_err;
       entry_issue[e].err_grant  = state[e].err_grant;
+      entry_issue[e].resv_rsp   = hold_rsp[e];
+      entry_issue[e].resv_tok   = hold_tok[e];
+      entry_issue[e].resv_wb    = hold_wb[e];
       fu_ready[e]               = cond[e].fu_ready;
     end
     cam_issue        = '0;
@@ -766,6 +791,53 @@ module gw_tracker
         a_entry_bound :
         assert (!state[e].valid || state[e].age < FREE_BOUND)
         else $error("entry %0d not freed within %0d cycles", e, FREE_BOUND);
+      end
+    end
+  end
+
+  // Life bound of the interface specification, checked only when the
+  // testbench enables it and gives the environment's response times
+  logic            bound_on;
+  longint unsigned bound_unit;
+  longint unsigned ahead_at_alloc[ENTRIES];
+
+  initial begin
+    longint unsigned snoop_time;
+    longint unsigned ack_time;
+    longint unsigned read_time;
+    longint unsigned write_time;
+    longint unsigned credit_time;
+    longint unsigned token_time;
+    logic            given;
+    bound_on   = $test$plusargs("GW_TRK_BOUND");
+    bound_unit = 0;
+    if (bound_on) begin
+      given = $value$plusargs("GW_T_SNP=%d", snoop_time);
+      given &= $value$plusargs("GW_T_ACK=%d", ack_time);
+      given &= $value$plusargs("GW_T_RD=%d", read_time);
+      given &= $value$plusargs("GW_T_WR=%d", write_time);
+      given &= $value$plusargs("GW_T_CREDIT=%d", credit_time);
+      given &= $value$plusargs("GW_T_TOKEN=%d", token_time);
+      if (!given) begin
+        $fatal(1, "GW_TRK_BOUND given without all six GW_T_ response times");
+      end
+      bound_unit = 64'(6) * (64'(ENTRIES) + 48) + 2 * snoop_time + ack_time + read_time +
+          write_time + token_time + 16 * credit_time;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adm_go) begin
+      ahead_at_alloc[adm_entry] <= 64'($countones(entry_valid));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && bound_on) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        a_life_bound :
+        assert (!state[e].valid || longint'(state[e].age) < (ahead_at_alloc[e] + 4) * bound_unit)
+        else $error("entry %0d still live at age %0d, over its bound", e, state[e].age);
       end
     end
   end

@@ -87,6 +87,9 @@ module gw_trk_entry
         end
         RES_WAIT_SET: begin
           s_nxt.set = i_bus.res.set;
+          if (s_r.by_way && s_r.pass == PASS_REQ) begin
+            s_nxt.withhold = 1'b1;
+          end
           if (i_bus.res_set_now) begin
             s_nxt.phase   = PH_READY;
             s_nxt.fu_pend = 1'b1;
@@ -305,6 +308,7 @@ module gw_trk_entry
       s_nxt.fu_pend    = 1'b0;
       s_nxt.hand_v     = 1'b0;
       s_nxt.stolen     = 1'b0;
+      s_nxt.withhold   = 1'b0;
     end
 
     if (i_evt.seen) begin
@@ -416,6 +420,10 @@ module gw_trk_entry
   a_io_no_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s_r.valid && int'(s_r.src) == ADM_SRC_IO |-> s_r.phase != PH_ACK && !s_r.nodata_pend);
+
+  a_withhold_by_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s_r.withhold |-> s_r.valid && s_r.by_way);
 
   a_one_wake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

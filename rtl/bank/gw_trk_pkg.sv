@@ -73,6 +73,7 @@ package gw_trk_pkg;
     core_txn_t txn;
     logic by_way;
     logic [WAY_ID_WIDTH-1:0] mway;
+    logic withhold;
     logic [31:0] age;
   } entry_t;
 

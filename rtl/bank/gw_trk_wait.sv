@@ -2,6 +2,7 @@
 
 module gw_trk_wait
   import gw_pkg::*;
+  import gw_bank_pkg::*;
   import gw_trk_pkg::*;
 #(
     parameter int BANK_ID = 0,
@@ -16,11 +17,24 @@ module gw_trk_wait
     input entry_cond_t [ENTRIES-1:0] i_cond,
     // verilator lint_on UNUSEDSIGNAL
     input logic        [ENTRIES-1:0] i_alloc,
+    input logic        [ENTRIES-1:0] i_steal,
+    input logic                      i_res_valid,
+    input trk_id_t                   i_res_entry,
+    input res_e                      i_res_kind,
 
     // Resources that waiting entries watch
     input logic [NUM_PARTS-1:0] i_tok_avail,
     input logic [NUM_CORES-1:0] i_rsp_slot_avail,
     input logic                 i_wb_slot_avail,
+
+    // Reservations, and the resources that newer passes must leave alone
+    output logic [  ENTRIES-1:0]                o_hold_rsp,
+    output logic [  ENTRIES-1:0]                o_hold_tok,
+    output logic [  ENTRIES-1:0]                o_hold_wb,
+    output logic [NUM_CORES-1:0]                o_rsp_block,
+    output logic [NUM_CORES-1:0][NUM_CORES-1:0] o_rsp_ahead,
+    output logic [NUM_PARTS-1:0]                o_tok_block,
+    output logic                                o_wb_block,
 
     // Timeout, and a report of another kind in this cycle
     input logic [31:0] i_trk_timeout,
@@ -65,21 +79,194 @@ module gw_trk_wait
   endfunction
 
   // ---------------------------------------------------------------------
-  // Level waits
+  // Allocation order, one bit per pair i < j, set while entry i is older
 
-  logic [ENTRIES-1:0] level_ready;
+  localparam int PAIRS = ENTRIES * (ENTRIES - 1) / 2;
+
+  function automatic int pair(int i, int j);
+    return i * (2 * ENTRIES - i - 1) / 2 + j - i - 1;
+  endfunction
+
+  logic [  PAIRS-1:0] age_r;
+  logic [ENTRIES-1:0] older [ENTRIES];
 
   always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (i < j) begin
+          older[i][j] = age_r[pair(i, j)];
+        end else if (i > j) begin
+          older[i][j] = !age_r[pair(j, i)];
+        end else begin
+          older[i][j] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Make a new entry the youngest
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_r <= '1;
+    end else begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        for (int j = i + 1; j < ENTRIES; j++) begin
+          if (i_alloc[i]) begin
+            age_r[pair(i, j)] <= 1'b0;
+          end else if (i_alloc[j]) begin
+            age_r[pair(i, j)] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Waiters and holders of each resource
+
+  logic [ENTRIES-1:0] hold_rsp_r;
+  logic [ENTRIES-1:0] hold_tok_r;
+  logic [ENTRIES-1:0] hold_wb_r;
+  logic [ENTRIES-1:0] free_sel_r;
+  logic [NUM_CORES-1:0] rsp_held;
+  logic [NUM_CORES-1:0] rsp_waited;
+  logic [NUM_PARTS-1:0] tok_held;
+  logic [NUM_PARTS-1:0] tok_waited;
+  logic wb_held;
+  logic wb_waited;
+
+  always_comb begin
+    rsp_held   = '0;
+    rsp_waited = '0;
+    tok_held   = '0;
+    tok_waited = '0;
     o_tok_wait = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      level_ready[e] = (i_cond[e].wait_token && i_tok_avail[i_state[e].part]) ||
-          (i_cond[e].wait_rsp && i_rsp_slot_avail[i_state[e].src[CORE_ID_WIDTH-1:0]]) ||
-          (i_cond[e].wait_wb && i_wb_slot_avail);
+      if (hold_rsp_r[e]) begin
+        rsp_held[i_state[e].src[CORE_ID_WIDTH-1:0]] = 1'b1;
+      end
+      if (i_cond[e].wait_rsp) begin
+        rsp_waited[i_state[e].src[CORE_ID_WIDTH-1:0]] = 1'b1;
+      end
+      if (hold_tok_r[e]) begin
+        tok_held[i_state[e].part] = 1'b1;
+      end
       if (i_cond[e].wait_token) begin
+        tok_waited[i_state[e].part] = 1'b1;
         o_tok_wait[i_state[e].part] = 1'b1;
       end
     end
-    o_wake_level = lowest(level_ready);
+    wb_held   = hold_wb_r != '0;
+    wb_waited = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      wb_waited = wb_waited || i_cond[e].wait_wb;
+    end
+  end
+
+  // Choose the oldest waiter whose resource has no holder. It is also the
+  // oldest waiter of its own resource, so one pick a cycle serves all of them.
+  logic [ENTRIES-1:0] hold_cand;
+  logic [ENTRIES-1:0] hold_pick;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      hold_cand[e] = (i_cond[e].wait_rsp && !rsp_held[i_state[e].src[CORE_ID_WIDTH-1:0]]) ||
+          (i_cond[e].wait_token && !tok_held[i_state[e].part]) ||
+          (i_cond[e].wait_wb && !wb_held);
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      hold_pick[e] = hold_cand[e] && ((older[e] | ~hold_cand) == '1);
+    end
+  end
+
+  // Release a reservation at a result that does not keep it, at a steal and
+  // at the free. A token holder keeps its token while it waits for a victim
+  // or a writeback slot, the resources checked after the token.
+  logic [ENTRIES-1:0] res_onehot;
+  logic               keep_rsp;
+  logic               keep_tok;
+  logic               keep_wb;
+  logic [ENTRIES-1:0] drop_rsp;
+  logic [ENTRIES-1:0] drop_tok;
+  logic [ENTRIES-1:0] drop_wb;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      res_onehot[e] = i_res_valid && i_res_entry == trk_id_t'(e);
+    end
+    keep_rsp = i_res_kind == RES_WAIT_RSP;
+    keep_tok = i_res_kind == RES_WAIT_TOKEN || i_res_kind == RES_WAIT_SET ||
+        i_res_kind == RES_WAIT_WB;
+    keep_wb = i_res_kind == RES_WAIT_WB;
+    drop_rsp = i_steal | free_sel_r | (keep_rsp ? '0 : res_onehot);
+    drop_tok = i_steal | free_sel_r | (keep_tok ? '0 : res_onehot);
+    drop_wb = i_steal | free_sel_r | (keep_wb ? '0 : res_onehot);
+  end
+
+  // Order of the response slot holders, which share the bank's buffer
+  logic [NUM_CORES-1:0] rsp_before_r  [NUM_CORES];
+  logic [NUM_CORES-1:0] rsp_pick_core;
+
+  always_comb begin
+    rsp_pick_core = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (hold_pick[e] && i_cond[e].wait_rsp) begin
+        rsp_pick_core[i_state[e].src[CORE_ID_WIDTH-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_rsp_r <= '0;
+      hold_tok_r <= '0;
+      hold_wb_r  <= '0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        rsp_before_r[c] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        hold_rsp_r[e] <= (hold_rsp_r[e] || (hold_pick[e] && i_cond[e].wait_rsp)) && !drop_rsp[e];
+        hold_tok_r[e] <= (hold_tok_r[e] || (hold_pick[e] && i_cond[e].wait_token)) && !drop_tok[e];
+        hold_wb_r[e]  <= (hold_wb_r[e] || (hold_pick[e] && i_cond[e].wait_wb)) && !drop_wb[e];
+      end
+      for (int c = 0; c < NUM_CORES; c++) begin
+        for (int d = 0; d < NUM_CORES; d++) begin
+          if (rsp_pick_core[c]) begin
+            rsp_before_r[c][d] <= rsp_held[d] && d != c;
+          end else if (rsp_pick_core[d]) begin
+            rsp_before_r[c][d] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign o_hold_rsp = hold_rsp_r;
+  assign o_hold_tok = hold_tok_r;
+  assign o_hold_wb  = hold_wb_r;
+
+  // A pass for core c leaves the buffer to holders of other cores, to all of
+  // them when c has no holder and to older ones when it has
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      o_rsp_ahead[c] = rsp_held & ~(NUM_CORES'(1) << c) & (rsp_held[c] ? rsp_before_r[c] : '1);
+    end
+  end
+
+  assign o_rsp_block = rsp_held | rsp_waited;
+  assign o_tok_block = tok_held | tok_waited;
+  assign o_wb_block  = wb_held || wb_waited;
+
+  // Wake holders whose resource is available
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      o_wake_level[e] =
+          (i_cond[e].wait_token && hold_tok_r[e] && i_tok_avail[i_state[e].part]) ||
+          (i_cond[e].wait_rsp && hold_rsp_r[e] &&
+           i_rsp_slot_avail[i_state[e].src[CORE_ID_WIDTH-1:0]]) ||
+          (i_cond[e].wait_wb && hold_wb_r[e] && i_wb_slot_avail);
+    end
   end
 
   // ---------------------------------------------------------------------
@@ -92,7 +279,6 @@ module gw_trk_wait
   logic [       31:0] bound_r;
   logic               short_r;
   logic               changed_r;
-  logic [ENTRIES-1:0] free_sel_r;
   logic [ENTRIES-1:0] rep_onehot_r;
 
   // Register the timeout and the bound for an age two cycles old. The flags
@@ -173,7 +359,7 @@ module gw_trk_wait
     end else begin
       free_sel_r   <= free_hold ? '0 : free_pick;
       free_r       <= !free_hold && free_cand != '0;
-      free_claim_r <= !free_hold && free_state.claim;
+      free_claim_r <= !free_hold && (free_state.claim || free_state.withhold);
       free_quota_r <= !free_hold && free_state.quota;
       free_io_r    <= !free_hold && int'(free_state.src) == ADM_SRC_IO;
       free_maint_r <= !free_hold && int'(free_state.src) == ADM_SRC_MAINT;
@@ -280,8 +466,55 @@ module gw_trk_wait
   a_report_pick_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rep_pick));
 
-  a_level_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wake_level));
+  a_hold_pick_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hold_pick));
+
+  a_wake_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_wake_level & ~(hold_rsp_r | hold_tok_r | hold_wb_r)) == '0);
+
+  a_one_wb_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hold_wb_r));
+
+  // At most one holder for each core's response slots and each partition's
+  // tokens
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_one_rsp_holder
+    logic [ENTRIES-1:0] of_core;
+
+    always_comb begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        of_core[e] = hold_rsp_r[e] && int'(i_state[e].src[CORE_ID_WIDTH-1:0]) == c;
+      end
+    end
+
+    a_one_rsp_holder :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(of_core));
+  end
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_one_tok_holder
+    logic [ENTRIES-1:0] of_part;
+
+    always_comb begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        of_part[e] = hold_tok_r[e] && int'(i_state[e].part) == p;
+      end
+    end
+
+    a_one_tok_holder :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(of_part));
+  end
+
+  logic [ENTRIES-1:0] live;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      live[e] = i_state[e].valid;
+    end
+  end
+
+  a_holder_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((hold_rsp_r | hold_tok_r | hold_wb_r) & ~live) == '0);
 `endif
 
 endmodule
