@@ -156,10 +156,11 @@ chose in the previous cycle. A hit and a miss both commit in cycle 7. The miss
 excludes the claimed ways from its victim choice. A hit on a claimed way is
 returned to the tracker and waits behind the entry that claimed it (see the
 transaction tracker). A set and way operation on a claimed way waits on the
-set instead, and its way is withheld until it commits. Cycle 4 reads the
+set instead, and its way is withheld until it frees. Cycle 4 reads the
 withheld ways of the set together with the busy-way mask and merges nothing
 into them. A miss leaves a withheld way out of its victim choice, and a first
-pass that is not a set and way operation and hits a withheld way is replayed.
+pass that hits a withheld way is replayed, unless it is a set and way
+operation or its entry already holds a claimed way.
 
 The write stage takes its tag row ready encoded. Cycle 7 encodes the row as
 carried and the tag that a miss installs, and cycle 8 only places that tag in
@@ -420,9 +421,12 @@ The busy-way mask for the set that the pipeline names in cycle 4 has a bit
 for every way claimed by another live entry, including an entry on its
 unlisting pass, whose claim stays until it frees. The withheld mask of the
 same set has a bit for the way of every other entry that is a set and way
-operation, has waited on its way and has not committed its request pass. The
-entry sets its withhold flag with the wait result and clears it at the commit
-of its request pass or at its free.
+operation and has waited on its way. The entry sets its withhold flag with
+the wait result and clears it at its free, which releases the set as a
+claimed way does, so that a miss that waited because of the withheld way is
+woken. An entry that holds a claim is never held back, since the operation
+may be waiting for it (a Clean by address replays its request pass with its
+claim still held).
 
 The busy-way mask for the set that the pipeline names in cycle 4 has a bit
 for every way claimed by another live entry, including an entry on its

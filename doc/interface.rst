@@ -526,11 +526,13 @@ that resource while the holder waits. A core whose own slots are all in use
 (eight in a bank) holds back only its own responses.
 
 A set and way operation that finds its way held by a transaction waits for
-it. From two cycles after that wait starts, the way is never chosen as a
-victim and no new request on its line is decided, so the operation commits
-within 6 x L cycles of the start of its wait. The six covers the
-transaction that holds the way and at most five passes that were between
-issue and commit when the wait began.
+it. From two cycles after that wait starts until the operation ends, the
+way is never chosen as a victim and no new request on its line is decided,
+so the operation commits within 6 x 35 x U cycles of the start of its wait
+(six times the bound L at A = 31). The six covers the transaction that holds
+the way and at most five passes that were between issue and commit when the
+wait began. An entry held back by the operation is counted in its own bound
+as one of the four extra terms.
 
 The bound assumes the following:
 
