@@ -315,10 +315,21 @@ registered as the set's last way frees, among other cases.
        no reservation, and hits already in the pipeline can take the resource
        first, so an entry's life has no stated bound.
      - Medium
-     - None yet. The reservation belongs in the commit stage of the lookup
-       pipeline. The architecture states the limitation.
-     - Not built: a stress test with a full response buffer that checks the
-       age of every entry.
+     - The response slots of each core, the writeback slots and the tokens
+       of each partition have one reservation each, given to the oldest
+       waiting entry. The commit stage refuses the resource to every other
+       pass while its holder or any waiter exists, and the holder alone is
+       woken. A set and way operation that waits on its way withholds it
+       from victim choice and from new requests. The specification states
+       the life bound, and the tracker can assert it in simulation.
+     - Assertions on the holders and wakes in every simulation. ``bank``
+       (about 130,000 response slot waits and 98,000 passes refused for an
+       older holder, counted by a probe run) and ``tracker`` on four seeds,
+       passing. ``top_random_mix_s1`` and ``top_credits_min`` with the bound
+       assertion enabled, passing. The top-level tests never fill a
+       response buffer, and a top-level stress test with a full response
+       buffer is not written. Misses waiting on a full set are not covered
+       by the bound.
    * - 5
      - The timeout reporting bound was not stated. With a short timeout the
        reports of freeing entries starved the sweep, and a flood of protocol

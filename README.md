@@ -81,6 +81,12 @@ layout and equivalence checking) and `gls` (a top-level test on the
 synthesized netlist). The tools behind each step are listed in
 `tools/README.rst`.
 
+A test list line can switch on the tracker's life bound assertion by adding
+the plusarg `+GW_TRK_BOUND` and the environment's response times, for
+example `+GW_T_SNP=200 +GW_T_ACK=200 +GW_T_RD=200 +GW_T_WR=200
++GW_T_CREDIT=100 +GW_T_TOKEN=0`. The progress section of the interface
+specification gives the bound and the meaning of each time.
+
 ### Coverage
 
 `make coverage` builds every testbench of `dv/tests.list` in Verilator with
@@ -183,11 +189,23 @@ Other known issues:
 - The tracker's one-owner-per-line proof is bounded (depth 14 at four
   entries). An unbounded attempt (property-directed reachability at three
   entries) was still undecided after about 40 minutes and is not part of
-  `make formal`. The proof that every entry is freed within a bound is not
-  written.
-- Two findings of the tracker review are open: a woken waiter holds no
-  reservation, so an entry's life has no stated bound, and a double-bit tag
-  error on a way claimed by a live entry has no defined outcome.
+  `make formal`. The life bound of a tracker entry is argued in the
+  specification and checked only in simulation, by an assertion that is off
+  unless the testbench enables it. No test enables it by default.
+- One finding of the tracker review is open: a double-bit tag error on a way
+  claimed by a live entry has no defined outcome.
+- A miss that finds every way of its partition's mask claimed waits on its
+  set without a reservation, and a newer miss of the set can take the
+  released way first, so the life bound does not cover such misses.
+- The top-level tests never fill a bank's response buffer, so the response
+  slot reservations run only in the bank unit test (`bank`).
+- While a response slot holder's core has slots available, every other
+  core's responses in that bank are refused until the holder commits. The
+  bank unit test shows many such refusals under its random backpressure,
+  and their cost to throughput is not measured.
+- `gw_bank_pipe.sv` (about 990 lines) and `gw_tracker.sv` (about 870 lines)
+  are past the 600-line guide for one file, and their split is left for
+  later.
 - Mutation row 27 (the retired-way check of a set and way Invalidate or
   Flush) survives and is waived: the mutant only adds a rewrite of the zero
   state of an invalid clean way. The equivalence is argued, not proved.
@@ -204,8 +222,7 @@ Other known issues:
   tests with many parallel jobs needs several GB per job.
 - The maintenance engine's completion waits for every writeback buffered when
   its last line operation ended, not only those of the lines it covers, and
-  set and way operations on one set run one at a time in a bank. A set and
-  way operation that keeps finding its way claimed can wait indefinitely.
+  set and way operations on one set run one at a time in a bank.
 - Under traffic, the scoreboard accepts either the latest value or memory's
   copy for lines covered by a running Invalidate, so a wrongly discarded line
   inside the range is caught only by the directed test.
