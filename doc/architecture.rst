@@ -396,8 +396,10 @@ register loads.
 The commit stage takes a resource only when it is available and the pass
 either holds its reservation or finds the resource free of claims. A
 resource is free of claims when it has no holder and no entry waits on it.
-The tracker registers these flags from the holder registers and the wait
-phases of the entries, a cycle ahead of their use. Response slots add one rule, because the
+The tracker derives these flags from the holder registers and the wait
+phases of the entries, and the pipeline registers the ones for its
+operation in cycle 6, so the commit stage only combines them with the
+resources it finds available. Response slots add one rule, because the
 sixteen lines of the buffer are shared by the cores. A pass for core c is also
 refused while a holder for another core d exists and the slots of d are
 available, so the next free line goes to that holder. Nothing else spends a
@@ -415,7 +417,9 @@ The wait flags lag a refusal by two cycles (the result register and the
 phase). A pass that reaches the commit stage in that window can take the
 resource if it comes back at once, so a waiter can be passed by at most two
 newer passes before it is covered. From then on it is passed
-only by holders, and holders are chosen by age.
+only by holders, and holders are chosen by age. Passes for other cores are
+held back from the response buffer by a holder alone, so in the cycles
+between one holder's commit and the next pick they can take a free line.
 
 The busy-way mask for the set that the pipeline names in cycle 4 has a bit
 for every way claimed by another live entry, including an entry on its

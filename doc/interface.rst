@@ -505,7 +505,8 @@ T_K    Gain of one token by a partition with a limited budget (0 when every
 ====== ======================================================================
 
 An entry allocated in a bank while A other entries of that bank are live
-frees within
+(counted in the cycle of the allocation, an entry freeing in that cycle
+included) frees within
 
   L = (A + 4) x U cycles of its allocation, where
   U = 6 x P + 2 x T_S + T_A + T_R + T_W + T_K + 16 x T_C and
@@ -517,7 +518,8 @@ the work of one entry once nothing else holds what it needs. A is at most 31.
 The four extra terms cover newer work that can get ahead of an entry: a
 reservation holder chosen before it waited, a miss that takes its line over
 as a victim, a set and way operation that withholds its way, and the passes
-that commit while its wait is being registered.
+that commit while its wait is being registered. The bound is argued from
+these rules and checked in simulation. It is not proved.
 
 Waiting entries are served in age order. The response slots of each core,
 the writeback slots and the token stock of each partition have one
@@ -541,10 +543,12 @@ The bound assumes the following:
 * No miss finds every way of its partition's mask in its set held by other
   transactions. Such a miss waits for the set without a reservation, and
   the bound does not cover it.
-* No error is reported during the entry's life.
+* No error is logged during the entry's life, and TRK_TIMEOUT is 0 or at
+  least L.
 
 The testbench can check the bound in simulation. The tracker then asserts,
-for every live entry, that its age stays below L. The check is off by
+in every cycle and for every live entry, that the number of cycles since
+its allocation is below L. The check is off by
 default. It is enabled by the plusarg ``+GW_TRK_BOUND`` together with the
 plusargs ``+GW_T_SNP=``, ``+GW_T_ACK=``, ``+GW_T_RD=``, ``+GW_T_WR=``,
 ``+GW_T_CREDIT=`` and ``+GW_T_TOKEN=``, which give T_S, T_A, T_R, T_W, T_C
