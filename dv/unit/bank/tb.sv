@@ -253,6 +253,7 @@ module tb;
     trk_id_t entry;
     line_t value;
     line_addr_t addr;
+    int due;
   } putm_t;
   putm_t putm_q[$];
   int    putm_beat_n;
@@ -640,9 +641,11 @@ module tb;
       adm_valid[c] = init_done && core_q[c].size() != 0;
       adm_msg[c]   = (core_q[c].size() != 0) ? core_q[c][0] : '0;
     end
-    putm_valid = putm_q.size() != 0;
-    putm_entry = putm_valid ? putm_q[0].entry : '0;
-    putm_beat  = 1'(putm_beat_n);
+    // Walk the entry and beat fields while PutM data is not valid, so that a
+    // beat taken without valid lands on a waiting PutM
+    putm_valid = putm_q.size() != 0 && putm_q[0].due <= cyc;
+    putm_entry = putm_valid ? putm_q[0].entry : trk_id_t'(cyc >> 1);
+    putm_beat  = putm_valid ? 1'(putm_beat_n) : 1'(cyc);
     putm_data  = putm_valid ? putm_q[0].value[putm_beat_n*BEAT_WIDTH+:BEAT_WIDTH] : '0;
     rspup_valid = rspup_q.size() != 0;
     rspup       = '0;
@@ -729,7 +732,9 @@ module tb;
         end
         if (adm_valid[c] && adm_grant[c]) begin
           if (core_q[c][0].op == OP_PUTM) begin
-            putm_q.push_back('{adm_entry, core_val_q[c][0], core_q[c][0].addr});
+            // Send the data up to 28 cycles after the grant
+            putm_q.push_back('{adm_entry, core_val_q[c][0], core_q[c][0].addr,
+                               cyc + 4 * (int'(adm_entry) % 8)});
           end else if (core_q[c][0].op != OP_EVICT) begin
             txn_start[c][core_q[c][0].txn] = present_cyc[c];
           end
