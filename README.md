@@ -134,7 +134,7 @@ Each figure names the make target that measured it.
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) |
 | Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make test` (`top_fairness`) |
-| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack +43 ps by the layout estimate, met; -597 ps with an ideal clock and wide nets unbuffered, on a path from the lookup pipeline's commit register into the data array's command queue | `make synth` |
+| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack +65 ps by the layout estimate, met; -459 ps with an ideal clock and wide nets unbuffered, on the tracker's issue pick | `make synth` |
 | One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -39 ps, missed, on the path from the tracker timeout input port to the tracker's timeout bound register | `make pnr` |
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +35, +413 and +9 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met | `make pnr` |
@@ -151,12 +151,14 @@ unlimited and slot quotas at their reset value of 16. The synthesis figures
 are from the design as committed. The layout estimate, which places the
 netlist and buffers its wide nets, is the figure the 480 MHz check uses. With
 an ideal clock and unbuffered wide nets every unit still shows negative slack
-(tracker -459 ps, lookup pipeline -504 ps, data array -597 ps, ingress -77 ps,
-egress -571 ps, memory interface -537 ps, regulator -514 ps, maintenance
-engine -513 ps, I/O port -61 ps, each the worst path ending in the unit),
-except the control block (+12 ps). Most of these paths start at the lookup
-pipeline's commit register. The layout figures are from one run
-of `make pnr` on the design as committed.
+(tracker -459 ps, lookup pipeline -422 ps, data array -363 ps, ingress
+-151 ps, egress -358 ps, memory interface -307 ps, regulator -299 ps,
+maintenance engine -338 ps, I/O port -78 ps, control block -3 ps, each the
+worst path ending in the unit). Most of the paths into the data array, the
+egress, the memory interface, the regulator and the maintenance engine start
+at the lookup pipeline's commit register. The layout, gate-level and coverage figures
+are from runs of `make pnr`, `make gls` and `make coverage` on the design
+before the wait reservations, and were not repeated after them.
 
 ## Known issues
 
@@ -174,12 +176,10 @@ Other known issues:
 - An I/O read miss installs nothing, as specified, so I/O reads of one
   uncached line each read memory in turn, one behind the other.
 - The full design meets 480 MHz in synthesis only by the layout estimate
-  (+43 ps). With an ideal clock and unbuffered wide nets it misses by 597 ps,
-  and the worst paths run from the lookup pipeline's commit decision into the
-  data array, the egress, the memory interface, the regulator and the
-  maintenance engine, and through the tracker's issue pick. The token check
-  that full-line I/O write misses now make at commit lengthened the commit
-  path: the same run before that change gave -459 ps. One bank after layout
+  (+65 ps). With an ideal clock and unbuffered wide nets it misses by 459 ps,
+  on the tracker's issue pick, and the paths from the lookup pipeline's
+  commit decision into the data array, the egress, the memory interface, the
+  regulator and the maintenance engine miss by 299 to 363 ps. One bank after layout
   (`make pnr`) misses slow-corner setup by 39 ps, on the path from the
   tracker timeout port (which carries 30% of the period as input delay)
   through the bound subtraction. The run before the write-budget change
