@@ -203,6 +203,10 @@ Other known issues:
   core's responses in that bank are refused until the holder commits. The
   bank unit test shows many such refusals under its random backpressure,
   and their cost to throughput is not measured.
+- A first pass that hits a way withheld by a waiting set and way operation
+  is replayed, not parked, so it takes an issue slot every pass until the
+  operation frees. A token holder that waits for a victim keeps the token
+  reservation, so the other misses of its partition in that bank wait too.
 - `gw_bank_pipe.sv` (about 990 lines) and `gw_tracker.sv` (about 870 lines)
   are past the 600-line guide for one file, and their split is left for
   later.
