@@ -283,7 +283,10 @@ What the models leave out
   maintenance engine, set and way operations and retired ways. The
   pipeline model has one resource wait that stands for the response slot,
   writeback slot and token waits, and whether the resource is missing or
-  free is a free choice.
+  free is a free choice. The reservations of these resources and the
+  withheld way of a waiting set and way operation are left out. The
+  reservations only narrow which pass finds its resource, which the free
+  choice already covers.
 - In the message model, the response buffer, the writeback buffer and the
   data command queue as finite resources, and so replays for a missing
   resource. The pipeline model replaces the data command queue by a free
