@@ -277,6 +277,8 @@ module tb;
   bit                       slot_err  [RSP_BUF_LINES];
   int                       slot_first[RSP_BUF_LINES];
   int                       slot_block;
+  bit                       slot_hold [NUM_CORES];
+  int                       slot_let  [NUM_CORES];
 
   // Memory interface
   typedef struct {
@@ -778,7 +780,9 @@ module tb;
 
       // Response slots fill and drain
       for (int s = 0; s < RSP_BUF_LINES; s++) begin
-        if (slot_busy[s] && slot_beats[s] == 2) begin
+        if (slot_busy[s] && slot_beats[s] == 2 &&
+            (!slot_hold[slot_core[s]] || slot_let[slot_core[s]] > 0)) begin
+          if (slot_hold[slot_core[s]]) slot_let[slot_core[s]]--;
           take_grant(int'(slot_core[s]), slot_hdr[s] | rspdn_hdr_t'(slot_err[s]), 1,
                      slot_data[s][0], slot_data[s][1]);
           slot_busy[s] = 0;
@@ -1107,6 +1111,10 @@ module tb;
     adm_maint_valid = 1'b0;
     adm_maint       = '0;
     slot_block      = 0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      slot_hold[c] = 0;
+      slot_let[c]  = 0;
+    end
     wb_block        = 0;
     tok_block       = 0;
     tok_metered     = 0;
@@ -1468,6 +1476,66 @@ module tb;
     for (int c = 0; c < 6; c++) load(c, line(1, 60 + c));
     wait_idle();
     finish_test();
+  endtask
+
+  // Two cores fill the response buffer, and hits of two other cores wait as
+  // response slot holders. Each freed line must go to a holder.
+  task automatic t_rsp_holders();
+    line_addr_t hit[4];
+    int         granted;
+    int         full;
+    test_name = "rsp_holders";
+    reset_env();
+
+    // Install four lines with no L1 copy
+    for (int i = 0; i < 4; i++) begin
+      hit[i] = line(2, 70 + i);
+      load(5, hit[i]);
+    end
+    wait_idle();
+    for (int i = 0; i < 4; i++) void'(send_req(5, REQ_EVICT, hit[i]));
+    wait_idle();
+
+    // Fill all sixteen lines, eight for core 0 and eight for core 1
+    slot_hold[0] = 1;
+    slot_hold[1] = 1;
+    for (int i = 0; i < RSP_LINES_PER_CORE; i++) begin
+      load(0, line(i % 4, 80 + i));
+      load(1, line(i % 4, 90 + i));
+    end
+    full = 0;
+    for (int t = 0; t < 5000 && full < RSP_BUF_LINES; t++) begin
+      @(posedge clk);
+      full = 0;
+      for (int s = 0; s < RSP_BUF_LINES; s++) if (slot_busy[s] && slot_beats[s] == 2) full++;
+    end
+    if (full != RSP_BUF_LINES) fail($sformatf("only %0d response lines filled", full));
+    $display("[%0d] %s: response buffer full with cores 0 and 1", cyc, test_name);
+
+    // Hits of cores 2 and 3 are refused and take the reservations
+    granted = grants;
+    load(2, hit[0]);
+    load(3, hit[1]);
+    load(2, hit[2]);
+    load(3, hit[3]);
+    repeat (300) @(posedge clk);
+    if ($countones(u_dut.u_tracker.u_wait.hold_rsp_r) != 2)
+      fail($sformatf("%0d response slot holders, expected 2",
+                     $countones(u_dut.u_tracker.u_wait.hold_rsp_r)));
+    if (grants != granted) fail("a grant left a full response buffer");
+
+    // One line of core 0 leaves, and the hits must follow through it
+    slot_let[0] = 1;
+    repeat (300) @(posedge clk);
+    $display("[%0d] %s: %0d grants after one line left", cyc, test_name, grants - granted);
+    if (grants != granted + 5)
+      fail($sformatf("%0d grants after one line left, expected 5", grants - granted));
+
+    slot_hold[0] = 0;
+    slot_hold[1] = 0;
+    finish_test();
+    expect_state(2, hit[2], L_E);
+    expect_state(3, hit[3], L_E);
   endtask
 
   // Double-bit tag errors
@@ -1990,6 +2058,7 @@ module tb;
     if (which == "all" || which == "hit_on_victim") t_hit_on_victim();
     if (which == "all" || which == "chains") t_chains();
     if (which == "all" || which == "set_full") t_set_full();
+    if (which == "all" || which == "rsp_holders") t_rsp_holders();
     if (which == "all" || which == "tag_errors") t_tag_errors();
     if (which == "all" || which == "mem_error") t_mem_error();
     if (which == "all" || which == "io_lines") t_io_lines();
