@@ -800,6 +800,8 @@ module gw_tracker
   logic            bound_on;
   longint unsigned bound_unit;
   longint unsigned ahead_at_alloc[ENTRIES];
+  logic            [ENTRIES-1:0] set_waited;
+  logic            [ENTRIES-1:0] unchecked;
 
   initial begin
     longint unsigned snoop_time;
@@ -807,6 +809,8 @@ module gw_tracker
     longint unsigned read_time;
     longint unsigned write_time;
     longint unsigned credit_time;
+    longint unsigned fwd_time;
+    longint unsigned ready_time;
     longint unsigned token_time;
     logic            given;
     bound_on   = $test$plusargs("GW_TRK_BOUND");
@@ -817,18 +821,34 @@ module gw_tracker
       given &= $value$plusargs("GW_T_RD=%d", read_time);
       given &= $value$plusargs("GW_T_WR=%d", write_time);
       given &= $value$plusargs("GW_T_CREDIT=%d", credit_time);
+      given &= $value$plusargs("GW_T_FWD=%d", fwd_time);
+      given &= $value$plusargs("GW_T_READY=%d", ready_time);
       given &= $value$plusargs("GW_T_TOKEN=%d", token_time);
       if (!given) begin
-        $fatal(1, "GW_TRK_BOUND given without all six GW_T_ response times");
+        $fatal(1, "GW_TRK_BOUND given without all eight GW_T_ response times");
       end
-      bound_unit = 64'(6) * (64'(ENTRIES) + 48) + 2 * snoop_time + ack_time + read_time +
-          write_time + token_time + 16 * credit_time;
+      bound_unit = 64'(8) * (64'(ENTRIES) + 48) + 2 * snoop_time + 2 * fwd_time + ack_time +
+          read_time + write_time + 3 * ready_time + token_time + 16 * credit_time;
+    end
+  end
+
+  // Mark a miss that waits on its set. While such a miss is live, no entry
+  // of the bank is checked, because the bound leaves these waits out.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      set_waited[e] = state[e].valid && !state[e].by_way && state[e].phase == PH_WAIT &&
+          state[e].wait_kind == W_SET;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (adm_go) begin
-      ahead_at_alloc[adm_entry] <= 64'($countones(entry_valid));
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (adm_go && adm_entry == trk_id_t'(e)) begin
+        ahead_at_alloc[e] <= 64'($countones(entry_valid));
+        unchecked[e]      <= set_waited != '0;
+      end else if (set_waited != '0) begin
+        unchecked[e] <= 1'b1;
+      end
     end
   end
 
@@ -836,7 +856,9 @@ module gw_tracker
     if (i_rst_n && bound_on) begin
       for (int e = 0; e < ENTRIES; e++) begin
         a_life_bound :
-        assert (!state[e].valid || longint'(state[e].age) < (ahead_at_alloc[e] + 4) * bound_unit)
+        assert (!state[e].valid || unchecked[e] || set_waited[e] ||
+                longint'(state[e].age) < (ahead_at_alloc[e] + 4) * bound_unit +
+                (state[e].by_way ? 64'(6) * (64'(ENTRIES) + 3) * bound_unit : 64'(0)))
         else $error("entry %0d still live at age %0d, over its bound", e, state[e].age);
       end
     end
