@@ -389,7 +389,9 @@ names the entry holding it. Every cycle, the oldest waiting entry whose
 resource has no holder becomes its holder. Age is allocation order, kept in an
 age matrix over the entries that is updated at every allocation, so the pick
 is the oldest entry of its own resource as well. A holder is woken, with no
-other entry, while its resource is available. Its issue carries a flag for
+other entry, while it waits on the resource it holds and that resource is
+available. A miss that keeps its token reservation while it waits for a
+writeback slot is therefore woken by the slot and never by the token. Its issue carries a flag for
 each reservation it holds, copied from the holder registers when the issue
 register loads.
 
@@ -400,9 +402,13 @@ The tracker derives these flags from the holder registers and the wait
 phases of the entries, and the pipeline registers the ones for its
 operation in cycle 6, so the commit stage only combines them with the
 resources it finds available. Response slots add one rule, because the
-sixteen lines of the buffer are shared by the cores. A pass for core c is also
-refused while a holder for another core d exists and the slots of d are
-available, so the next free line goes to that holder. Nothing else spends a
+sixteen lines of the buffer are shared by the cores. The holders of
+different cores are ordered by the cycle each became a holder, in a matrix
+that is updated at every pick. A pass for core c is also refused while a
+holder for another core d that is ahead of c exists and the slots of d are
+available, so the next free line goes to that holder. A pass of a core with
+no holder is behind every holder, and the first holder is behind none, so
+two holders never refuse each other. Nothing else spends a
 bank's response slots, writeback slots or token stock, so a woken holder finds
 its resource at the commit stage.
 
@@ -410,8 +416,10 @@ A refused pass waits on the resource it missed. Passes check the response
 slot first, then the token, the victim and the writeback slot. A holder keeps
 its reservation when it is refused for the same resource or for one checked
 after it, so a miss that holds a token keeps it while it waits for a victim or
-a writeback slot. Any other result (a commit, a relink, a refusal for a
-resource checked earlier) and a free release the reservation.
+a writeback slot. Any other result (a commit, a relink, a replay, a refusal
+for a resource checked earlier), a steal and a free release the
+reservation. A hit that returns behind a claimed way gets a relink and so
+releases its reservation too.
 
 The wait flags lag a refusal by two cycles (the result register and the
 phase). A pass that reaches the commit stage in that window can take the
@@ -430,17 +438,17 @@ the wait result and clears it at its free, which releases the set as a
 claimed way does, so that a miss that waited because of the withheld way is
 woken. An entry that holds a claim is never held back, since the operation
 may be waiting for it (a Clean by address replays its request pass with its
-claim still held).
-
-The busy-way mask for the set that the pipeline names in cycle 4 has a bit
-for every way claimed by another live entry, including an entry on its
-unlisting pass, whose claim stays until it frees.
+claim still held). Every request pass that would use a withheld way is
+replayed, a replayed pass included, so no newer request commits on the way
+while the operation waits for a writeback slot or a holder ahead of it.
 
 ====================== ==========================================================
 Output                 Meaning
 ====================== ==========================================================
 ``o_tok_wait[p]``      High while a live entry of partition ``p`` waits for a
-                       memory token of ``p``
+                       memory token of ``p``. The regulator lends a spare
+                       token to the bank only while the bank's stock of ``p``
+                       is empty.
 ``o_mnt_done``         One-cycle pulse when an entry admitted from the
                        maintenance source frees, once per entry
 ====================== ==========================================================

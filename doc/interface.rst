@@ -493,15 +493,17 @@ in cycles at the ports of the L2, and on the work that was in the bank when
 the entry was allocated.
 
 ====== ======================================================================
-Symbol Longest response time
+Symbol Longest time
 ====== ======================================================================
 T_S    A snoop on fwd to the last beat of its answer on rsp up
+T_F    A snoop on fwd to the credit pulse that returns its fwd credit
 T_A    The last beat of a grant on rsp down to its CompAck on rsp up
 T_R    The AR handshake of a refill to its last R beat
 T_W    The last W beat of a writeback to its B handshake
+T_M    ARREADY, AWREADY or WREADY held low while the L2 holds the matching
+       valid high
 T_C    A message on rsp down to the credit pulse that returns it
-T_K    Gain of one token by a partition with a limited budget (0 when every
-       budget is unlimited)
+T_K    The token term below (0 when every budget is unlimited)
 ====== ======================================================================
 
 An entry allocated in a bank while A other entries of that bank are live
@@ -509,51 +511,80 @@ An entry allocated in a bank while A other entries of that bank are live
 included) frees within
 
   L = (A + 4) x U cycles of its allocation, where
-  U = 6 x P + 2 x T_S + T_A + T_R + T_W + T_K + 16 x T_C and
-  P = ENTRIES + 48 (80 at 32 entries).
+  U = 8 x P + 2 x T_S + 2 x T_F + T_A + T_R + T_W + 3 x T_M + T_K + 16 x T_C
+  and P = ENTRIES + 48 (80 at 32 entries).
 
 P bounds one pass through the lookup pipeline, from ready to result, with
-the follow-up rotation and a full data command queue ahead of it. U bounds
-the work of one entry once nothing else holds what it needs. A is at most 31.
-The four extra terms cover newer work that can get ahead of an entry: a
-reservation holder chosen before it waited, a miss that takes its line over
-as a victim, a set and way operation that withholds its way, and the passes
-that commit while its wait is being registered. The bound is argued from
-these rules and checked in simulation. It is not proved.
+the follow-up rotation and a full data command queue ahead of it. An entry
+makes at most eight passes outside the excluded cases. A ReadShared that
+takes every refusal in turn makes all eight: a refused hit, a pass woken and
+stolen, refusals for a token and for a response slot, the commit, the end of
+its snoops, a refused fill and the fill. U bounds the work of one entry once
+nothing else holds what it needs, and A is at most 31. The four extra terms
+cover newer work that can get ahead of an entry: a reservation holder chosen
+before it waited, a miss that takes its line over as a victim, a set and way
+operation that withholds its way, and the passes that commit while its wait
+is being registered. The bound is argued from these rules and checked in
+simulation. It is not proved.
+
+A miss of a partition p with a limited budget can wait for every other
+waiting miss of p in all four banks and for the writeback debt of p to be
+repaid, so
+
+  T_K = (4 x ENTRIES + D) x ceil(1024 / RATE) for the slowest limited
+  partition,
+
+where D is the debt of p in lines at the allocation plus the writebacks
+charged to p during the entry's life. Writebacks are charged to the
+partition of their line, so the evictions of other partitions can raise D.
+The design does not limit them, and T_K is a bound only where the
+environment limits them.
 
 Waiting entries are served in age order. The response slots of each core,
 the writeback slots and the token stock of each partition have one
 reservation each, given to the oldest waiting entry, and no newer pass takes
-that resource while the holder waits. A core whose own slots are all in use
-(eight in a bank) holds back only its own responses.
+that resource while the holder waits. Response slot holders of different
+cores are ordered by the time each became a holder, and a free line goes to
+the first of them whose core can take it. The sixteen lines of a bank's
+response buffer are shared, so two cores at eight lines each hold back the
+responses of every other core in that bank until their lines leave. That
+wait is covered by T_C.
 
 A set and way operation that finds its way held by a transaction waits for
-it. From two cycles after that wait starts until the operation ends, the
-way is never chosen as a victim and no new request on its line is decided,
-so the operation commits within 6 x 35 x U cycles of the start of its wait
-(six times the bound L at A = 31). The six covers the transaction that holds
-the way and at most five passes that were between issue and commit when the
-wait began. An entry held back by the operation is counted in its own bound
-as one of the four extra terms.
+it. From two cycles after that wait starts until the operation frees, the
+way is never chosen as a victim and every request pass that would use the
+way is replayed, unless its entry already holds a claim. The operation therefore
+commits within 6 x 35 x U cycles of the start of its wait (six times the
+bound L at A = 31), and frees within L + 6 x 35 x U cycles of its
+allocation. The six covers the transaction that holds the way and at most
+five passes that were between issue and commit when the wait began. An entry
+held back by the operation is counted in its own bound as one of the four
+extra terms.
 
 The bound assumes the following:
 
 * The cores obey the core rules and the memory returns every response.
 * No configuration register is written during the entry's life.
-* No miss finds every way of its partition's mask in its set held by other
-  transactions. Such a miss waits for the set without a reservation, and
-  the bound does not cover it.
+* No miss in the bank waits on its set during the entry's life. Such a miss
+  finds every way of its partition's mask in its set claimed, waits without
+  a reservation, and a newer miss of the set can take each released way
+  first, so it can wait without limit. A token reservation that it holds
+  over the wait holds back the other misses of its partition in the bank
+  for as long. Neither wait is covered.
 * No error is logged during the entry's life, and TRK_TIMEOUT is 0 or at
   least L.
 
 The testbench can check the bound in simulation. The tracker then asserts,
 in every cycle and for every live entry, that the number of cycles since
-its allocation is below L. The check is off by
-default. It is enabled by the plusarg ``+GW_TRK_BOUND`` together with the
-plusargs ``+GW_T_SNP=``, ``+GW_T_ACK=``, ``+GW_T_RD=``, ``+GW_T_WR=``,
-``+GW_T_CREDIT=`` and ``+GW_T_TOKEN=``, which give T_S, T_A, T_R, T_W, T_C
-and T_K in cycles. A missing time with ``+GW_TRK_BOUND`` ends the run with a
-fatal error.
+its allocation is below its bound (L, or L + 6 x 35 x U for a set and way
+operation). The check skips every entry that is live at the same time as a
+miss that waits on its set. It is off by default and is enabled by the
+plusarg ``+GW_TRK_BOUND`` together with ``+GW_T_SNP=``, ``+GW_T_FWD=``,
+``+GW_T_ACK=``, ``+GW_T_RD=``, ``+GW_T_WR=``, ``+GW_T_READY=``,
+``+GW_T_CREDIT=`` and ``+GW_T_TOKEN=``, which give T_S, T_F, T_A, T_R, T_W,
+T_M, T_C and T_K in cycles. A missing time with ``+GW_TRK_BOUND`` ends the
+run with a fatal error. The testbench must not enable the check in a test
+that breaks the other assumptions.
 
 
 Memory ports
