@@ -58,6 +58,7 @@ module gw_trk_chain
     // Busy ways of a set
     input  logic      [MAX_SET_BITS-1:0] i_busy_set,
     input  trk_id_t                      i_busy_entry,
+    input  logic     [     ENTRIES-1:0]  i_hold_set,
     output way_mask_t                    o_busy_mask,
     output way_mask_t                    o_withheld_mask
 );
@@ -238,20 +239,29 @@ module gw_trk_chain
     end
   end
 
-  // Ways that waiting set and way operations withhold. An entry that holds a
-  // claim is never held back, because the operation may be waiting on it.
+  // Ways that waiting set and way operations withhold, and every way of the
+  // set that a waiting miss holds. An entry that holds a claim is never held
+  // back, because the operation or the miss may be waiting on it.
   always_comb begin
     logic asker_claims;
+    logic set_reserved;
     o_withheld_mask = '0;
     asker_claims = 1'b0;
+    set_reserved = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (i_state[e].valid && i_state[e].withhold && i_state[e].set == i_busy_set &&
           trk_id_t'(e) != i_busy_entry) begin
         o_withheld_mask[i_state[e].mway] = 1'b1;
       end
+      if (i_hold_set[e] && i_state[e].set == i_busy_set && trk_id_t'(e) != i_busy_entry) begin
+        set_reserved = 1'b1;
+      end
       if (trk_id_t'(e) == i_busy_entry && i_state[e].claim) begin
         asker_claims = 1'b1;
       end
+    end
+    if (set_reserved) begin
+      o_withheld_mask = '1;
     end
     if (asker_claims) begin
       o_withheld_mask = '0;

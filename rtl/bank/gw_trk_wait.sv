@@ -31,6 +31,7 @@ module gw_trk_wait
     output logic [  ENTRIES-1:0]                o_hold_rsp,
     output logic [  ENTRIES-1:0]                o_hold_tok,
     output logic [  ENTRIES-1:0]                o_hold_wb,
+    output logic [  ENTRIES-1:0]                o_hold_set,
     output logic [NUM_CORES-1:0]                o_rsp_block,
     output logic [NUM_CORES-1:0][NUM_CORES-1:0] o_rsp_ahead,
     output logic [NUM_PARTS-1:0]                o_tok_block,
@@ -127,6 +128,9 @@ module gw_trk_wait
   logic [ENTRIES-1:0] hold_rsp_r;
   logic [ENTRIES-1:0] hold_tok_r;
   logic [ENTRIES-1:0] hold_wb_r;
+  logic [ENTRIES-1:0] hold_set_r;
+  logic [ENTRIES-1:0] set_wait;
+  logic set_held;
   logic [ENTRIES-1:0] free_sel_r;
   logic [NUM_CORES-1:0] rsp_held;
   logic [NUM_CORES-1:0] rsp_waited;
@@ -163,6 +167,16 @@ module gw_trk_wait
     end
   end
 
+  // Misses waiting on their set. The oldest holds the bank's set
+  // reservation, which keeps newer passes off every way of that set.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      set_wait[e] = i_state[e].valid && !i_state[e].by_way && i_state[e].phase == PH_WAIT &&
+          i_state[e].wait_kind == W_SET;
+    end
+    set_held = hold_set_r != '0;
+  end
+
   // Choose the oldest waiter whose resource has no holder. It is also the
   // oldest waiter of its own resource, so one pick a cycle serves all of them.
   logic [ENTRIES-1:0] hold_cand;
@@ -172,7 +186,7 @@ module gw_trk_wait
     for (int e = 0; e < ENTRIES; e++) begin
       hold_cand[e] = (i_cond[e].wait_rsp && !rsp_held[i_state[e].src[CORE_ID_WIDTH-1:0]]) ||
           (i_cond[e].wait_token && !tok_held[i_state[e].part]) ||
-          (i_cond[e].wait_wb && !wb_held);
+          (i_cond[e].wait_wb && !wb_held) || (set_wait[e] && !set_held);
     end
     for (int e = 0; e < ENTRIES; e++) begin
       hold_pick[e] = hold_cand[e] && ((older[e] | ~hold_cand) == '1);
@@ -180,27 +194,33 @@ module gw_trk_wait
   end
 
   // Release a reservation at a result that does not keep it, at a steal and
-  // at the free. A token holder keeps its token while it waits for a victim
-  // or a writeback slot, the resources checked after the token.
+  // at the free. A token holder keeps its token while it waits for a
+  // writeback slot but not while it waits on its set, because a set wait has
+  // no bound of its own. A set holder keeps its set through the token and
+  // writeback waits that follow it.
   logic [ENTRIES-1:0] res_onehot;
   logic               keep_rsp;
   logic               keep_tok;
   logic               keep_wb;
+  logic               keep_set;
   logic [ENTRIES-1:0] drop_rsp;
   logic [ENTRIES-1:0] drop_tok;
   logic [ENTRIES-1:0] drop_wb;
+  logic [ENTRIES-1:0] drop_set;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       res_onehot[e] = i_res_valid && i_res_entry == trk_id_t'(e);
     end
     keep_rsp = i_res_kind == RES_WAIT_RSP;
-    keep_tok = i_res_kind == RES_WAIT_TOKEN || i_res_kind == RES_WAIT_SET ||
-        i_res_kind == RES_WAIT_WB;
+    keep_tok = i_res_kind == RES_WAIT_TOKEN || i_res_kind == RES_WAIT_WB;
     keep_wb = i_res_kind == RES_WAIT_WB;
+    keep_set = i_res_kind == RES_WAIT_SET || i_res_kind == RES_WAIT_TOKEN ||
+        i_res_kind == RES_WAIT_WB;
     drop_rsp = i_steal | free_sel_r | (keep_rsp ? '0 : res_onehot);
     drop_tok = i_steal | free_sel_r | (keep_tok ? '0 : res_onehot);
     drop_wb = i_steal | free_sel_r | (keep_wb ? '0 : res_onehot);
+    drop_set = i_steal | free_sel_r | (keep_set ? '0 : res_onehot);
   end
 
   // Order of the response slot holders, which share the bank's buffer
@@ -221,6 +241,7 @@ module gw_trk_wait
       hold_rsp_r <= '0;
       hold_tok_r <= '0;
       hold_wb_r  <= '0;
+      hold_set_r <= '0;
       for (int c = 0; c < NUM_CORES; c++) begin
         rsp_before_r[c] <= '0;
       end
@@ -229,6 +250,7 @@ module gw_trk_wait
         hold_rsp_r[e] <= (hold_rsp_r[e] || (hold_pick[e] && i_cond[e].wait_rsp)) && !drop_rsp[e];
         hold_tok_r[e] <= (hold_tok_r[e] || (hold_pick[e] && i_cond[e].wait_token)) && !drop_tok[e];
         hold_wb_r[e]  <= (hold_wb_r[e] || (hold_pick[e] && i_cond[e].wait_wb)) && !drop_wb[e];
+        hold_set_r[e] <= (hold_set_r[e] || (hold_pick[e] && set_wait[e])) && !drop_set[e];
       end
       for (int c = 0; c < NUM_CORES; c++) begin
         for (int d = 0; d < NUM_CORES; d++) begin
@@ -245,6 +267,7 @@ module gw_trk_wait
   assign o_hold_rsp = hold_rsp_r;
   assign o_hold_tok = hold_tok_r;
   assign o_hold_wb  = hold_wb_r;
+  assign o_hold_set = hold_set_r;
 
   // A pass for core c leaves the buffer to holders of other cores, to all of
   // them when c has no holder and to older ones when it has
@@ -476,6 +499,9 @@ module gw_trk_wait
   a_one_wb_holder :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hold_wb_r));
 
+  a_one_set_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hold_set_r));
+
   // At most one holder for each core's response slots and each partition's
   // tokens
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_one_rsp_holder
@@ -514,7 +540,7 @@ module gw_trk_wait
 
   a_holder_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((hold_rsp_r | hold_tok_r | hold_wb_r) & ~live) == '0);
+    ((hold_rsp_r | hold_tok_r | hold_wb_r | hold_set_r) & ~live) == '0);
 `endif
 
 endmodule
