@@ -197,6 +197,7 @@ module gw_tracker
   logic        [      ENTRIES-1:0] hold_rsp;
   logic        [      ENTRIES-1:0] hold_tok;
   logic        [      ENTRIES-1:0] hold_wb;
+  logic        [      ENTRIES-1:0] hold_set;
   logic        [      ENTRIES-1:0] free_sel;
   logic                            free_go;
   logic                            free_quota;
@@ -283,6 +284,7 @@ module gw_tracker
       .o_wake_vic      (wake_vic),
       .i_busy_set      (i_busy_set),
       .i_busy_entry    (i_busy_entry),
+      .i_hold_set      (hold_set),
       .o_busy_mask     (o_busy_mask),
       .o_withheld_mask (o_withheld_mask)
   );
@@ -356,6 +358,7 @@ module gw_tracker
       .o_hold_rsp      (hold_rsp),
       .o_hold_tok      (hold_tok),
       .o_hold_wb       (hold_wb),
+      .o_hold_set      (hold_set),
       .o_rsp_block     (o_rsp_block),
       .o_rsp_ahead     (o_rsp_ahead),
       .o_tok_block     (o_tok_block),
@@ -801,7 +804,7 @@ module gw_tracker
   longint unsigned bound_unit;
   longint unsigned ahead_at_alloc[ENTRIES];
   logic            [ENTRIES-1:0] set_waited;
-  logic            [ENTRIES-1:0] unchecked;
+  logic            [ENTRIES-1:0] set_delayed;
 
   initial begin
     longint unsigned snoop_time;
@@ -832,8 +835,8 @@ module gw_tracker
     end
   end
 
-  // Mark a miss that waits on its set. While such a miss is live, no entry
-  // of the bank is checked, because the bound leaves these waits out.
+  // Mark a miss that waits on its set. Every entry live beside such a miss is
+  // allowed the longer bound of a set wait.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       set_waited[e] = state[e].valid && !state[e].by_way && state[e].phase == PH_WAIT &&
@@ -845,9 +848,9 @@ module gw_tracker
     for (int e = 0; e < ENTRIES; e++) begin
       if (adm_go && adm_entry == trk_id_t'(e)) begin
         ahead_at_alloc[e] <= 64'($countones(entry_valid));
-        unchecked[e]      <= set_waited != '0;
+        set_delayed[e]    <= set_waited != '0;
       end else if (set_waited != '0) begin
-        unchecked[e] <= 1'b1;
+        set_delayed[e] <= 1'b1;
       end
     end
   end
@@ -856,9 +859,11 @@ module gw_tracker
     if (i_rst_n && bound_on) begin
       for (int e = 0; e < ENTRIES; e++) begin
         a_life_bound :
-        assert (!state[e].valid || unchecked[e] || set_waited[e] ||
+        assert (!state[e].valid ||
                 longint'(state[e].age) < (ahead_at_alloc[e] + 4) * bound_unit +
-                (state[e].by_way ? 64'(6) * (64'(ENTRIES) + 3) * bound_unit : 64'(0)))
+                (state[e].by_way ? 64'(6) * (64'(ENTRIES) + 3) * bound_unit : 64'(0)) +
+                (set_delayed[e] || set_waited[e] ?
+                 (ahead_at_alloc[e] + 1) * 64'(7) * (64'(ENTRIES) + 3) * bound_unit : 64'(0)))
         else $error("entry %0d still live at age %0d, over its bound", e, state[e].age);
       end
     end
