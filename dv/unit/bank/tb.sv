@@ -330,6 +330,7 @@ module tb;
   int    grants;
   int    snoops_seen;
   int    last_grant_op[NUM_CORES];
+  int    last_grant_cyc[NUM_CORES];
   int    last_grant_err[NUM_CORES];
   int    last_activity;
   int    hit_latency;
@@ -528,6 +529,7 @@ module tb;
     addr = txn_addr[c][t];
     grants++;
     last_grant_op[c]  = int'(hdr.op);
+    last_grant_cyc[c] = cyc;
     last_grant_err[c] = int'(hdr.err);
     txn_busy[c][t] = 0;
     pend[c][addr]  = 0;
@@ -1960,6 +1962,74 @@ module tb;
     finish_test();
   endtask
 
+  // Set and way Flush of a modified line that waits behind a hit, then for a
+  // writeback slot. Newer hits on the line must not commit on its way.
+  task automatic t_withheld_flush();
+    line_addr_t a;
+    int         way_a;
+    int         granted;
+    test_name = "withheld_flush";
+    reset_env();
+    a = line(1, 40);
+    req(0, REQ_READ_UNIQUE, a);
+    wait_idle();
+    expect_state(0, a, L_M);
+    way_a = find_way(a);
+
+    // Hold the snoop of a hit, so that the hit keeps the way
+    fwd_block = 150;
+    load(1, a);
+    repeat (20) @(posedge clk);
+    wb_block = 900;
+    mnt_by_way(OP_MNT_FLUSH, 1, way_a);
+    repeat (10) @(posedge clk);
+    for (int c = 2; c < 5; c++) load(c, a);
+
+    // The hit ends, and the Flush waits for a writeback slot
+    repeat (400) @(posedge clk);
+    if (u_dut.u_tracker.u_wait.hold_wb_r == '0) fail("no writeback slot holder");
+    granted = grants;
+    while (wb_block > 1) @(posedge clk);
+    if (grants != granted)
+      fail($sformatf("%0d grants while the Flush waited for a writeback slot", grants - granted));
+    $display("[%0d] %s: no hit on the withheld way in %0d cycles", cyc, test_name, 500);
+
+    finish_test();
+    if (memory[a] != gold_value(a)) fail("flushed data not in memory");
+  endtask
+
+  // A miss waits on the set of a one-way partition while a stream of newer
+  // misses to that set arrives, one a cycle. The waiter holds the set, so no
+  // newer miss may be granted before it.
+  task automatic t_set_order();
+    bit held;
+    bit passed;
+    test_name = "set_order";
+    reset_env();
+    way_mask[0] = 16'h0001;
+    for (int c = 0; c < NUM_CORES; c++) last_grant_cyc[c] = 0;
+    load(0, line(1, 110));
+    repeat (3) @(posedge clk);
+    load(1, line(1, 111));
+    held = 0;
+    passed = 0;
+    for (int k = 0; k < 60; k++) begin
+      load(2 + k % 6, line(1, 200 + k));
+      @(posedge clk);
+      if (u_dut.u_tracker.u_wait.hold_set_r != '0) held = 1;
+      for (int c = 2; c < NUM_CORES; c++) if (last_grant_cyc[c] != 0 && last_grant_cyc[1] == 0) passed = 1;
+    end
+    for (int t = 0; t < 5000 && last_grant_cyc[1] == 0; t++) begin
+      @(posedge clk);
+      if (u_dut.u_tracker.u_wait.hold_set_r != '0) held = 1;
+      for (int c = 2; c < NUM_CORES; c++) if (last_grant_cyc[c] != 0 && last_grant_cyc[1] == 0) passed = 1;
+    end
+    if (!held) fail("no set reservation was taken");
+    if (passed) fail("a newer miss of the set was granted before the waiting miss");
+    $display("[%0d] %s: waiting miss granted at %0d", cyc, test_name, last_grant_cyc[1]);
+    finish_test();
+  endtask
+
   // Random mix on a few lines
   task automatic t_random(int seed, int ops, int lines, int io_pct = 0);
     int done;
@@ -2065,6 +2135,8 @@ module tb;
     if (which == "all" || which == "io_write_tokens") t_io_write_tokens();
     if (which == "all" || which == "io_errors") t_io_errors();
     if (which == "all" || which == "set_way_clean") t_set_way_clean();
+    if (which == "all" || which == "withheld_flush") t_withheld_flush();
+    if (which == "all" || which == "set_order") t_set_order();
     if (which == "seed") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 4;
