@@ -382,10 +382,10 @@ A set wait is woken by every way release in its set. At most one entry frees
 per cycle, so at most one way of a set is released per cycle. The release set
 is driven from the register of the free pick.
 
-Waits on the other resources are served through reservations. The bank has
-seventeen of them: the response slots of each core (eight), the writeback
-slots, and the token stock of each partition (eight). Each is a register that
-names the entry holding it. Every cycle, the oldest waiting entry whose
+Waits are served through reservations. The bank has eighteen of them: the
+response slots of each core (eight), the writeback slots, the token stock of
+each partition (eight) and one set, described with the busy-way mask below.
+Each is a register that names the entry holding it. Every cycle, the oldest waiting entry whose
 resource has no holder becomes its holder. Age is allocation order, kept in an
 age matrix over the entries that is updated at every allocation, so the pick
 is the oldest entry of its own resource as well. A holder is woken, with no
@@ -415,8 +415,9 @@ its resource at the commit stage.
 A refused pass waits on the resource it missed. Passes check the response
 slot first, then the token, the victim and the writeback slot. A holder keeps
 its reservation when it is refused for the same resource or for one checked
-after it, so a miss that holds a token keeps it while it waits for a victim or
-a writeback slot. Any other result (a commit, a relink, a replay, a refusal
+after it, except that a miss waiting on its set releases its token, so a
+miss that holds a token keeps it while it waits for a writeback slot. Any
+other result (a commit, a relink, a replay, a refusal
 for a resource checked earlier), a steal and a free release the
 reservation. A hit that returns behind a claimed way gets a relink and so
 releases its reservation too.
@@ -441,6 +442,17 @@ may be waiting for it (a Clean by address replays its request pass with its
 claim still held). Every request pass that would use a withheld way is
 replayed, a replayed pass included, so no newer request commits on the way
 while the operation waits for a writeback slot or a holder ahead of it.
+
+A miss that waits on its set can take the bank's set reservation, through
+the same oldest-first pick. The holder register names the entry, and the set
+is the one in the entry's fields. While it is held,
+the withheld mask of that set has every way set for any other entry that
+holds no claim, so hits in the set are replayed and misses find no victim
+and wait on the set. The holder is woken by every release in its set, as
+before, and keeps the reservation while it is refused for its set, a token
+or a writeback slot. Any other result, a steal and a free release it. A miss
+releases its token reservation when it waits on its set, since that wait can
+last as long as the claims ahead of it.
 
 ====================== ==========================================================
 Output                 Meaning

@@ -561,24 +561,31 @@ five passes that were between issue and commit when the wait began. An entry
 held back by the operation is counted in its own bound as one of the four
 extra terms.
 
+A miss that finds every way of its partition's mask in its set claimed waits
+on the set. The oldest such miss of a bank holds the bank's set reservation.
+From two cycles after it takes the reservation until it commits or is
+refused for anything but its set, a token or a writeback slot, every request
+pass in that set is replayed or refused a victim, unless its entry already
+holds a claim. A miss gives up its token reservation when it waits on its set. The
+reservation holder waits only for claims taken before it, which end within
+7 x 35 x U cycles (a set and way operation included), and each older miss
+that waits on a set adds as much. An entry that is live while any miss of
+its bank waits on its set therefore frees within
+
+  L + (A + 1) x 7 x 35 x U cycles of its allocation.
+
 The bound assumes the following:
 
 * The cores obey the core rules and the memory returns every response.
 * No configuration register is written during the entry's life.
-* No miss in the bank waits on its set during the entry's life. Such a miss
-  finds every way of its partition's mask in its set claimed, waits without
-  a reservation, and a newer miss of the set can take each released way
-  first, so it can wait without limit. A token reservation that it holds
-  over the wait holds back the other misses of its partition in the bank
-  for as long. Neither wait is covered.
 * No error is logged during the entry's life, and TRK_TIMEOUT is 0 or at
   least L.
 
 The testbench can check the bound in simulation. The tracker then asserts,
 in every cycle and for every live entry, that the number of cycles since
-its allocation is below its bound (L, or L + 6 x 35 x U for a set and way
-operation). The check skips every entry that is live at the same time as a
-miss that waits on its set. It is off by default and is enabled by the
+its allocation is below its bound (L, plus 6 x 35 x U for a set and way
+operation and (A + 1) x 7 x 35 x U for an entry live beside a miss that
+waits on its set). It is off by default and is enabled by the
 plusarg ``+GW_TRK_BOUND`` together with ``+GW_T_SNP=``, ``+GW_T_FWD=``,
 ``+GW_T_ACK=``, ``+GW_T_RD=``, ``+GW_T_WR=``, ``+GW_T_READY=``,
 ``+GW_T_CREDIT=`` and ``+GW_T_TOKEN=``, which give T_S, T_F, T_A, T_R, T_W,
