@@ -457,6 +457,134 @@ line, a PutM crossing an I/O snoop, full queues, errors and resets.
      - Port read beats with the error flag carry zero data.
      - ``data_array`` unit cases, passing.
 
+Review of the waits and the progress bound
+==========================================
+
+The reservations for waiting entries, the withheld way of a set and way
+operation and the life bound of a tracker entry were reviewed by a reviewer
+who read only the requirements, the specification (the progress section of
+*Gromwell-L2 interface*) and the architecture's section on waits, frees and
+the busy-way mask, as first written. The reviewer worked two cores filling a
+bank's response buffer under two response slot holders, a miss starved on
+its set, a set and way Flush behind a hit and a writeback slot wait, a
+double-bit tag error on a claimed way, token waits at the slowest rate, slow
+fwd credits, a ReadShared taking every refusal, and the wake and release
+rules. Each case was then worked through the RTL. Cases 1, 3, 9 and part of
+10 were already handled by the RTL and held only for the text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Cores 0 and 1 fill all sixteen response lines, hits of cores 2 and 3
+       become response slot holders, and when one line leaves each holder
+       is refused because the other's core has slots available, so the bank
+       sends no more responses.
+     - High
+     - None needed in the RTL. Holders of different cores are ordered by
+       the cycle each became a holder, and a pass yields only to holders
+       ahead of it, so the first holder takes the line. The text now gives
+       the order.
+     - Bank case ``rsp_holders``, passing. With the order removed from the
+       rule, the same case hangs (run by hand, not kept).
+   * - 2
+     - A miss that finds every way of its partition's mask claimed waits on
+       its set without a reservation, and a newer miss timed to the release
+       takes the way each time, without limit. A token reservation that it
+       holds blocks the other misses of its partition in the bank as well.
+     - High
+     - The oldest miss waiting on a set in the bank holds a set
+       reservation. While it is held, the other entries without a claim see
+       every way of that set withheld, so hits are replayed and misses wait
+       on the set. A miss releases its token reservation when it waits on
+       its set. The specification covers set waits with a longer bound.
+     - Bank case ``set_order``, passing. It also passes on the design before
+       the fix, so the starved timing is not reached by any test.
+   * - 3
+     - A set and way Flush waiting for a writeback slot loses its way to a
+       replayed hit on the line, releases its writeback reservation when
+       refused for the way, and never commits.
+     - High
+     - None needed in the RTL. Every request pass that would use a withheld
+       way is replayed, a replay included, unless its entry already holds a
+       claim, and the way stays withheld until the operation frees. The
+       architecture now says so.
+     - Bank case ``withheld_flush``, passing. With the replay on a withheld
+       way removed, the case fails on ``a_withheld_not_decided`` (run by
+       hand, not kept).
+   * - 4
+     - A double-bit tag error on a way claimed by a live entry retires or
+       invalidates the way under the claimant, so dirty data can be lost.
+     - High
+     - Not fixed. Listed as a known issue, as in the tracker review.
+     - None.
+   * - 5
+     - The gain time of one token does not bound a token wait, because a
+       miss can wait for the misses of its partition in all four banks and
+       for writeback debt.
+     - Medium
+     - T_K is now (4 x ENTRIES + D) x ceil(1024 / RATE), with D the debt at
+       allocation plus the writebacks charged during the entry's life. The
+       design does not limit D, and the specification says so.
+     - None. The bound check takes T_K from the testbench.
+   * - 6
+     - Slow fwd credit return and memory ready signals held low are not
+       covered by any term.
+     - Medium
+     - U gains 2 x T_F for fwd credits and 3 x T_M for ARREADY, AWREADY and
+       WREADY, with plusargs ``+GW_T_FWD=`` and ``+GW_T_READY=``.
+     - Bank random cases with ``+GW_TRK_BOUND`` and every time at 100 cycles,
+       passing (the times were chosen above the testbench's delays by
+       reading, not measured).
+   * - 7
+     - The bound check cannot pass. It checks L for every entry, so a set
+       wait or a set and way operation trips it, and T_K is unknowable.
+     - Medium
+     - A set and way operation is checked against L + 6 x 35 x U, and an
+       entry that is live beside a miss waiting on its set against a further
+       (A + 1) x 7 x 35 x U. The error assumption is unchanged, so the check
+       must stay off in tests that inject errors.
+     - As for case 6.
+   * - 8
+     - "A core whose own slots are all in use holds back only its own
+       responses" is false, since two cores at eight lines each hold back
+       every other core in the bank.
+     - Medium
+     - The text now says that the buffer is shared and that this wait is
+       covered by T_C.
+     - Bank case ``rsp_holders``, passing.
+   * - 9
+     - A token holder refused for a writeback slot is woken by the token
+       every few cycles, and the wait of the misses it blocks draws spare
+       tokens into a bank whose stock is not empty.
+     - Medium
+     - None needed in the RTL. A holder is woken only for the resource it
+       waits on, and the regulator lends only to an empty stock. The
+       architecture now states both.
+     - None new.
+   * - 10
+     - The release list leaves out a stolen holder and a hit returned behind
+       a claimed way, the snoop unit spends response slots around the
+       reservation, and the busy-way paragraph appears twice.
+     - Low
+     - None needed in the RTL. A steal and every result other than the
+       kept waits release a reservation, and only the commit stage
+       allocates response slots. The list is corrected and the duplicate
+       paragraph deleted.
+     - ``bank``, passing.
+   * - 11
+     - Six passes undercount an entry's passes, since one ReadShared can
+       make eight.
+     - Low
+     - U counts eight passes, in the text and in the check.
+     - As for case 6.
+
 Protocol models
 ===============
 

@@ -191,22 +191,31 @@ Other known issues:
   entries) was still undecided after about 40 minutes and is not part of
   `make formal`. The life bound of a tracker entry is argued in the
   specification and checked only in simulation, by an assertion that is off
-  unless the testbench enables it. No test enables it by default.
-- One finding of the tracker review is open: a double-bit tag error on a way
+  unless the testbench enables it. No test enables it by default. It was run
+  on the bank test's random cases with every response time set to 100
+  cycles, chosen above the testbench's delays by reading, and passed. Its
+  token term holds only where the environment limits the writebacks charged
+  to a partition, which the design does not, and the check does not tell a
+  corrected error from others, so it must stay off in tests that inject
+  errors.
+- One finding of the tracker review, raised again in the review of the waits,
+  is open: a double-bit tag error on a way
   claimed by a live entry has no defined outcome.
-- A miss that finds every way of its partition's mask claimed waits on its
-  set without a reservation, and a newer miss of the set can take the
-  released way first, so the life bound does not cover such misses.
+- While a miss holds a bank's set reservation, every request pass in that
+  set from an entry without a claim is replayed or waits on the set, hits
+  included, until the miss commits. The cost to hit latency in sets whose
+  partition masks are small is not measured. The bank case `set_order`
+  passes on the design before the set reservation as well, so no test
+  reaches the starved-miss timing that the reservation removes.
 - The top-level tests never fill a bank's response buffer, so the response
   slot reservations run only in the bank unit test (`bank`).
 - While a response slot holder's core has slots available, every other
   core's responses in that bank are refused until the holder commits. The
   bank unit test shows many such refusals under its random backpressure,
   and their cost to throughput is not measured.
-- A first pass that hits a way withheld by a waiting set and way operation
-  is replayed, not parked, so it takes an issue slot every pass until the
-  operation frees. A token holder that waits for a victim keeps the token
-  reservation, so the other misses of its partition in that bank wait too.
+- A request pass that would use a way withheld by a waiting set and way
+  operation is replayed, not parked, so it takes an issue slot every pass
+  until the operation frees.
 - `gw_bank_pipe.sv` (about 990 lines) and `gw_tracker.sv` (about 870 lines)
   are past the 600-line guide for one file, and their split is left for
   later.
