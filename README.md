@@ -148,7 +148,9 @@ The memory model behind the measurements has a fixed 60-cycle read latency.
 The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
 cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
 unlimited and slot quotas at their reset value of 16. The synthesis figures
-are from the design as committed. The layout estimate, which places the
+are from the design before the set reservation, which adds a reduction over
+the tracker entries to the tracker's withheld-way mask, and were not
+repeated after it. The layout estimate, which places the
 netlist and buffers its wide nets, is the figure the 480 MHz check uses. With
 an ideal clock and unbuffered wide nets every unit still shows negative slack
 (tracker -459 ps, lookup pipeline -422 ps, data array -363 ps, ingress
@@ -226,7 +228,7 @@ Other known issues:
   `GLS_TEST`, the same run also passed `random_mix`, `reset_mid`, `mem_err`,
   `evict_dirty`, `latency`, `split_l1` and `ctrl_traffic` on seed 1, each in
   under 4 minutes, on a netlist of the design before the tracker was rebuilt.
-  On the design as committed `smoke` and `io_random` (seed 1, cores and the
+  On the design before the wait reservations `smoke` and `io_random` (seed 1, cores and the
   I/O master together, 271 s) were run and passed. Cell delays are not
   simulated, and `data_error`, `ctrl_errors`, `io_data_error` and
   `error_data_shared` cannot run on the netlist.
