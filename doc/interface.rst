@@ -516,7 +516,8 @@ included) frees within
 
 P bounds one pass through the lookup pipeline, from ready to result, with
 the follow-up rotation and a full data command queue ahead of it. An entry
-makes at most eight passes outside the excluded cases. A ReadShared that
+makes at most eight passes, besides those it repeats while it is held back
+by a withheld way or the set reservation. A ReadShared that
 takes every refusal in turn makes all eight: a refused hit, a pass woken and
 stolen, refusals for a token and for a response slot, the commit, the end of
 its snoops, a refused fill and the fill. U bounds the work of one entry once
