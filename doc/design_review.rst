@@ -491,8 +491,9 @@ rules. Each case was then worked through the RTL. Cases 1, 3, 9 and part of
        the cycle each became a holder, and a pass yields only to holders
        ahead of it, so the first holder takes the line. The text now gives
        the order.
-     - Bank case ``rsp_holders``, passing. With the order removed from the
-       rule, the same case hangs (run by hand, not kept).
+     - Bank case ``rsp_holders``, passing. Mutation row 52 removes the order
+       from the rule, and the case then hangs, so ``bank`` kills the
+       mutant.
    * - 2
      - A miss that finds every way of its partition's mask claimed waits on
        its set without a reservation, and a newer miss timed to the release
