@@ -540,9 +540,10 @@ rules. Each case was then worked through the RTL. Cases 1, 3, 9 and part of
      - Medium
      - U gains 2 x T_F for fwd credits and 3 x T_M for ARREADY, AWREADY and
        WREADY, with plusargs ``+GW_T_FWD=`` and ``+GW_T_READY=``.
-     - Bank random cases with ``+GW_TRK_BOUND`` and every time at 100 cycles,
-       passing (the times were chosen above the testbench's delays by
-       reading, not measured).
+     - Bank random cases with ``+GW_TRK_BOUND``, every time at 100 cycles
+       and T_K at 0, passing. The times were chosen by reading the
+       testbench (a 24-cycle memory latency and short random stalls, which
+       have no hard limit), not measured.
    * - 7
      - The bound check cannot pass. It checks L for every entry, so a set
        wait or a set and way operation trips it, and T_K is unknowable.

@@ -195,7 +195,8 @@ Other known issues:
   specification and checked only in simulation, by an assertion that is off
   unless the testbench enables it. No test enables it by default. It was run
   on the bank test's random cases with every response time set to 100
-  cycles, chosen above the testbench's delays by reading, and passed. Its
+  cycles and T_K to 0, and passed. Those times were chosen by reading the
+  testbench, whose random stalls have no hard limit, and were not measured. Its
   token term holds only where the environment limits the writebacks charged
   to a partition, which the design does not, and the check does not tell a
   corrected error from others, so it must stay off in tests that inject
