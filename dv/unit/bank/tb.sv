@@ -1998,35 +1998,40 @@ module tb;
     if (memory[a] != gold_value(a)) fail("flushed data not in memory");
   endtask
 
-  // A miss waits on the set of a one-way partition while a stream of newer
-  // misses to that set arrives, one a cycle. The waiter holds the set, so no
-  // newer miss may be granted before it.
+  // A miss waits on the set of a one-way partition behind another miss, and
+  // a newer miss is sent at each delay from 0 to 39 cycles after the first
+  // grant, so that one of them reaches the commit stage just after the way
+  // is released. The waiter holds the set, so the newer miss must never be
+  // granted first.
   task automatic t_set_order();
+    int overtaken;
     bit held;
-    bit passed;
     test_name = "set_order";
     reset_env();
     way_mask[0] = 16'h0001;
-    for (int c = 0; c < NUM_CORES; c++) last_grant_cyc[c] = 0;
-    load(0, line(1, 110));
-    repeat (3) @(posedge clk);
-    load(1, line(1, 111));
+    overtaken = 0;
     held = 0;
-    passed = 0;
-    for (int k = 0; k < 60; k++) begin
-      load(2 + k % 6, line(1, 200 + k));
-      @(posedge clk);
-      if (u_dut.u_tracker.u_wait.hold_set_r != '0) held = 1;
-      for (int c = 2; c < NUM_CORES; c++) if (last_grant_cyc[c] != 0 && last_grant_cyc[1] == 0) passed = 1;
+    for (int d = 0; d < 40; d++) begin
+      for (int c = 0; c < 3; c++) last_grant_cyc[c] = 0;
+      load(0, line(1, 300 + 3 * d));
+      repeat (3) @(posedge clk);
+      load(1, line(1, 301 + 3 * d));
+      while (last_grant_cyc[0] == 0) @(posedge clk);
+      repeat (d) begin
+        @(posedge clk);
+        if (u_dut.u_tracker.u_wait.hold_set_r != '0) held = 1;
+      end
+      load(2, line(1, 302 + 3 * d));
+      while (last_grant_cyc[1] == 0 || last_grant_cyc[2] == 0) begin
+        @(posedge clk);
+        if (u_dut.u_tracker.u_wait.hold_set_r != '0) held = 1;
+      end
+      if (last_grant_cyc[2] < last_grant_cyc[1]) overtaken++;
+      wait_idle();
     end
-    for (int t = 0; t < 5000 && last_grant_cyc[1] == 0; t++) begin
-      @(posedge clk);
-      if (u_dut.u_tracker.u_wait.hold_set_r != '0) held = 1;
-      for (int c = 2; c < NUM_CORES; c++) if (last_grant_cyc[c] != 0 && last_grant_cyc[1] == 0) passed = 1;
-    end
+    $display("[%0d] %s: waiting miss overtaken at %0d of 40 delays", cyc, test_name, overtaken);
     if (!held) fail("no set reservation was taken");
-    if (passed) fail("a newer miss of the set was granted before the waiting miss");
-    $display("[%0d] %s: waiting miss granted at %0d", cyc, test_name, last_grant_cyc[1]);
+    if (overtaken != 0) fail($sformatf("a newer miss overtook the waiting miss %0d times", overtaken));
     finish_test();
   endtask
 
