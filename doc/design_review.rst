@@ -505,8 +505,9 @@ rules. Each case was then worked through the RTL. Cases 1, 3, 9 and part of
        every way of that set withheld, so hits are replayed and misses wait
        on the set. A miss releases its token reservation when it waits on
        its set. The specification covers set waits with a longer bound.
-     - Bank case ``set_order``, passing. It also passes on the design before
-       the fix, so the starved timing is not reached by any test.
+     - Bank case ``set_order``, passing. It sends the newer miss at 40
+       delays after the first grant, and on the design before the fix the
+       waiting miss is overtaken at one of them (run by hand).
    * - 3
      - A set and way Flush waiting for a writeback slot loses its way to a
        replayed hit on the line, releases its writeback reservation when

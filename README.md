@@ -208,8 +208,8 @@ Other known issues:
   set from an entry without a claim is replayed or waits on the set, hits
   included, until the miss commits. The cost to hit latency in sets whose
   partition masks are small is not measured. The bank case `set_order`
-  passes on the design before the set reservation as well, so no test
-  reaches the starved-miss timing that the reservation removes.
+  shows one overtaking of a waiting miss without the reservation and none
+  with it, but no test shows a miss starved over many releases.
 - The top-level tests never fill a bank's response buffer, so the response
   slot reservations run only in the bank unit test (`bank`).
 - While a response slot holder's core has slots available, every other
