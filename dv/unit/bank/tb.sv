@@ -253,6 +253,7 @@ module tb;
     trk_id_t entry;
     line_t value;
     line_addr_t addr;
+    int due;
   } putm_t;
   putm_t putm_q[$];
   int    putm_beat_n;
@@ -276,6 +277,8 @@ module tb;
   bit                       slot_err  [RSP_BUF_LINES];
   int                       slot_first[RSP_BUF_LINES];
   int                       slot_block;
+  bit                       slot_hold [NUM_CORES];
+  int                       slot_let  [NUM_CORES];
 
   // Memory interface
   typedef struct {
@@ -328,6 +331,7 @@ module tb;
   int    grants;
   int    snoops_seen;
   int    last_grant_op[NUM_CORES];
+  int    last_grant_cyc[NUM_CORES];
   int    last_grant_err[NUM_CORES];
   int    last_activity;
   int    hit_latency;
@@ -527,6 +531,7 @@ module tb;
     addr = txn_addr[c][t];
     grants++;
     last_grant_op[c]  = int'(hdr.op);
+    last_grant_cyc[c] = cyc;
     last_grant_err[c] = int'(hdr.err);
     txn_busy[c][t] = 0;
     pend[c][addr]  = 0;
@@ -642,9 +647,11 @@ module tb;
       adm_valid[c] = init_done && core_q[c].size() != 0;
       adm_msg[c]   = (core_q[c].size() != 0) ? core_q[c][0] : '0;
     end
-    putm_valid = putm_q.size() != 0;
-    putm_entry = putm_valid ? putm_q[0].entry : '0;
-    putm_beat  = 1'(putm_beat_n);
+    // Walk the entry and beat fields while PutM data is not valid, so that a
+    // beat taken without valid lands on a waiting PutM
+    putm_valid = putm_q.size() != 0 && putm_q[0].due <= cyc;
+    putm_entry = putm_valid ? putm_q[0].entry : trk_id_t'(cyc >> 1);
+    putm_beat  = putm_valid ? 1'(putm_beat_n) : 1'(cyc);
     putm_data  = putm_valid ? putm_q[0].value[putm_beat_n*BEAT_WIDTH+:BEAT_WIDTH] : '0;
     rspup_valid = rspup_q.size() != 0 && rspup_block == 0;
     rspup       = '0;
@@ -731,7 +738,9 @@ module tb;
         end
         if (adm_valid[c] && adm_grant[c]) begin
           if (core_q[c][0].op == OP_PUTM) begin
-            putm_q.push_back('{adm_entry, core_val_q[c][0], core_q[c][0].addr});
+            // Send the data up to 28 cycles after the grant
+            putm_q.push_back('{adm_entry, core_val_q[c][0], core_q[c][0].addr,
+                               cyc + 4 * (int'(adm_entry) % 8)});
           end else if (core_q[c][0].op != OP_EVICT) begin
             txn_start[c][core_q[c][0].txn] = present_cyc[c];
           end
@@ -775,7 +784,9 @@ module tb;
 
       // Response slots fill and drain
       for (int s = 0; s < RSP_BUF_LINES; s++) begin
-        if (slot_busy[s] && slot_beats[s] == 2) begin
+        if (slot_busy[s] && slot_beats[s] == 2 &&
+            (!slot_hold[slot_core[s]] || slot_let[slot_core[s]] > 0)) begin
+          if (slot_hold[slot_core[s]]) slot_let[slot_core[s]]--;
           take_grant(int'(slot_core[s]), slot_hdr[s] | rspdn_hdr_t'(slot_err[s]), 1,
                      slot_data[s][0], slot_data[s][1]);
           slot_busy[s] = 0;
@@ -1137,6 +1148,10 @@ module tb;
     adm_maint_valid = 1'b0;
     adm_maint       = '0;
     slot_block      = 0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      slot_hold[c] = 0;
+      slot_let[c]  = 0;
+    end
     wb_block        = 0;
     tok_block       = 0;
     tok_metered     = 0;
@@ -1500,6 +1515,66 @@ module tb;
     for (int c = 0; c < 6; c++) load(c, line(1, 60 + c));
     wait_idle();
     finish_test();
+  endtask
+
+  // Two cores fill the response buffer, and hits of two other cores wait as
+  // response slot holders. Each freed line must go to a holder.
+  task automatic t_rsp_holders();
+    line_addr_t hit[4];
+    int         granted;
+    int         full;
+    test_name = "rsp_holders";
+    reset_env();
+
+    // Install four lines with no L1 copy
+    for (int i = 0; i < 4; i++) begin
+      hit[i] = line(2, 70 + i);
+      load(5, hit[i]);
+    end
+    wait_idle();
+    for (int i = 0; i < 4; i++) void'(send_req(5, REQ_EVICT, hit[i]));
+    wait_idle();
+
+    // Fill all sixteen lines, eight for core 0 and eight for core 1
+    slot_hold[0] = 1;
+    slot_hold[1] = 1;
+    for (int i = 0; i < RSP_LINES_PER_CORE; i++) begin
+      load(0, line(i % 4, 80 + i));
+      load(1, line(i % 4, 90 + i));
+    end
+    full = 0;
+    for (int t = 0; t < 5000 && full < RSP_BUF_LINES; t++) begin
+      @(posedge clk);
+      full = 0;
+      for (int s = 0; s < RSP_BUF_LINES; s++) if (slot_busy[s] && slot_beats[s] == 2) full++;
+    end
+    if (full != RSP_BUF_LINES) fail($sformatf("only %0d response lines filled", full));
+    $display("[%0d] %s: response buffer full with cores 0 and 1", cyc, test_name);
+
+    // Hits of cores 2 and 3 are refused and take the reservations
+    granted = grants;
+    load(2, hit[0]);
+    load(3, hit[1]);
+    load(2, hit[2]);
+    load(3, hit[3]);
+    repeat (300) @(posedge clk);
+    if ($countones(u_dut.u_tracker.u_wait.hold_rsp_r) != 2)
+      fail($sformatf("%0d response slot holders, expected 2",
+                     $countones(u_dut.u_tracker.u_wait.hold_rsp_r)));
+    if (grants != granted) fail("a grant left a full response buffer");
+
+    // One line of core 0 leaves, and the hits must follow through it
+    slot_let[0] = 1;
+    repeat (300) @(posedge clk);
+    $display("[%0d] %s: %0d grants after one line left", cyc, test_name, grants - granted);
+    if (grants != granted + 5)
+      fail($sformatf("%0d grants after one line left, expected 5", grants - granted));
+
+    slot_hold[0] = 0;
+    slot_hold[1] = 0;
+    finish_test();
+    expect_state(2, hit[2], L_E);
+    expect_state(3, hit[3], L_E);
   endtask
 
   // Double-bit tag errors
@@ -2156,6 +2231,79 @@ module tb;
     finish_test();
   endtask
 
+  // Set and way Flush of a modified line that waits behind a hit, then for a
+  // writeback slot. Newer hits on the line must not commit on its way.
+  task automatic t_withheld_flush();
+    line_addr_t a;
+    int         way_a;
+    int         granted;
+    test_name = "withheld_flush";
+    reset_env();
+    a = line(1, 40);
+    req(0, REQ_READ_UNIQUE, a);
+    wait_idle();
+    expect_state(0, a, L_M);
+    way_a = find_way(a);
+
+    // Hold the snoop of a hit, so that the hit keeps the way
+    fwd_block = 150;
+    load(1, a);
+    repeat (20) @(posedge clk);
+    wb_block = 900;
+    mnt_by_way(OP_MNT_FLUSH, 1, way_a);
+    repeat (10) @(posedge clk);
+    for (int c = 2; c < 5; c++) load(c, a);
+
+    // The hit ends, and the Flush waits for a writeback slot
+    repeat (400) @(posedge clk);
+    if (u_dut.u_tracker.u_wait.hold_wb_r == '0) fail("no writeback slot holder");
+    granted = grants;
+    while (wb_block > 1) @(posedge clk);
+    if (grants != granted)
+      fail($sformatf("%0d grants while the Flush waited for a writeback slot", grants - granted));
+    $display("[%0d] %s: no hit on the withheld way in %0d cycles", cyc, test_name, 500);
+
+    finish_test();
+    if (memory[a] != gold_value(a)) fail("flushed data not in memory");
+  endtask
+
+  // A miss waits on the set of a one-way partition behind another miss, and
+  // a newer miss is sent at each delay from 0 to 39 cycles after the first
+  // grant, so that one of them reaches the commit stage just after the way
+  // is released. The waiter holds the set, so the newer miss must never be
+  // granted first.
+  task automatic t_set_order();
+    int overtaken;
+    bit held;
+    test_name = "set_order";
+    reset_env();
+    way_mask[0] = 16'h0001;
+    overtaken = 0;
+    held = 0;
+    for (int d = 0; d < 40; d++) begin
+      for (int c = 0; c < 3; c++) last_grant_cyc[c] = 0;
+      load(0, line(1, 300 + 3 * d));
+      repeat (3) @(posedge clk);
+      load(1, line(1, 301 + 3 * d));
+      while (last_grant_cyc[0] == 0) @(posedge clk);
+      repeat (d) begin
+        @(posedge clk);
+        if (u_dut.u_tracker.u_wait.hold_set_r != '0) held = 1;
+      end
+      load(2, line(1, 302 + 3 * d));
+      while (last_grant_cyc[1] == 0 || last_grant_cyc[2] == 0) begin
+        @(posedge clk);
+        if (u_dut.u_tracker.u_wait.hold_set_r != '0) held = 1;
+      end
+      if (last_grant_cyc[2] < last_grant_cyc[1]) overtaken++;
+      wait_idle();
+    end
+    $display("[%0d] %s: waiting miss overtaken at %0d of 40 delays", cyc, test_name, overtaken);
+    if (!held) fail("no set reservation was taken");
+    if (overtaken != 0) fail($sformatf("a newer miss overtook the waiting miss %0d times", overtaken));
+    finish_test();
+  endtask
+
   // Random mix on a few lines
   task automatic t_random(int seed, int ops, int lines, int io_pct = 0);
     int done;
@@ -2254,6 +2402,7 @@ module tb;
     if (which == "all" || which == "hit_on_victim") t_hit_on_victim();
     if (which == "all" || which == "chains") t_chains();
     if (which == "all" || which == "set_full") t_set_full();
+    if (which == "all" || which == "rsp_holders") t_rsp_holders();
     if (which == "all" || which == "tag_errors") t_tag_errors();
     if (which == "all" || which == "tag_claimed") t_tag_claimed();
     if (which == "all" || which == "mem_error") t_mem_error();
@@ -2264,6 +2413,8 @@ module tb;
     if (which == "all" || which == "timeout_flood") t_timeout_flood();
     if (which == "all" || which == "set_way_clean") t_set_way_clean();
     if (which == "all" || which == "set_way_tag_error") t_set_way_tag_error();
+    if (which == "all" || which == "withheld_flush") t_withheld_flush();
+    if (which == "all" || which == "set_order") t_set_order();
     if (which == "seed") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 4;

@@ -130,6 +130,12 @@ performed implies that every earlier write of its id is performed too. The
 error accounting is off in `ctrl_errors` and `io_data_error`, whose retired
 ways give error grants that no memory read error explains.
 
+A test list line can switch on the tracker's life bound assertion by adding
+the plusarg `+GW_TRK_BOUND` and the environment's response times, for
+example `+GW_T_SNP=200 +GW_T_ACK=200 +GW_T_RD=200 +GW_T_WR=200
++GW_T_CREDIT=100 +GW_T_TOKEN=0`. The progress section of the interface
+specification gives the bound and the meaning of each time.
+
 ### Coverage
 
 `make coverage` builds every testbench of `dv/tests.list` in Verilator with
@@ -191,20 +197,20 @@ Each figure names the make target that measured it.
 The memory model behind the measurements has a fixed 60-cycle read latency.
 The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
 cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
-unlimited and slot quotas at their reset value of 16. The coverage figures
-are from the design before the bank registered its configuration inputs and
-before the control block and the data array were split into submodules, and
-were not measured again. The synthesis, gate-level and layout figures are
-from one run each of `make synth`, `make gls` and `make pnr` on the design as
-committed. The layout estimate, which places the netlist and buffers its
-wide nets, is the figure the 480 MHz check uses. With an ideal clock and
-unbuffered wide nets most units show negative slack (tracker -459 ps, lookup
-pipeline -425 ps, data array -325 ps, egress -313 ps, memory interface
--258 ps, regulator -226 ps, maintenance engine -239 ps, I/O port -250 ps,
-each the worst path ending in the unit), while the ingress (+84 ps) and the
-control block (+117 ps) meet the clock. The paths into the data array, the
-memory interface, the regulator and the maintenance engine start at the
-lookup pipeline's commit register.
+unlimited and slot quotas at their reset value of 16. The synthesis figures
+are from the design before the set reservation, which adds a reduction over
+the tracker entries to the tracker's withheld-way mask, and were not
+repeated after it. The layout estimate, which places the
+netlist and buffers its wide nets, is the figure the 480 MHz check uses. With
+an ideal clock and unbuffered wide nets every unit still shows negative slack
+(tracker -459 ps, lookup pipeline -422 ps, data array -363 ps, ingress
+-151 ps, egress -358 ps, memory interface -307 ps, regulator -299 ps,
+maintenance engine -338 ps, I/O port -78 ps, control block -3 ps, each the
+worst path ending in the unit). Most of the paths into the data array, the
+egress, the memory interface, the regulator and the maintenance engine start
+at the lookup pipeline's commit register. The layout, gate-level and coverage figures
+are from runs of `make pnr`, `make gls` and `make coverage` on the design
+before the wait reservations, and were not repeated after them.
 
 ## Known issues
 
@@ -261,8 +267,6 @@ Other known issues:
   that could confirm a larger bound does not fit `make formal`, and the
   check is not part of it. Its retry limit also assumes away the missing
   reservation of woken waiters.
-- One finding of the tracker review is open: a woken waiter holds no
-  reservation, so an entry's life has no stated bound.
 - A double-bit tag error on a way that a transaction holds is handled and
   logged only by the first lookup of the set after the transaction ends, so
   in a set that sees no more traffic it stays unreported. The bank test
@@ -290,6 +294,32 @@ Other known issues:
   streams and the rsp up routing of `gw_core_ingress` are checked only by
   their own assertions in simulation, and message delivery is proved as a
   safety property, not as progress.
+- The life bound of a tracker entry is argued in the
+  specification and checked only in simulation, by an assertion that is off
+  unless the testbench enables it. No test enables it by default. It was run
+  on the bank test's random cases with every response time set to 100
+  cycles and T_K to 0, and passed. Those times were chosen by reading the
+  testbench, whose random stalls have no hard limit, and were not measured. Its
+  token term holds only where the environment limits the writebacks charged
+  to a partition, which the design does not, and the check does not tell a
+  corrected error from others, so it must stay off in tests that inject
+  errors.
+- While a miss holds a bank's set reservation, every request pass in that
+  set from an entry without a claim is replayed or waits on the set, hits
+  included, until the miss commits. The cost to hit latency in sets whose
+  partition masks are small is not measured. The bank case `set_order`
+  shows one overtaking of a waiting miss without the reservation and none
+  with it, but no test shows a miss starved over many releases.
+- While a response slot holder's core has slots available, every other
+  core's responses in that bank are refused until the holder commits. The
+  bank unit test shows many such refusals under its random backpressure,
+  and their cost to throughput is not measured.
+- A request pass that would use a way withheld by a waiting set and way
+  operation is replayed, not parked, so it takes an issue slot every pass
+  until the operation frees.
+- `gw_bank_pipe.sv` (about 990 lines) and `gw_tracker.sv` (about 870 lines)
+  are past the 600-line guide for one file, and their split is left for
+  later.
 - At gate level only `smoke` runs by default. Given each test by name in
   `GLS_TEST`, the same run also passed `random_mix`, `reset_mid`, `mem_err`,
   `evict_dirty`, `latency`, `split_l1` and `ctrl_traffic` on seed 1, each in
@@ -342,8 +372,7 @@ Other known issues:
   own life.
 - The maintenance engine's completion waits for every writeback buffered when
   its last line operation ended, not only those of the lines it covers, and
-  set and way operations on one set run one at a time in a bank. A set and
-  way operation that keeps finding its way claimed can wait indefinitely.
+  set and way operations on one set run one at a time in a bank.
 - The I/O port's unit test drives INCR bursts that cross a 4 KiB boundary,
   which the specification leaves undefined, and a line whose write strobes
   are all zero is issued as a partial write.
