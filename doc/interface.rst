@@ -1019,7 +1019,8 @@ Writes under traffic
 A write to CORE_PART, IO_PART, WAY_MASKp, SLOT_QUOTAp or TRK_TIMEOUT takes
 effect for work admitted to a bank from the third cycle after the access
 phase of the write. Work already admitted keeps the values it was admitted
-with. The table gives the effect of each register.
+with, except that a miss chooses its victim under the way mask current at its
+victim choice. The table gives the effect of each register.
 
 ==================== ===========================================================
 Register             Effect on work in flight
@@ -1027,9 +1028,9 @@ Register             Effect on work in flight
 CORE_PART, IO_PART   Transactions already admitted keep their partition for
                      quota, way mask, tokens and counters. Installed lines keep
                      their partition tag.
-WAY_MASKp            Applies to the victim choice of misses admitted from the
-                     third cycle after the write. Lines outside the new mask
-                     stay valid.
+WAY_MASKp            Applies to every victim choice from the third cycle
+                     after the write, also for a miss admitted before it.
+                     Lines outside the new mask stay valid.
 SLOT_QUOTAp          Applies to admissions from the third cycle after the
                      write. Entries already held above a lowered quota are
                      kept until they are freed.

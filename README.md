@@ -212,6 +212,20 @@ at the lookup pipeline's commit register. The layout, gate-level and coverage fi
 are from runs of `make pnr`, `make gls` and `make coverage` on the design
 before the wait reservations, and were not repeated after them.
 
+## Release status
+
+Release 1.0 is not made. Every feature of the requirements is built and
+tested at the top level, and no test fails, but these sign-off items are
+not met:
+
+- One bank after layout (`make pnr`) misses slow-corner setup at 480 MHz
+  (see the measured results and the known issues).
+- The bound on a tracker entry's life is specified, built and checked in
+  simulation, but not proved. The formal progress check of the tracker
+  does not hold at the depths that fit the run time.
+- `gw_bank_pipe.sv` and `gw_tracker.sv` are past about 600 lines of logic
+  and are not yet split.
+
 ## Known issues
 
 Each test named here fails today and stays in the suite. The test runner
@@ -265,8 +279,9 @@ Other known issues:
   allocation (depths 53 and 67), so the check fails at its current
   `LIFE_BOUND` of 50. The run to depth 67 took 15.5 minutes, so a depth
   that could confirm a larger bound does not fit `make formal`, and the
-  check is not part of it. Its retry limit also assumes away the missing
-  reservation of woken waiters.
+  check is not part of it. Its assumptions (one retry and one steal per
+  entry) were written before the wait reservations and are not derived
+  from them.
 - A double-bit tag error on a way that a transaction holds is handled and
   logged only by the first lookup of the set after the transaction ends, so
   in a set that sees no more traffic it stays unreported. The bank test
@@ -296,7 +311,8 @@ Other known issues:
   safety property, not as progress.
 - The life bound of a tracker entry is argued in the
   specification and checked only in simulation, by an assertion that is off
-  unless the testbench enables it. No test enables it by default. It was run
+  unless the testbench enables it. The `top_bound_*` tests enable it with
+  the response times given in their lines of `dv/tests.list`. It was also run
   on the bank test's random cases with every response time set to 100
   cycles and T_K to 0, and passed. Those times were chosen by reading the
   testbench, whose random stalls have no hard limit, and were not measured. Its
@@ -363,10 +379,11 @@ Other known issues:
   only by TRK_TIMEOUT, which those tests set to the bound. The
   bound is taken at A = 31 because the probe cannot count live entries. It
   comes to about 100,000 cycles against worst lives of a few thousand, so
-  these tests catch starvation, not a slow path within the bound. Set waits,
-  which the bound does not cover, are not detected, and `top_bound_wb_full`
-  can meet them (two cores with up to four misses each in a mask of eight
-  ways).
+  these tests catch starvation, not a slow path within the bound. Their own
+  check uses the first form of the bound (six passes, without the T_F, T_M
+  and set-wait terms), which is smaller than the specification's, so it is
+  stricter than the specification. The tracker's assertion uses the
+  specification's form.
 - `top_bound_mnt_claimed` checks each set and way Flush against 7 x L from
   START to MNT_DONE, the stated 6 x L for its wait and one more L for its
   own life.
@@ -384,9 +401,3 @@ Other known issues:
   bank's configuration register, the bank's error merge and the control
   block's event register add cycles before the log, so that worst case
   is not shown to meet the bound. The directed test checks one entry.
-- The lookup pipeline reads a partition's way mask at the victim choice and
-  does not keep the mask the miss was admitted with. A miss admitted a few
-  cycles before a WAY_MASKp write, or one that waits for a busy way and is
-  issued again after the write, therefore chooses its victim under the new
-  mask, while the interface specification says that misses admitted before
-  the write use the old mask.
