@@ -355,7 +355,9 @@ registered as the set's last way frees, among other cases.
        checked against the bound, and a stretch with reports taken one cycle
        in four, checked against 256 cycles), passing. Bank case
        ``timeout_flood`` (a timeout during 500 stray CompAcks), passing.
-       Assertion ``a_pick_within_sources`` in every simulation.
+       ``top_timeout_flood`` (a core floods one bank with stray CompAcks
+       while its own entry there times out, checked against 256 cycles),
+       passing. Assertion ``a_pick_within_sources`` in every simulation.
    * - 6
      - The sweep has a report pending for an entry while the entry frees,
        and the entry is reported twice.
@@ -374,8 +376,13 @@ registered as the set's last way frees, among other cases.
        TAG_FATAL. The specification states the rule.
      - Bank case ``tag_claimed`` (a fill waiting for its CompAck, and a hit
        and an I/O read waiting for their snoops, with misses in the set
-       meanwhile), passing. The ways of a PutM and a maintenance entry have
-       no directed case.
+       meanwhile), passing. ``top_tag_held`` (the victim way of a recall,
+       a fill before its CompAck and the way of a PutM at sixteen delays,
+       each checked at the ports for the error grant, TAG_FATAL and its
+       location), passing. An error that enters the row while a lookup of
+       the set is between its read and its write is replaced by that
+       write, and the specification now says so. The way of a maintenance
+       entry has no directed case.
    * - 8
      - A miss that holds a token and then waits on its set or a writeback
        slot spends a second token when it runs again.
@@ -456,8 +463,9 @@ line, a PutM crossing an I/O snoop, full queues, errors and resets.
        performed and the word stays uncorrectable, as before. The
        specification states both.
      - ``data_array`` case of a clean base that keeps a double-bit word,
-       bank case ``io_merge_error`` and ``top_io_data_error`` (clean and
-       dirty lines), passing.
+       bank case ``io_merge_error``, ``top_io_data_error`` (clean and
+       dirty lines) and ``top_io_poison_evict`` (the line flushed and read
+       back from memory byte by byte), passing.
    * - 4
      - Full-line write misses go to memory as writebacks, which are never held
        and spend no token, so a partition that only writes whole uncached
