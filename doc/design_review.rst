@@ -562,8 +562,14 @@ rules. Each case was then worked through the RTL. Cases 1, 3, 9 and part of
      - A double-bit tag error on a way claimed by a live entry retires or
        invalidates the way under the claimant, so dirty data can be lost.
      - High
-     - Not fixed. Listed as a known issue, as in the tracker review.
-     - None.
+     - The way held by a transaction is neither invalidated nor retired. Its
+       tag is written back with the error kept, the transaction finishes
+       with its own copy of the line address, and the first lookup after the
+       release applies the retire rule and logs TAG_FATAL (finding 7 of the
+       tracker review). A PutM's data in a way retired that way is lost to
+       memory, but the loss is logged and every later miss in the set gets
+       an error grant.
+     - Bank case ``tag_claimed`` and ``top_tag_held``, passing.
    * - 5
      - The gain time of one token does not bound a token wait, because a
        miss can wait for the misses of its partition in all four banks and
