@@ -43,7 +43,8 @@ Core ingress and egress   ``gw_core_ingress``, ``gw_ingress_core``,             
 Bank                      ``gw_bank``, ``gw_bank_pkg``, ``gw_bank_errors``       in the design
 Bank lookup pipeline      ``gw_bank_pipe``, ``gw_tag_ecc``                       in the design
 Transaction tracker       ``gw_tracker``, ``gw_trk_admit``, ``gw_trk_chain``,    in the design
-                          ``gw_trk_entry``, ``gw_trk_snoop``, ``gw_trk_wait``
+                          ``gw_trk_entry``, ``gw_trk_issue``, ``gw_trk_snoop``,
+                          ``gw_trk_wait``
 Protocol engine           ``gw_protocol``                                        in the design
 Replacement, partitioning ``gw_repl``                                            in the design
 Data array                ``gw_data_array``, ``gw_data_queue``,                  in the design
@@ -290,20 +291,21 @@ priority for every entry, however many events arrive in one cycle.
 ============== ==================================================================
 Module         Contents
 ============== ==================================================================
-gw_tracker     Event vectors, result decode, issue register, new-work queue,
-               error report, the two top-level outputs below
+gw_tracker     Event vectors, result decode, error report, the two top-level
+               outputs below
 gw_trk_admit   Admission arbiter (``gw_age_arbiter`` over ten sources), slot
                quota and I/O counts, entry choice
 gw_trk_chain   Line CAM, link decision, relations of a newly registered victim
                line, steal and hand-off vectors, busy-way mask
 gw_trk_entry   One entry, instantiated once per entry
+gw_trk_issue   Issue pick, issue register, new-work queue
 gw_trk_snoop   Rsp up matching, snoop sender, sender of responses without data,
                writeback slot commits
 gw_trk_wait    Reservations, wake-ups of waiting entries, the free pick, the
                timeout check
 ============== ==================================================================
 
-The parameter ``ENTRIES`` (32 by default) sets the entry count of all six
+The parameter ``ENTRIES`` (32 by default) sets the entry count of all seven
 modules, and ``RESERVED`` (two) the entries reserved per core. The formal
 proofs run the tracker at two and three entries with no reserved entries, so
 every entry is then in the shared pool.

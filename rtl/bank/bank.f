@@ -12,6 +12,7 @@ rtl/bank/gw_trk_admit.sv
 rtl/bank/gw_trk_chain.sv
 rtl/bank/gw_trk_snoop.sv
 rtl/bank/gw_trk_wait.sv
+rtl/bank/gw_trk_issue.sv
 rtl/bank/gw_tracker.sv
 rtl/bank/gw_bank_pipe.sv
 rtl/bank/gw_bank_errors.sv

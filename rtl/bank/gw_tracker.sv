@@ -137,14 +137,6 @@ module gw_tracker
     output logic    o_io_done_err
 );
 
-  function automatic logic [ENTRIES-1:0] decode(trk_id_t id);
-    return ENTRIES'(1) << id;
-  endfunction
-
-  function automatic logic [ENTRIES-1:0] lowest(logic [ENTRIES-1:0] vec);
-    return vec & (~vec + 1'b1);
-  endfunction
-
   // Entry state and events
   entry_t      [      ENTRIES-1:0] state;
   entry_cond_t [      ENTRIES-1:0] cond;
@@ -474,117 +466,27 @@ module gw_tracker
   // Issue register: follow-ups first, then the new-work queue, then a head
   // the CAM decides in this cycle
 
-  logic    [          ENTRIES-1:0] fu_ready;
-  logic    [          ENTRIES-1:0] fu_above_r;
-  logic    [          ENTRIES-1:0] fu_pick;
-  logic                            fu_any;
-  logic                            new_head;
-  logic                            issue_free;
-  logic                            load_fu;
-  logic                            load_queue;
-  logic                            load_cam;
-  logic    [          ENTRIES-1:0] load_sel;
-  issue_t  [          ENTRIES-1:0] entry_issue;
-  issue_t                          load_issue;
-  issue_t                          cam_issue;
-  logic                            issue_valid_r;
-  issue_t                          issue_r;
-  logic                            queue_push;
-  logic                            queue_full;
-  logic                            queue_empty;
-  trk_id_t                         queue_head;
-  // The queue holds every entry at most once, so its count is not needed
-  // verilator lint_off UNUSEDSIGNAL
-  logic    [$clog2(ENTRIES+1)-1:0] queue_count;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Build the issue of each entry and of a new head
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      entry_issue[e]            = '0;
-      entry_issue[e].entry      = trk_id_t'(e);
-      entry_issue[e].pass       = state[e].pass;
-      entry_issue[e].op         = state[e].op;
-      entry_issue[e].addr       = state[e].addr;
-      entry_issue[e].src        = state[e].src;
-      entry_issue[e].txn        = state[e].txn;
-      entry_issue[e].part       = state[e].part;
-      entry_issue[e].by_way     = state[e].by_way;
-      entry_issue[e].way        = (state[e].pass != PASS_REQ) ? state[e].way : state[e].mway;
-      entry_issue[e].snoop_data = state[e].snp_data;
-      entry_issue[e].owner_kept = state[e].owner_kept;
-      entry_issue[e].fill_err   = state[e].fill_err;
-      entry_issue[e].err_grant  = state[e].err_grant;
-      entry_issue[e].resv_rsp   = hold_rsp[e];
-      entry_issue[e].resv_tok   = hold_tok[e];
-      entry_issue[e].resv_wb    = hold_wb[e];
-      fu_ready[e]               = cond[e].fu_ready;
-    end
-    cam_issue        = '0;
-    cam_issue.entry  = cam_id;
-    cam_issue.pass   = PASS_REQ;
-    cam_issue.op     = cam_msg.op;
-    cam_issue.addr   = cam_msg.addr;
-    cam_issue.src    = cam_src;
-    cam_issue.txn    = cam_msg.txn;
-    cam_issue.part   = cam_part;
-    cam_issue.by_way = cam_msg.by_way;
-    cam_issue.way    = cam_msg.way;
-  end
-
-  // Choose what the register loads
-  always_comb begin
-    fu_any     = fu_ready != '0;
-    fu_pick    = ((fu_ready & fu_above_r) != '0) ? lowest(fu_ready & fu_above_r) : lowest(fu_ready);
-    new_head   = cam_head && cam_msg.op != OP_PUTM;
-    issue_free = !issue_valid_r || i_issue_take;
-    load_fu    = issue_free && fu_any;
-    load_queue = issue_free && !fu_any && !queue_empty;
-    load_cam   = issue_free && !fu_any && queue_empty && new_head;
-    queue_push = new_head && !load_cam;
-    load_sel   = load_fu ? fu_pick : load_queue ? decode(queue_head) : '0;
-    issue_load = load_cam ? cam_onehot : load_sel;
-    load_issue = load_cam ? cam_issue : '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (load_sel[e]) begin
-        load_issue = load_issue | entry_issue[e];
-      end
-    end
-  end
-
-  gw_fifo #(
-      .WIDTH(TRK_ID_WIDTH),
-      .DEPTH(ENTRIES)
-  ) u_new_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (queue_push),
-      .i_data (cam_id),
-      .o_full (queue_full),
-      .i_pop  (load_queue),
-      .o_data (queue_head),
-      .o_empty(queue_empty),
-      .o_count(queue_count)
+  gw_trk_issue #(
+      .ENTRIES(ENTRIES)
+  ) u_issue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_state      (state),
+      .i_cond       (cond),
+      .i_hold_rsp   (hold_rsp),
+      .i_hold_tok   (hold_tok),
+      .i_hold_wb    (hold_wb),
+      .i_cam_id     (cam_id),
+      .i_cam_onehot (cam_onehot),
+      .i_cam_head   (cam_head),
+      .i_cam_msg    (cam_msg),
+      .i_cam_src    (cam_src),
+      .i_cam_part   (cam_part),
+      .o_issue_valid(o_issue_valid),
+      .o_issue      (o_issue),
+      .i_issue_take (i_issue_take),
+      .o_issue_load (issue_load)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      issue_valid_r <= 1'b0;
-      issue_r       <= '0;
-      fu_above_r    <= '0;
-    end else begin
-      if (issue_free) begin
-        issue_valid_r <= load_fu || load_queue || load_cam;
-        issue_r       <= load_issue;
-      end
-      if (load_fu) begin
-        fu_above_r <= ~((fu_pick << 1) - 1'b1);
-      end
-    end
-  end
-
-  assign o_issue_valid = issue_valid_r;
-  assign o_issue       = issue_r;
 
   // ---------------------------------------------------------------------
   // Protocol errors
@@ -798,9 +700,9 @@ module gw_tracker
 
   // Life bound of the interface specification, checked only when the
   // testbench enables it and gives the environment's response times
-  logic            bound_on;
-  longint unsigned bound_unit;
-  longint unsigned ahead_at_alloc[ENTRIES];
+  logic                          bound_on;
+  longint unsigned               bound_unit;
+  longint unsigned               ahead_at_alloc[ENTRIES];
   logic            [ENTRIES-1:0] set_waited;
   logic            [ENTRIES-1:0] set_delayed;
 
@@ -866,21 +768,6 @@ module gw_tracker
       end
     end
   end
-
-  a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full);
-
-  a_issue_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_take |-> o_issue_valid);
-
-  a_issue_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_issue_valid && !i_issue_take |=> o_issue_valid && $stable(
-      o_issue
-  ));
-
-  a_issue_pick_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(issue_load));
 
   a_result_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -57,9 +57,9 @@ module gw_trk_props
       int      slot;
       // verilator lint_on UNUSEDSIGNAL
       trk_id_t id;
-      slot = (int'(u_new_queue.rd_ptr_r) + i) % ENTRIES;
-      id   = u_new_queue.mem[slot];
-      if (i < int'(u_new_queue.count_r)) begin
+      slot = (int'(u_issue.u_new_queue.rd_ptr_r) + i) % ENTRIES;
+      id   = u_issue.u_new_queue.mem[slot];
+      if (i < int'(u_issue.u_new_queue.count_r)) begin
         if (!live_id(id) || in_queue[id]) begin
           queue_ok = 1'b0;
         end else begin
@@ -67,11 +67,11 @@ module gw_trk_props
         end
       end
     end
-    if (int'(u_new_queue.count_r) > ENTRIES || int'(u_new_queue.rd_ptr_r) >= ENTRIES ||
-        int'(u_new_queue.wr_ptr_r) >= ENTRIES ||
-        int'(u_new_queue.wr_ptr_r) != (int'(u_new_queue.rd_ptr_r) + int'(u_new_queue.count_r)) % ENTRIES ||
-        u_new_queue.full_r != (int'(u_new_queue.count_r) == ENTRIES) ||
-        u_new_queue.empty_r != (u_new_queue.count_r == '0)) begin
+    if (int'(u_issue.u_new_queue.count_r) > ENTRIES || int'(u_issue.u_new_queue.rd_ptr_r) >= ENTRIES ||
+        int'(u_issue.u_new_queue.wr_ptr_r) >= ENTRIES ||
+        int'(u_issue.u_new_queue.wr_ptr_r) != (int'(u_issue.u_new_queue.rd_ptr_r) + int'(u_issue.u_new_queue.count_r)) % ENTRIES ||
+        u_issue.u_new_queue.full_r != (int'(u_issue.u_new_queue.count_r) == ENTRIES) ||
+        u_issue.u_new_queue.empty_r != (u_issue.u_new_queue.count_r == '0)) begin
       queue_ok = 1'b0;
     end
     if (issue_valid_r && live_id(issue_r.entry)) begin
@@ -371,4 +371,13 @@ endmodule
 `undef GW_TRK_PROPS_EVAL
 // verilator lint_on BLKSEQ
 
-bind gw_tracker gw_trk_props #(.ENTRIES(ENTRIES)) u_props (.*);
+bind gw_tracker gw_trk_props #(
+    .ENTRIES(ENTRIES)
+) u_props (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .state        (state),
+    .cond         (cond),
+    .issue_valid_r(o_issue_valid),
+    .issue_r      (o_issue)
+);
