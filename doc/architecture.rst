@@ -41,7 +41,7 @@ Top level                 ``gw_l2``                                             
 Core ingress and egress   ``gw_core_ingress``, ``gw_ingress_core``,              in the design
                           ``gw_core_egress``
 Bank                      ``gw_bank``, ``gw_bank_pkg``, ``gw_bank_errors``       in the design
-Bank lookup pipeline      ``gw_bank_pipe``, ``gw_tag_ecc``                       in the design
+Bank lookup pipeline      ``gw_bank_pipe``, ``gw_pipe_write``, ``gw_tag_ecc``    in the design
 Transaction tracker       ``gw_tracker``, ``gw_trk_admit``, ``gw_trk_chain``,    in the design
                           ``gw_trk_entry``, ``gw_trk_issue``, ``gw_trk_snoop``,
                           ``gw_trk_wait``
@@ -207,7 +207,9 @@ The write stage takes its tag row ready encoded. Cycle 7 encodes the row as
 carried and the tag that a miss installs, and cycle 8 only places that tag in
 its way. The write address is registered in cycle 7 as well, one copy for
 each array. The bypass into earlier stages takes committed writes alone,
-because no operation issues before the initialization sweep ends.
+because no operation issues before the initialization sweep ends. The
+write stage, with the row write, the bypass registers and the events of a
+committed pass, is placed in its own module (``gw_pipe_write``).
 
 The pipeline model reads the mask in cycle 4 and merges the write stage's
 claim in cycles 4 to 7, as the RTL does.

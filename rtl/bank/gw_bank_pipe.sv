@@ -136,18 +136,17 @@ module gw_bank_pipe
   logic     init_done_r;
   set_t     init_set_r;
   logic     wr_valid;
-  set_t     wr_set;
   logic     byp_valid;
   set_t     byp_set;
   row_t     wr_row;
   tag_row_t wr_tag_row;
-  logic     wr_prev_valid_r;
-  set_t     wr_prev_set_r;
-  row_t     wr_prev_row_r;
-  tag_row_t wr_prev_tag_row_r;
-  set_t     wr_tag_set_r;
-  set_t     wr_state_set_r;
-  set_t     wr_sharer_set_r;
+  logic     wr_prev_valid;
+  set_t     wr_prev_set;
+  row_t     wr_prev_row;
+  tag_row_t wr_prev_tag_row;
+  set_t     wr_tag_set;
+  set_t     wr_state_set;
+  set_t     wr_sharer_set;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -166,77 +165,77 @@ module gw_bank_pipe
   // ---------------------------------------------------------------------
   // Stage registers
 
-  logic                          s2_valid_r;
-  issue_t                        s2_op_r;
-  logic                          s2_rel_r;
+  logic                           s2_valid_r;
+  issue_t                         s2_op_r;
+  logic                           s2_rel_r;
 
-  logic                          s3_valid_r;
-  issue_t                        s3_op_r;
-  logic                          s3_rel_r;
-  tag_row_t                      s3_tag_row_r;
-  row_t                          s3_row_r;
-  way_mask_t                     s3_busy_r;
+  logic                           s3_valid_r;
+  issue_t                         s3_op_r;
+  logic                           s3_rel_r;
+  tag_row_t                       s3_tag_row_r;
+  row_t                           s3_row_r;
+  way_mask_t                      s3_busy_r;
 
-  logic                          s4_valid_r;
-  issue_t                        s4_op_r;
-  logic                          s4_rel_r;
-  row_t                          s4_row_r;
-  way_mask_t                     s4_single_r;
-  way_mask_t                     s4_double_r;
-  way_mask_t                     s4_busy_r;
+  logic                           s4_valid_r;
+  issue_t                         s4_op_r;
+  logic                           s4_rel_r;
+  row_t                           s4_row_r;
+  way_mask_t                      s4_single_r;
+  way_mask_t                      s4_double_r;
+  way_mask_t                      s4_busy_r;
 
-  logic                          s5_valid_r;
-  issue_t                        s5_op_r;
-  logic                          s5_rel_r;
-  row_t                          s5_row_r;
-  way_mask_t                     s5_busy_r;
-  logic                          s5_ahead_r;
-  logic                          s5_way_written_r;
-  action_t                       s5_act_r;
-  logic       [WAY_ID_WIDTH-1:0] s5_way_r;
-  way_mask_t                     s5_unusable_r;
-  way_mask_t                     s5_ded_inval_r;
-  way_mask_t                     s5_ded_retire_r;
-  way_mask_t                     s5_double_r;
-  logic                          s5_single_r;
-  way_mask_t                     s5_way_mask_r;
+  logic                           s5_valid_r;
+  issue_t                         s5_op_r;
+  logic                           s5_rel_r;
+  row_t                           s5_row_r;
+  way_mask_t                      s5_busy_r;
+  logic                           s5_ahead_r;
+  logic                           s5_way_written_r;
+  action_t                        s5_act_r;
+  logic       [ WAY_ID_WIDTH-1:0] s5_way_r;
+  way_mask_t                      s5_unusable_r;
+  way_mask_t                      s5_ded_inval_r;
+  way_mask_t                      s5_ded_retire_r;
+  way_mask_t                      s5_double_r;
+  logic                           s5_single_r;
+  way_mask_t                      s5_way_mask_r;
 
-  way_mask_t                     s3_withheld_r;
-  way_mask_t                     s4_withheld_r;
-  way_mask_t                     s5_withheld_r;
-  logic                          s5_rsp_blocked_r;
-  logic       [   NUM_CORES-1:0] s5_rsp_ahead_r;
-  logic                          s5_tok_blocked_r;
-  logic                          s5_wb_blocked_r;
+  way_mask_t                      s3_withheld_r;
+  way_mask_t                      s4_withheld_r;
+  way_mask_t                      s5_withheld_r;
+  logic                           s5_rsp_blocked_r;
+  logic       [    NUM_CORES-1:0] s5_rsp_ahead_r;
+  logic                           s5_tok_blocked_r;
+  logic                           s5_wb_blocked_r;
 
-  logic                          s6_valid_r;
+  logic                           s6_valid_r;
   // The write stage uses a few fields of the operation and of its decision
   // verilator lint_off UNUSEDSIGNAL
-  issue_t                        s6_op_r;
-  action_t                       s6_act_r;
+  issue_t                         s6_op_r;
+  action_t                        s6_act_r;
   // verilator lint_on UNUSEDSIGNAL
-  result_t                       s6_res_r;
-  row_t                          s6_row_r;
-  tag_row_t                      s6_tag_row_r;
+  result_t                        s6_res_r;
+  row_t                           s6_row_r;
+  tag_row_t                       s6_tag_row_r;
   logic       [WAY_TAG_WIDTH-1:0] s6_new_tag_r;
-  logic                          s6_upd_r;
-  logic       [WAY_ID_WIDTH-1:0] s6_upd_way_r;
-  way_state_t                    s6_upd_state_r;
-  sharers_t                      s6_upd_sharers_r;
-  logic                          s6_install_r;
-  logic                          s6_touch_r;
-  way_mask_t                     s6_ded_inval_r;
-  way_mask_t                     s6_ded_retire_r;
-  way_mask_t                     s6_poison_r;
-  logic                          s6_single_r;
-  logic                          s6_occ_dec_r;
-  part_t                         s6_occ_dec_part_r;
+  logic                           s6_upd_r;
+  logic       [ WAY_ID_WIDTH-1:0] s6_upd_way_r;
+  way_state_t                     s6_upd_state_r;
+  sharers_t                       s6_upd_sharers_r;
+  logic                           s6_install_r;
+  logic                           s6_touch_r;
+  way_mask_t                      s6_ded_inval_r;
+  way_mask_t                      s6_ded_retire_r;
+  way_mask_t                      s6_poison_r;
+  logic                           s6_single_r;
+  logic                           s6_occ_dec_r;
+  part_t                          s6_occ_dec_part_r;
 
-  logic                          s6_commit;
-  logic                          s6_claim;
-  way_mask_t                     s6_claim_mask;
-  set_t                          s6_set;
-  way_mask_t                     wr_poison;
+  logic                           s6_commit;
+  logic                           s6_claim;
+  way_mask_t                      s6_claim_mask;
+  set_t                           s6_set;
+  way_mask_t                      wr_poison;
 
   assign s6_commit     = s6_valid_r && s6_res_r.kind == RES_COMMIT;
   assign s6_claim      = s6_commit && s6_res_r.claim;
@@ -299,7 +298,7 @@ module gw_bank_pipe
       .i_rd_addr(rd_set),
       .o_rd_data(ram_tag_rd),
       .i_wr_en  (wr_valid),
-      .i_wr_addr(wr_tag_set_r),
+      .i_wr_addr(wr_tag_set),
       .i_wr_data(wr_tag_row)
   );
 
@@ -312,7 +311,7 @@ module gw_bank_pipe
       .i_rd_addr(rd_set),
       .o_rd_data(ram_state_rd),
       .i_wr_en  (wr_valid),
-      .i_wr_addr(wr_state_set_r),
+      .i_wr_addr(wr_state_set),
       .i_wr_data(wr_state_data)
   );
 
@@ -325,7 +324,7 @@ module gw_bank_pipe
       .i_rd_addr(rd_set),
       .o_rd_data(ram_sharer_rd),
       .i_wr_en  (wr_valid),
-      .i_wr_addr(wr_sharer_set_r),
+      .i_wr_addr(wr_sharer_set),
       .i_wr_data(wr_sharer_data)
   );
 
@@ -360,9 +359,9 @@ module gw_bank_pipe
     if (byp_valid && byp_set == s2_set) begin
       s2_tag_row = wr_tag_row;
       s2_row     = wr_row;
-    end else if (wr_prev_valid_r && wr_prev_set_r == s2_set) begin
-      s2_tag_row = wr_prev_tag_row_r;
-      s2_row     = wr_prev_row_r;
+    end else if (wr_prev_valid && wr_prev_set == s2_set) begin
+      s2_tag_row = wr_prev_tag_row;
+      s2_row     = wr_prev_row;
     end
   end
 
@@ -441,7 +440,7 @@ module gw_bank_pipe
   way_mask_t                     s4_ded_retire;
   action_t                       s4_act;
 
-  assign s4_set  = addr_set(s4_op_r.addr);
+  assign s4_set = addr_set(s4_op_r.addr);
   assign s4_busy = merge_claim(s4_busy_r, s4_set, s6_claim, s6_set, s6_claim_mask);
 
   // A follow-up pass holds its own way, which the busy mask leaves out
@@ -491,21 +490,22 @@ module gw_bank_pipe
     end else begin
       s5_valid_r <= s4_valid_r;
     end
-    s5_op_r         <= s4_op_r;
-    s5_rel_r        <= s4_rel_r || released(s4_set, i_release_valid, i_release_set);
-    s5_row_r        <= bypass(s4_row_r, s4_set, byp_valid, byp_set, wr_row);
-    s5_busy_r       <= s4_busy;
-    s5_ahead_r      <= s5_valid_r && addr_set(s5_op_r.addr) == s4_set;
-    s5_act_r        <= s4_act;
-    s5_way_r        <= s4_way;
-    s5_unusable_r   <= s4_retired | s4_ded_retire | (s4_double_r & ~s4_ded_inval) | s4_withheld_r;
-    s5_ded_inval_r  <= s4_ded_inval;
+    s5_op_r <= s4_op_r;
+    s5_rel_r <= s4_rel_r || released(s4_set, i_release_valid, i_release_set);
+    s5_row_r <= bypass(s4_row_r, s4_set, byp_valid, byp_set, wr_row);
+    s5_busy_r <= s4_busy;
+    s5_ahead_r <= s5_valid_r && addr_set(s5_op_r.addr) == s4_set;
+    s5_act_r <= s4_act;
+    s5_way_r <= s4_way;
+    s5_unusable_r <= s4_retired | s4_ded_retire | (s4_double_r & ~s4_ded_inval) | s4_withheld_r;
+    s5_ded_inval_r <= s4_ded_inval;
     s5_ded_retire_r <= s4_ded_retire;
-    s5_double_r     <= (byp_valid && byp_set == s4_set) ? wr_poison : s4_double_r;
-    s5_way_written_r <= way_written(s4_set, s4_way, s6_commit, s6_set, s6_upd_r, s6_upd_way_r,
-                                    s6_ded_inval_r | s6_ded_retire_r);
-    s5_single_r     <= s4_single_r != '0;
-    s5_way_mask_r   <= i_way_mask[s4_op_r.part];
+    s5_double_r <= (byp_valid && byp_set == s4_set) ? wr_poison : s4_double_r;
+    s5_way_written_r <= way_written(
+        s4_set, s4_way, s6_commit, s6_set, s6_upd_r, s6_upd_way_r, s6_ded_inval_r | s6_ded_retire_r
+    );
+    s5_single_r <= s4_single_r != '0;
+    s5_way_mask_r <= i_way_mask[s4_op_r.part];
   end
 
   // Carry the withheld ways, and register the reservation checks of the
@@ -552,7 +552,7 @@ module gw_bank_pipe
   result_t                        s5_res;
   data_cmd_t                      s5_cmd;
 
-  assign s5_set  = addr_set(s5_op_r.addr);
+  assign s5_set = addr_set(s5_op_r.addr);
   assign s5_core = s5_op_r.src[CORE_ID_WIDTH-1:0];
   assign s5_busy = (s5_ahead_r && s6_claim) ? s5_busy_r | s6_claim_mask : s5_busy_r;
 
@@ -614,9 +614,15 @@ module gw_bank_pipe
     end else if (s5_op_r.pass == PASS_REQ && !s5_op_r.by_way && s5_act_r.uses_way &&
                  s5_withheld_r[s5_way_r]) begin
       s5_kind = RES_REPLAY;
-    end else if (s5_op_r.pass == PASS_REQ && s5_op_r.by_way && (s5_way_written_r ||
-        way_written(s5_set, s5_way_r, s6_commit, s6_set, s6_upd_r, s6_upd_way_r,
-                    s6_ded_inval_r | s6_ded_retire_r))) begin
+    end else if (s5_op_r.pass == PASS_REQ && s5_op_r.by_way && (s5_way_written_r || way_written(
+            s5_set,
+            s5_way_r,
+            s6_commit,
+            s6_set,
+            s6_upd_r,
+            s6_upd_way_r,
+            s6_ded_inval_r | s6_ded_retire_r
+        ))) begin
       s5_kind = RES_REPLAY;
     end else if (s5_act_r.rsp && !rsp_ok) begin
       s5_kind = RES_WAIT_RSP;
@@ -685,18 +691,18 @@ module gw_bank_pipe
 
   // Data command of the pass
   always_comb begin
-    s5_cmd          = '0;
-    s5_cmd.kind     = s5_act_r.dc_kind;
-    s5_cmd.entry    = s5_op_r.entry;
-    s5_cmd.set      = wide_set(s5_set);
-    s5_cmd.way      = s5_way_r;
-    s5_cmd.rsp_en   = s5_act_r.rsp;
-    s5_cmd.rsp_slot = i_rsp_slot_id;
-    s5_cmd.wb_slot  = i_wb_slot_id;
-    s5_cmd.addr     = s5_op_r.addr;
-    s5_cmd.io_err   = s5_act_r.io_err;
+    s5_cmd            = '0;
+    s5_cmd.kind       = s5_act_r.dc_kind;
+    s5_cmd.entry      = s5_op_r.entry;
+    s5_cmd.set        = wide_set(s5_set);
+    s5_cmd.way        = s5_way_r;
+    s5_cmd.rsp_en     = s5_act_r.rsp;
+    s5_cmd.rsp_slot   = i_rsp_slot_id;
+    s5_cmd.wb_slot    = i_wb_slot_id;
+    s5_cmd.addr       = s5_op_r.addr;
+    s5_cmd.io_err     = s5_act_r.io_err;
     s5_cmd.clean_base = s5_act_r.clean_base;
-    o_cmd_valid     = s5_commit && s5_act_r.dc;
+    o_cmd_valid       = s5_commit && s5_act_r.dc;
     if (s5_act_r.miss && vic_read) begin
       s5_cmd.kind = DC_READ_WB;
       s5_cmd.way  = vic_way;
@@ -739,7 +745,7 @@ module gw_bank_pipe
   end
 
   // Encode the tag row and the installed tag a stage ahead of the write
-  tag_data_t                        new_tag;
+  tag_data_t                       new_tag;
   logic      [TAG_CHECK_WIDTH-1:0] new_check;
 
   assign new_tag = {s5_op_r.part, addr_tag(s5_op_r.addr)};
@@ -793,146 +799,69 @@ module gw_bank_pipe
   // ---------------------------------------------------------------------
   // Stage 6: set row write and events
 
-  // Apply the pass to its row
-  always_comb begin
-    wr_row.tags    = s6_row_r.tags;
-    wr_row.plru    = touched_plru;
-    wr_row.states  = s6_row_r.states;
-    wr_row.sharers = s6_row_r.sharers;
-    for (int w = 0; w < WAYS; w++) begin
-      if (s6_ded_inval_r[w]) begin
-        wr_row.states[w] = '0;
-      end
-      if (s6_ded_retire_r[w]) begin
-        wr_row.states[w]       = '0;
-        wr_row.states[w].dirty = 1'b1;
-        wr_row.sharers[w]      = '0;
-      end
-    end
-    if (s6_upd_r) begin
-      wr_row.states[s6_upd_way_r]  = s6_upd_state_r;
-      wr_row.sharers[s6_upd_way_r] = s6_upd_sharers_r;
-    end
-    if (s6_install_r) begin
-      wr_row.tags[s6_upd_way_r] = {s6_op_r.part, addr_tag(s6_op_r.addr)};
-    end
-    if (!init_done_r) begin
-      wr_row.tags    = '0;
-      wr_row.plru    = '0;
-      wr_row.states  = '0;
-      wr_row.sharers = '0;
-    end
-  end
-
-  // Build the encoded row from the rows encoded in stage 5. A sweep write
-  // is all zeros, which is also its code.
-  always_comb begin
-    wr_tag_row = s6_tag_row_r;
-    wr_poison  = s6_poison_r;
-    if (s6_install_r) begin
-      wr_tag_row[s6_upd_way_r] = s6_new_tag_r;
-      wr_poison[s6_upd_way_r]  = 1'b0;
-    end
-    if (!init_done_r) begin
-      wr_tag_row = '0;
-      wr_poison  = '0;
-    end
-  end
-
-  assign wr_valid = !init_done_r || s6_commit;
-  assign wr_set   = wr_tag_set_r;
-
-  // Register the write address a stage early, one copy for each array, so
-  // that no gate drives the address pins of all three
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_tag_set_r    <= '0;
-      wr_state_set_r  <= '0;
-      wr_sharer_set_r <= '0;
-    end else if (init_done_r || init_set_r == set_t'(SETS - 1)) begin
-      wr_tag_set_r    <= s5_set;
-      wr_state_set_r  <= s5_set;
-      wr_sharer_set_r <= s5_set;
-    end else begin
-      wr_tag_set_r    <= init_set_r + 1'b1;
-      wr_state_set_r  <= init_set_r + 1'b1;
-      wr_sharer_set_r <= init_set_r + 1'b1;
-    end
-  end
-
-  // Bypass committed writes alone. No operation issues before the sweep ends,
-  // so the sweep's writes never meet one, and its select stays off the wide
-  // set compares of the bypass.
-  assign byp_valid = s6_commit;
-  assign byp_set   = s6_set;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_prev_valid_r <= 1'b0;
-    end else begin
-      wr_prev_valid_r <= byp_valid;
-    end
-    wr_prev_set_r     <= byp_set;
-    wr_prev_row_r     <= wr_row;
-    wr_prev_tag_row_r <= wr_tag_row;
-  end
-
-  // Results and refill reads
-  assign o_res_valid    = s6_valid_r;
-  assign o_res          = s6_res_r;
-
-  assign o_rd_valid     = s6_commit && s6_res_r.refill;
-  assign o_rd_entry     = s6_op_r.entry;
-  assign o_rd_addr      = s6_op_r.addr;
-  assign o_rd_part      = s6_op_r.part;
-  assign o_miss         = o_rd_valid;
-  assign o_miss_part    = s6_op_r.part;
-
-  assign o_occ_inc      = s6_commit && s6_install_r;
-  assign o_occ_inc_part = s6_op_r.part;
-  assign o_occ_dec      = s6_commit && s6_occ_dec_r;
-  assign o_occ_dec_part = s6_occ_dec_part_r;
-
-  // Errors of a committed pass, the most severe first
-  always_comb begin
-    way_mask_t ded;
-    ded         = s6_ded_inval_r | s6_ded_retire_r;
-    o_err_valid = 1'b0;
-    o_err       = '0;
-    o_err.addr  = s6_op_r.addr;
-    if (s6_commit) begin
-      if (ded != '0) begin
-        o_err_valid = 1'b1;
-        o_err.kind  = ERR_TAG_FATAL;
-        o_err.info  = 16'({2'(BANK_ID), wide_set(s6_set), way_index(ded)});
-      end else if (s6_act_r.mem_err) begin
-        o_err_valid = 1'b1;
-        o_err.kind  = ERR_MEM_READ;
-      end else if (s6_act_r.proto_err) begin
-        o_err_valid = 1'b1;
-        o_err.kind = ERR_PROTOCOL;
-        o_err.info = proto_info(s6_op_r.src[CORE_ID_WIDTH-1:0], PROTO_CHANNEL_REQ, s6_op_r.op[2:0],
-                                PROTO_CAUSE_OWNER);
-      end else if (s6_act_r.putm_lost) begin
-        o_err_valid = 1'b1;
-        o_err.kind  = ERR_DATA_UNCORR;
-      end else if (s6_single_r) begin
-        o_err_valid = 1'b1;
-        o_err.kind  = ERR_TAG_CORR;
-        o_err.info  = 16'({2'(BANK_ID), wide_set(s6_set), 4'd0});
-      end
-    end
-  end
+  gw_pipe_write #(
+      .SETS   (SETS),
+      .BANK_ID(BANK_ID)
+  ) u_write (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_init_done    (init_done_r),
+      .i_init_set     (init_set_r),
+      .i_next_set     (s5_set),
+      .i_valid        (s6_valid_r),
+      .i_commit       (s6_commit),
+      .i_set          (s6_set),
+      .i_op           (s6_op_r),
+      .i_act          (s6_act_r),
+      .i_res          (s6_res_r),
+      .i_row          (s6_row_r),
+      .i_tag_row      (s6_tag_row_r),
+      .i_new_tag      (s6_new_tag_r),
+      .i_upd          (s6_upd_r),
+      .i_upd_way      (s6_upd_way_r),
+      .i_upd_state    (s6_upd_state_r),
+      .i_upd_sharers  (s6_upd_sharers_r),
+      .i_install      (s6_install_r),
+      .i_ded_inval    (s6_ded_inval_r),
+      .i_ded_retire   (s6_ded_retire_r),
+      .i_poison       (s6_poison_r),
+      .i_single       (s6_single_r),
+      .i_occ_dec      (s6_occ_dec_r),
+      .i_occ_dec_part (s6_occ_dec_part_r),
+      .i_touched_plru (touched_plru),
+      .o_wr_valid     (wr_valid),
+      .o_wr_tag_set   (wr_tag_set),
+      .o_wr_state_set (wr_state_set),
+      .o_wr_sharer_set(wr_sharer_set),
+      .o_wr_row       (wr_row),
+      .o_wr_tag_row   (wr_tag_row),
+      .o_wr_poison    (wr_poison),
+      .o_byp_valid    (byp_valid),
+      .o_byp_set      (byp_set),
+      .o_prev_valid   (wr_prev_valid),
+      .o_prev_set     (wr_prev_set),
+      .o_prev_row     (wr_prev_row),
+      .o_prev_tag_row (wr_prev_tag_row),
+      .o_res_valid    (o_res_valid),
+      .o_res          (o_res),
+      .o_rd_valid     (o_rd_valid),
+      .o_rd_entry     (o_rd_entry),
+      .o_rd_addr      (o_rd_addr),
+      .o_rd_part      (o_rd_part),
+      .o_err_valid    (o_err_valid),
+      .o_err          (o_err),
+      .o_occ_inc      (o_occ_inc),
+      .o_occ_inc_part (o_occ_inc_part),
+      .o_occ_dec      (o_occ_dec),
+      .o_occ_dec_part (o_occ_dec_part),
+      .o_miss         (o_miss),
+      .o_miss_part    (o_miss_part)
+  );
 
   // ---------------------------------------------------------------------
   // Assertions
 
 `ifndef SYNTHESIS
-  a_write_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_valid |-> wr_tag_set_r == (init_done_r ? s6_set : init_set_r) &&
-    wr_state_set_r == wr_tag_set_r && wr_sharer_set_r == wr_tag_set_r);
-
   a_cmd_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid |-> i_cmd_free != '0);
 
@@ -985,26 +914,6 @@ module gw_bank_pipe
   a_no_issue_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !o_issue_take);
 
-  // Directory of every written way is consistent
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n && wr_valid && init_done_r) begin
-      for (int w = 0; w < WAYS; w++) begin
-        a_dir_x_one_owner :
-        assert (!(wr_row.states[w].valid && wr_row.states[w].dir == DIR_X) || $onehot(
-            wr_row.sharers[w]
-        ))
-        else $error("set %0d way %0d in X without one owner", wr_set, w);
-        a_dir_i_no_sharers :
-        assert (!(wr_row.states[w].valid && wr_row.states[w].dir == DIR_I) ||
-                wr_row.sharers[w] == '0)
-        else $error("set %0d way %0d in I with sharers", wr_set, w);
-        a_dir_s_sharers :
-        assert (!(wr_row.states[w].valid && wr_row.states[w].dir == DIR_S) ||
-                wr_row.sharers[w] != '0)
-        else $error("set %0d way %0d in S without sharers", wr_set, w);
-      end
-    end
-  end
 `endif
 
 endmodule

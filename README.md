@@ -223,8 +223,9 @@ not met:
 - The bound on a tracker entry's life is specified, built and checked in
   simulation, but not proved. The formal progress check of the tracker
   does not hold at the depths that fit the run time.
-- `gw_bank_pipe.sv` and `gw_tracker.sv` are past about 600 lines of logic
-  and are not yet split.
+- `gw_bank_pipe.sv` (about 750 lines of logic) and `gw_tracker.sv` (about
+  650) are still past the 600-line guide. Their write stage and issue pick
+  are split out, and a further split is not made.
 
 ## Known issues
 
@@ -333,9 +334,10 @@ Other known issues:
 - A request pass that would use a way withheld by a waiting set and way
   operation is replayed, not parked, so it takes an issue slot every pass
   until the operation frees.
-- `gw_bank_pipe.sv` (about 990 lines) and `gw_tracker.sv` (about 870 lines)
-  are past the 600-line guide for one file, and their split is left for
-  later.
+- `gw_bank_pipe.sv` (about 750 lines of logic) and `gw_tracker.sv` (about
+  650) are past the 600-line guide for one file. The write stage of the
+  pipeline is in `gw_pipe_write.sv` and the tracker's issue pick in
+  `gw_trk_issue.sv`, and no further split is made.
 - At gate level only `smoke` runs by default. Given each test by name in
   `GLS_TEST`, the same run also passed `random_mix`, `reset_mid`, `mem_err`,
   `evict_dirty`, `latency`, `split_l1` and `ctrl_traffic` on seed 1, each in
