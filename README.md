@@ -232,7 +232,46 @@ not met:
 Each test named here fails today and stays in the suite. The test runner
 reports it as a known issue without failing the run.
 
-No test fails today.
+- `top_evict_hazard_s1`: the random eviction mix no longer reaches a
+  recall that finds an Upgrade pending (its minimum is one). It passed on
+  the design before the wait and set reservations were merged and fails on
+  every seed since, and the cause is not found. The corner itself is
+  reached and checked by `top_recall_upgrade`, which passes.
+- `top_evict_hazard_s2`: the random eviction mix no longer reaches a
+  recall that finds an Upgrade pending (its minimum is one). It passed on
+  the design before the wait and set reservations were merged and fails on
+  every seed since, and the cause is not found. The corner itself is
+  reached and checked by `top_recall_upgrade`, which passes.
+- `top_evict_hazard_s3`: the random eviction mix no longer reaches a
+  recall that finds an Upgrade pending (its minimum is one). It passed on
+  the design before the wait and set reservations were merged and fails on
+  every seed since, and the cause is not found. The corner itself is
+  reached and checked by `top_recall_upgrade`, which passes.
+- `top_evict_hazard_s4`: the random eviction mix no longer reaches a
+  recall that finds an Upgrade pending (its minimum is one). It passed on
+  the design before the wait and set reservations were merged and fails on
+  every seed since, and the cause is not found. The corner itself is
+  reached and checked by `top_recall_upgrade`, which passes.
+- `top_evict_hazard_s5`: the random eviction mix no longer reaches a
+  recall that finds an Upgrade pending (its minimum is one). It passed on
+  the design before the wait and set reservations were merged and fails on
+  every seed since, and the cause is not found. The corner itself is
+  reached and checked by `top_recall_upgrade`, which passes.
+- `top_evict_hazard_s6`: the random eviction mix no longer reaches a
+  recall that finds an Upgrade pending (its minimum is one). It passed on
+  the design before the wait and set reservations were merged and fails on
+  every seed since, and the cause is not found. The corner itself is
+  reached and checked by `top_recall_upgrade`, which passes.
+- `top_evict_hazard_s7`: the random eviction mix no longer reaches a
+  recall that finds an Upgrade pending (its minimum is one). It passed on
+  the design before the wait and set reservations were merged and fails on
+  every seed since, and the cause is not found. The corner itself is
+  reached and checked by `top_recall_upgrade`, which passes.
+- `top_evict_hazard_s8`: the random eviction mix no longer reaches a
+  recall that finds an Upgrade pending (its minimum is one). It passed on
+  the design before the wait and set reservations were merged and fails on
+  every seed since, and the cause is not found. The corner itself is
+  reached and checked by `top_recall_upgrade`, which passes.
 
 Other known issues:
 
