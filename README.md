@@ -184,8 +184,8 @@ Each figure names the make target that measured it.
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) |
 | Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make test` (`top_fairness`) |
-| Clock of the full design (`SETS=512`) at the slow corner | 480 MHz, no negative slack | worst slack +51 ps by the layout estimate, met; -459 ps with an ideal clock and wide nets unbuffered, on a path through the tracker's issue pick back to its issue register | `make synth` |
-| One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -69 ps, missed, on the path from the response slot availability port through the tracker's wait logic into an entry's state (best of the last two runs -58 ps, see the known issues) | `make pnr` |
+| Clock of the full design (`SETS=512`, 1,070,481 cells) at the slow corner | 480 MHz, no negative slack | worst slack +5 ps by the layout estimate, met; -422 ps with an ideal clock and wide nets unbuffered, on a path into the lookup pipeline's `s2_rel_r` | `make synth` |
+| One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -69 ps, missed, on the path from the response slot availability port through the tracker's wait logic into an entry's state (the run before it gave -58 ps, see the known issues) | `make pnr` |
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +12, +391 and +7 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met (no unrouted net, no router DRC violation, no open or dead end) | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
@@ -197,26 +197,31 @@ Each figure names the make target that measured it.
 The memory model behind the measurements has a fixed 60-cycle read latency.
 The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
 cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
-unlimited and slot quotas at their reset value of 16. The synthesis figures
-are from the design before the set reservation, which adds a reduction over
-the tracker entries to the tracker's withheld-way mask, and were not
-repeated after it. The layout estimate, which places the
-netlist and buffers its wide nets, is the figure the 480 MHz check uses. With
-an ideal clock and unbuffered wide nets every unit still shows negative slack
-(tracker -459 ps, lookup pipeline -422 ps, data array -363 ps, ingress
--151 ps, egress -358 ps, memory interface -307 ps, regulator -299 ps,
-maintenance engine -338 ps, I/O port -78 ps, control block -3 ps, each the
-worst path ending in the unit). Most of the paths into the data array, the
-egress, the memory interface, the regulator and the maintenance engine start
-at the lookup pipeline's commit register. The layout, gate-level and coverage figures
-are from runs of `make pnr`, `make gls` and `make coverage` on the design
-before the wait reservations, and were not repeated after them.
+unlimited and slot quotas at their reset value of 16.
+
+The synthesis figures are from one run of `make synth` on the design with
+the wait and set reservations, before the lookup pipeline's write stage and
+the tracker's issue pick moved into modules of their own (a change proved
+equivalent module by module at reduced sizes). The layout
+estimate, which places the netlist and buffers its wide nets, is the figure
+the 480 MHz check uses. With an ideal clock and unbuffered wide nets the
+units that were timed alone show negative slack on the worst path ending in
+each: lookup pipeline -422 ps, tracker -353 ps, egress -322 ps, regulator
+-172 ps, data array -157 ps, memory interface -85 ps and ingress -4 ps. The
+run was stopped before the maintenance engine, the I/O port and the control
+block were timed alone. The layout figures are from the two runs of
+`make pnr` on the design before the wait reservations, and the run on the
+final design was stopped before routing for lack of time, so no layout
+figure of the final design exists. The gate-level and coverage figures are
+from runs on the design before the wait reservations and were not repeated
+after them.
 
 ## Release status
 
 Release 1.0 is not made. Every feature of the requirements is built and
-tested at the top level, and no test fails, but these sign-off items are
-not met:
+tested at the top level, and the only failing tests are the eight seeds of
+the eviction hazard mix listed below, which no longer reach one corner.
+These sign-off items are not met:
 
 - One bank after layout (`make pnr`) misses slow-corner setup at 480 MHz
   (see the measured results and the known issues).
@@ -282,12 +287,11 @@ Other known issues:
 - An I/O read miss installs nothing, as specified, so I/O reads of one
   uncached line each read memory in turn, one behind the other.
 - The full design meets 480 MHz in synthesis only by the layout estimate
-  (+51 ps). With an ideal clock and unbuffered wide nets it misses by 459 ps
-  through the tracker's issue pick, and the paths from the lookup pipeline's
-  commit decision into the data array, the memory interface, the regulator
-  and the maintenance engine miss by 226 to 325 ps. The run before the bank
-  registered its configuration inputs gave -597 ps, on the commit path into
-  the data array's command queue.
+  (+5 ps). With an ideal clock and unbuffered wide nets it misses by 422 ps,
+  on a path into the lookup pipeline's `s2_rel_r`, and the tracker's issue
+  pick (-353 ps) and the paths from the lookup pipeline's commit decision
+  into the egress, the regulator, the data array and the memory interface
+  miss as well.
 - One bank after layout (`make pnr`) misses slow-corner setup. The bank now
   registers its configuration inputs where they enter it, which took the
   tracker timeout port (the earlier -39 ps path) off the critical paths. The
