@@ -238,45 +238,85 @@ Each test named here fails today and stays in the suite. The test runner
 reports it as a known issue without failing the run.
 
 - `top_evict_hazard_s1`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). It passed on
-  the design before the wait and set reservations were merged and fails on
-  every seed since, and the cause is not found. The corner itself is
-  reached and checked by `top_recall_upgrade`, which passes.
+  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
+  no DataS at all. The likely cause, reasoned from that count and not
+  traced, is that the mix gives each partition one way and twelve lines per
+  set, so a miss almost always waits on its set, and the set reservation
+  then holds back the hits of that set until the miss commits and evicts
+  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
+  on the design before the set reservation. The corner itself is reached
+  and checked by `top_recall_upgrade`, which passes, and the cost of the
+  set reservation to hits is listed below.
 - `top_evict_hazard_s2`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). It passed on
-  the design before the wait and set reservations were merged and fails on
-  every seed since, and the cause is not found. The corner itself is
-  reached and checked by `top_recall_upgrade`, which passes.
+  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
+  no DataS at all. The likely cause, reasoned from that count and not
+  traced, is that the mix gives each partition one way and twelve lines per
+  set, so a miss almost always waits on its set, and the set reservation
+  then holds back the hits of that set until the miss commits and evicts
+  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
+  on the design before the set reservation. The corner itself is reached
+  and checked by `top_recall_upgrade`, which passes, and the cost of the
+  set reservation to hits is listed below.
 - `top_evict_hazard_s3`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). It passed on
-  the design before the wait and set reservations were merged and fails on
-  every seed since, and the cause is not found. The corner itself is
-  reached and checked by `top_recall_upgrade`, which passes.
+  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
+  no DataS at all. The likely cause, reasoned from that count and not
+  traced, is that the mix gives each partition one way and twelve lines per
+  set, so a miss almost always waits on its set, and the set reservation
+  then holds back the hits of that set until the miss commits and evicts
+  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
+  on the design before the set reservation. The corner itself is reached
+  and checked by `top_recall_upgrade`, which passes, and the cost of the
+  set reservation to hits is listed below.
 - `top_evict_hazard_s4`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). It passed on
-  the design before the wait and set reservations were merged and fails on
-  every seed since, and the cause is not found. The corner itself is
-  reached and checked by `top_recall_upgrade`, which passes.
+  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
+  no DataS at all. The likely cause, reasoned from that count and not
+  traced, is that the mix gives each partition one way and twelve lines per
+  set, so a miss almost always waits on its set, and the set reservation
+  then holds back the hits of that set until the miss commits and evicts
+  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
+  on the design before the set reservation. The corner itself is reached
+  and checked by `top_recall_upgrade`, which passes, and the cost of the
+  set reservation to hits is listed below.
 - `top_evict_hazard_s5`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). It passed on
-  the design before the wait and set reservations were merged and fails on
-  every seed since, and the cause is not found. The corner itself is
-  reached and checked by `top_recall_upgrade`, which passes.
+  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
+  no DataS at all. The likely cause, reasoned from that count and not
+  traced, is that the mix gives each partition one way and twelve lines per
+  set, so a miss almost always waits on its set, and the set reservation
+  then holds back the hits of that set until the miss commits and evicts
+  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
+  on the design before the set reservation. The corner itself is reached
+  and checked by `top_recall_upgrade`, which passes, and the cost of the
+  set reservation to hits is listed below.
 - `top_evict_hazard_s6`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). It passed on
-  the design before the wait and set reservations were merged and fails on
-  every seed since, and the cause is not found. The corner itself is
-  reached and checked by `top_recall_upgrade`, which passes.
+  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
+  no DataS at all. The likely cause, reasoned from that count and not
+  traced, is that the mix gives each partition one way and twelve lines per
+  set, so a miss almost always waits on its set, and the set reservation
+  then holds back the hits of that set until the miss commits and evicts
+  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
+  on the design before the set reservation. The corner itself is reached
+  and checked by `top_recall_upgrade`, which passes, and the cost of the
+  set reservation to hits is listed below.
 - `top_evict_hazard_s7`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). It passed on
-  the design before the wait and set reservations were merged and fails on
-  every seed since, and the cause is not found. The corner itself is
-  reached and checked by `top_recall_upgrade`, which passes.
+  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
+  no DataS at all. The likely cause, reasoned from that count and not
+  traced, is that the mix gives each partition one way and twelve lines per
+  set, so a miss almost always waits on its set, and the set reservation
+  then holds back the hits of that set until the miss commits and evicts
+  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
+  on the design before the set reservation. The corner itself is reached
+  and checked by `top_recall_upgrade`, which passes, and the cost of the
+  set reservation to hits is listed below.
 - `top_evict_hazard_s8`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). It passed on
-  the design before the wait and set reservations were merged and fails on
-  every seed since, and the cause is not found. The corner itself is
-  reached and checked by `top_recall_upgrade`, which passes.
+  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
+  no DataS at all. The likely cause, reasoned from that count and not
+  traced, is that the mix gives each partition one way and twelve lines per
+  set, so a miss almost always waits on its set, and the set reservation
+  then holds back the hits of that set until the miss commits and evicts
+  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
+  on the design before the set reservation. The corner itself is reached
+  and checked by `top_recall_upgrade`, which passes, and the cost of the
+  set reservation to hits is listed below.
 
 Other known issues:
 
