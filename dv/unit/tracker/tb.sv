@@ -275,6 +275,7 @@ module tb;
   int e_line[N];
   int e_alloc[N];
   int e_free_cycle[N];
+  int e_log_cycle[N];
   logic e_timeout_seen[N];
   logic e_to_made[N];
   logic e_tok_seen[N];
@@ -515,9 +516,22 @@ module tb;
 
   // Settled: free for a few cycles, so the tracker must see it free too.
   // The tracker frees an entry up to three cycles after the event that ends
-  // it, so the wait bound is judged on settled state only.
+  // it, so the wait bound is judged on settled state only. An entry that owes
+  // a timeout log is not freed before the log is taken (the specification's
+  // tracker section), so it settles four cycles after its log. An entry whose
+  // age reached the timeout within the free lag may or may not owe one; it is
+  // left unsettled until its log is seen or the latest cycle the log could
+  // come has passed.
   function automatic logic settled_free(int e);
-    return ph[e] == M_FREE && cycle - e_free_cycle[e] >= 4;
+    if (ph[e] != M_FREE || cycle - e_free_cycle[e] < 4) return 1'b0;
+    for (int i = 0; i < to_entry.size(); i++) begin
+      if (to_entry[i] == e && to_alloc[i] == e_alloc[e]) return 1'b0;
+    end
+    if (e_log_cycle[e] >= e_free_cycle[e]) return cycle - e_log_cycle[e] >= 4;
+    if (trk_timeout != 0 && !e_timeout_seen[e] && !e_to_made[e] &&
+        timeout_owed_from(e) <= e_free_cycle[e] + FREE_LAG)
+      return cycle > timeout_owed_from(e) + SLOW_LOG_BOUND + 4;
+    return 1'b1;
   endfunction
 
   function automatic logic admissible_settled(int s);
@@ -1474,6 +1488,7 @@ module tb;
         int owed;
         e = int'(ev.info[TRK_ID_WIDTH-1:0]);
         n_timeouts++;
+        e_log_cycle[e] = cycle;
 
         // Match the log owed for the live allocation of the entry, then an
         // older one of the same address, then any
@@ -1988,6 +2003,7 @@ module tb;
     end
     for (int e = 0; e < N; e++) begin
       e_free_cycle[e] = -100;
+      e_log_cycle[e] = -100;
       e_timeout_seen[e] = 1'b0;
       e_to_made[e] = 1'b0;
       e_conflict[e] = -1;
