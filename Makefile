@@ -50,7 +50,7 @@ clean:
 	rm -rf $(BUILD)
 
 # One-line RTL faults of the table, each on a copy, against its own test.
-# A unit joins this list in the landing where its own tests first pass.
+# A unit is listed once its own tests pass.
 MUTANT_UNITS := common data_array mem_if ingress egress ctrl io_port maint bank
 
 mutants:

@@ -153,7 +153,8 @@ admissible message is granted before any other source is granted twice, and a
 core waits at most nine grants of that bank. It grants at most one message
 per cycle, only to a source for which a tracker entry is free, and allocates
 the entry in the same cycle, so a message never reaches a bank that cannot
-hold it. Partition settings are sampled here and kept in the entry.
+hold it. The partition is sampled here and kept in the entry. The way mask is
+read again at the victim choice.
 
 The bank registers the partition map, way masks, slot quotas and tracker
 timeout where they enter it, so that the input delay of those ports ends at a
@@ -279,8 +280,9 @@ core, and entries 16 to 31 form a shared pool used by cores beyond their
 reservation, by the I/O port and by the maintenance engine. A partition may
 hold at most its slot quota of shared entries in each bank. The I/O port may
 always hold one shared entry per bank, whatever its partition's quota, so a
-quota of zero cannot hang I/O. The quota check is registered, so a new slot
-quota applies to admissions from the second cycle after its write.
+quota of zero cannot hang I/O. The quota check is registered behind the
+bank's configuration register, so a new slot quota applies to admissions from
+the third cycle after the access phase of its write.
 
 Every event that acts on entries is first turned into a flag vector with one
 bit per entry (a one-hot vector for an event that names one entry, a mask for
@@ -633,8 +635,8 @@ frees, except while it is done without a claimed way, and it owns its victim
 line until the eviction ends. ``make formal`` proves with SymbiYosys that at
 most one entry owns a line in every reachable state, at two entries and at
 three entries. Both are unbounded proofs by k-induction (smtbmc with Yices,
-induction depth 3), and took 11 s and 38 s here, with 76 s for the whole of
-``make formal``. Two entries is the smallest tracker in which two entries
+induction depth 3), and took 8 s and 35 s in one run of ``make formal``.
+Two entries is the smallest tracker in which two entries
 meet on one line, and three is the smallest in which a hand-off occurs. Four
 entries and more are not proved.
 
@@ -799,8 +801,8 @@ Replacement and partitioning
 Every core and the I/O port belong to one of eight partitions. A partition has
 a 16-bit way mask, a slot quota and a bandwidth budget. Way masks limit only
 victim choice, so a line stays usable wherever it sits, and a mask that
-changes while its lines are in flight applies from the next victim choice of
-work admitted after the change. The tag carries the line's partition, so the
+changes while its lines are in flight applies to every victim choice from the
+third cycle after the write, also for misses admitted before it. The tag carries the line's partition, so the
 bank reports occupancy changes and misses per partition to the control block.
 
 Data array
@@ -854,18 +856,17 @@ merge reports its done with the error flag.
 Open points
 -----------
 
-A PutM entry is freed after its array write rather than at its decision, as
-the model decided. It still never waits for an rsp down credit, which is what
+The protocol models decided that a PutM entry frees at its decision. The RTL
+frees it after its array write instead. It still never waits for an rsp down credit, which is what
 the decision is for, but it holds its way for the few cycles of the write.
 The directed cases written from the model counterexamples run as the
 ``top_model_*`` tests.
 
-The commit decision of cycle 7 does not yet close timing at 480 MHz. The data
-array's command queue, the egress slot counters and the writeback buffer only
-select between values prepared from their registers, so most of what remains
-of these paths lies inside the lookup pipeline. It starts at the registers of
-the write stage, whose claim cycle 7 merges, and runs through the victim
-choice, the victim's state and the slot checks to the commit.
+The data array's command queue, the egress slot counters and the writeback
+buffer only select between values prepared from their registers, so the
+longest paths of the bank lie inside the lookup pipeline and the tracker. The
+README's measured results give the worst paths of the last synthesis and
+layout runs.
 
 
 Memory interface
@@ -880,7 +881,7 @@ tracker entry, so refills may return out of order. A refill read waits while a
 write of the same line sits in its bank's writeback buffer, and a write waits
 while an older write of the same line is outstanding. Refill beats go straight
 to the entry's line buffer slot, with a small beat buffer per bank, so RREADY
-is never held low for long. BREADY is always high. The writeback buffer
+is never held low for long. BREADY is high from the end of reset. The writeback buffer
 offers its lowest free slot from a register. It finds the next offer both
 with and without an allocation in the current cycle, and the allocation, which
 comes late from the commit stage, selects between the two.
@@ -1299,8 +1300,9 @@ tracker timeout, the per-partition occupancy and miss counters, the error
 logs and the interrupt status and enable. It also keeps the maintenance
 command registers and status, and starts the maintenance engine. Banks, the memory interface and the
 ingress report events to it (error kind, line address and a short info field),
-and it keeps the logs and counters. Configuration values are sampled by work
-at admission, so a write never changes work already in flight. The register
+and it keeps the logs and counters. The partition map and slot quotas are
+sampled by work at admission. The way mask is read at each victim choice, and
+the tracker timeout applies to every live entry. The register
 map and the error behaviour are in the interface specification.
 
 ================== ==========================================================

@@ -11,8 +11,9 @@ reported only faults they could show with a failing case.
 Every finding below was accepted, and the fix is part of the architecture
 described in *Gromwell-L2 architecture* and of the rules in *Gromwell-L2
 interface specification*. The last column names the tests and runs that
-cover each one and gives their status on the design today. A failing test
-stays in the suite and is listed among the known issues of the repository.
+cover each one and gives their status on the design today. Runs that are
+not lines of the test list are marked as one-off runs. A failing test stays
+in the suite and is listed among the known issues of the repository.
 "Not built" names a test that cannot be written until the block it needs
 exists, or that has not been written yet.
 
@@ -36,16 +37,18 @@ First review
        and a set and way flush can act on a way that a live entry owns.
      - High
      - The busy-way mask is read one stage before the decision and the claims
-       of operations still ahead are merged by bypass. A hit on a claimed way,
-       and a set and way operation on one, is linked behind the claiming
-       entry. Victim choice excludes the same ways.
+       of operations still ahead are merged by bypass. A hit on a claimed way
+       is linked behind the claiming entry, and a set and way operation on
+       one waits on the set with its way withheld. Victim choice excludes
+       the same ways.
      - Bank case ``hit_on_victim`` (a hit just after its way is chosen as
        victim, two misses to one set back to back), passing.
        ``top_dr1_victim_hit``, passing. Pipeline model in ``make model``,
-       passing. A set and way operation on a claimed way waits behind the
-       claiming entry; random set and way commands under traffic run in
-       ``top_mnt_traffic_s1`` and ``_s2``, passing, but no directed test
-       places a flush on a live way.
+       passing. Random set and way commands under traffic run in
+       ``top_mnt_traffic_s1`` and ``_s2``, passing. Bank case
+       ``withheld_flush`` (a set and way Flush behind a hit) and
+       ``top_bound_mnt_claimed`` (set and way Flushes on ways that misses
+       keep claiming), passing.
    * - 2
      - An I/O write of 16 bytes to a line held in M by a core is placed in the
        entry's line buffer slot. The owner's snoop data then overwrites the
@@ -168,10 +171,9 @@ First review
      - The busy-way mask is registered a stage earlier, victim choice has its
        own stage after the hit decision, and the set row is written a stage
        later with the bypass extended to match.
-     - ``make synth`` of the full design meets 480 MHz by the layout
-       estimate (+68 ps) and misses by 426 ps with an ideal clock and
-       unbuffered wide nets. ``make pnr`` of one bank missed slow-corner
-       setup by 621 ps on an earlier version of the design.
+     - ``make synth`` of the full design and ``make pnr`` of one bank. Their
+       latest figures, and the paths that still miss, are in the README's
+       measured results and known issues.
 
 Second review
 =============
@@ -195,7 +197,7 @@ Second review
      - A hit commits (data command, grant, directory change) one stage later,
        after its way is compared with the registered victims of the
        operations ahead. A hit on such a way waits behind the miss. The first
-       beat then leaves in cycle 13, within the limit of 14.
+       beat then leaves in cycle 14, the limit.
      - Bank case ``hit_on_victim`` (hits one cycle behind a miss in the same
        set), passing. Pipeline model in ``make model``, passing.
    * - 2
@@ -331,10 +333,10 @@ registered as the set's last way frees, among other cases.
        from victim choice and from new requests. The specification states
        the life bound, and the tracker can assert it in simulation.
      - Assertions on the holders and wakes in every simulation. ``bank``
-       (about 130,000 response slot waits and 98,000 passes refused for an
-       older holder, counted by a probe run) and ``tracker`` on four seeds,
-       passing. ``top_random_mix_s1`` and ``top_credits_min`` with the bound
-       assertion enabled, passing. The stress tests ``top_bound_rsp_full``
+       and ``tracker`` on four seeds, passing. ``top_random_mix_s1`` and
+       ``top_credits_min`` were run once with the bound assertion enabled,
+       before the set reservation and the T_F and T_M terms, and passed (a
+       one-off run; their lines in the test list run without it). The stress tests ``top_bound_rsp_full``
        (one core's response slots used up), ``top_bound_wb_full`` (every
        writeback slot of a memory port busy) and ``top_bound_tokens`` (one
        partition starved of tokens while others lend), each on two seeds
@@ -475,7 +477,7 @@ line, a PutM crossing an I/O snoop, full queues, errors and resets.
        commit, as a read miss does, and waits without one. Its memory write
        is marked as paid and not charged again.
      - Bank case ``io_write_tokens`` and the ``bw_regulator`` case on paid
-       writebacks, passing. ``top_io_write_budget`` measures the written lines
+       writebacks, passing. ``top_io_write_budget_s1`` and ``_s2`` measure the written lines
        per window at a limited rate.
    * - 5
      - The documents timed the done report in three ways, so an entry could be
@@ -501,7 +503,7 @@ Review of the waits and the progress bound
 The reservations for waiting entries, the withheld way of a set and way
 operation and the life bound of a tracker entry were reviewed by a reviewer
 who read only the requirements, the specification (the progress section of
-*Gromwell-L2 interface*) and the architecture's section on waits, frees and
+*Gromwell-L2 interface specification*) and the architecture's section on waits, frees and
 the busy-way mask, as first written. The reviewer worked two cores filling a
 bank's response buffer under two response slot holders, a miss starved on
 its set, a set and way Flush behind a hit and a writeback slot wait, a
@@ -530,7 +532,7 @@ rules. Each case was then worked through the RTL. Cases 1, 3, 9 and part of
        ahead of it, so the first holder takes the line. The text now gives
        the order.
      - Bank case ``rsp_holders``, passing. With the order removed from the
-       rule, on a copy of the design run once by hand, the case hangs. That
+       rule, the case hangs on a modified copy of the design (a one-off run). That
        fault is not a row of the mutation table, whose rows are drawn.
    * - 2
      - A miss that finds every way of its partition's mask claimed waits on
@@ -545,7 +547,7 @@ rules. Each case was then worked through the RTL. Cases 1, 3, 9 and part of
        its set. The specification covers set waits with a longer bound.
      - Bank case ``set_order``, passing. It sends the newer miss at 40
        delays after the first grant, and on the design before the fix the
-       waiting miss is overtaken at one of them (run by hand).
+       waiting miss is overtaken at one of them (a one-off run).
    * - 3
      - A set and way Flush waiting for a writeback slot loses its way to a
        replayed hit on the line, releases its writeback reservation when
@@ -556,8 +558,8 @@ rules. Each case was then worked through the RTL. Cases 1, 3, 9 and part of
        claim, and the way stays withheld until the operation frees. The
        architecture now says so.
      - Bank case ``withheld_flush``, passing. With the replay on a withheld
-       way removed, the case fails on ``a_withheld_not_decided`` (run by
-       hand, not kept).
+       way removed, the case fails on ``a_withheld_not_decided`` (a
+       one-off run on a modified copy, not kept).
    * - 4
      - A double-bit tag error on a way claimed by a live entry retires or
        invalidates the way under the claimant, so dirty data can be lost.
@@ -586,7 +588,7 @@ rules. Each case was then worked through the RTL. Cases 1, 3, 9 and part of
      - U gains 2 x T_F for fwd credits and 3 x T_M for ARREADY, AWREADY and
        WREADY, with plusargs ``+GW_T_FWD=`` and ``+GW_T_READY=``.
      - Bank random cases with ``+GW_TRK_BOUND``, every time at 100 cycles
-       and T_K at 0, passing. The times were chosen by reading the
+       and T_K at 0, passed in a one-off run. The times were chosen by reading the
        testbench (a 24-cycle memory latency and short random stalls, which
        have no hard limit), not measured.
    * - 7

@@ -463,10 +463,10 @@ line                                        order is free. A line used after the
                                             reached it can be valid or dirty again.
 Set and way operation on a way that a       It waits for that transaction and then acts on
 transaction holds                           whatever line the way holds.
-Way mask written with lines in flight       Misses admitted before the write choose victims
-                                            under the old mask and later ones under the new
-                                            mask. Lines outside the new mask stay valid and
-                                            keep hitting.
+Way mask written with lines in flight       A miss chooses its victim under the mask current
+                                            at its victim choice, so a miss admitted before
+                                            the write can use the new mask. Lines outside
+                                            the new mask stay valid and keep hitting.
 Evicts from several sharers of one line     Decided in turn, each removing its sender.
 A request sent right after the CompAck for  It waits, if it arrives first, until the CompAck
 the same line                               is in. It never sees the earlier transaction
@@ -1020,7 +1020,8 @@ A write to CORE_PART, IO_PART, WAY_MASKp, SLOT_QUOTAp or TRK_TIMEOUT takes
 effect for work admitted to a bank from the third cycle after the access
 phase of the write. Work already admitted keeps the values it was admitted
 with, except that a miss chooses its victim under the way mask current at its
-victim choice. The table gives the effect of each register.
+victim choice and a new TRK_TIMEOUT applies to every live entry. The table
+gives the effect of each register.
 
 ==================== ===========================================================
 Register             Effect on work in flight
@@ -1157,8 +1158,10 @@ The protocol models
 ===================
 
 The protocol was model-checked before the bank was written. The message model
-covers three cores, one I/O agent and two lines with every channel at its
-depth, and the pipeline model covers one bank cycle by cycle. What they
-check, what their writers had to decide and what they leave out are described
-in the document *Gromwell-L2 protocol models*. Every decision recorded there
-is part of this specification.
+was checked in three reduced configurations (one line, a recall between two
+agents, and a pool of one entry), and the pipeline model covers one set of one
+bank cycle by cycle. What they check, what had to be decided and what they
+leave out are described in the document *Gromwell-L2 protocol models*. Every
+decision recorded there is part of this specification, except that a PutM
+entry frees after its data is written to the array rather than at its
+decision (it still never waits for an rsp down credit).

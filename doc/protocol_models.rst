@@ -240,8 +240,10 @@ case in ``dv/tests/cases``.
      - ``model_victim_undecided``
    * - A PutM entry waiting for rsp down credit kept its line busy without
        holding a way, so the line could be chosen as a victim.
-     - PutM and Evict entries are freed at their decision, and the WbAck
-       leaves through the queue for responses without data.
+     - Evict entries are freed at their decision, and PutM entries once
+       their data is written, holding their way until then. Neither waits
+       for rsp down credit, because the WbAck leaves through the queue for
+       responses without data.
      - ``model_putm_wback_credit``
    * - A hit on a claimed way, linked behind the last entry of its line,
        became the successor of its own successor, and neither was replayed.

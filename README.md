@@ -72,7 +72,7 @@ make ci
 It runs `lint` (Verilator `-Wall` and slang on `rtl/gw_l2.f`), `test` (every
 unit and top-level test of `dv/tests.list` on its fixed seed),
 `elab` (synthesis lint for latches, loops, undriven and multiply driven nets),
-`formal` (the proofs in `dv/formal/`), `mutants` (the mutation table for the
+`formal` (the proofs and bounded checks in `dv/formal/`), `mutants` (the mutation table for the
 units whose tests pass) and `coverage` (line, branch and cover-point coverage
 in Verilator, described below). Other targets are `model` (protocol models,
 outside CI),
@@ -127,13 +127,15 @@ Because a write response does not show which line failed, a write answered
 SLVERR counts for at least one and at most all of the read errors of its
 partial lines, and the total is checked at the end. An I/O write seen
 performed implies that every earlier write of its id is performed too. The
-error accounting is off in `ctrl_errors` and `io_data_error`, whose retired
-ways give error grants that no memory read error explains.
+error accounting is off in `ctrl_errors`, `io_data_error` and `tag_held`,
+whose retired ways give error grants that no memory read error explains.
 
 A test list line can switch on the tracker's life bound assertion by adding
-the plusarg `+GW_TRK_BOUND` and the environment's response times, for
-example `+GW_T_SNP=200 +GW_T_ACK=200 +GW_T_RD=200 +GW_T_WR=200
-+GW_T_CREDIT=100 +GW_T_TOKEN=0`. The progress section of the interface
+the plusarg `+GW_TRK_BOUND` and all eight of the environment's response
+times, for example `+GW_T_SNP=200 +GW_T_FWD=200 +GW_T_ACK=200
++GW_T_RD=200 +GW_T_WR=200 +GW_T_READY=100 +GW_T_CREDIT=100
++GW_T_TOKEN=0`. A missing time ends the run with a fatal error. The
+progress section of the interface
 specification gives the bound and the meaning of each time.
 
 ### Coverage
@@ -145,7 +147,7 @@ of the RTL, or on a cover point of the test plan that no test reaches and
 `dv/coverage_exclusions.txt` does not list with its reason. The cover points
 are SystemVerilog cover properties in `dv/tb/gw_tb_cover.sv`, watching the
 ports of `gw_l2`. The tests named in `dv/coverage_skip.txt` (the four
-target measurements and seeds 2 to 8 of the random cases) are left out,
+target measurements and the extra seeds of several random cases) are left out,
 because their data added nothing to the rest. Verilator counts no line for
 a continuous assignment, so the SECDED and ECC blocks have no line points,
 and `top_random_init` runs from zero state there.
@@ -368,10 +370,15 @@ Other known issues:
   from them.
 - A double-bit tag error on a way that a transaction holds is handled and
   logged only by the first lookup of the set after the transaction ends, so
-  in a set that sees no more traffic it stays unreported. The bank test
-  covers a fill waiting for its CompAck and a core read and an I/O read
-  waiting for their snoops, not the ways of a PutM or a maintenance
-  operation.
+  in a set that sees no more traffic it stays unreported. The bank case
+  `tag_claimed` covers a fill waiting for its CompAck and a core read and
+  an I/O read waiting for their snoops, and `top_tag_held` the victim way
+  of a recall, a fill before its CompAck and the way of a PutM. The way of
+  a maintenance operation has no directed case.
+- Mutation row 46 (the elaboration check of the data command queue's
+  depth) is waived. It was drawn before elaboration checks were left out of
+  the draw, and the mutant only disables a parameter check that no legal
+  depth trips. The equivalence is argued, not proved.
 - The bank's error merge holds one report per source. A newer report from the
   lookup pipeline, the data array or the protocol checks is lost while an
   older one of the same source waits, which is at most four cycles. Only
@@ -440,8 +447,7 @@ Other known issues:
   the tests that set `log_events`, the latency samples of the measured
   tests and the per-line tables of the model and the memory model, which
   grow with the number of distinct lines (the streaming measurement tests
-  touch a new line with every miss). The cycle of the last request of a
-  line is now dropped when its last request is granted.
+  touch a new line with every miss).
 - The scoreboard still allows some outcomes that it cannot tell apart at
   the ports. After a discard or a lost write it accepts memory's copy and
   that copy with any later I/O writes, a write answered SLVERR may have
