@@ -104,8 +104,8 @@ module gw_mem_if
 
   typedef logic [LOCAL_BITS-1:0] local_t;
 
-  // The regulator charges partitions in a later landing; until then the
-  // partition of a read or writeback is not needed here.
+  // The regulator charges partitions itself, so the partition of a read or
+  // writeback is not used here.
   /* verilator lint_off UNUSEDSIGNAL */
   part_t [NUM_BANKS-1:0] unused_part;
   assign unused_part = i_rd_part ^ i_wb_commit_part;
