@@ -2,6 +2,7 @@
 
 module gw_trk_admit
   import gw_pkg::*;
+  import gw_trk_pkg::*;
 #(
     parameter int ENTRIES  = TRK_ENTRIES,
     parameter int RESERVED = TRK_RESERVED_PER_CORE
@@ -120,7 +121,7 @@ module gw_trk_admit
   always_comb begin
     pool_free   = ~i_valid[ENTRIES-1:POOL_BASE];
     pool_any    = pool_free != '0;
-    pool_onehot = pool_free & (~pool_free + 1'b1);
+    pool_onehot = POOL_SIZE'(lowest(entry_vec_t'(pool_free)));
   end
 
   // Check that each source has an entry it may take
@@ -167,12 +168,7 @@ module gw_trk_admit
         end
       end
     end
-    o_entry = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (o_onehot[e]) begin
-        o_entry = o_entry | TRK_ID_WIDTH'(e);
-      end
-    end
+    o_entry = encode(entry_vec_t'(o_onehot));
   end
 
   // Count shared entries per partition and those of the I/O port. The

@@ -63,21 +63,6 @@ module gw_trk_chain
     output way_mask_t                    o_withheld_mask
 );
 
-  function automatic trk_id_t encode(logic [ENTRIES-1:0] onehot);
-    trk_id_t id;
-    id = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (onehot[e]) begin
-        id = id | TRK_ID_WIDTH'(e);
-      end
-    end
-    return id;
-  endfunction
-
-  function automatic logic [ENTRIES-1:0] decode(trk_id_t id);
-    return ENTRIES'(1) << id;
-  endfunction
-
   logic                         cam_valid_r;
   trk_id_t                      cam_id_r;
   logic     [      ENTRIES-1:0] cam_onehot_r;
@@ -97,6 +82,9 @@ module gw_trk_chain
   logic                         reg_act;
   logic     [      ENTRIES-1:0] steal;
 
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t                       free_state;
+  // verilator lint_on UNUSEDSIGNAL
   logic                         free_succ_v;
   trk_id_t                      free_succ;
   logic                         free_hand_v;
@@ -166,7 +154,7 @@ module gw_trk_chain
     end else begin
       reg_pend_r <= vic_reg;
     end
-    reg_holder_r    <= decode(i_res.entry);
+    reg_holder_r    <= ENTRIES'(decode(i_res.entry));
     reg_holder_id_r <= i_res.entry;
     for (int e = 0; e < ENTRIES; e++) begin
       reg_same_r[e] <= i_state[e].valid && i_state[e].addr == i_res.vic_addr &&
@@ -183,39 +171,32 @@ module gw_trk_chain
       o_hand_rec[e] = reg_act && reg_same_r[e] && i_cond[e].head && !i_cond[e].open_head;
     end
     o_steal          = steal;
-    o_steal_id       = encode(steal);
+    o_steal_id       = encode(entry_vec_t'(steal));
     o_link_vic_steal = (steal != '0) ? reg_holder_r : '0;
     o_holder_id      = reg_holder_id_r;
   end
 
   // Read the successor and holder of the entry that frees
   always_comb begin
-    free_succ_v = 1'b0;
-    free_succ   = '0;
-    free_hand_v = 1'b0;
-    free_hand   = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (i_free_sel[e]) begin
-        free_succ_v = free_succ_v | i_state[e].req_succ_v;
-        free_succ   = free_succ | i_state[e].req_succ;
-        free_hand_v = free_hand_v | i_state[e].hand_v;
-        free_hand   = free_hand | i_state[e].hand;
-      end
-    end
-    free_same = (i_free_sel & reg_same_r) != '0;
+    free_state  = select_entry(entry_vec_t'(i_free_sel), entries_t'(i_state));
+    free_succ_v = free_state.req_succ_v;
+    free_succ   = free_state.req_succ;
+    free_hand_v = free_state.hand_v;
+    free_hand   = free_state.hand;
+    free_same   = (i_free_sel & reg_same_r) != '0;
   end
 
   // Hand the successor to the victim holder of the line, or let it run
   always_comb begin
     hand_target = '0;
     if (free_hand_v && !vic_release[free_hand]) begin
-      hand_target = decode(free_hand);
+      hand_target = ENTRIES'(decode(free_hand));
     end else if (reg_act && free_same) begin
       hand_target = reg_holder_r;
     end
     o_link_vic_hand = free_succ_v ? hand_target : '0;
     o_hand_succ     = free_succ;
-    o_wake_req      = (free_succ_v && hand_target == '0) ? decode(free_succ) : '0;
+    o_wake_req      = (free_succ_v && hand_target == '0) ? ENTRIES'(decode(free_succ)) : '0;
   end
 
   // Wake the successors of released victim lines
@@ -223,7 +204,7 @@ module gw_trk_chain
     o_wake_vic = '0;
     for (int f = 0; f < ENTRIES; f++) begin
       if (vic_release[f] && i_state[f].vic_succ_v) begin
-        o_wake_vic = o_wake_vic | decode(i_state[f].vic_succ);
+        o_wake_vic = o_wake_vic | ENTRIES'(decode(i_state[f].vic_succ));
       end
     end
   end

@@ -36,14 +36,6 @@ module gw_trk_issue
     output logic   [ENTRIES-1:0] o_issue_load
 );
 
-  function automatic logic [ENTRIES-1:0] decode(trk_id_t id);
-    return ENTRIES'(1) << id;
-  endfunction
-
-  function automatic logic [ENTRIES-1:0] lowest(logic [ENTRIES-1:0] vec);
-    return vec & (~vec + 1'b1);
-  endfunction
-
   logic    [          ENTRIES-1:0] fu_ready;
   logic    [          ENTRIES-1:0] fu_above_r;
   logic    [          ENTRIES-1:0] fu_pick;
@@ -105,21 +97,17 @@ module gw_trk_issue
   // Choose what the register loads
   always_comb begin
     fu_any = fu_ready != '0;
-    fu_pick = ((fu_ready & fu_above_r) != '0) ? lowest(fu_ready & fu_above_r) : lowest(fu_ready);
+    fu_pick = ENTRIES'(round_robin(entry_vec_t'(fu_ready), entry_vec_t'(fu_above_r)));
     new_head = i_cam_head && i_cam_msg.op != OP_PUTM;
     issue_free = !issue_valid_r || i_issue_take;
     load_fu = issue_free && fu_any;
     load_queue = issue_free && !fu_any && !queue_empty;
     load_cam = issue_free && !fu_any && queue_empty && new_head;
     queue_push = new_head && !load_cam;
-    load_sel = load_fu ? fu_pick : load_queue ? decode(queue_head) : '0;
+    load_sel = load_fu ? fu_pick : load_queue ? ENTRIES'(decode(queue_head)) : '0;
     o_issue_load = load_cam ? i_cam_onehot : load_sel;
-    load_issue = load_cam ? cam_issue : '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (load_sel[e]) begin
-        load_issue = load_issue | entry_issue[e];
-      end
-    end
+    load_issue = (load_cam ? cam_issue : '0) |
+        select_issue(entry_vec_t'(load_sel), issues_t'(entry_issue));
   end
 
   gw_fifo #(

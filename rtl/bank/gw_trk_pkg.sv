@@ -148,4 +148,62 @@ package gw_trk_pkg;
     logic [MAX_SET_BITS-1:0] release_set;
   } entry_bus_t;
 
+  // Helpers over entry vectors. A package function cannot take the tracker's
+  // ENTRIES, so these work at the full TRK_ENTRIES, and a caller casts its
+  // vectors to and from that width. ENTRIES must not exceed it.
+  typedef logic [TRK_ENTRIES-1:0] entry_vec_t;
+  typedef entry_t [TRK_ENTRIES-1:0] entries_t;
+  typedef issue_t [TRK_ENTRIES-1:0] issues_t;
+
+  // Keep the lowest set bit
+  function automatic entry_vec_t lowest(entry_vec_t vec);
+    return vec & (~vec + 1'b1);
+  endfunction
+
+  // Keep the lowest set bit at or above the mask, or else the lowest of all
+  function automatic entry_vec_t round_robin(entry_vec_t vec, entry_vec_t above);
+    return ((vec & above) != '0) ? lowest(vec & above) : lowest(vec);
+  endfunction
+
+  // Turn a one-hot vector into its entry id
+  function automatic trk_id_t encode(entry_vec_t onehot);
+    trk_id_t id;
+    id = '0;
+    for (int e = 0; e < TRK_ENTRIES; e++) begin
+      if (onehot[e]) begin
+        id = id | TRK_ID_WIDTH'(e);
+      end
+    end
+    return id;
+  endfunction
+
+  // Turn an entry id into a one-hot vector
+  function automatic entry_vec_t decode(trk_id_t id);
+    return TRK_ENTRIES'(1) << id;
+  endfunction
+
+  // Read the state of the entry that a one-hot vector names
+  function automatic entry_t select_entry(entry_vec_t onehot, entries_t states);
+    entry_t state;
+    state = '0;
+    for (int e = 0; e < TRK_ENTRIES; e++) begin
+      if (onehot[e]) begin
+        state = state | states[e];
+      end
+    end
+    return state;
+  endfunction
+
+  // Read the issue of the entry that a one-hot vector names
+  function automatic issue_t select_issue(entry_vec_t onehot, issues_t issues);
+    issue_t issue;
+    issue = '0;
+    for (int e = 0; e < TRK_ENTRIES; e++) begin
+      if (onehot[e]) begin
+        issue = issue | issues[e];
+      end
+    end
+    return issue;
+  endfunction
+
 endpackage

@@ -72,21 +72,6 @@ module gw_trk_snoop
     output logic [         15:0] o_proto_info
 );
 
-  function automatic logic [ENTRIES-1:0] lowest(logic [ENTRIES-1:0] vec);
-    return vec & (~vec + 1'b1);
-  endfunction
-
-  function automatic trk_id_t encode(logic [ENTRIES-1:0] onehot);
-    trk_id_t id;
-    id = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (onehot[e]) begin
-        id = id | TRK_ID_WIDTH'(e);
-      end
-    end
-    return id;
-  endfunction
-
   // ---------------------------------------------------------------------
   // Response channel
 
@@ -165,7 +150,9 @@ module gw_trk_snoop
   logic     [      ENTRIES-1:0] fwd_above_r;
   logic     [      ENTRIES-1:0] fwd_pick;
   logic                         fwd_load;
+  // verilator lint_off UNUSEDSIGNAL
   entry_t                       fwd_state;
+  // verilator lint_on UNUSEDSIGNAL
   logic     [    NUM_CORES-1:0] fwd_core_pick;
   logic                         fwd_valid_r;
   logic     [CORE_ID_WIDTH-1:0] fwd_core_r;
@@ -175,15 +162,9 @@ module gw_trk_snoop
     for (int e = 0; e < ENTRIES; e++) begin
       fwd_ready[e] = i_cond[e].fwd_ready;
     end
-    fwd_pick = ((fwd_ready & fwd_above_r) != '0) ? lowest(fwd_ready & fwd_above_r) :
-        lowest(fwd_ready);
+    fwd_pick = ENTRIES'(round_robin(entry_vec_t'(fwd_ready), entry_vec_t'(fwd_above_r)));
     fwd_load = fwd_ready != '0 && (!fwd_valid_r || i_fwd_ready);
-    fwd_state = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (fwd_pick[e]) begin
-        fwd_state = fwd_state | i_state[e];
-      end
-    end
+    fwd_state = select_entry(entry_vec_t'(fwd_pick), entries_t'(i_state));
     fwd_core_pick = fwd_state.snp_pend & (~fwd_state.snp_pend + 1'b1);
   end
 
@@ -210,7 +191,7 @@ module gw_trk_snoop
       fwd_r.addr         <= (fwd_state.snp_recall || fwd_state.by_way) ? fwd_state.vic_addr :
           fwd_state.addr;
       fwd_r.l2_txn.bank  <= BANK_ID_WIDTH'(BANK_ID);
-      fwd_r.l2_txn.entry <= encode(fwd_pick);
+      fwd_r.l2_txn.entry <= encode(entry_vec_t'(fwd_pick));
       fwd_above_r        <= ~((fwd_pick << 1) - 1'b1);
     end else if (i_fwd_ready) begin
       fwd_valid_r <= 1'b0;
@@ -227,7 +208,9 @@ module gw_trk_snoop
   logic       [      ENTRIES-1:0] nodata_ready;
   logic       [      ENTRIES-1:0] nodata_pick;
   logic                           nodata_load;
+  // verilator lint_off UNUSEDSIGNAL
   entry_t                         nodata_state;
+  // verilator lint_on UNUSEDSIGNAL
   logic                           nodata_valid_r;
   logic       [CORE_ID_WIDTH-1:0] nodata_core_r;
   rspdn_hdr_t                     nodata_hdr_r;
@@ -236,14 +219,9 @@ module gw_trk_snoop
     for (int e = 0; e < ENTRIES; e++) begin
       nodata_ready[e] = i_cond[e].nodata_ready;
     end
-    nodata_pick  = lowest(nodata_ready);
+    nodata_pick  = ENTRIES'(lowest(entry_vec_t'(nodata_ready)));
     nodata_load  = nodata_ready != '0 && (!nodata_valid_r || i_nodata_ready);
-    nodata_state = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (nodata_pick[e]) begin
-        nodata_state = nodata_state | i_state[e];
-      end
-    end
+    nodata_state = select_entry(entry_vec_t'(nodata_pick), entries_t'(i_state));
   end
 
   assign o_nodata_sent = nodata_load ? nodata_pick : '0;
@@ -259,7 +237,7 @@ module gw_trk_snoop
       nodata_hdr_r.op           <= nodata_state.nodata_op;
       nodata_hdr_r.txn          <= nodata_state.txn;
       nodata_hdr_r.l2_txn.bank  <= BANK_ID_WIDTH'(BANK_ID);
-      nodata_hdr_r.l2_txn.entry <= encode(nodata_pick);
+      nodata_hdr_r.l2_txn.entry <= encode(entry_vec_t'(nodata_pick));
       nodata_hdr_r.err          <= 1'b0;
     end else if (i_nodata_ready) begin
       nodata_valid_r <= 1'b0;
@@ -275,19 +253,16 @@ module gw_trk_snoop
 
   logic   [ENTRIES-1:0] wbc_ready;
   logic   [ENTRIES-1:0] wbc_pick;
+  // verilator lint_off UNUSEDSIGNAL
   entry_t               wbc_state;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       wbc_ready[e] = i_cond[e].wbc_ready;
     end
-    wbc_pick  = lowest(wbc_ready);
-    wbc_state = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (wbc_pick[e]) begin
-        wbc_state = wbc_state | i_state[e];
-      end
-    end
+    wbc_pick  = ENTRIES'(lowest(entry_vec_t'(wbc_ready)));
+    wbc_state = select_entry(entry_vec_t'(wbc_pick), entries_t'(i_state));
   end
 
   assign o_wbc_sent = wbc_pick;

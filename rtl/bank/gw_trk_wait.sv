@@ -65,10 +65,6 @@ module gw_trk_wait
     output err_evt_t               o_report
 );
 
-  function automatic logic [ENTRIES-1:0] lowest(logic [ENTRIES-1:0] vec);
-    return vec & (~vec + 1'b1);
-  endfunction
-
   // Compare bytewise and merge, to keep the carry chains short
   function automatic logic at_least(logic [31:0] value, logic [31:0] bound);
     logic result;
@@ -338,7 +334,9 @@ module gw_trk_wait
 
   logic   [     ENTRIES-1:0] free_cand;
   logic   [     ENTRIES-1:0] free_pick;
+  // verilator lint_off UNUSEDSIGNAL
   entry_t                    free_state;
+  // verilator lint_on UNUSEDSIGNAL
   trk_id_t                   free_id;
   logic                      free_hold;
   logic                      free_r;
@@ -355,15 +353,9 @@ module gw_trk_wait
     for (int e = 0; e < ENTRIES; e++) begin
       free_cand[e] = i_cond[e].free_ready && !free_sel_r[e] && !owed[e] && !rep_onehot_r[e];
     end
-    free_pick  = lowest(free_cand);
-    free_state = '0;
-    free_id    = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (free_pick[e]) begin
-        free_state = free_state | i_state[e];
-        free_id    = free_id | TRK_ID_WIDTH'(e);
-      end
-    end
+    free_pick  = ENTRIES'(lowest(entry_vec_t'(free_cand)));
+    free_state = select_entry(entry_vec_t'(free_pick), entries_t'(i_state));
+    free_id    = encode(entry_vec_t'(free_pick));
   end
 
   // Hold frees while a new timeout reaches the flags. The hold gates the
@@ -419,7 +411,9 @@ module gw_trk_wait
   logic                   rep_load;
   logic                   rep_live;
   logic                   rep_send;
+  // verilator lint_off UNUSEDSIGNAL
   entry_t                 rep_state;
+  // verilator lint_on UNUSEDSIGNAL
   trk_id_t                rep_id;
   logic                   rep_valid_r;
   logic     [       31:0] rep_age_r;
@@ -438,17 +432,10 @@ module gw_trk_wait
     end
     owed_live = owed & ~owed_free;
     rep_class = (owed_free != '0 && (rep_free_turn_r || owed_live == '0)) ? owed_free : owed_live;
-    rep_pick = ((rep_class & rep_above_r) != '0) ? lowest(rep_class & rep_above_r) :
-        lowest(rep_class);
+    rep_pick = ENTRIES'(round_robin(entry_vec_t'(rep_class), entry_vec_t'(rep_above_r)));
     rep_load = owed != '0 && (!rep_live || rep_send);
-    rep_state = '0;
-    rep_id = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (rep_pick[e]) begin
-        rep_state = rep_state | i_state[e];
-        rep_id    = rep_id | TRK_ID_WIDTH'(e);
-      end
-    end
+    rep_state = select_entry(entry_vec_t'(rep_pick), entries_t'(i_state));
+    rep_id = encode(entry_vec_t'(rep_pick));
   end
 
   assign o_seen = rep_send ? rep_onehot_r : '0;
