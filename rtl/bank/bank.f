@@ -13,6 +13,7 @@ rtl/bank/gw_trk_chain.sv
 rtl/bank/gw_trk_snoop.sv
 rtl/bank/gw_trk_wait.sv
 rtl/bank/gw_trk_issue.sv
+rtl/bank/gw_trk_checks.sv
 rtl/bank/gw_tracker.sv
 rtl/bank/gw_pipe_write.sv
 rtl/bank/gw_bank_pipe.sv

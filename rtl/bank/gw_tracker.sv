@@ -499,6 +499,40 @@ module gw_tracker
   end
 
   // ---------------------------------------------------------------------
+  // Simulation checks
+
+`ifndef SYNTHESIS
+  gw_trk_checks #(
+      .FREE_BOUND(FREE_BOUND),
+      .ENTRIES   (ENTRIES)
+  ) u_checks (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_state        (state),
+      .i_cond         (cond),
+      .i_adm_go       (adm_go),
+      .i_adm_entry    (adm_entry),
+      .i_cam_chain    (cam_chain),
+      .i_cam_head     (cam_head),
+      .i_cam_id       (cam_id),
+      .i_cam_msg      (cam_msg),
+      .i_link_req     (link_req),
+      .i_link_vic_cam (link_vic_cam),
+      .i_steal        (steal),
+      .i_steal_id     (steal_id),
+      .i_holder_id    (holder_id),
+      .i_link_vic_hand(link_vic_hand),
+      .i_free_sel     (free_sel),
+      .i_res_valid    (i_res_valid),
+      .i_res          (i_res),
+      .i_done_valid   (i_done_valid),
+      .i_done_entry   (i_done_entry),
+      .i_io_done_valid(o_io_done_valid),
+      .i_io_done_entry(o_io_done_entry)
+  );
+`endif
+
+  // ---------------------------------------------------------------------
   // One owner per line
 
 `ifdef FORMAL
@@ -560,227 +594,10 @@ module gw_tracker
   cover property (@(posedge i_clk) i_rst_n && wake_vic != '0);
 `endif
 
-  // ---------------------------------------------------------------------
-  // Names the bank testbench reads for its traces and its idle check
-
-`ifndef SYNTHESIS
-  function automatic trk_id_t encode(logic [ENTRIES-1:0] onehot);
-    trk_id_t id;
-    id = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (onehot[e]) begin
-        id = id | TRK_ID_WIDTH'(e);
-      end
-    end
-    return id;
-  endfunction
-
-  // verilator lint_off UNUSEDSIGNAL
-  logic       [ENTRIES-1:0] valid_r;
-  phase_e                   phase_r       [ENTRIES];
-  logic       [ENTRIES-1:0] fu_pend_r;
-  line_addr_t               addr_r        [ENTRIES];
-  logic       [ENTRIES-1:0] req_succ_v_r;
-  trk_id_t                  req_succ_r    [ENTRIES];
-  logic       [ENTRIES-1:0] vic_succ_v_r;
-  trk_id_t                  vic_succ_r    [ENTRIES];
-  logic                     steal_found;
-  trk_id_t                  steal_head;
-  line_addr_t               vic_reg_addr;
-  logic                     hand_found;
-  trk_id_t                  free_pick;
-  trk_id_t                  hand_holder;
-  logic                     cam_valid;
-  trk_id_t                  cam_entry;
-  line_addr_t               cam_line;
-  logic                     cam_link;
-  logic                     tail_vic;
-  trk_id_t                  tail;
-  logic                     cam_to_victim;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      valid_r[e]      = state[e].valid;
-      phase_r[e]      = state[e].phase;
-      fu_pend_r[e]    = state[e].fu_pend;
-      addr_r[e]       = state[e].addr;
-      req_succ_v_r[e] = state[e].req_succ_v;
-      req_succ_r[e]   = state[e].req_succ;
-      vic_succ_v_r[e] = state[e].vic_succ_v;
-      vic_succ_r[e]   = state[e].vic_succ;
-    end
-    steal_found   = steal != '0;
-    steal_head    = steal_id;
-    vic_reg_addr  = state[holder_id].vic_addr;
-    hand_found    = link_vic_hand != '0;
-    free_pick     = encode(free_sel);
-    hand_holder   = encode(link_vic_hand);
-    cam_valid     = cam_chain || cam_head;
-    cam_entry     = cam_id;
-    cam_line      = cam_msg.addr;
-    cam_link      = cam_chain;
-    tail_vic      = link_vic_cam != '0;
-    tail          = encode(link_req | link_vic_cam);
-    cam_to_victim = 1'b0;
+  // Keep the entry count within the width of the entry ids and the helpers
+  // of gw_trk_pkg
+  if (ENTRIES > TRK_ENTRIES) begin : g_entries_check
+    $error("gw_tracker is built for at most %0d entries", TRK_ENTRIES);
   end
-`endif
-
-  // ---------------------------------------------------------------------
-  // Assertions
-
-`ifndef SYNTHESIS
-  // Compare an entry with the others only in the cycle it gains a line or a
-  // claim. Ownership starts empty at reset and changes only there, so this
-  // checks the same rule as comparing every pair in every cycle, which costs
-  // the simulator far more time and memory.
-  logic [ENTRIES-1:0] owns_req_q;
-  logic [ENTRIES-1:0] vic_hold_q;
-  logic [ENTRIES-1:0] claim_q;
-
-  always_ff @(posedge i_clk) begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      owns_req_q[e] <= i_rst_n && cond[e].owns_req;
-      vic_hold_q[e] <= i_rst_n && state[e].vic_hold;
-      claim_q[e]    <= i_rst_n && state[e].valid && state[e].claim;
-    end
-  end
-
-  logic owner_clash;
-  logic claim_clash;
-
-  always_comb begin
-    owner_clash = 1'b0;
-    claim_clash = 1'b0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (cond[e].owns_req && !owns_req_q[e]) begin
-        for (int f = 0; f < ENTRIES; f++) begin
-          if (f != e && ((cond[f].owns_req && state[f].addr == state[e].addr) ||
-                         (state[f].vic_hold && state[f].vic_addr == state[e].addr))) begin
-            owner_clash = 1'b1;
-          end
-        end
-      end
-      if (state[e].vic_hold && !vic_hold_q[e]) begin
-        for (int f = 0; f < ENTRIES; f++) begin
-          if (f != e && ((cond[f].owns_req && state[f].addr == state[e].vic_addr) ||
-                         (state[f].vic_hold && state[f].vic_addr == state[e].vic_addr))) begin
-            owner_clash = 1'b1;
-          end
-        end
-      end
-      if (state[e].valid && state[e].claim && !claim_q[e]) begin
-        for (int f = 0; f < ENTRIES; f++) begin
-          if (f != e && state[f].valid && state[f].claim && state[f].set == state[e].set &&
-              state[f].way == state[e].way) begin
-            claim_clash = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  a_one_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !owner_clash)
-  else $error("two entries own one line");
-
-  a_one_claim_per_way :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !claim_clash)
-  else $error("two entries claim one way");
-
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n) begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        a_entry_bound :
-        assert (!state[e].valid || state[e].age < FREE_BOUND)
-        else $error("entry %0d not freed within %0d cycles", e, FREE_BOUND);
-      end
-    end
-  end
-
-  // Life bound of the interface specification, checked only when the
-  // testbench enables it and gives the environment's response times
-  logic                          bound_on;
-  longint unsigned               bound_unit;
-  longint unsigned               ahead_at_alloc[ENTRIES];
-  logic            [ENTRIES-1:0] set_waited;
-  logic            [ENTRIES-1:0] set_delayed;
-
-  initial begin
-    longint unsigned snoop_time;
-    longint unsigned ack_time;
-    longint unsigned read_time;
-    longint unsigned write_time;
-    longint unsigned credit_time;
-    longint unsigned fwd_time;
-    longint unsigned ready_time;
-    longint unsigned token_time;
-    logic            given;
-    bound_on   = $test$plusargs("GW_TRK_BOUND");
-    bound_unit = 0;
-    if (bound_on) begin
-      given = $value$plusargs("GW_T_SNP=%d", snoop_time);
-      given &= $value$plusargs("GW_T_ACK=%d", ack_time);
-      given &= $value$plusargs("GW_T_RD=%d", read_time);
-      given &= $value$plusargs("GW_T_WR=%d", write_time);
-      given &= $value$plusargs("GW_T_CREDIT=%d", credit_time);
-      given &= $value$plusargs("GW_T_FWD=%d", fwd_time);
-      given &= $value$plusargs("GW_T_READY=%d", ready_time);
-      given &= $value$plusargs("GW_T_TOKEN=%d", token_time);
-      if (!given) begin
-        $fatal(1, "GW_TRK_BOUND given without all eight GW_T_ response times");
-      end
-      bound_unit = 64'(8) * (64'(ENTRIES) + 48) + 2 * snoop_time + 2 * fwd_time + ack_time +
-          read_time + write_time + 3 * ready_time + token_time + 16 * credit_time;
-    end
-  end
-
-  // Mark a miss that waits on its set. Every entry live beside such a miss is
-  // allowed the longer bound of a set wait.
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      set_waited[e] = state[e].valid && !state[e].by_way && state[e].phase == PH_WAIT &&
-          state[e].wait_kind == W_SET;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (adm_go && adm_entry == trk_id_t'(e)) begin
-        ahead_at_alloc[e] <= 64'($countones(entry_valid));
-        set_delayed[e]    <= set_waited != '0;
-      end else if (set_waited != '0) begin
-        set_delayed[e] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n && bound_on) begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        a_life_bound :
-        assert (!state[e].valid ||
-                longint'(state[e].age) < (ahead_at_alloc[e] + 4) * bound_unit +
-                (state[e].by_way ? 64'(6) * (64'(ENTRIES) + 3) * bound_unit : 64'(0)) +
-                (set_delayed[e] || set_waited[e] ?
-                 (ahead_at_alloc[e] + 1) * 64'(7) * (64'(ENTRIES) + 3) * bound_unit : 64'(0)))
-        else $error("entry %0d still live at age %0d, over its bound", e, state[e].age);
-      end
-    end
-  end
-
-  a_result_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_res_valid |-> state[i_res.entry].valid);
-
-  a_io_done_frees :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_io_done_valid |-> free_sel[o_io_done_entry] && state[o_io_done_entry].valid &&
-    int'(state[o_io_done_entry].src) == ADM_SRC_IO && !state[o_io_done_entry].wbc_pend);
-
-  a_done_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_done_valid |-> state[i_done_entry].dc_pend != '0);
-`endif
 
 endmodule

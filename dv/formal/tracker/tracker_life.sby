@@ -10,7 +10,7 @@ timeout 900
 n2_bmc: abc bmc3
 
 [script]
-n2_bmc: read_slang -DSYNTHESIS -DFORMAL -G ENTRIES=2 -G PROGRESS=1 -G LIFE_BOUND=50 --top tracker_formal gw_pkg.sv gw_bank_pkg.sv gw_trk_pkg.sv gw_fifo.sv gw_age_arbiter.sv gw_trk_admit.sv gw_trk_chain.sv gw_trk_entry.sv gw_trk_snoop.sv gw_trk_wait.sv gw_trk_issue.sv gw_tracker.sv gw_trk_props.sv tracker_formal.sv
+n2_bmc: read_slang -DSYNTHESIS -DFORMAL -G ENTRIES=2 -G PROGRESS=1 -G LIFE_BOUND=50 --top tracker_formal gw_pkg.sv gw_bank_pkg.sv gw_trk_pkg.sv gw_fifo.sv gw_age_arbiter.sv gw_trk_admit.sv gw_trk_chain.sv gw_trk_entry.sv gw_trk_snoop.sv gw_trk_wait.sv gw_trk_issue.sv gw_trk_checks.sv gw_tracker.sv gw_trk_props.sv tracker_formal.sv
 prep -top tracker_formal
 
 [files]
@@ -25,6 +25,7 @@ prep -top tracker_formal
 ../../../rtl/bank/gw_trk_snoop.sv
 ../../../rtl/bank/gw_trk_wait.sv
 ../../../rtl/bank/gw_trk_issue.sv
+../../../rtl/bank/gw_trk_checks.sv
 ../../../rtl/bank/gw_tracker.sv
 gw_trk_props.sv
 tracker_formal.sv

@@ -955,29 +955,32 @@ module tb;
   end
 
   always @(posedge clk) begin
-    if (trace && rst_n && u_dut.u_tracker.steal_found) begin
-      $display("[%0d] steal e%0d by e%0d line %h phase %0d fu %0d", cyc, u_dut.u_tracker.steal_head,
-               u_dut.u_tracker.i_res.entry, u_dut.u_tracker.vic_reg_addr,
-               u_dut.u_tracker.phase_r[u_dut.u_tracker.steal_head],
-               u_dut.u_tracker.fu_pend_r[u_dut.u_tracker.steal_head]);
+    if (trace && rst_n && u_dut.u_tracker.u_checks.steal_found) begin
+      $display("[%0d] steal e%0d by e%0d line %h phase %0d fu %0d", cyc,
+               u_dut.u_tracker.u_checks.steal_head, u_dut.u_tracker.i_res.entry,
+               u_dut.u_tracker.u_checks.vic_reg_addr,
+               u_dut.u_tracker.u_checks.phase_r[u_dut.u_tracker.u_checks.steal_head],
+               u_dut.u_tracker.u_checks.fu_pend_r[u_dut.u_tracker.u_checks.steal_head]);
     end
   end
 
   always @(negedge clk) begin
-    if (trace && rst_n && u_dut.u_tracker.hand_found) begin
+    if (trace && rst_n && u_dut.u_tracker.u_checks.hand_found) begin
       $display("[%0d] hand e%0d (%h succ %0d/%0d) to e%0d (succ %0d/%0d)", cyc,
-               u_dut.u_tracker.free_pick, u_dut.u_tracker.addr_r[u_dut.u_tracker.free_pick],
-               u_dut.u_tracker.req_succ_v_r[u_dut.u_tracker.free_pick],
-               u_dut.u_tracker.req_succ_r[u_dut.u_tracker.free_pick],
-               u_dut.u_tracker.hand_holder,
-               u_dut.u_tracker.vic_succ_v_r[u_dut.u_tracker.hand_holder],
-               u_dut.u_tracker.vic_succ_r[u_dut.u_tracker.hand_holder]);
+               u_dut.u_tracker.u_checks.free_pick,
+               u_dut.u_tracker.u_checks.addr_r[u_dut.u_tracker.u_checks.free_pick],
+               u_dut.u_tracker.u_checks.req_succ_v_r[u_dut.u_tracker.u_checks.free_pick],
+               u_dut.u_tracker.u_checks.req_succ_r[u_dut.u_tracker.u_checks.free_pick],
+               u_dut.u_tracker.u_checks.hand_holder,
+               u_dut.u_tracker.u_checks.vic_succ_v_r[u_dut.u_tracker.u_checks.hand_holder],
+               u_dut.u_tracker.u_checks.vic_succ_r[u_dut.u_tracker.u_checks.hand_holder]);
     end
-    if (trace && rst_n && u_dut.u_tracker.cam_valid) begin
+    if (trace && rst_n && u_dut.u_tracker.u_checks.cam_valid) begin
       $display("[%0d] cam e%0d %h link %0d vic %0d tail e%0d head %0d tovic %0d", cyc,
-               u_dut.u_tracker.cam_entry, u_dut.u_tracker.cam_line, u_dut.u_tracker.cam_link,
-               u_dut.u_tracker.tail_vic, u_dut.u_tracker.tail, u_dut.u_tracker.cam_head,
-               u_dut.u_tracker.cam_to_victim);
+               u_dut.u_tracker.u_checks.cam_entry, u_dut.u_tracker.u_checks.cam_line,
+               u_dut.u_tracker.u_checks.cam_link, u_dut.u_tracker.u_checks.tail_vic,
+               u_dut.u_tracker.u_checks.tail, u_dut.u_tracker.cam_head,
+               u_dut.u_tracker.u_checks.cam_to_victim);
     end
   end
 
@@ -1190,7 +1193,7 @@ module tb;
       for (int t = 0; t < 16; t++) if (txn_busy[c][t]) return 0;
     end
     for (int s = 0; s < RSP_BUF_LINES; s++) if (slot_busy[s]) return 0;
-    if (u_dut.u_tracker.valid_r != '0) return 0;
+    if (u_dut.u_tracker.u_checks.valid_r != '0) return 0;
     return 1;
   endfunction
 
@@ -1202,8 +1205,8 @@ module tb;
       @(posedge clk);
       if (cyc - last_activity > WATCHDOG) begin
         fail("watchdog: no progress");
-        $display("tracker valid %h putm_q %0d rspup_q %0d fill_q %0d", u_dut.u_tracker.valid_r,
-                 putm_q.size(), rspup_q.size(), fill_q.size());
+        $display("tracker valid %h putm_q %0d rspup_q %0d fill_q %0d",
+                 u_dut.u_tracker.u_checks.valid_r, putm_q.size(), rspup_q.size(), fill_q.size());
         for (int c = 0; c < NUM_CORES; c++) begin
           for (int t = 0; t < 16; t++) begin
             if (txn_busy[c][t]) $display("core %0d txn %0d busy line %h putm %0d", c, t,
