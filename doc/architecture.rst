@@ -43,8 +43,8 @@ Core ingress and egress   ``gw_core_ingress``, ``gw_ingress_core``,             
 Bank                      ``gw_bank``, ``gw_bank_pkg``, ``gw_bank_errors``       in the design
 Bank lookup pipeline      ``gw_bank_pipe``, ``gw_pipe_write``, ``gw_tag_ecc``    in the design
 Transaction tracker       ``gw_tracker``, ``gw_trk_admit``, ``gw_trk_chain``,    in the design
-                          ``gw_trk_entry``, ``gw_trk_issue``, ``gw_trk_snoop``,
-                          ``gw_trk_wait``
+                          ``gw_trk_checks``, ``gw_trk_entry``, ``gw_trk_issue``,
+                          ``gw_trk_pkg``, ``gw_trk_snoop``, ``gw_trk_wait``
 Protocol engine           ``gw_protocol``                                        in the design
 Replacement, partitioning ``gw_repl``                                            in the design
 Data array                ``gw_data_array``, ``gw_data_queue``,                  in the design
@@ -293,24 +293,34 @@ priority for every entry, however many events arrive in one cycle.
 ============== ==================================================================
 Module         Contents
 ============== ==================================================================
-gw_tracker     Event vectors, result decode, error report, the two top-level
-               outputs below
+gw_tracker     Instances of the modules below, event vectors, result decode,
+               protocol error report, stolen heads, the formal one-owner check
 gw_trk_admit   Admission arbiter (``gw_age_arbiter`` over ten sources), slot
                quota and I/O counts, entry choice
 gw_trk_chain   Line CAM, link decision, relations of a newly registered victim
                line, steal and hand-off vectors, busy-way mask
+gw_trk_checks  Simulation assertions (one owner per line, one claim per way,
+               entry and life bounds, live results and done reports) and the
+               trace names the bank testbench reads, left out of synthesis
 gw_trk_entry   One entry, instantiated once per entry
 gw_trk_issue   Issue pick, issue register, new-work queue
+gw_trk_pkg     Entry types, and the helpers shared by the modules: lowest set
+               bit, round-robin pick, one-hot encode and decode, and the state
+               or issue of the entry a one-hot vector names
 gw_trk_snoop   Rsp up matching, snoop sender, sender of responses without data,
                writeback slot commits
 gw_trk_wait    Reservations, wake-ups of waiting entries, the free pick, the
                timeout check
 ============== ==================================================================
 
-The parameter ``ENTRIES`` (32 by default) sets the entry count of all seven
-modules, and ``RESERVED`` (two) the entries reserved per core. The formal
-proofs run the tracker at two and three entries with no reserved entries, so
-every entry is then in the shared pool.
+The parameter ``ENTRIES`` (32 by default) sets the entry count of all eight
+modules, and ``RESERVED`` (two) the entries reserved per core. The helpers of
+``gw_trk_pkg`` work on vectors of ``TRK_ENTRIES`` (32) bits, because a
+package function cannot take a module parameter, and a module casts its own
+vectors to and from that width. ``gw_tracker`` therefore stops elaboration
+when ``ENTRIES`` is larger. The formal proofs run the tracker at two and
+three entries with no reserved entries, so every entry is then in the shared
+pool.
 
 Entry state
 ~~~~~~~~~~~
