@@ -184,12 +184,12 @@ Each figure names the make target that measured it.
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) |
 | Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make test` (`top_fairness`) |
-| Clock of the full design (`SETS=512`, 1,070,481 cells) at the slow corner | 480 MHz, no negative slack | worst slack +5 ps by the layout estimate, met; -422 ps with an ideal clock and wide nets unbuffered, on a path into the lookup pipeline's `s2_rel_r` | `make synth` |
+| Clock of the full design (`SETS=512`, 1,070,481 cells) at the slow corner | 480 MHz, no negative slack | worst slack +5 ps by the layout estimate, met; -422 ps with an ideal clock and wide nets unbuffered, on a path from the tracker's issue register into the lookup pipeline's `s2_rel_r` (units in the table below) | `make synth` |
 | One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -69 ps, missed, on the path from the response slot availability port through the tracker's wait logic into an entry's state (the run before it gave -58 ps, see the known issues) | `make pnr` |
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +12, +391 and +7 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met (no unrouted net, no router DRC violation, no open or dead end) | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
-| Synthesized full design (`SETS=512`, 1,048,263 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (built and run in 53 s) | `make gls` |
+| Synthesized full design (`SETS=512`, 1,070,481 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (built and run in 68 s), `io_random` on seed 1 passed (16,258 cycles, built and run in 227 s) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`) |
 | Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.5% of lines (3,383 of 3,400), 99.4% of branches (994 of 1,000), 83 of 83 cover points, 3 line exclusions with reasons | `make coverage` |
 | I/O partition at a rate of 16 lines per 1,024 cycles (BURST 4), streaming full-line write misses | within the budget | 16 lines in each window after the first (35 in the first, after an idle spell), against 250 to 256 when unlimited | `make test` (`top_io_write_budget_s1`) |
 | I/O port alone, 256-byte INCR bursts over the four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 on hits and misses, reads and writes of hits together 15.7 each; memory 11.9 and 15.6 bytes per cycle in the miss phases | `make test` (`top_io_throughput`) |
@@ -199,22 +199,34 @@ The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
 cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
 unlimited and slot quotas at their reset value of 16.
 
-The synthesis figures are from one run of `make synth` on the design with
-the wait and set reservations, before the lookup pipeline's write stage and
-the tracker's issue pick moved into modules of their own (a change proved
-equivalent module by module at reduced sizes). The layout
-estimate, which places the netlist and buffers its wide nets, is the figure
-the 480 MHz check uses. With an ideal clock and unbuffered wide nets the
-units that were timed alone show negative slack on the worst path ending in
-each: lookup pipeline -422 ps, tracker -353 ps, egress -322 ps, regulator
--172 ps, data array -157 ps, memory interface -85 ps and ingress -4 ps. The
-run was stopped before the maintenance engine, the I/O port and the control
-block were timed alone. The layout figures are from the two runs of
-`make pnr` on the design before the wait reservations, and the run on the
-final design was stopped before routing for lack of time, so no layout
-figure of the final design exists. The gate-level and coverage figures are
-from runs on the design before the wait reservations and were not repeated
-after them.
+The synthesis and gate-level figures are from runs of `make synth` and
+`make gls` on the design before the set reservation's change, with the
+lookup pipeline's write stage and the tracker's issue pick already in
+modules of their own. The layout estimate, which places the netlist and
+buffers its wide nets, is the figure the 480 MHz check uses. The layout
+figures are from the two runs of `make pnr` on the design before the wait
+reservations. The coverage figures are from runs on the design before the
+wait reservations and were not repeated after them.
+
+The table below gives the worst slack by unit from the same `make synth`
+run, with an ideal clock and wide nets unbuffered. A path between two units
+counts for both. Synthesis met its aim on the full design, so no unit was
+built alone and no unit has a layout estimate of its own. By the layout
+estimate the worst path (+5 ps) lies in the egress, from a response cut
+register (`cut_core_r`) to `rspdn_data_r`.
+
+| Unit | Paths ending in it (ps) | Paths starting in it (ps) | Worst path ending in it |
+|---|---|---|---|
+| Lookup pipeline | -422 | -164 | tracker's `issue_r` to `s2_rel_r`, 1.71 ns of it in one inverter driving 52 pins |
+| Tracker | -353 | -422 | `issue_r` back to itself, through the same net |
+| Egress | -322 | -322 | a done queue's `empty_r` to `rspdn_data_r`, 53 cells |
+| I/O port | -195 | -195 | read side `r_burst_r` to `r_next_burst_r`, 23 cells |
+| Bandwidth regulator | -172 | -172 | `over_r` to `level_r`, 35 cells |
+| Data array | -157 | +168 | lookup pipeline's `s6_res_r` to the command queue's `cmd_mem_r`, 40 cells |
+| Memory interface | -85 | -67 | `s6_res_r` to a writeback buffer's `state_r`, 46 cells |
+| Maintenance engine | -48 | +264 | `s6_res_r` to `slot_open_r`, 45 cells |
+| Core ingress | -4 | +35 | I/O write queue's `rd_ptr_r` to a PutM job queue entry, 27 cells |
+| Control block | +9 | +9 | error log's `evt_valid_r` to `data_corr_count_r`, 34 cells |
 
 ## Release status
 
@@ -328,10 +340,15 @@ Other known issues:
   uncached line each read memory in turn, one behind the other.
 - The full design meets 480 MHz in synthesis only by the layout estimate
   (+5 ps). With an ideal clock and unbuffered wide nets it misses by 422 ps,
-  on a path into the lookup pipeline's `s2_rel_r`, and the tracker's issue
-  pick (-353 ps) and the paths from the lookup pipeline's commit decision
-  into the egress, the regulator, the data array and the memory interface
-  miss as well.
+  on a path from the tracker's issue register into the lookup pipeline's
+  `s2_rel_r`, 1.71 ns of which is one inverter driving 52 pins that
+  synthesis leaves to layout to buffer. The tracker's issue register back
+  to itself (-353 ps) goes through the same net. Paths within the egress
+  (-322 ps), the I/O port's read side (-195 ps) and the regulator
+  (-172 ps), and from the lookup pipeline's commit stage into the data
+  array (-157 ps), the memory interface (-85 ps) and the maintenance
+  engine (-48 ps), miss by their depth (23 to 53 cells) and, in the I/O
+  port, a net of 38 pins (342 ps).
 - One bank after layout (`make pnr`) misses slow-corner setup. The bank now
   registers its configuration inputs where they enter it, which took the
   tracker timeout port (the earlier -39 ps path) off the critical paths. The
@@ -421,15 +438,14 @@ Other known issues:
   650) are past the 600-line guide for one file. The write stage of the
   pipeline is in `gw_pipe_write.sv` and the tracker's issue pick in
   `gw_trk_issue.sv`, and no further split is made.
-- At gate level only `smoke` runs by default. Given each test by name in
-  `GLS_TEST`, the same run also passed `random_mix`, `reset_mid`, `mem_err`,
-  `evict_dirty`, `latency`, `split_l1` and `ctrl_traffic` on seed 1, each in
-  under 4 minutes, on a netlist of the design before the tracker was rebuilt.
-  On the design as committed only `smoke` was run, and passed. `io_random`
-  (seed 1, cores and the I/O master together, 271 s) passed on the netlist
-  of the design before the bank registered its configuration inputs. Cell
-  delays are not simulated, and `data_error`, `ctrl_errors`, `io_data_error`
-  and `error_data_shared` cannot run on the netlist.
+- At gate level only `smoke` runs by default. On the netlist of the design
+  before the set reservation's change, `smoke` and `io_random` (seed 1,
+  cores and the I/O master together, given by name in `GLS_TEST`) passed.
+  `random_mix`, `reset_mid`, `mem_err`, `evict_dirty`, `latency`,
+  `split_l1` and `ctrl_traffic` passed on seed 1 only on a netlist of the
+  design before the tracker was rebuilt and were not run again. Cell delays
+  are not simulated, and the tests named in the gate-level section cannot
+  run on the netlist.
 - The reported growth of simulator memory with simulated time (about 2.2 GB
   after 12,000 cycles of random traffic) was not reproduced with the
   simulator version in `tools/README.rst`. The peak resident size was
