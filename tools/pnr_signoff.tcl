@@ -11,6 +11,8 @@ foreach corner $::env(CORNERS) {
     set file $::env(REPORTS_DIR)/signoff_${corner}_${side}
     report_checks -path_delay $side -corner $corner -format slack_only > $file.txt
     report_checks -path_delay $side -corner $corner -group_path_count 1 > $file.rpt
+    report_checks -path_delay $side -corner $corner -group_path_count 20 -endpoint_path_count 1 \
+      -format end > ${file}_endpoints.rpt
     set channel [open $file.txt r]
     set text [read $channel]
     close $channel
