@@ -185,8 +185,8 @@ Each figure names the make target that measured it.
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) |
 | Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make test` (`top_fairness`) |
 | Clock of the full design (`SETS=512`, 1,070,481 cells) at the slow corner | 480 MHz, no negative slack | worst slack +5 ps by the layout estimate, met; -422 ps with an ideal clock and wide nets unbuffered, on a path from the tracker's issue register into the lookup pipeline's `s2_rel_r` (units in the table below) | `make synth` |
-| One bank (`SETS=64`) after layout, slow corner setup | no negative slack | -69 ps, missed, on the path from the response slot availability port through the tracker's wait logic into an entry's state (the run before it gave -58 ps, see the known issues) | `make pnr` |
-| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +12, +391 and +7 ps | `make pnr` |
+| One bank (`SETS=64`, 146,777 standard cells and 26 macros) after layout, slow corner setup | no negative slack | -47 ps, missed, on the path from the reset input into a tracker entry's state, with five endpoints below zero and -111 ps in total (see the known issues) | `make pnr` |
+| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +22, +394 and +6 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met (no unrouted net, no router DRC violation, no open or dead end) | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
 | Synthesized full design (`SETS=512`, 1,070,481 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (built and run in 68 s), `io_random` on seed 1 passed (16,258 cycles, built and run in 227 s) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`) |
@@ -199,14 +199,13 @@ The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
 cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
 unlimited and slot quotas at their reset value of 16.
 
-The synthesis and gate-level figures are from runs of `make synth` and
-`make gls` on the design before the set reservation's change, with the
-lookup pipeline's write stage and the tracker's issue pick already in
-modules of their own. The layout estimate, which places the netlist and
-buffers its wide nets, is the figure the 480 MHz check uses. The layout
-figures are from the two runs of `make pnr` on the design before the wait
-reservations. The coverage figures are from runs on the design before the
-wait reservations and were not repeated after them.
+The synthesis, gate-level and layout figures are from one run each of
+`make synth`, `make gls` and `make pnr` on the design before the set
+reservation's change, with the lookup pipeline's write stage and the
+tracker's issue pick already in modules of their own. The layout estimate,
+which places the netlist and buffers its wide nets, is the figure the
+480 MHz check uses. The coverage figures are from runs on the design before
+the wait reservations and were not repeated after them.
 
 The table below gives the worst slack by unit from the same `make synth`
 run, with an ideal clock and wide nets unbuffered. A path between two units
@@ -236,7 +235,7 @@ the eviction hazard mix listed below, which no longer reach one corner.
 These sign-off items are not met:
 
 - One bank after layout (`make pnr`) misses slow-corner setup at 480 MHz
-  (see the measured results and the known issues).
+  by 47 ps (see the measured results and the known issues).
 - The bound on a tracker entry's life is specified, built and checked in
   simulation, but not proved. The formal progress check of the tracker
   does not hold at the depths that fit the run time.
@@ -349,24 +348,32 @@ Other known issues:
   array (-157 ps), the memory interface (-85 ps) and the maintenance
   engine (-48 ps), miss by their depth (23 to 53 cells) and, in the I/O
   port, a net of 38 pins (342 ps).
-- One bank after layout (`make pnr`) misses slow-corner setup. The bank now
-  registers its configuration inputs where they enter it, which took the
-  tracker timeout port (the earlier -39 ps path) off the critical paths. The
-  worst paths now start at handshake input ports of the bank (admission
-  valids, response slot availability, rsp up) and end in a tracker entry's
-  state or the bank's error holder. Hold buffers make up about half of their
-  delay. The ports carry a minimum input delay of 5% of the period while the
-  clock reaches the registers about 430 ps after the edge, so every short
-  path from a port needs about 350 ps of hold buffers, and hold repair puts
-  many of them on nets that the long paths share. The first run after the
-  register stage gave -58 ps (admission valid to an entry's way field). The
-  second attempt selected an admission's way fields by the maintenance grant
-  alone and loaded the error holder without its valid. It gave -69 ps on
-  another port path, with the way-field endpoints at -47 ps or better, so the
-  difference between runs is as large as the change. Both runs also miss on
-  the commit path to the writeback slot allocation port (-13 and -38 ps).
-  Registering the handshake inputs would add a cycle to every hit, against
-  the 14-cycle latency target.
+- One bank after layout (`make pnr`) misses slow-corner setup by 47 ps.
+  The worst path runs from the reset input `i_rst_n` through the reset's
+  buffer tree and the synchronous reset gate into a tracker entry's state
+  (`g_entry[15]`, `s_r[74]`). Of its 1,911 ps after the port's budget of
+  625 ps, 1,179 ps are 38 hold buffers. The reset is timed from clock tree
+  synthesis on with the same minimum input delay as the other ports (5% of
+  the period), while the clock reaches the registers about 460 ps after the
+  edge, so every short path from a port needs hold buffers, and hold repair
+  puts many of them on nets that the long paths share. A timing report of
+  the paths from the other inputs shows the admission valid
+  `i_adm_core_valid[4]` missing into the same register by 18 ps, through the
+  same buffers. The endpoint list of the sign-off step has four outputs
+  below zero as well: `o_rsp_slot_alloc` (-26 ps, 25 cells after the lookup
+  pipeline's commit stage `s6_res_r`), `o_wb_slot_alloc` (-20 ps) and
+  `o_tok_spend` (-7 ps), which start at the same register, and
+  `o_putm_ready` (-10 ps) on a path from `i_rspup` straight through the
+  bank, for which the two port budgets leave 773 ps.
+  Hold buffers are 31,700 of the 146,777 standard cells. Two attempts at
+  closing setup were made on the design before the wait reservations. The
+  first registered the bank's configuration inputs and gave -58 ps
+  (admission valid to an entry's way field). The second selected an
+  admission's way fields by the maintenance grant alone and loaded the
+  error holder without its valid, and gave -69 ps on another port path, so
+  the difference between runs was as large as the change. No further
+  change is made. Registering the handshake inputs would add a cycle to
+  every hit, against the 14-cycle latency target.
 - The tracker's one-owner-per-line proof is unbounded only at two and three
   entries. Nothing is proved at four entries or more. The bounded check at
   four entries (14 cycles) was dropped from `make formal`, because with the
