@@ -180,6 +180,8 @@ module gw_bank
   trk_id_t                        busy_entry;
   way_mask_t                      busy_mask;
   way_mask_t                      withheld_mask;
+  logic                           set_reserved;
+  logic                           set_closed;
   logic                           release_valid;
   logic      [  MAX_SET_BITS-1:0] release_set;
   logic                           res_valid;
@@ -295,6 +297,8 @@ module gw_bank
       .i_busy_entry     (busy_entry),
       .o_busy_mask      (busy_mask),
       .o_withheld_mask  (withheld_mask),
+      .o_set_reserved   (set_reserved),
+      .o_set_closed     (set_closed),
       .o_rsp_block      (rsp_block),
       .o_rsp_ahead      (rsp_ahead),
       .o_tok_block      (tok_block),
@@ -331,6 +335,8 @@ module gw_bank
       .o_busy_entry    (busy_entry),
       .i_busy_mask     (busy_mask),
       .i_withheld_mask (withheld_mask),
+      .i_set_reserved  (set_reserved),
+      .i_set_closed    (set_closed),
       .i_rsp_block     (rsp_block),
       .i_rsp_ahead     (rsp_ahead),
       .i_tok_block     (tok_block),

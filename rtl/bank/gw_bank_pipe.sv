@@ -24,6 +24,8 @@ module gw_bank_pipe
     output trk_id_t                      o_busy_entry,
     input  way_mask_t                    i_busy_mask,
     input  way_mask_t                    i_withheld_mask,
+    input  logic                         i_set_reserved,
+    input  logic                         i_set_closed,
     input  logic                         i_release_valid,
     input  logic      [MAX_SET_BITS-1:0] i_release_set,
 
@@ -203,6 +205,12 @@ module gw_bank_pipe
   way_mask_t                      s3_withheld_r;
   way_mask_t                      s4_withheld_r;
   way_mask_t                      s5_withheld_r;
+  logic                           s3_reserved_r;
+  logic                           s4_reserved_r;
+  logic                           s5_reserved_r;
+  logic                           s3_closed_r;
+  logic                           s4_closed_r;
+  logic                           s5_closed_r;
   logic                           s5_rsp_blocked_r;
   logic       [    NUM_CORES-1:0] s5_rsp_ahead_r;
   logic                           s5_tok_blocked_r;
@@ -497,7 +505,8 @@ module gw_bank_pipe
     s5_ahead_r <= s5_valid_r && addr_set(s5_op_r.addr) == s4_set;
     s5_act_r <= s4_act;
     s5_way_r <= s4_way;
-    s5_unusable_r <= s4_retired | s4_ded_retire | (s4_double_r & ~s4_ded_inval) | s4_withheld_r;
+    s5_unusable_r <= s4_retired | s4_ded_retire | (s4_double_r & ~s4_ded_inval) | s4_withheld_r |
+        {WAYS{s4_reserved_r}};
     s5_ded_inval_r <= s4_ded_inval;
     s5_ded_retire_r <= s4_ded_retire;
     s5_double_r <= (byp_valid && byp_set == s4_set) ? wr_poison : s4_double_r;
@@ -508,12 +517,19 @@ module gw_bank_pipe
     s5_way_mask_r <= i_way_mask[s4_op_r.part];
   end
 
-  // Carry the withheld ways, and register the reservation checks of the
-  // commit stage so that it only combines them with the resources it finds
+  // Carry the withheld ways and the set reservation, and register the
+  // reservation checks of the commit stage so that it only combines them
+  // with the resources it finds
   always_ff @(posedge i_clk) begin
     s3_withheld_r    <= i_withheld_mask;
     s4_withheld_r    <= s3_withheld_r;
     s5_withheld_r    <= s4_withheld_r;
+    s3_reserved_r    <= i_set_reserved;
+    s4_reserved_r    <= s3_reserved_r;
+    s5_reserved_r    <= s4_reserved_r;
+    s3_closed_r      <= i_set_closed;
+    s4_closed_r      <= s3_closed_r;
+    s5_closed_r      <= s4_closed_r;
     s5_rsp_blocked_r <= !s4_op_r.resv_rsp && i_rsp_block[s4_op_r.src[CORE_ID_WIDTH-1:0]];
     s5_rsp_ahead_r   <= i_rsp_ahead[s4_op_r.src[CORE_ID_WIDTH-1:0]];
     s5_tok_blocked_r <= !s4_op_r.resv_tok && i_tok_block[s4_op_r.part];
@@ -549,6 +565,7 @@ module gw_bank_pipe
   plru_t                          touched_plru;
   res_e                           s5_kind;
   logic                           s5_commit;
+  logic                           s5_takes_way;
   result_t                        s5_res;
   data_cmd_t                      s5_cmd;
 
@@ -604,6 +621,11 @@ module gw_bank_pipe
         s5_op_r.addr;
   end
 
+  // A hit that would claim its way in a set closed to newer claims is
+  // replayed. One that claims nothing (an Evict, a stale PutM) goes ahead.
+  assign s5_takes_way = s5_op_r.pass == PASS_REQ && !s5_op_r.by_way && s5_act_r.uses_way &&
+      (s5_act_r.claim || s5_act_r.evict);
+
   // Decide the outcome
   always_comb begin
     s5_kind = RES_COMMIT;
@@ -613,6 +635,8 @@ module gw_bank_pipe
       s5_kind = s5_op_r.by_way ? RES_WAIT_SET : RES_RELINK;
     end else if (s5_op_r.pass == PASS_REQ && !s5_op_r.by_way && s5_act_r.uses_way &&
                  s5_withheld_r[s5_way_r]) begin
+      s5_kind = RES_REPLAY;
+    end else if (s5_closed_r && s5_takes_way) begin
       s5_kind = RES_REPLAY;
     end else if (s5_op_r.pass == PASS_REQ && s5_op_r.by_way && (s5_way_written_r || way_written(
             s5_set,
@@ -881,6 +905,14 @@ module gw_bank_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s5_commit && s5_op_r.pass == PASS_REQ && !s5_op_r.by_way && s5_act_r.uses_way |->
     !s5_withheld_r[s5_way_r]);
+
+  a_reserved_no_victim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && s5_reserved_r |-> !s5_act_r.miss);
+
+  a_closed_no_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && s5_closed_r && s5_op_r.pass == PASS_REQ && !s5_op_r.by_way |-> !s5_res.claim);
 
   a_victim_in_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,6 +6,9 @@ package gw_bank_pkg;
 
   localparam int CMD_FREE_WIDTH = 4;
 
+  // Claims that entries newer than the set holder may take in its set
+  localparam int SET_NEWER_CLAIMS = 2;
+
   // Pipeline pass of a tracker entry
   typedef enum logic [1:0] {
     PASS_REQ = 2'd0,

@@ -103,6 +103,8 @@ module gw_tracker
     input  trk_id_t                      i_busy_entry,
     output way_mask_t                    o_busy_mask,
     output way_mask_t                    o_withheld_mask,
+    output logic                         o_set_reserved,
+    output logic                         o_set_closed,
 
     // Resources reserved for waiting entries
     output logic [NUM_CORES-1:0]                o_rsp_block,
@@ -193,6 +195,8 @@ module gw_tracker
   logic        [      ENTRIES-1:0] hold_tok;
   logic        [      ENTRIES-1:0] hold_wb;
   logic        [      ENTRIES-1:0] hold_set;
+  logic        [      ENTRIES-1:0] set_after;
+  logic                            set_spent;
   logic        [      ENTRIES-1:0] free_sel;
   logic                            free_go;
   logic                            free_quota;
@@ -278,8 +282,12 @@ module gw_tracker
       .i_busy_set      (i_busy_set),
       .i_busy_entry    (i_busy_entry),
       .i_hold_set      (hold_set),
+      .i_set_after     (set_after),
+      .i_set_spent     (set_spent),
       .o_busy_mask     (o_busy_mask),
-      .o_withheld_mask (o_withheld_mask)
+      .o_withheld_mask (o_withheld_mask),
+      .o_set_reserved  (o_set_reserved),
+      .o_set_closed    (o_set_closed)
   );
 
   gw_trk_snoop #(
@@ -345,6 +353,8 @@ module gw_tracker
       .i_res_valid     (i_res_valid),
       .i_res_entry     (i_res.entry),
       .i_res_kind      (i_res.kind),
+      .i_res_claim     (i_res.claim),
+      .i_res_set       (i_res.set),
       .i_tok_avail     (i_tok_avail),
       .i_rsp_slot_avail(i_rsp_slot_avail),
       .i_wb_slot_avail (i_wb_slot_avail),
@@ -352,6 +362,8 @@ module gw_tracker
       .o_hold_tok      (hold_tok),
       .o_hold_wb       (hold_wb),
       .o_hold_set      (hold_set),
+      .o_set_after     (set_after),
+      .o_set_spent     (set_spent),
       .o_rsp_block     (o_rsp_block),
       .o_rsp_ahead     (o_rsp_ahead),
       .o_tok_block     (o_tok_block),
@@ -763,7 +775,8 @@ module gw_tracker
                 longint'(state[e].age) < (ahead_at_alloc[e] + 4) * bound_unit +
                 (state[e].by_way ? 64'(6) * (64'(ENTRIES) + 3) * bound_unit : 64'(0)) +
                 (set_delayed[e] || set_waited[e] ?
-                 (ahead_at_alloc[e] + 1) * 64'(7) * (64'(ENTRIES) + 3) * bound_unit : 64'(0)))
+                 (ahead_at_alloc[e] + 1) * 64'(SET_NEWER_CLAIMS + 6) * 64'(7) *
+                 (64'(ENTRIES) + 3) * bound_unit : 64'(0)))
         else $error("entry %0d still live at age %0d, over its bound", e, state[e].age);
       end
     end

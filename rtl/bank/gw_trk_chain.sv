@@ -59,8 +59,12 @@ module gw_trk_chain
     input  logic      [MAX_SET_BITS-1:0] i_busy_set,
     input  trk_id_t                      i_busy_entry,
     input  logic     [     ENTRIES-1:0]  i_hold_set,
+    input  logic     [     ENTRIES-1:0]  i_set_after,
+    input  logic                         i_set_spent,
     output way_mask_t                    o_busy_mask,
-    output way_mask_t                    o_withheld_mask
+    output way_mask_t                    o_withheld_mask,
+    output logic                         o_set_reserved,
+    output logic                         o_set_closed
 );
 
   function automatic trk_id_t encode(logic [ENTRIES-1:0] onehot);
@@ -239,9 +243,10 @@ module gw_trk_chain
     end
   end
 
-  // Ways that waiting set and way operations withhold, and every way of the
-  // set that a waiting miss holds. An entry that holds a claim is never held
-  // back, because the operation or the miss may be waiting on it.
+  // Ways that waiting set and way operations withhold, and whether the set
+  // is reserved for a waiting miss older than the asker and closed to its
+  // claims. An entry that holds a claim is never held back, because the
+  // operation or the miss may be waiting on it.
   always_comb begin
     logic asker_claims;
     logic set_reserved;
@@ -260,9 +265,8 @@ module gw_trk_chain
         asker_claims = 1'b1;
       end
     end
-    if (set_reserved) begin
-      o_withheld_mask = '1;
-    end
+    o_set_reserved = set_reserved && i_set_after[i_busy_entry] && !asker_claims;
+    o_set_closed   = o_set_reserved && i_set_spent;
     if (asker_claims) begin
       o_withheld_mask = '0;
     end

@@ -21,6 +21,8 @@ module gw_trk_wait
     input logic                      i_res_valid,
     input trk_id_t                   i_res_entry,
     input res_e                      i_res_kind,
+    input logic                      i_res_claim,
+    input logic [MAX_SET_BITS-1:0]   i_res_set,
 
     // Resources that waiting entries watch
     input logic [NUM_PARTS-1:0] i_tok_avail,
@@ -32,6 +34,8 @@ module gw_trk_wait
     output logic [  ENTRIES-1:0]                o_hold_tok,
     output logic [  ENTRIES-1:0]                o_hold_wb,
     output logic [  ENTRIES-1:0]                o_hold_set,
+    output logic [  ENTRIES-1:0]                o_set_after,
+    output logic                                o_set_spent,
     output logic [NUM_CORES-1:0]                o_rsp_block,
     output logic [NUM_CORES-1:0][NUM_CORES-1:0] o_rsp_ahead,
     output logic [NUM_PARTS-1:0]                o_tok_block,
@@ -268,6 +272,45 @@ module gw_trk_wait
   assign o_hold_tok = hold_tok_r;
   assign o_hold_wb  = hold_wb_r;
   assign o_hold_set = hold_set_r;
+
+  // Entries allocated after the set holder. Only these are kept off its set.
+  logic [MAX_SET_BITS-1:0] held_set;
+
+  always_comb begin
+    held_set = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      o_set_after[e] = 1'b0;
+      for (int h = 0; h < ENTRIES; h++) begin
+        if (hold_set_r[h] && h != e && older[h][e]) begin
+          o_set_after[e] = 1'b1;
+        end
+      end
+      if (hold_set_r[e]) begin
+        held_set = held_set | i_state[e].set;
+      end
+    end
+  end
+
+  // Count the claims that newer entries take in the held set. The first few
+  // go through, so that hits keep their lines shared while a miss waits, and
+  // the holder still waits for a bounded number of them.
+  logic [$clog2(SET_NEWER_CLAIMS+1)-1:0] set_let_r;
+  logic       set_picked;
+  logic       set_claimed;
+
+  assign set_picked = (hold_pick & set_wait) != '0;
+  assign set_claimed = i_res_valid && i_res_kind == RES_COMMIT && i_res_claim &&
+      o_set_after[i_res_entry] && i_res_set == held_set;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || set_picked) begin
+      set_let_r <= '0;
+    end else if (set_claimed && int'(set_let_r) < SET_NEWER_CLAIMS) begin
+      set_let_r <= set_let_r + 1'b1;
+    end
+  end
+
+  assign o_set_spent = int'(set_let_r) >= SET_NEWER_CLAIMS;
 
   // A pass for core c leaves the buffer to holders of other cores, to all of
   // them when c has no holder and to older ones when it has
