@@ -2304,6 +2304,94 @@ module tb;
     finish_test();
   endtask
 
+  // Hits in a reserved set. Both ways of partition 0 are claimed by hits
+  // whose snoops are held, so a miss waits on the set and holds it, and a
+  // newer miss waits behind it. Newer hits on lines of partition 1's ways
+  // then take their claims until the set is closed to them, and the holder
+  // still takes a way before the newer miss.
+  task automatic t_reserved_hit();
+    line_addr_t owned[2];
+    line_addr_t other[3];
+    line_addr_t held_miss, newer_miss;
+    logic [TRK_ENTRIES-1:0] holder;
+    int waiters;
+    int start;
+    int hold_start;
+    int hold_end;
+    int late_grant;
+    test_name = "reserved_hit";
+    reset_env();
+    way_mask[0]  = 16'h0003;
+    way_mask[1]  = 16'h001c;
+    core_part[5] = 1;
+    for (int i = 0; i < 2; i++) owned[i] = line(1, 600 + i);
+    for (int i = 0; i < 3; i++) other[i] = line(1, 610 + i);
+    held_miss  = line(1, 620);
+    newer_miss = line(1, 621);
+
+    // Install three lines of partition 1 with no L1 copy, and two lines of
+    // partition 0 owned by core 0
+    for (int i = 0; i < 3; i++) load(5, other[i]);
+    wait_idle();
+    for (int i = 0; i < 3; i++) void'(send_req(5, REQ_EVICT, other[i]));
+    for (int i = 0; i < 2; i++) load(0, owned[i]);
+    wait_idle();
+
+    // Claim both ways of partition 0 with hits whose snoops are held
+    for (int c = 0; c < NUM_CORES; c++) last_grant_cyc[c] = 0;
+    fwd_block = 800;
+    load(1, owned[0]);
+    load(2, owned[1]);
+    repeat (20) @(posedge clk);
+
+    // Make the first miss the holder, then queue a newer one behind it
+    load(3, held_miss);
+    start = cyc;
+    while (u_dut.u_tracker.u_wait.hold_set_r == '0 && cyc - start < 200) @(posedge clk);
+    holder = u_dut.u_tracker.u_wait.hold_set_r;
+    hold_start = cyc;
+    if (holder == '0) fail("no set reservation was taken");
+    load(4, newer_miss);
+    repeat (40) @(posedge clk);
+
+    // Newer hits take their claims one after the other while they may
+    for (int i = 0; i < gw_bank_pkg::SET_NEWER_CLAIMS; i++) begin
+      load(6 + i, other[i]);
+      start = cyc;
+      while (last_grant_cyc[6+i] == 0 && cyc - start < 200) @(posedge clk);
+      waiters = $countones(u_dut.u_tracker.u_wait.set_wait & ~holder);
+      $display("[%0d] %s: newer hit %0d granted at %0d, holder %s, %0d newer set waiters", cyc,
+               test_name, i, last_grant_cyc[6+i],
+               u_dut.u_tracker.u_wait.hold_set_r == holder ? "waiting" : "gone", waiters);
+      if (last_grant_cyc[6+i] == 0) fail($sformatf("newer hit %0d not granted", i));
+      if (u_dut.u_tracker.u_wait.hold_set_r != holder)
+        fail("the reservation ended before a newer hit's grant");
+      if (waiters == 0) fail("the newer miss was not waiting on the set");
+      expect_grant(6 + i, RSPDN_DATA_E);
+    end
+
+    // The next newer hit is replayed until the holder takes a way
+    load(5, other[gw_bank_pkg::SET_NEWER_CLAIMS]);
+    repeat (150) @(posedge clk);
+    if (last_grant_cyc[5] != 0) fail("a newer hit was granted after the set was closed");
+    if (last_grant_cyc[3] != 0 || last_grant_cyc[4] != 0) fail("a miss was granted too early");
+
+    // Release the snoops, and the holder must take a way before the newer miss
+    while ((u_dut.u_tracker.u_wait.hold_set_r & holder) != '0 && cyc - hold_start < 3000)
+      @(posedge clk);
+    hold_end = cyc;
+    while (last_grant_cyc[5] == 0 && cyc - hold_end < 200) @(posedge clk);
+    late_grant = last_grant_cyc[5];
+    finish_test();
+    $display("[%0d] %s: set held %0d cycles, closed hit granted at %0d, holder at %0d, newer miss at %0d",
+             cyc, test_name, hold_end - hold_start, late_grant, last_grant_cyc[3], last_grant_cyc[4]);
+    if (late_grant != 0 && late_grant < hold_end) fail("the closed hit was granted before the holder moved on");
+    if (last_grant_cyc[3] == 0 || last_grant_cyc[4] == 0) fail("a miss was not granted");
+    else if (last_grant_cyc[4] < last_grant_cyc[3]) fail("the newer miss overtook the holder");
+    expect_grant(3, RSPDN_DATA_E);
+    expect_grant(4, RSPDN_DATA_E);
+  endtask
+
   // Random mix on a few lines
   task automatic t_random(int seed, int ops, int lines, int io_pct = 0);
     int done;
@@ -2415,6 +2503,7 @@ module tb;
     if (which == "all" || which == "set_way_tag_error") t_set_way_tag_error();
     if (which == "all" || which == "withheld_flush") t_withheld_flush();
     if (which == "all" || which == "set_order") t_set_order();
+    if (which == "all" || which == "reserved_hit") t_reserved_hit();
     if (which == "seed") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 4;
