@@ -198,10 +198,11 @@ excludes the claimed ways from its victim choice. A hit on a claimed way is
 returned to the tracker and waits behind the entry that claimed it (see the
 transaction tracker). A set and way operation on a claimed way waits on the
 set instead, and its way is withheld until it frees. Cycle 4 reads the
-withheld ways of the set together with the busy-way mask and merges nothing
-into them. A miss leaves a withheld way out of its victim choice, and a first
-pass that hits a withheld way is replayed, unless it is a set and way
-operation or its entry already holds a claimed way.
+withheld ways of the set and the set reservation flags together with the
+busy-way mask and merges nothing into them. A miss leaves a withheld way out
+of its victim choice, and a first pass that hits a withheld way is replayed,
+unless it is a set and way operation or its entry already holds a claimed
+way.
 
 The write stage takes its tag row ready encoded. Cycle 7 encodes the row as
 carried and the tag that a miss installs, and cycle 8 only places that tag in
@@ -502,12 +503,27 @@ while the operation waits for a writeback slot or a holder ahead of it.
 
 A miss that waits on its set can take the bank's set reservation, through
 the same oldest-first pick. The holder register names the entry, and the set
-is the one in the entry's fields. While it is held,
-the withheld mask of that set has every way set for any other entry that
-holds no claim, so hits in the set are replayed and misses find no victim
-and wait on the set. The holder is woken by every release in its set, as
-before, and keeps the reservation while it is refused for its set, a token
-or a writeback slot. Any other result, a steal and a free release it. A miss
+is the one in the entry's fields. While it is held, the age matrix marks the
+entries allocated after the holder, and only those are held back, so the
+holder never waits for an endless stream of newer work, while the entries
+older than it are not held back at all. For such an entry without a claim
+the tracker raises two flags with the busy-way mask of that set in cycle 4.
+The first (reserved) leaves every way out of the entry's victim choice, so a
+newer miss waits on the set. The second (closed) replays a request pass that
+would claim a way. A pass that claims nothing, such as an Evict or a stale
+PutM, commits. A set and way operation is never held back, because the
+holder may be waiting for the way it withholds.
+
+The set is closed only after ``SET_NEWER_CLAIMS`` (two) claims of newer
+entries have committed in it since the holder was picked. A counter beside
+the holder register counts them from the pass results and restarts at every
+pick. These first hits keep lines of the set shared while a miss waits,
+which matters in a set whose partition masks are small and whose misses
+wait almost all the time. Because the count reaches the flags four passes
+after the commit that completes it, at most four more newer claims
+follow. The holder is woken by every release in its set, as before, and
+keeps the reservation while it is refused for its set, a token or a
+writeback slot. Any other result, a steal and a free release it. A miss
 releases its token reservation when it waits on its set, since that wait can
 last as long as the claims ahead of it.
 

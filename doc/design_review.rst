@@ -508,7 +508,8 @@ its set, a set and way Flush behind a hit and a writeback slot wait, a
 double-bit tag error on a claimed way, token waits at the slowest rate, slow
 fwd credits, a ReadShared taking every refusal, and the wake and release
 rules. Each case was then worked through the RTL. Cases 1, 3, 9 and part of
-10 were already handled by the RTL and held only for the text.
+10 were already handled by the RTL and held only for the text. Case 12 was
+found later by a failing top-level test, not by the review.
 
 .. list-table::
    :header-rows: 1
@@ -631,6 +632,30 @@ rules. Each case was then worked through the RTL. Cases 1, 3, 9 and part of
      - Low
      - U counts eight passes, in the text and in the check.
      - As for case 6.
+   * - 12
+     - Every request pass in a reserved set from an entry without a claim is
+       replayed, hits included, and entries older than the holder as well.
+       The eviction hazard mix gives every partition one way and three lines
+       per set, so a miss waits on its set almost all the time. Traced on
+       seed 1, each bank held its set reservation for about 22,000 of about
+       23,000 cycles and replayed about 80 request passes under it, nearly
+       all ReadShared hits that would snoop the line's owner, a third of them
+       from entries older than the holder. No DataS was granted, so no core
+       held a line in S to send an Upgrade that a recall could find pending.
+     - Medium
+     - The reservation holds back only entries allocated after the holder.
+       Their misses in the set find no victim. Their request passes that
+       would claim a way go ahead until two such claims have committed in
+       the set since the holder was picked, and are replayed after that.
+       Passes that claim no way are not held back. The set wait term of the
+       bound becomes (A + 1) x (N + 6) x 7 x 35 x U with N = 2, in the
+       specification and in the check.
+     - ``top_evict_hazard_s1`` to ``_s8``, passing, with 3 to 8 recalls
+       finding an Upgrade pending. With the age rule alone (no newer claim
+       let through) seed 5 still missed the corner. Bank case
+       ``reserved_hit`` (in ``bank``, and alone with the bound check in
+       ``bank_reserved_hit``), passing. On the design before the fix it
+       fails, because the newer hits are not granted (run by hand).
 
 Protocol models
 ===============

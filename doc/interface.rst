@@ -565,15 +565,28 @@ extra terms.
 A miss that finds every way of its partition's mask in its set claimed waits
 on the set. The oldest such miss of a bank holds the bank's set reservation.
 From two cycles after it takes the reservation until it commits or is
-refused for anything but its set, a token or a writeback slot, every request
-pass in that set is replayed or refused a victim, unless its entry already
-holds a claim. A miss gives up its token reservation when it waits on its set. The
-reservation holder waits only for claims taken before it, which end within
-7 x 35 x U cycles (a set and way operation included), and each older miss
-that waits on a set adds as much. An entry that is live while any miss of
-its bank waits on its set therefore frees within
+refused for anything but its set, a token or a writeback slot, the
+reservation holds back every entry that was allocated after the holder and
+holds no claim. A miss of such an entry in that set is refused a victim and
+waits on the set. A request pass of such an entry that would claim a way of
+the set (a hit that is granted data or GrantM, that snoops, or that writes a
+PutM or I/O data, and a maintenance operation by address that hits) goes
+ahead until N = 2 such claims have been taken in the set since the holder
+took the reservation, and is replayed after that. A request pass that claims
+no way (an Evict, a stale PutM) is never held back, and neither are a set
+and way operation and the entries older than the holder. A miss gives up its
+token reservation when it waits on its set.
 
-  L + (A + 1) x 7 x 35 x U cycles of its allocation.
+The reservation holder therefore waits only for the claims held when it
+took the reservation, for the claims of entries older than it, and for at
+most N + 4 claims of newer entries (the N counted, and up to four more
+passes that checked the count before it reached N). Each such claim ends
+within 7 x 35 x U cycles (a set and way operation included), an older entry
+takes at most one claim in its life, and each older miss that waits on a set
+adds a wait of its own. An entry that is live while any miss of its bank
+waits on its set therefore frees within
+
+  L + (A + 1) x (N + 6) x 7 x 35 x U cycles of its allocation.
 
 The bound assumes the following:
 
@@ -585,8 +598,8 @@ The bound assumes the following:
 The testbench can check the bound in simulation. The tracker then asserts,
 in every cycle and for every live entry, that the number of cycles since
 its allocation is below its bound (L, plus 6 x 35 x U for a set and way
-operation and (A + 1) x 7 x 35 x U for an entry live beside a miss that
-waits on its set). It is off by default and is enabled by the
+operation and (A + 1) x (N + 6) x 7 x 35 x U for an entry live beside a
+miss that waits on its set). It is off by default and is enabled by the
 plusarg ``+GW_TRK_BOUND`` together with ``+GW_T_SNP=``, ``+GW_T_FWD=``,
 ``+GW_T_ACK=``, ``+GW_T_RD=``, ``+GW_T_WR=``, ``+GW_T_READY=``,
 ``+GW_T_CREDIT=`` and ``+GW_T_TOKEN=``, which give T_S, T_F, T_A, T_R, T_W,
