@@ -219,9 +219,8 @@ after them.
 ## Release status
 
 Release 1.0 is not made. Every feature of the requirements is built and
-tested at the top level, and the only failing tests are the eight seeds of
-the eviction hazard mix listed below, which no longer reach one corner.
-These sign-off items are not met:
+tested at the top level, and no test is listed as a known issue. These
+sign-off items are not met:
 
 - One bank after layout (`make pnr`) misses slow-corner setup at 480 MHz
   (see the measured results and the known issues).
@@ -234,89 +233,9 @@ These sign-off items are not met:
 
 ## Known issues
 
-Each test named here fails today and stays in the suite. The test runner
-reports it as a known issue without failing the run.
-
-- `top_evict_hazard_s1`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
-  no DataS at all. The likely cause, reasoned from that count and not
-  traced, is that the mix gives each partition one way and twelve lines per
-  set, so a miss almost always waits on its set, and the set reservation
-  then holds back the hits of that set until the miss commits and evicts
-  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
-  on the design before the set reservation. The corner itself is reached
-  and checked by `top_recall_upgrade`, which passes, and the cost of the
-  set reservation to hits is listed below.
-- `top_evict_hazard_s2`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
-  no DataS at all. The likely cause, reasoned from that count and not
-  traced, is that the mix gives each partition one way and twelve lines per
-  set, so a miss almost always waits on its set, and the set reservation
-  then holds back the hits of that set until the miss commits and evicts
-  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
-  on the design before the set reservation. The corner itself is reached
-  and checked by `top_recall_upgrade`, which passes, and the cost of the
-  set reservation to hits is listed below.
-- `top_evict_hazard_s3`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
-  no DataS at all. The likely cause, reasoned from that count and not
-  traced, is that the mix gives each partition one way and twelve lines per
-  set, so a miss almost always waits on its set, and the set reservation
-  then holds back the hits of that set until the miss commits and evicts
-  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
-  on the design before the set reservation. The corner itself is reached
-  and checked by `top_recall_upgrade`, which passes, and the cost of the
-  set reservation to hits is listed below.
-- `top_evict_hazard_s4`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
-  no DataS at all. The likely cause, reasoned from that count and not
-  traced, is that the mix gives each partition one way and twelve lines per
-  set, so a miss almost always waits on its set, and the set reservation
-  then holds back the hits of that set until the miss commits and evicts
-  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
-  on the design before the set reservation. The corner itself is reached
-  and checked by `top_recall_upgrade`, which passes, and the cost of the
-  set reservation to hits is listed below.
-- `top_evict_hazard_s5`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
-  no DataS at all. The likely cause, reasoned from that count and not
-  traced, is that the mix gives each partition one way and twelve lines per
-  set, so a miss almost always waits on its set, and the set reservation
-  then holds back the hits of that set until the miss commits and evicts
-  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
-  on the design before the set reservation. The corner itself is reached
-  and checked by `top_recall_upgrade`, which passes, and the cost of the
-  set reservation to hits is listed below.
-- `top_evict_hazard_s6`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
-  no DataS at all. The likely cause, reasoned from that count and not
-  traced, is that the mix gives each partition one way and twelve lines per
-  set, so a miss almost always waits on its set, and the set reservation
-  then holds back the hits of that set until the miss commits and evicts
-  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
-  on the design before the set reservation. The corner itself is reached
-  and checked by `top_recall_upgrade`, which passes, and the cost of the
-  set reservation to hits is listed below.
-- `top_evict_hazard_s7`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
-  no DataS at all. The likely cause, reasoned from that count and not
-  traced, is that the mix gives each partition one way and twelve lines per
-  set, so a miss almost always waits on its set, and the set reservation
-  then holds back the hits of that set until the miss commits and evicts
-  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
-  on the design before the set reservation. The corner itself is reached
-  and checked by `top_recall_upgrade`, which passes, and the cost of the
-  set reservation to hits is listed below.
-- `top_evict_hazard_s8`: the random eviction mix no longer reaches a
-  recall that finds an Upgrade pending (its minimum is one). Seed 1 grants
-  no DataS at all. The likely cause, reasoned from that count and not
-  traced, is that the mix gives each partition one way and twelve lines per
-  set, so a miss almost always waits on its set, and the set reservation
-  then holds back the hits of that set until the miss commits and evicts
-  their line, so no line is shared long enough for an Upgrade. Seed 1 passes
-  on the design before the set reservation. The corner itself is reached
-  and checked by `top_recall_upgrade`, which passes, and the cost of the
-  set reservation to hits is listed below.
+No test is listed here at present. A test that fails is named here with
+its reason, stays in the suite, and is reported by the test runner as a
+known issue without failing the run.
 
 Other known issues:
 
@@ -404,12 +323,14 @@ Other known issues:
   to a partition, which the design does not, and the check does not tell a
   corrected error from others, so it must stay off in tests that inject
   errors.
-- While a miss holds a bank's set reservation, every request pass in that
-  set from an entry without a claim is replayed or waits on the set, hits
-  included, until the miss commits. The cost to hit latency in sets whose
-  partition masks are small is not measured. The bank case `set_order`
-  shows one overtaking of a waiting miss without the reservation and none
-  with it, but no test shows a miss starved over many releases.
+- While a miss holds a bank's set reservation, the misses in that set of
+  entries allocated after it wait, and their passes that would claim a way
+  of the set are replayed once two such claims have been taken, until the
+  miss commits. The cost to hit latency in sets whose partition masks are
+  small is not measured. The bank case `set_order` shows one overtaking of
+  a waiting miss without the reservation and none with it, and
+  `reserved_hit` shows two newer hits granted and a third held back while a
+  miss holds the set, but no test shows a miss starved over many releases.
 - While a response slot holder's core has slots available, every other
   core's responses in that bank are refused until the holder commits. The
   bank unit test shows many such refusals under its random backpressure,
