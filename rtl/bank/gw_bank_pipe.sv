@@ -121,17 +121,6 @@ module gw_bank_pipe
     return MAX_SET_BITS'(set);
   endfunction
 
-  function automatic logic [WAY_ID_WIDTH-1:0] way_index(way_mask_t mask);
-    logic [WAY_ID_WIDTH-1:0] idx;
-    idx = '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (mask[w]) begin
-        idx = WAY_ID_WIDTH'(w);
-      end
-    end
-    return idx;
-  endfunction
-
   // ---------------------------------------------------------------------
   // Initialization sweep and row writes
 

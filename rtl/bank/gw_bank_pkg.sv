@@ -141,4 +141,16 @@ package gw_bank_pkg;
     return set;
   endfunction
 
+  // Lowest set way of a mask
+  function automatic logic [WAY_ID_WIDTH-1:0] way_index(way_mask_t mask);
+    logic [WAY_ID_WIDTH-1:0] idx;
+    idx = '0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (mask[w]) begin
+        idx = WAY_ID_WIDTH'(w);
+      end
+    end
+    return idx;
+  endfunction
+
 endpackage

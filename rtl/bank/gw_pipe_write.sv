@@ -111,17 +111,6 @@ module gw_pipe_write
     return MAX_SET_BITS'(set);
   endfunction
 
-  function automatic logic [WAY_ID_WIDTH-1:0] way_index(way_mask_t mask);
-    logic [WAY_ID_WIDTH-1:0] idx;
-    idx = '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (mask[w]) begin
-        idx = WAY_ID_WIDTH'(w);
-      end
-    end
-    return idx;
-  endfunction
-
   // The write takes its tree bits from the touch, not from the row
   // verilator lint_off UNUSEDSIGNAL
   row_t      s6_row;
