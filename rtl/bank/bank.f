@@ -15,6 +15,7 @@ rtl/bank/gw_trk_wait.sv
 rtl/bank/gw_trk_issue.sv
 rtl/bank/gw_tracker.sv
 rtl/bank/gw_pipe_write.sv
+rtl/bank/gw_pipe_commit.sv
 rtl/bank/gw_bank_pipe.sv
 rtl/bank/gw_bank_errors.sv
 rtl/bank/gw_bank.sv

@@ -175,89 +175,50 @@ module gw_bank_pipe
   way_mask_t                      s4_double_r;
   way_mask_t                      s4_busy_r;
 
-  logic                           s5_valid_r;
-  issue_t                         s5_op_r;
-  logic                           s5_rel_r;
-  row_t                           s5_row_r;
-  way_mask_t                      s5_busy_r;
-  logic                           s5_ahead_r;
-  logic                           s5_way_written_r;
-  action_t                        s5_act_r;
-  logic       [ WAY_ID_WIDTH-1:0] s5_way_r;
-  way_mask_t                      s5_unusable_r;
-  way_mask_t                      s5_ded_inval_r;
-  way_mask_t                      s5_ded_retire_r;
-  way_mask_t                      s5_double_r;
-  logic                           s5_single_r;
-  way_mask_t                      s5_way_mask_r;
-
   way_mask_t                      s3_withheld_r;
   way_mask_t                      s4_withheld_r;
-  way_mask_t                      s5_withheld_r;
   logic                           s3_reserved_r;
   logic                           s4_reserved_r;
-  logic                           s5_reserved_r;
   logic                           s3_closed_r;
   logic                           s4_closed_r;
-  logic                           s5_closed_r;
-  logic                           s5_rsp_blocked_r;
-  logic       [    NUM_CORES-1:0] s5_rsp_ahead_r;
-  logic                           s5_tok_blocked_r;
-  logic                           s5_wb_blocked_r;
 
-  logic                           s6_valid_r;
-  // The write stage uses a few fields of the operation and of its decision
-  // verilator lint_off UNUSEDSIGNAL
-  issue_t                         s6_op_r;
-  action_t                        s6_act_r;
-  // verilator lint_on UNUSEDSIGNAL
-  result_t                        s6_res_r;
-  row_t                           s6_row_r;
-  tag_row_t                       s6_tag_row_r;
-  logic       [WAY_TAG_WIDTH-1:0] s6_new_tag_r;
-  logic                           s6_upd_r;
-  logic       [ WAY_ID_WIDTH-1:0] s6_upd_way_r;
-  way_state_t                     s6_upd_state_r;
-  sharers_t                       s6_upd_sharers_r;
-  logic                           s6_install_r;
-  logic                           s6_touch_r;
-  way_mask_t                      s6_ded_inval_r;
-  way_mask_t                      s6_ded_retire_r;
-  way_mask_t                      s6_poison_r;
-  logic                           s6_single_r;
-  logic                           s6_occ_dec_r;
-  part_t                          s6_occ_dec_part_r;
-
+  // Pass in the commit stage, and the one in the write stage
+  logic                           s5_valid;
+  set_t                           s5_set;
+  tags_t                          s5_tags;
+  way_mask_t                      s5_poison;
+  logic                           s6_valid;
   logic                           s6_commit;
   logic                           s6_claim;
   way_mask_t                      s6_claim_mask;
   set_t                           s6_set;
+  // The write stage uses a few fields of the operation and of its decision
+  // verilator lint_off UNUSEDSIGNAL
+  issue_t                         s6_op;
+  action_t                        s6_act;
+  // verilator lint_on UNUSEDSIGNAL
+  result_t                        s6_res;
+  row_t                           s6_row;
+  tag_row_t                       s6_tag_row;
+  logic       [WAY_TAG_WIDTH-1:0] s6_new_tag;
+  logic                           s6_upd;
+  logic       [ WAY_ID_WIDTH-1:0] s6_upd_way;
+  way_state_t                     s6_upd_state;
+  sharers_t                       s6_upd_sharers;
+  logic                           s6_install;
+  way_mask_t                      s6_ded_inval;
+  way_mask_t                      s6_ded_retire;
+  way_mask_t                      s6_poison;
+  logic                           s6_single;
+  logic                           s6_occ_dec;
+  part_t                          s6_occ_dec_part;
+  plru_t                          touched_plru;
   way_mask_t                      wr_poison;
-
-  assign s6_commit     = s6_valid_r && s6_res_r.kind == RES_COMMIT;
-  assign s6_claim      = s6_commit && s6_res_r.claim;
-  assign s6_claim_mask = s6_claim ? way_mask_t'(1) << s6_res_r.way : '0;
-  assign s6_set        = addr_set(s6_op_r.addr);
-
-  // Replace a carried row when an older operation writes its set
-  function automatic row_t bypass(row_t row, set_t set, logic write, set_t write_set,
-                                  row_t write_row);
-    return (write && write_set == set) ? write_row : row;
-  endfunction
 
   // Merge the claim made in the cycle before by the operation ahead
   function automatic way_mask_t merge_claim(way_mask_t busy, set_t set, logic claim,
                                             set_t claim_set, way_mask_t claim_mask);
     return (claim && claim_set == set) ? busy | claim_mask : busy;
-  endfunction
-
-  // A set and way operation is not chained with the work on the line its way
-  // holds, so it must see every change that an operation ahead makes to that
-  // way after its decision read the row. Such a change makes it replay.
-  function automatic logic way_written(set_t set, logic [WAY_ID_WIDTH-1:0] way, logic commit,
-                                       set_t write_set, logic upd, logic [WAY_ID_WIDTH-1:0] upd_way,
-                                       way_mask_t cleared);
-    return commit && write_set == set && ((upd && upd_way == way) || cleared[way]);
   endfunction
 
   function automatic logic released(set_t set, logic release_valid,
@@ -270,7 +231,7 @@ module gw_bank_pipe
 
   logic [2:0] in_flight;
 
-  assign in_flight = 3'(s2_valid_r) + 3'(s3_valid_r) + 3'(s4_valid_r) + 3'(s5_valid_r);
+  assign in_flight = 3'(s2_valid_r) + 3'(s3_valid_r) + 3'(s4_valid_r) + 3'(s5_valid);
 
   // Issue only while the data command queue can take every pass ahead
   assign o_issue_take = i_issue_valid && init_done_r && (32'(i_cmd_free) > 32'(in_flight));
@@ -382,7 +343,6 @@ module gw_bank_pipe
   tags_t     s3_tags;
   way_mask_t s3_single;
   way_mask_t s3_double;
-  way_mask_t s5_poison;
   tag_row_t  enc_row;
 
   assign s3_set = addr_set(s3_op_r.addr);
@@ -395,7 +355,7 @@ module gw_bank_pipe
       .o_dec_tags  (s3_tags),
       .o_dec_single(s3_single),
       .o_dec_double(s3_double),
-      .i_enc_tags  (s5_row_r.tags),
+      .i_enc_tags  (s5_tags),
       .i_enc_poison(s5_poison),
       .o_enc_row   (enc_row)
   );
@@ -435,6 +395,7 @@ module gw_bank_pipe
   way_mask_t                     s4_retired;
   way_mask_t                     s4_ded_inval;
   way_mask_t                     s4_ded_retire;
+  way_mask_t                     s4_unusable;
   action_t                       s4_act;
 
   assign s4_set = addr_set(s4_op_r.addr);
@@ -481,333 +442,100 @@ module gw_bank_pipe
       .o_act        (s4_act)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s5_valid_r <= 1'b0;
-    end else begin
-      s5_valid_r <= s4_valid_r;
-    end
-    s5_op_r <= s4_op_r;
-    s5_rel_r <= s4_rel_r || released(s4_set, i_release_valid, i_release_set);
-    s5_row_r <= bypass(s4_row_r, s4_set, byp_valid, byp_set, wr_row);
-    s5_busy_r <= s4_busy;
-    s5_ahead_r <= s5_valid_r && addr_set(s5_op_r.addr) == s4_set;
-    s5_act_r <= s4_act;
-    s5_way_r <= s4_way;
-    s5_unusable_r <= s4_retired | s4_ded_retire | (s4_double_r & ~s4_ded_inval) | s4_withheld_r |
-        {WAYS{s4_reserved_r}};
-    s5_ded_inval_r <= s4_ded_inval;
-    s5_ded_retire_r <= s4_ded_retire;
-    s5_double_r <= (byp_valid && byp_set == s4_set) ? wr_poison : s4_double_r;
-    s5_way_written_r <= way_written(
-        s4_set, s4_way, s6_commit, s6_set, s6_upd_r, s6_upd_way_r, s6_ded_inval_r | s6_ded_retire_r
-    );
-    s5_single_r <= s4_single_r != '0;
-    s5_way_mask_r <= i_way_mask[s4_op_r.part];
-  end
+  // Ways that the commit stage must not choose as a victim
+  assign s4_unusable = s4_retired | s4_ded_retire | (s4_double_r & ~s4_ded_inval) | s4_withheld_r |
+      {WAYS{s4_reserved_r}};
 
-  // Carry the withheld ways and the set reservation, and register the
-  // reservation checks of the commit stage so that it only combines them
-  // with the resources it finds
+  // Carry the withheld ways and the set reservation to the commit stage
   always_ff @(posedge i_clk) begin
-    s3_withheld_r    <= i_withheld_mask;
-    s4_withheld_r    <= s3_withheld_r;
-    s5_withheld_r    <= s4_withheld_r;
-    s3_reserved_r    <= i_set_reserved;
-    s4_reserved_r    <= s3_reserved_r;
-    s5_reserved_r    <= s4_reserved_r;
-    s3_closed_r      <= i_set_closed;
-    s4_closed_r      <= s3_closed_r;
-    s5_closed_r      <= s4_closed_r;
-    s5_rsp_blocked_r <= !s4_op_r.resv_rsp && i_rsp_block[s4_op_r.src[CORE_ID_WIDTH-1:0]];
-    s5_rsp_ahead_r   <= i_rsp_ahead[s4_op_r.src[CORE_ID_WIDTH-1:0]];
-    s5_tok_blocked_r <= !s4_op_r.resv_tok && i_tok_block[s4_op_r.part];
-    s5_wb_blocked_r  <= !s4_op_r.resv_wb && i_wb_block;
+    s3_withheld_r <= i_withheld_mask;
+    s4_withheld_r <= s3_withheld_r;
+    s3_reserved_r <= i_set_reserved;
+    s4_reserved_r <= s3_reserved_r;
+    s3_closed_r   <= i_set_closed;
+    s4_closed_r   <= s3_closed_r;
   end
 
   // ---------------------------------------------------------------------
   // Stage 5: claimed-way check, victim choice and commit
 
-  set_t                           s5_set;
-  way_mask_t                      s5_busy;
-  logic       [CORE_ID_WIDTH-1:0] s5_core;
-  way_mask_t                      s5_invalid;
-  way_mask_t                      s5_cand;
-  logic                           rsp_ok;
-  logic                           tok_ok;
-  logic                           wb_ok;
-  logic                           vic_found;
-  logic       [ WAY_ID_WIDTH-1:0] vic_way;
-  way_state_t                     vic_state;
-  sharers_t                       vic_sharers;
-  tag_data_t                      vic_tag;
-  logic                           vic_valid;
-  logic                           vic_need_wb;
-  logic                           vic_read;
-  sharers_t                       vic_recall;
-  line_addr_t                     vic_addr;
-  way_state_t                     tgt_state;
-  tag_data_t                      tgt_tag;
-  logic                           ev_need_wb;
-  logic                           ev_read;
-  line_addr_t                     tgt_line;
-  plru_t                          touched_plru;
-  res_e                           s5_kind;
-  logic                           s5_commit;
-  logic                           s5_takes_way;
-  result_t                        s5_res;
-  data_cmd_t                      s5_cmd;
-
-  assign s5_set = addr_set(s5_op_r.addr);
-  assign s5_core = s5_op_r.src[CORE_ID_WIDTH-1:0];
-  assign s5_busy = (s5_ahead_r && s6_claim) ? s5_busy_r | s6_claim_mask : s5_busy_r;
-
-  // Resources the pass may take
-  assign rsp_ok = i_rsp_slot_avail[s5_core] && !s5_rsp_blocked_r &&
-      (s5_rsp_ahead_r & i_rsp_slot_avail) == '0;
-  assign tok_ok = i_tok_avail[s5_op_r.part] && !s5_tok_blocked_r;
-  assign wb_ok = i_wb_slot_avail && !s5_wb_blocked_r;
-
-  // Choose the victim among unclaimed ways of the partition
-  always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      s5_invalid[w] = !s5_row_r.states[w].valid || s5_ded_inval_r[w];
-    end
-    s5_cand = s5_way_mask_r & ~s5_busy & ~s5_unusable_r;
-  end
-
-  gw_repl u_repl (
-      .i_cand      (s5_cand),
-      .i_invalid   (s5_invalid),
-      .i_plru      (s5_row_r.plru),
-      .o_found     (vic_found),
-      .o_way       (vic_way),
-      .i_touch     (s6_touch_r),
-      .i_touch_way (s6_upd_way_r),
-      .i_touch_plru(s6_row_r.plru),
-      .o_touch_plru(touched_plru)
+  gw_pipe_commit #(
+      .SETS   (SETS),
+      .BANK_ID(BANK_ID)
+  ) u_commit (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_way_mask       (i_way_mask),
+      .i_valid          (s4_valid_r),
+      .i_op             (s4_op_r),
+      .i_set            (s4_set),
+      .i_rel            (s4_rel_r),
+      .i_row            (s4_row_r),
+      .i_busy           (s4_busy),
+      .i_act            (s4_act),
+      .i_way            (s4_way),
+      .i_unusable       (s4_unusable),
+      .i_ded_inval      (s4_ded_inval),
+      .i_ded_retire     (s4_ded_retire),
+      .i_double         (s4_double_r),
+      .i_single         (s4_single_r),
+      .i_withheld       (s4_withheld_r),
+      .i_reserved       (s4_reserved_r),
+      .i_closed         (s4_closed_r),
+      .o_s5_valid       (s5_valid),
+      .o_s5_set         (s5_set),
+      .o_s5_tags        (s5_tags),
+      .o_s5_poison      (s5_poison),
+      .i_enc_row        (enc_row),
+      .i_byp_valid      (byp_valid),
+      .i_byp_set        (byp_set),
+      .i_wr_row         (wr_row),
+      .i_wr_tag_row     (wr_tag_row),
+      .i_wr_poison      (wr_poison),
+      .i_release_valid  (i_release_valid),
+      .i_release_set    (i_release_set),
+      .i_stolen         (i_stolen),
+      .i_rsp_block      (i_rsp_block),
+      .i_rsp_ahead      (i_rsp_ahead),
+      .i_tok_block      (i_tok_block),
+      .i_wb_block       (i_wb_block),
+      .o_cmd_valid      (o_cmd_valid),
+      .o_cmd            (o_cmd),
+      .i_tok_avail      (i_tok_avail),
+      .o_tok_spend      (o_tok_spend),
+      .o_tok_part       (o_tok_part),
+      .i_rsp_slot_avail (i_rsp_slot_avail),
+      .i_rsp_slot_id    (i_rsp_slot_id),
+      .o_rsp_slot_alloc (o_rsp_slot_alloc),
+      .o_rsp_slot_core  (o_rsp_slot_core),
+      .o_rsp_slot_hdr   (o_rsp_slot_hdr),
+      .i_wb_slot_avail  (i_wb_slot_avail),
+      .i_wb_slot_id     (i_wb_slot_id),
+      .o_wb_slot_alloc  (o_wb_slot_alloc),
+      .o_s6_valid       (s6_valid),
+      .o_s6_commit      (s6_commit),
+      .o_s6_claim       (s6_claim),
+      .o_s6_claim_mask  (s6_claim_mask),
+      .o_s6_set         (s6_set),
+      .o_s6_op          (s6_op),
+      .o_s6_act         (s6_act),
+      .o_s6_res         (s6_res),
+      .o_s6_row         (s6_row),
+      .o_s6_tag_row     (s6_tag_row),
+      .o_s6_new_tag     (s6_new_tag),
+      .o_s6_upd         (s6_upd),
+      .o_s6_upd_way     (s6_upd_way),
+      .o_s6_upd_state   (s6_upd_state),
+      .o_s6_upd_sharers (s6_upd_sharers),
+      .o_s6_install     (s6_install),
+      .o_s6_ded_inval   (s6_ded_inval),
+      .o_s6_ded_retire  (s6_ded_retire),
+      .o_s6_poison      (s6_poison),
+      .o_s6_single      (s6_single),
+      .o_s6_occ_dec     (s6_occ_dec),
+      .o_s6_occ_dec_part(s6_occ_dec_part),
+      .o_touched_plru   (touched_plru)
   );
-
-  // Victim fields
-  always_comb begin
-    vic_state   = s5_row_r.states[vic_way];
-    vic_sharers = s5_row_r.sharers[vic_way];
-    vic_tag     = s5_row_r.tags[vic_way];
-    vic_valid   = vic_state.valid && !s5_ded_inval_r[vic_way];
-    vic_need_wb = vic_valid && (vic_state.dirty || vic_state.dir == DIR_X);
-    vic_read    = vic_valid && vic_state.dirty;
-    vic_recall  = (vic_valid && vic_state.dir != DIR_I) ? vic_sharers : '0;
-    vic_addr    = {vic_tag[TAG_WIDTH-1:0], s5_set, BANK_ID_WIDTH'(BANK_ID)};
-  end
-
-  // Target way of a maintenance eviction
-  always_comb begin
-    tgt_state = s5_row_r.states[s5_way_r];
-    tgt_tag = s5_row_r.tags[s5_way_r];
-    ev_need_wb = s5_act_r.evict_data && (tgt_state.dirty || tgt_state.dir == DIR_X);
-    ev_read = s5_act_r.evict_data && tgt_state.dirty;
-    tgt_line   = s5_op_r.by_way ? {tgt_tag[TAG_WIDTH-1:0], s5_set, BANK_ID_WIDTH'(BANK_ID)} :
-        s5_op_r.addr;
-  end
-
-  // A hit that would claim its way in a set closed to newer claims is
-  // replayed. One that claims nothing (an Evict, a stale PutM) goes ahead.
-  assign s5_takes_way = s5_op_r.pass == PASS_REQ && !s5_op_r.by_way && s5_act_r.uses_way &&
-      (s5_act_r.claim || s5_act_r.evict);
-
-  // Decide the outcome
-  always_comb begin
-    s5_kind = RES_COMMIT;
-    if (s5_op_r.pass == PASS_REQ && i_stolen[s5_op_r.entry]) begin
-      s5_kind = RES_RELINK;
-    end else if (s5_op_r.pass == PASS_REQ && s5_act_r.uses_way && s5_busy[s5_way_r]) begin
-      s5_kind = s5_op_r.by_way ? RES_WAIT_SET : RES_RELINK;
-    end else if (s5_op_r.pass == PASS_REQ && !s5_op_r.by_way && s5_act_r.uses_way &&
-                 s5_withheld_r[s5_way_r]) begin
-      s5_kind = RES_REPLAY;
-    end else if (s5_closed_r && s5_takes_way) begin
-      s5_kind = RES_REPLAY;
-    end else if (s5_op_r.pass == PASS_REQ && s5_op_r.by_way && (s5_way_written_r || way_written(
-            s5_set,
-            s5_way_r,
-            s6_commit,
-            s6_set,
-            s6_upd_r,
-            s6_upd_way_r,
-            s6_ded_inval_r | s6_ded_retire_r
-        ))) begin
-      s5_kind = RES_REPLAY;
-    end else if (s5_act_r.rsp && !rsp_ok) begin
-      s5_kind = RES_WAIT_RSP;
-    end else if (s5_act_r.miss) begin
-      if (!tok_ok) begin
-        s5_kind = RES_WAIT_TOKEN;
-      end else if (!vic_found) begin
-        s5_kind = RES_WAIT_SET;
-      end else if (vic_need_wb && !wb_ok) begin
-        s5_kind = RES_WAIT_WB;
-      end
-    end else if ((s5_act_r.refill_only || s5_act_r.wb_only) && !tok_ok) begin
-      s5_kind = RES_WAIT_TOKEN;
-    end else if (s5_act_r.wb_only && !wb_ok) begin
-      s5_kind = RES_WAIT_WB;
-    end else if (s5_act_r.evict && ev_need_wb && !wb_ok) begin
-      s5_kind = RES_WAIT_WB;
-    end
-    s5_commit = s5_valid_r && s5_kind == RES_COMMIT;
-  end
-
-  // Build the result for the tracker
-  always_comb begin
-    s5_res              = '0;
-    s5_res.entry        = s5_op_r.entry;
-    s5_res.kind         = s5_kind;
-    s5_res.next         = s5_act_r.next;
-    s5_res.set          = wide_set(s5_set);
-    s5_res.set_released = s5_rel_r || released(s5_set, i_release_valid, i_release_set);
-    s5_res.claim        = s5_act_r.claim || s5_act_r.miss || s5_act_r.evict;
-    s5_res.way          = s5_act_r.miss ? vic_way : s5_way_r;
-    s5_res.data_cmd     = s5_commit && o_cmd_valid;
-    s5_res.nodata       = s5_act_r.nodata;
-    s5_res.nodata_op    = s5_act_r.nodata_op;
-    s5_res.snoop_mask   = s5_act_r.snoop_mask;
-    s5_res.snoop_op     = s5_act_r.snoop_op;
-    s5_res.err_grant    = s5_act_r.err_grant;
-    s5_res.wb_slot      = i_wb_slot_id;
-    s5_res.refill       = s5_act_r.miss || s5_act_r.refill_only;
-    s5_res.vic_addr     = tgt_line;
-    if (s5_act_r.miss) begin
-      s5_res.vic_valid   = vic_valid;
-      s5_res.vic_hold    = vic_valid;
-      s5_res.vic_addr    = vic_addr;
-      s5_res.vic_part    = vic_tag[TAG_DATA_WIDTH-1-:PART_WIDTH];
-      s5_res.vic_read    = vic_read;
-      s5_res.vic_wb      = vic_need_wb;
-      s5_res.recall_mask = vic_recall;
-    end else if (s5_act_r.evict) begin
-      s5_res.vic_valid   = 1'b1;
-      s5_res.vic_hold    = s5_op_r.by_way;
-      s5_res.vic_part    = tgt_tag[TAG_DATA_WIDTH-1-:PART_WIDTH];
-      s5_res.vic_read    = ev_read;
-      s5_res.vic_wb      = ev_need_wb;
-      s5_res.recall_mask = s5_act_r.snoop_mask;
-      s5_res.snoop_mask  = '0;
-    end else if (s5_act_r.wb_only) begin
-      // The entry's own line, written around the array into the slot
-      s5_res.vic_valid = 1'b1;
-      s5_res.vic_addr  = s5_op_r.addr;
-      s5_res.vic_part  = s5_op_r.part;
-      s5_res.vic_read  = 1'b1;
-      s5_res.vic_wb    = 1'b1;
-    end
-  end
-
-  // Data command of the pass
-  always_comb begin
-    s5_cmd            = '0;
-    s5_cmd.kind       = s5_act_r.dc_kind;
-    s5_cmd.entry      = s5_op_r.entry;
-    s5_cmd.set        = wide_set(s5_set);
-    s5_cmd.way        = s5_way_r;
-    s5_cmd.rsp_en     = s5_act_r.rsp;
-    s5_cmd.rsp_slot   = i_rsp_slot_id;
-    s5_cmd.wb_slot    = i_wb_slot_id;
-    s5_cmd.addr       = s5_op_r.addr;
-    s5_cmd.io_err     = s5_act_r.io_err;
-    s5_cmd.clean_base = s5_act_r.clean_base;
-    o_cmd_valid       = s5_commit && s5_act_r.dc;
-    if (s5_act_r.miss && vic_read) begin
-      s5_cmd.kind = DC_READ_WB;
-      s5_cmd.way  = vic_way;
-      s5_cmd.addr = vic_addr;
-      o_cmd_valid = s5_commit;
-    end else if (s5_act_r.evict && ev_read) begin
-      s5_cmd.kind = DC_READ_WB;
-      s5_cmd.addr = tgt_line;
-      o_cmd_valid = s5_commit;
-    end
-  end
-
-  assign o_cmd = s5_cmd;
-
-  // Claim slots and tokens
-  assign o_tok_spend = s5_commit && (s5_act_r.miss || s5_act_r.refill_only || s5_act_r.wb_only);
-  assign o_tok_part = s5_op_r.part;
-  assign o_wb_slot_alloc  = s5_commit &&
-      ((s5_act_r.miss && vic_need_wb) || (s5_act_r.evict && ev_need_wb) || s5_act_r.wb_only);
-  assign o_rsp_slot_alloc = s5_commit && s5_act_r.rsp;
-  assign o_rsp_slot_core = s5_core;
-
-  always_comb begin
-    o_rsp_slot_hdr              = '0;
-    o_rsp_slot_hdr.op           = s5_act_r.rsp_op;
-    o_rsp_slot_hdr.txn          = s5_op_r.txn;
-    o_rsp_slot_hdr.l2_txn.bank  = BANK_ID_WIDTH'(BANK_ID);
-    o_rsp_slot_hdr.l2_txn.entry = s5_op_r.entry;
-    o_rsp_slot_hdr.err          = s5_act_r.rsp_err;
-  end
-
-  // Keep the error of a held way in the written row. Its line is known only
-  // to the entry that holds it, so a fresh code over the wrong tag would make
-  // the way hit for another line once the entry frees.
-  always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      s5_poison[w] = s5_double_r[w] && s5_row_r.states[w].valid &&
-          !((s5_ded_inval_r[w] || s5_ded_retire_r[w]) && !s5_busy[w]);
-    end
-  end
-
-  // Encode the tag row and the installed tag a stage ahead of the write
-  tag_data_t                       new_tag;
-  logic      [TAG_CHECK_WIDTH-1:0] new_check;
-
-  assign new_tag = {s5_op_r.part, addr_tag(s5_op_r.addr)};
-
-  gw_secded_enc #(
-      .DATA_WIDTH(TAG_DATA_WIDTH)
-  ) u_new_tag_enc (
-      .i_data (new_tag),
-      .o_check(new_check)
-  );
-
-  // Row change carried to the write stage
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s6_valid_r <= 1'b0;
-    end else begin
-      s6_valid_r <= s5_valid_r;
-    end
-    s6_op_r           <= s5_op_r;
-    s6_res_r          <= s5_res;
-    s6_act_r          <= s5_act_r;
-    s6_row_r          <= bypass(s5_row_r, s5_set, byp_valid, byp_set, wr_row);
-    s6_tag_row_r      <= (byp_valid && byp_set == s5_set) ? wr_tag_row : enc_row;
-    s6_poison_r       <= (byp_valid && byp_set == s5_set) ? wr_poison : s5_poison;
-    s6_new_tag_r      <= {new_check, new_tag};
-    s6_ded_inval_r    <= s5_ded_inval_r & ~s5_busy;
-    s6_ded_retire_r   <= s5_ded_retire_r & ~s5_busy;
-    s6_single_r       <= s5_single_r;
-    s6_install_r      <= s5_act_r.install;
-    s6_touch_r        <= s5_act_r.touch;
-    s6_occ_dec_r      <= 1'b0;
-    s6_occ_dec_part_r <= vic_tag[TAG_DATA_WIDTH-1-:PART_WIDTH];
-    if (s5_act_r.miss) begin
-      s6_upd_r         <= 1'b1;
-      s6_upd_way_r     <= vic_way;
-      s6_upd_state_r   <= '0;
-      s6_upd_sharers_r <= '0;
-      s6_occ_dec_r     <= vic_valid;
-    end else begin
-      s6_upd_r         <= s5_act_r.upd;
-      s6_upd_way_r     <= s5_way_r;
-      s6_upd_state_r   <= s5_act_r.upd_state;
-      s6_upd_sharers_r <= s5_act_r.upd_sharers;
-      if (s5_act_r.evict || s5_act_r.drop) begin
-        s6_occ_dec_r      <= (s5_act_r.evict_inval || s5_act_r.drop) && tgt_state.valid;
-        s6_occ_dec_part_r <= tgt_tag[TAG_DATA_WIDTH-1-:PART_WIDTH];
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------
   // Stage 6: set row write and events
@@ -821,26 +549,26 @@ module gw_bank_pipe
       .i_init_done    (init_done_r),
       .i_init_set     (init_set_r),
       .i_next_set     (s5_set),
-      .i_valid        (s6_valid_r),
+      .i_valid        (s6_valid),
       .i_commit       (s6_commit),
       .i_set          (s6_set),
-      .i_op           (s6_op_r),
-      .i_act          (s6_act_r),
-      .i_res          (s6_res_r),
-      .i_row          (s6_row_r),
-      .i_tag_row      (s6_tag_row_r),
-      .i_new_tag      (s6_new_tag_r),
-      .i_upd          (s6_upd_r),
-      .i_upd_way      (s6_upd_way_r),
-      .i_upd_state    (s6_upd_state_r),
-      .i_upd_sharers  (s6_upd_sharers_r),
-      .i_install      (s6_install_r),
-      .i_ded_inval    (s6_ded_inval_r),
-      .i_ded_retire   (s6_ded_retire_r),
-      .i_poison       (s6_poison_r),
-      .i_single       (s6_single_r),
-      .i_occ_dec      (s6_occ_dec_r),
-      .i_occ_dec_part (s6_occ_dec_part_r),
+      .i_op           (s6_op),
+      .i_act          (s6_act),
+      .i_res          (s6_res),
+      .i_row          (s6_row),
+      .i_tag_row      (s6_tag_row),
+      .i_new_tag      (s6_new_tag),
+      .i_upd          (s6_upd),
+      .i_upd_way      (s6_upd_way),
+      .i_upd_state    (s6_upd_state),
+      .i_upd_sharers  (s6_upd_sharers),
+      .i_install      (s6_install),
+      .i_ded_inval    (s6_ded_inval),
+      .i_ded_retire   (s6_ded_retire),
+      .i_poison       (s6_poison),
+      .i_single       (s6_single),
+      .i_occ_dec      (s6_occ_dec),
+      .i_occ_dec_part (s6_occ_dec_part),
       .i_touched_plru (touched_plru),
       .o_wr_valid     (wr_valid),
       .o_wr_tag_set   (wr_tag_set),
@@ -878,63 +606,8 @@ module gw_bank_pipe
   a_cmd_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid |-> i_cmd_free != '0);
 
-  a_commit_way_unclaimed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s5_commit && s5_op_r.pass == PASS_REQ && s5_act_r.uses_way |-> !s5_busy[s5_way_r]);
-
-  a_victim_unclaimed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s5_commit && s5_act_r.miss |-> !s5_busy[vic_way] && !s5_unusable_r[vic_way]);
-
-  a_withheld_not_victim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s5_commit && s5_act_r.miss |-> !s5_withheld_r[vic_way]);
-
-  a_withheld_not_decided :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s5_commit && s5_op_r.pass == PASS_REQ && !s5_op_r.by_way && s5_act_r.uses_way |->
-    !s5_withheld_r[s5_way_r]);
-
-  a_reserved_no_victim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s5_commit && s5_reserved_r |-> !s5_act_r.miss);
-
-  a_closed_no_claim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s5_commit && s5_closed_r && s5_op_r.pass == PASS_REQ && !s5_op_r.by_way |-> !s5_res.claim);
-
-  a_victim_in_mask :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s5_commit && s5_act_r.miss |-> s5_way_mask_r[vic_way]);
-
-  a_rsp_slot_avail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rsp_slot_alloc |-> i_rsp_slot_avail[o_rsp_slot_core]);
-
-  a_wb_slot_avail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_slot_alloc |-> i_wb_slot_avail);
-
-  a_token_avail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tok_spend |-> i_tok_avail[o_tok_part]);
-
-  // Only a full-line write miss takes a slot for its own line, and the
-  // tracker marks that slot's commit as paid from the entry's operation
-  a_write_miss_pays :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s5_commit && s5_act_r.wb_only |-> s5_op_r.op == OP_IO_WRITE_FULL && o_tok_spend);
-
-  a_io_no_rsp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s5_valid_r && int'(s5_op_r.src) == ADM_SRC_IO |-> !s5_act_r.rsp && !s5_act_r.nodata);
-
-  a_io_miss_no_way :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s5_commit && (s5_act_r.refill_only || s5_act_r.wb_only) |->
-    !s5_res.claim && !s5_act_r.miss && !s5_act_r.upd && !s5_act_r.install);
-
   a_no_issue_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !o_issue_take);
-
 `endif
 
 endmodule

@@ -876,8 +876,9 @@ module tb;
       if (miss) miss_n[miss_part]++;
       if (tok_spend) tok_n[tok_part]++;
       if (tok_metered && tok_spend && tok_part == io_part) tok_stock = 0;
-      if (u_dut.u_pipe.s6_valid_r && u_dut.u_pipe.s6_op_r.op == OP_IO_WRITE_FULL &&
-          u_dut.u_pipe.s6_res_r.kind == gw_bank_pkg::RES_WAIT_TOKEN) begin
+      if (u_dut.u_pipe.u_commit.s6_valid_r &&
+          u_dut.u_pipe.u_commit.s6_op_r.op == OP_IO_WRITE_FULL &&
+          u_dut.u_pipe.u_commit.s6_res_r.kind == gw_bank_pkg::RES_WAIT_TOKEN) begin
         io_tok_wait_n++;
       end
 
@@ -944,13 +945,14 @@ module tb;
   initial trace = $test$plusargs("TRACE");
 
   always @(posedge clk) begin
-    if (trace && rst_n && u_dut.u_pipe.s6_valid_r) begin
+    if (trace && rst_n && u_dut.u_pipe.u_commit.s6_valid_r) begin
       $display("[%0d] pass e%0d %s %s %h -> %s %s claim %0d way %0d set %0d busy %h", cyc,
-               u_dut.u_pipe.s6_res_r.entry, u_dut.u_pipe.s6_op_r.pass.name(),
-               u_dut.u_pipe.s6_op_r.op.name(), u_dut.u_pipe.s6_op_r.addr,
-               u_dut.u_pipe.s6_res_r.kind.name(), u_dut.u_pipe.s6_res_r.next.name(),
-               u_dut.u_pipe.s6_res_r.claim, u_dut.u_pipe.s6_res_r.way,
-               u_dut.u_pipe.s6_res_r.set, u_dut.u_pipe.s5_busy_r);
+               u_dut.u_pipe.u_commit.s6_res_r.entry, u_dut.u_pipe.u_commit.s6_op_r.pass.name(),
+               u_dut.u_pipe.u_commit.s6_op_r.op.name(), u_dut.u_pipe.u_commit.s6_op_r.addr,
+               u_dut.u_pipe.u_commit.s6_res_r.kind.name(),
+               u_dut.u_pipe.u_commit.s6_res_r.next.name(),
+               u_dut.u_pipe.u_commit.s6_res_r.claim, u_dut.u_pipe.u_commit.s6_res_r.way,
+               u_dut.u_pipe.u_commit.s6_res_r.set, u_dut.u_pipe.u_commit.s5_busy_r);
     end
   end
 
