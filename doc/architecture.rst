@@ -41,7 +41,8 @@ Top level                 ``gw_l2``                                             
 Core ingress and egress   ``gw_core_ingress``, ``gw_ingress_core``,              in the design
                           ``gw_core_egress``
 Bank                      ``gw_bank``, ``gw_bank_pkg``, ``gw_bank_errors``       in the design
-Bank lookup pipeline      ``gw_bank_pipe``, ``gw_pipe_write``, ``gw_tag_ecc``    in the design
+Bank lookup pipeline      ``gw_bank_pipe``, ``gw_pipe_commit``,                  in the design
+                          ``gw_pipe_write``, ``gw_tag_ecc``
 Transaction tracker       ``gw_tracker``, ``gw_trk_admit``, ``gw_trk_chain``,    in the design
                           ``gw_trk_entry``, ``gw_trk_issue``, ``gw_trk_snoop``,
                           ``gw_trk_wait``
@@ -210,7 +211,12 @@ its way. The write address is registered in cycle 7 as well, one copy for
 each array. The bypass into earlier stages takes committed writes alone,
 because no operation issues before the initialization sweep ends. The
 write stage, with the row write, the bypass registers and the events of a
-committed pass, is placed in its own module (``gw_pipe_write``).
+committed pass, is placed in its own module (``gw_pipe_write``). So is the
+commit stage (``gw_pipe_commit``), from the registers that take the decision
+of cycle 6 to those that carry the row change into the write stage. It holds
+the claimed-way check, the victim choice, the outcome, the data command and
+the slot and token claims. ``gw_bank_pipe`` keeps the array reads, the tag
+correction and the decision, and connects the two stage modules.
 
 The pipeline model reads the mask in cycle 4 and merges the write stage's
 claim in cycles 4 to 7, as the RTL does.

@@ -202,7 +202,10 @@ unlimited and slot quotas at their reset value of 16.
 The synthesis figures are from one run of `make synth` on the design with
 the wait and set reservations, before the lookup pipeline's write stage and
 the tracker's issue pick moved into modules of their own (a change proved
-equivalent module by module at reduced sizes). The layout
+equivalent module by module at reduced sizes). Synthesis was not run again
+after the set reservation was limited to newer entries and the commit stage
+moved into its own module, and that move was not checked for equivalence.
+The layout
 estimate, which places the netlist and buffers its wide nets, is the figure
 the 480 MHz check uses. With an ideal clock and unbuffered wide nets the
 units that were timed alone show negative slack on the worst path ending in
@@ -227,9 +230,8 @@ sign-off items are not met:
 - The bound on a tracker entry's life is specified, built and checked in
   simulation, but not proved. The formal progress check of the tracker
   does not hold at the depths that fit the run time.
-- `gw_bank_pipe.sv` (about 750 lines of logic) and `gw_tracker.sv` (about
-  650) are still past the 600-line guide. Their write stage and issue pick
-  are split out, and a further split is not made.
+- `gw_tracker.sv` (about 670 lines of logic) is still past the 600-line
+  guide. Its issue pick is split out, and a further split is not made.
 
 ## Known issues
 
@@ -338,10 +340,11 @@ Other known issues:
 - A request pass that would use a way withheld by a waiting set and way
   operation is replayed, not parked, so it takes an issue slot every pass
   until the operation frees.
-- `gw_bank_pipe.sv` (about 750 lines of logic) and `gw_tracker.sv` (about
-  650) are past the 600-line guide for one file. The write stage of the
-  pipeline is in `gw_pipe_write.sv` and the tracker's issue pick in
-  `gw_trk_issue.sv`, and no further split is made.
+- `gw_tracker.sv` (about 670 lines of logic) is past the 600-line guide for
+  one file. The tracker's issue pick is in `gw_trk_issue.sv`, and no
+  further split is made. The lookup pipeline is split into `gw_bank_pipe.sv`
+  (about 500 lines of logic), `gw_pipe_commit.sv` (about 520) and
+  `gw_pipe_write.sv` (about 260).
 - At gate level only `smoke` runs by default. Given each test by name in
   `GLS_TEST`, the same run also passed `random_mix`, `reset_mid`, `mem_err`,
   `evict_dirty`, `latency`, `split_l1` and `ctrl_traffic` on seed 1, each in
