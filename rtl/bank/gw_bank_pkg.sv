@@ -6,6 +6,9 @@ package gw_bank_pkg;
 
   localparam int CMD_FREE_WIDTH = 4;
 
+  // Claims that entries newer than the set holder may take in its set
+  localparam int SET_NEWER_CLAIMS = 2;
+
   // Pipeline pass of a tracker entry
   typedef enum logic [1:0] {
     PASS_REQ = 2'd0,
@@ -136,6 +139,18 @@ package gw_bank_pkg;
       end
     end
     return set;
+  endfunction
+
+  // Lowest set way of a mask
+  function automatic logic [WAY_ID_WIDTH-1:0] way_index(way_mask_t mask);
+    logic [WAY_ID_WIDTH-1:0] idx;
+    idx = '0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (mask[w]) begin
+        idx = WAY_ID_WIDTH'(w);
+      end
+    end
+    return idx;
   endfunction
 
 endpackage

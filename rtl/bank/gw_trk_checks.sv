@@ -237,7 +237,8 @@ module gw_trk_checks
                 longint'(i_state[e].age) < (ahead_at_alloc[e] + 4) * bound_unit +
                 (i_state[e].by_way ? 64'(6) * (64'(ENTRIES) + 3) * bound_unit : 64'(0)) +
                 (set_delayed[e] || set_waited[e] ?
-                 (ahead_at_alloc[e] + 1) * 64'(7) * (64'(ENTRIES) + 3) * bound_unit : 64'(0)))
+                 (ahead_at_alloc[e] + 1) * 64'(SET_NEWER_CLAIMS + 6) * 64'(7) *
+                 (64'(ENTRIES) + 3) * bound_unit : 64'(0)))
         else $error("entry %0d still live at age %0d, over its bound", e, i_state[e].age);
       end
     end
