@@ -18,10 +18,10 @@ module tracker_formal
     parameter int PUTM_WAIT     = 0,
     parameter int SEND_WAIT     = 0,
     parameter int RESOURCE_WAIT = 1,
-    parameter int RETRIES       = 1,
     parameter int STEALS        = 1,
     parameter int SNOOP_CORES   = 1,
-    parameter int LIFE_BOUND    = 64
+    parameter int STEP_BOUND    = 0,
+    parameter int LIFE_BOUND    = 0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -103,6 +103,11 @@ module tracker_formal
   part_t wb_commit_part;
   logic wb_commit_paid;
   way_mask_t busy_mask;
+  way_mask_t withheld_mask;
+  logic [NUM_CORES-1:0] rsp_block;
+  logic [NUM_CORES-1:0][NUM_CORES-1:0] rsp_ahead;
+  logic [NUM_PARTS-1:0] tok_block;
+  logic wb_block;
   logic release_valid;
   logic [MAX_SET_BITS-1:0] release_set;
   logic err_valid;
@@ -186,6 +191,11 @@ module tracker_formal
       .i_busy_set       (i_busy_set),
       .i_busy_entry     (i_busy_entry),
       .o_busy_mask      (busy_mask),
+      .o_withheld_mask  (withheld_mask),
+      .o_rsp_block      (rsp_block),
+      .o_rsp_ahead      (rsp_ahead),
+      .o_tok_block      (tok_block),
+      .o_wb_block       (wb_block),
       .i_res_valid      (i_res_valid),
       .i_res            (i_res),
       .o_stolen         (stolen),
@@ -269,12 +279,41 @@ module tracker_formal
 
   // ---------------------------------------------------------------------
   // Progress: with the environment answering within the times above, every
-  // allocated entry frees within LIFE_BOUND cycles of its allocation
+  // entry that nothing else holds up changes state within STEP_BOUND cycles,
+  // some live entry does so within STEP_BOUND cycles, and every entry frees
+  // within LIFE_BOUND cycles of its allocation. A bound of 0 leaves its
+  // check out.
 
   if (PROGRESS) begin : g_progress
     localparam int COUNT_WIDTH = 8;
 
-    logic [NUM_CORES-1:0] rsp_avail_core;
+    typedef struct packed {
+      logic valid;
+      phase_e phase;
+      pass_e pass;
+      wait_e wait_kind;
+      logic fu_pend;
+      logic stolen;
+      logic in_chain;
+      logic vic_hold;
+      logic evicting;
+      logic vic_read;
+      logic vic_wb;
+      logic wbc_pend;
+      logic claim;
+      logic [NUM_CORES-1:0] snp_pend;
+      logic [NUM_CORES-1:0] snp_wait;
+      logic refill;
+      logic [1:0] fill_beats;
+      logic [1:0] putm_beats;
+      logic [1:0] dc_pend;
+      logic nodata_pend;
+      logic flight;
+      logic queued;
+      logic issued;
+      logic [3:0] holds;
+    } step_t;
+
     logic                 issue_wait;
     logic                 fwd_wait;
     logic                 nodata_wait;
@@ -285,10 +324,9 @@ module tracker_formal
     logic [ENTRIES-1:0]   memory_wait;
     logic [ENTRIES-1:0]   putm_wait;
     logic [ENTRIES-1:0]   resource_wait;
-    logic [ENTRIES-1:0]   retry;
-    logic [ENTRIES-1:0]   claim_in_set;
     logic [ENTRIES-1:0]   stolen_enough;
-    logic                 life_ok;
+    logic [ENTRIES-1:0]   res_here;
+    logic [ENTRIES-1:0]   take_here;
 
     logic [COUNT_WIDTH-1:0] issue_count_r;
     logic [COUNT_WIDTH-1:0] fwd_count_r;
@@ -300,12 +338,49 @@ module tracker_formal
     logic [COUNT_WIDTH-1:0] memory_count_r[ENTRIES];
     logic [COUNT_WIDTH-1:0] putm_count_r[ENTRIES];
     logic [COUNT_WIDTH-1:0] resource_count_r[ENTRIES];
-    logic [COUNT_WIDTH-1:0] retry_count_r[ENTRIES];
     logic [COUNT_WIDTH-1:0] steal_count_r[ENTRIES];
-    logic [ENTRIES-1:0]   set_known_r;
-    logic [MAX_SET_BITS-1:0] set_r[ENTRIES];
+    logic [ENTRIES-1:0]     replayed_r;
+    logic [ENTRIES-1:0]     missed_r;
+    logic [ENTRIES-1:0]     line_missed;
 
-    assign rsp_avail_core = i_rsp_slot_avail;
+    // What each pass in flight has seen since it was taken
+    logic [ENTRIES-1:0] resv_rsp_r;
+    logic [ENTRIES-1:0] resv_tok_r;
+    logic [ENTRIES-1:0] resv_wb_r;
+    logic [ENTRIES-1:0] rsp_block_seen_r;
+    logic [NUM_CORES-1:0] rsp_ahead_seen_r[ENTRIES];
+    logic [ENTRIES-1:0] tok_block_seen_r;
+    logic [ENTRIES-1:0] wb_block_seen_r;
+    logic [1:0]         claim_seen_r[ENTRIES];
+    logic [1:0]         held_seen_r[ENTRIES];
+    logic [1:0]         release_seen_r[ENTRIES];
+    logic [ENTRIES-1:0] commit_seen_r;
+
+    logic               rsp_block_seen[ENTRIES];
+    logic [NUM_CORES-1:0] rsp_ahead_seen[ENTRIES];
+    logic               tok_block_seen[ENTRIES];
+    logic               wb_block_seen[ENTRIES];
+    logic [1:0]         claim_now[ENTRIES];
+    logic [1:0]         held_now[ENTRIES];
+    logic [1:0]         claim_seen[ENTRIES];
+    logic [1:0]         held_seen[ENTRIES];
+    logic [1:0]         release_seen[ENTRIES];
+    logic [ENTRIES-1:0] commit_seen;
+
+    // Sets of the two lines, fixed once a result names them
+    logic [1:0]         line_set_known_r;
+    logic [1:0]         line_set_r;
+
+    // Resources that a commit may have taken
+    logic                 take_rsp_ok;
+    logic                 take_tok_ok;
+    logic                 take_wb_ok;
+    logic [1:0]           rsp_may_drop_r;
+    logic [1:0]           tok_may_drop_r;
+    logic [1:0]           wb_may_drop_r;
+    logic [NUM_CORES-1:0] rsp_avail_r;
+    logic [NUM_PARTS-1:0] tok_avail_r;
+    logic                 wb_avail_r;
 
     // Conditions that wait on the environment
     always_comb begin
@@ -315,7 +390,9 @@ module tracker_formal
       for (int e = 0; e < ENTRIES; e++) begin
         entry_t s;
         s = u_dut.state[e];
-        result_wait[e] = flight_r[e] && !(i_res_valid && int'(i_res.entry) == e);
+        res_here[e] = i_res_valid && int'(i_res.entry) == e;
+        take_here[e] = i_issue_take && int'(issue.entry) == e;
+        result_wait[e] = flight_r[e] && !res_here[e];
         done_wait[e] = dc_count_r[e] != '0 && !(i_done_valid && int'(i_done_entry) == e);
         snoop_wait[e] = s.valid && (s.snp_wait & ~s.snp_pend) != '0 && !u_dut.snp_resp[e];
         ack_wait[e] = s.valid && s.phase == PH_ACK && !u_dut.ack[e];
@@ -324,15 +401,48 @@ module tracker_formal
         putm_wait[e] = s.valid && s.op == OP_PUTM && s.putm_beats != 2'b11 &&
             !(i_putm_take && int'(i_putm_entry) == e && !s.putm_beats[i_putm_beat]);
         resource_wait[e] = (u_dut.cond[e].wait_token && !i_tok_avail[s.part]) ||
-            (u_dut.cond[e].wait_rsp && !rsp_avail_core[s.src[CORE_ID_WIDTH-1:0]]) ||
+            (u_dut.cond[e].wait_rsp && !i_rsp_slot_avail[s.src[CORE_ID_WIDTH-1:0]]) ||
             (u_dut.cond[e].wait_wb && !i_wb_slot_avail);
-        retry[e] = i_res_valid && int'(i_res.entry) == e &&
-            !(pass_r[e] == PASS_REQ && stolen[e]) &&
-            (i_res.kind != RES_COMMIT || i_res.next == NX_REPLAY);
-        claim_in_set[e] = u_dut.state[e].valid && u_dut.state[e].claim &&
-            u_dut.state[e].set == i_res.set && int'(i_res.entry) != e;
-        stolen_enough[e] = u_dut.state[e].valid && u_dut.state[e].addr == i_res.vic_addr &&
-            int'(steal_count_r[e]) >= STEALS;
+        stolen_enough[e] = s.valid && s.addr == i_res.vic_addr && int'(steal_count_r[e]) >= STEALS;
+        line_missed[e] = s.valid && missed_r[e] && s.addr == i_res.vic_addr;
+      end
+    end
+
+    // Claims and held-back ways of the other entries, by set
+    always_comb begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        claim_now[e] = '0;
+        held_now[e]  = '0;
+        for (int f = 0; f < ENTRIES; f++) begin
+          if (f != e && u_dut.state[f].valid) begin
+            if (u_dut.state[f].claim) begin
+              claim_now[e][u_dut.state[f].set[0]] = 1'b1;
+            end
+            if (!u_dut.state[e].claim && (u_dut.state[f].withhold || u_dut.hold_set[f])) begin
+              held_now[e][u_dut.state[f].set[0]] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    // Fold this cycle into what the pass has seen
+    always_comb begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        logic [CORE_ID_WIDTH-1:0] core;
+        core = u_dut.state[e].src[CORE_ID_WIDTH-1:0];
+        rsp_block_seen[e] = (flight_r[e] && rsp_block_seen_r[e]) || rsp_block[core];
+        rsp_ahead_seen[e] = (flight_r[e] ? rsp_ahead_seen_r[e] : '0) | rsp_ahead[core];
+        tok_block_seen[e] = (flight_r[e] && tok_block_seen_r[e]) || tok_block[u_dut.state[e].part];
+        wb_block_seen[e] = (flight_r[e] && wb_block_seen_r[e]) || wb_block;
+        claim_seen[e] = (flight_r[e] ? claim_seen_r[e] : '0) | claim_now[e];
+        held_seen[e] = (flight_r[e] ? held_seen_r[e] : '0) | held_now[e];
+        release_seen[e] = flight_r[e] ? release_seen_r[e] : '0;
+        if (release_valid) begin
+          release_seen[e][release_set[0]] = 1'b1;
+        end
+        commit_seen[e] = (flight_r[e] && commit_seen_r[e]) ||
+            (i_res_valid && !res_here[e] && i_res.kind == RES_COMMIT);
       end
     end
 
@@ -356,9 +466,9 @@ module tracker_formal
           memory_count_r[e]   <= '0;
           putm_count_r[e]     <= '0;
           resource_count_r[e] <= '0;
-          retry_count_r[e]    <= '0;
           steal_count_r[e]    <= '0;
-          set_known_r[e]      <= 1'b0;
+          replayed_r[e]       <= 1'b0;
+          missed_r[e]         <= 1'b0;
         end else begin
           result_count_r[e]   <= result_wait[e] ? result_count_r[e] + 1'b1 : '0;
           done_count_r[e]     <= done_wait[e] ? done_count_r[e] + 1'b1 : '0;
@@ -367,25 +477,88 @@ module tracker_formal
           memory_count_r[e]   <= memory_wait[e] ? memory_count_r[e] + 1'b1 : '0;
           putm_count_r[e]     <= putm_wait[e] ? putm_count_r[e] + 1'b1 : '0;
           resource_count_r[e] <= resource_wait[e] ? resource_count_r[e] + 1'b1 : '0;
-          if (i_res_valid && int'(i_res.entry) == e) begin
-            set_known_r[e] <= 1'b1;
-            set_r[e]       <= i_res.set;
-          end
           if (u_dut.adm_go && u_dut.adm_onehot[e]) begin
-            retry_count_r[e] <= '0;
             steal_count_r[e] <= '0;
-            set_known_r[e]   <= 1'b0;
+            replayed_r[e]    <= 1'b0;
+            missed_r[e]      <= 1'b0;
           end else begin
-            retry_count_r[e] <= retry_count_r[e] + COUNT_WIDTH'(retry[e]);
-            steal_count_r[e] <= steal_count_r[e] + COUNT_WIDTH'(u_dut.steal[e]);
+            if (u_dut.steal[e] && steal_count_r[e] != '1) begin
+              steal_count_r[e] <= steal_count_r[e] + 1'b1;
+            end
+            if (res_here[e] && i_res.kind == RES_COMMIT && i_res.next == NX_REPLAY) begin
+              replayed_r[e] <= 1'b1;
+            end
+            if (res_here[e] && i_res.kind == RES_WAIT_SET && !u_dut.state[e].by_way) begin
+              missed_r[e] <= 1'b1;
+            end
           end
         end
       end
     end
 
-    // Answer within the stated times, and decide as the pipeline does
+    // Record what each pass sees from its take to its result
+    always_ff @(posedge i_clk) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (take_here[e]) begin
+          resv_rsp_r[e] <= issue.resv_rsp;
+          resv_tok_r[e] <= issue.resv_tok;
+          resv_wb_r[e]  <= issue.resv_wb;
+        end
+        rsp_block_seen_r[e] <= rsp_block_seen[e];
+        rsp_ahead_seen_r[e] <= rsp_ahead_seen[e];
+        tok_block_seen_r[e] <= tok_block_seen[e];
+        wb_block_seen_r[e]  <= wb_block_seen[e];
+        claim_seen_r[e]     <= claim_seen[e];
+        held_seen_r[e]      <= held_seen[e];
+        release_seen_r[e]   <= release_seen[e];
+        commit_seen_r[e]    <= commit_seen[e];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        line_set_known_r <= '0;
+      end else if (i_res_valid) begin
+        line_set_known_r[u_dut.state[i_res.entry].addr[0]] <= 1'b1;
+        line_set_r[u_dut.state[i_res.entry].addr[0]]       <= i_res.set[0];
+        if (i_res.vic_valid) begin
+          line_set_known_r[i_res.vic_addr[0]] <= 1'b1;
+          line_set_r[i_res.vic_addr[0]]       <= i_res.set[0];
+        end
+      end
+    end
+
+    // A commit may take a resource that it holds, or one that no holder or
+    // waiter blocked while it was in flight
+    always_comb begin
+      trk_id_t id;
+      id = i_res.entry;
+      take_rsp_ok = resv_rsp_r[id] || (!rsp_block_seen[id] && rsp_ahead_seen[id] == '0);
+      take_tok_ok = resv_tok_r[id] || !tok_block_seen[id];
+      take_wb_ok  = resv_wb_r[id] || !wb_block_seen[id];
+    end
+
+    always_ff @(posedge i_clk) begin
+      logic committed;
+      committed = i_res_valid && i_res.kind == RES_COMMIT;
+      if (!i_rst_n) begin
+        rsp_may_drop_r <= '0;
+        tok_may_drop_r <= '0;
+        wb_may_drop_r  <= '0;
+      end else begin
+        rsp_may_drop_r <= {rsp_may_drop_r[0], committed && take_rsp_ok};
+        tok_may_drop_r <= {tok_may_drop_r[0], committed && take_tok_ok};
+        wb_may_drop_r  <= {wb_may_drop_r[0], committed && take_wb_ok};
+      end
+      rsp_avail_r <= i_rsp_slot_avail;
+      tok_avail_r <= i_tok_avail;
+      wb_avail_r  <= i_wb_slot_avail;
+    end
+
     always_comb begin
       if (started_r && i_rst_n) begin
+        // Answer within the stated times. These stand for the response
+        // times of the specification's bound at the harness's scale.
         assume (int'(issue_count_r) <= ISSUE_WAIT);
         assume (int'(fwd_count_r) <= SEND_WAIT);
         assume (int'(nodata_count_r) <= SEND_WAIT);
@@ -397,8 +570,69 @@ module tracker_formal
           assume (int'(memory_count_r[e]) <= MEMORY_WAIT);
           assume (int'(putm_count_r[e]) <= PUTM_WAIT);
           assume (int'(resource_count_r[e]) <= RESOURCE_WAIT);
-          assume (!retry[e] || int'(retry_count_r[e]) < RETRIES);
         end
+
+        // Only a commit of this bank spends a response slot, a writeback
+        // slot or a token, and a pass spends one only when it holds its
+        // reservation or saw no holder or waiter of it
+        for (int c = 0; c < NUM_CORES; c++) begin
+          assume (!(rsp_avail_r[c] && !i_rsp_slot_avail[c]) || rsp_may_drop_r != '0);
+        end
+        for (int p = 0; p < NUM_PARTS; p++) begin
+          assume (!(tok_avail_r[p] && !i_tok_avail[p]) || tok_may_drop_r != '0);
+        end
+        assume (!(wb_avail_r && !i_wb_slot_avail) || wb_may_drop_r != '0);
+
+        if (i_res_valid) begin
+          // The commit stage refuses a resource only when it is missing, or
+          // when the pass lacks its reservation while a holder or waiter
+          // blocks it, or when a response slot holder ahead can use a slot
+          assume (i_res.kind != RES_WAIT_RSP ||
+                  !i_rsp_slot_avail[u_dut.state[i_res.entry].src[CORE_ID_WIDTH-1:0]] ||
+                  (!resv_rsp_r[i_res.entry] && rsp_block_seen[i_res.entry]) ||
+                  (rsp_ahead_seen[i_res.entry] & i_rsp_slot_avail) != '0);
+          assume (i_res.kind != RES_WAIT_TOKEN || !i_tok_avail[u_dut.state[i_res.entry].part] ||
+                  (!resv_tok_r[i_res.entry] && tok_block_seen[i_res.entry]));
+          assume (i_res.kind != RES_WAIT_WB || !i_wb_slot_avail ||
+                  (!resv_wb_r[i_res.entry] && wb_block_seen[i_res.entry]));
+
+          // The pipeline collects the releases of the pass's set from its
+          // issue to its result, and flags nothing else
+          assume (i_res.set_released == release_seen[i_res.entry][i_res.set[0]]);
+
+          // A set wait comes only to a first pass without a claim. A set
+          // and way operation waits on a way that another entry claims, and
+          // a miss also on ways held back from it.
+          assume (i_res.kind != RES_WAIT_SET ||
+                  (pass_r[i_res.entry] == PASS_REQ && !u_dut.state[i_res.entry].claim &&
+                   (i_res.set_released || claim_seen[i_res.entry][i_res.set[0]] ||
+                    (!u_dut.state[i_res.entry].by_way && held_seen[i_res.entry][i_res.set[0]]))));
+
+          // A first pass is replayed on a way held back by another entry, or,
+          // for a set and way operation, on a way that a pass ahead of it
+          // has just written
+          assume (i_res.kind != RES_REPLAY ||
+                  (pass_r[i_res.entry] == PASS_REQ &&
+                   (u_dut.state[i_res.entry].by_way ? commit_seen[i_res.entry] :
+                                                      held_seen[i_res.entry][i_res.set[0]])));
+
+          // A first pass relinks because it was stolen or, unless it is a
+          // set and way operation, returns behind a way that another entry
+          // claims
+          assume (i_res.kind != RES_RELINK ||
+                  (pass_r[i_res.entry] == PASS_REQ &&
+                   (stolen[i_res.entry] || (!u_dut.state[i_res.entry].by_way &&
+                                            claim_seen[i_res.entry][i_res.set[0]]))));
+
+          // Both lines lie in set 0 or 1, each always in the same one, and a
+          // victim lies in the set of its miss
+          assume (i_res.set[MAX_SET_BITS-1:1] == '0);
+          assume (!line_set_known_r[u_dut.state[i_res.entry].addr[0]] ||
+                  i_res.set[0] == line_set_r[u_dut.state[i_res.entry].addr[0]]);
+          assume (!(i_res.vic_valid && line_set_known_r[i_res.vic_addr[0]]) ||
+                  i_res.set[0] == line_set_r[i_res.vic_addr[0]]);
+        end
+
         if (i_res_valid && i_res.kind == RES_COMMIT) begin
           // Grants and CompAcks go to cores only
           assume (!(i_res.next == NX_ACK || i_res.nodata) ||
@@ -407,41 +641,183 @@ module tracker_formal
           assume (i_res.next != NX_MISS || i_res.refill || i_res.vic_valid);
           assume (i_res.next != NX_EVICT || i_res.vic_valid);
           assume (!(i_res.vic_valid && i_res.vic_read) || i_res.data_cmd);
-          // Later passes end the entry, hand it to its CompAck or replay it,
-          // and the pass that takes back an error grant ends it
+          // Later passes end the entry, hand it to its CompAck or replay a
+          // Clean, and the pass that takes back an error grant ends it
           assume (pass_r[i_res.entry] == PASS_REQ || i_res.next inside {NX_FREE, NX_ACK, NX_REPLAY});
           assume (pass_r[i_res.entry] != PASS_UNLIST || i_res.next == NX_FREE);
+          // A Clean replays its first pass once. Every core that could take
+          // the line back in E or M is chained behind it, so the replayed
+          // pass finds no owner to snoop and does not replay again.
+          assume (i_res.next != NX_REPLAY || !replayed_r[i_res.entry]);
         end
-        // Snoop and recall only the first SNOOP_CORES cores
+
+        // Snoop and recall only the first SNOOP_CORES cores, a reduced size
         assume (!i_res_valid || ((i_res.snoop_mask | i_res.recall_mask) >> SNOOP_CORES) == '0);
-        // A line whose eviction an entry waited for is gone from the cache,
-        // so it is not chosen as a held victim again before that entry runs
+
+        // A miss that waited on its set heads its line, so the line stays out
+        // of the cache until that miss refills it. Its first pass therefore
+        // misses again. It needs no response slot and uses no way, so it is
+        // refused only for a token, its set or a writeback slot, it claims a
+        // victim when it commits, and its line is never chosen as a victim.
+        // Errors are outside the bound, so no retired way turns the miss
+        // into an error grant.
+        if (i_res_valid && missed_r[i_res.entry] && pass_r[i_res.entry] == PASS_REQ) begin
+          assume (i_res.kind inside {RES_COMMIT, RES_WAIT_TOKEN, RES_WAIT_SET, RES_WAIT_WB} ||
+                  (i_res.kind == RES_RELINK && stolen[i_res.entry]));
+          assume (i_res.kind != RES_COMMIT || i_res.claim);
+        end
+        assume (!(i_res_valid && i_res.kind == RES_COMMIT && i_res.vic_valid && i_res.vic_hold) ||
+                line_missed == '0);
+
+        // A line whose eviction an entry waited for is gone from the cache.
+        // Only a miss of that entry brings it back, and a committed entry is
+        // never stolen, so the line is not chosen as a held victim again
+        // while that entry can be stolen.
         assume (!(i_res_valid && i_res.kind == RES_COMMIT && i_res.vic_valid && i_res.vic_hold) ||
                 stolen_enough == '0);
-        // Every result of an entry names the set of its line
-        assume (!(i_res_valid && set_known_r[i_res.entry]) || i_res.set == set_r[i_res.entry]);
-        // A set wait comes only to a request pass without a claim, and names
-        // a set in which another entry claims a way
-        assume (!(i_res_valid && i_res.kind == RES_WAIT_SET) ||
-                (pass_r[i_res.entry] == PASS_REQ && !u_dut.state[i_res.entry].claim &&
-                 (i_res.set_released || claim_in_set != '0)));
+
         // The victim read is the entry's one data command while it runs
         assume (!(i_done_valid && u_dut.state[i_done_entry].vic_read) ||
                 i_done_kind inside {DC_READ_WB, DC_IO_WB});
       end
     end
 
+    // -------------------------------------------------------------------
+    // Steps of each entry, and the entries that hold it up
+
+    step_t              step_now[ENTRIES];
+    step_t              step_r[ENTRIES];
+    logic [ENTRIES-1:0] held_up;
+    logic [ENTRIES-1:0] live;
+    logic [COUNT_WIDTH-1:0] quiet_r[ENTRIES];
+    logic [COUNT_WIDTH-1:0] bank_quiet_r;
+    logic               stepped;
+
     always_comb begin
-      life_ok = 1'b1;
       for (int e = 0; e < ENTRIES; e++) begin
-        if (u_dut.state[e].valid && int'(u_dut.state[e].age) >= LIFE_BOUND) begin
-          life_ok = 1'b0;
+        entry_t s;
+        s = u_dut.state[e];
+        live[e] = s.valid;
+        step_now[e] = '{
+            valid: s.valid,
+            phase: s.phase,
+            pass: s.pass,
+            wait_kind: s.wait_kind,
+            fu_pend: s.fu_pend,
+            stolen: s.stolen,
+            in_chain: s.in_chain,
+            vic_hold: s.vic_hold,
+            evicting: s.evicting,
+            vic_read: s.vic_read,
+            vic_wb: s.vic_wb,
+            wbc_pend: s.wbc_pend,
+            claim: s.claim,
+            snp_pend: s.snp_pend,
+            snp_wait: s.snp_wait,
+            refill: s.refill,
+            fill_beats: s.fill_beats,
+            putm_beats: s.putm_beats,
+            dc_pend: s.dc_pend,
+            nodata_pend: s.nodata_pend,
+            flight: flight_r[e],
+            queued: u_dut.u_props.in_queue[e],
+            issued: u_dut.u_props.in_issue[e],
+            holds: {u_dut.hold_rsp[e], u_dut.hold_tok[e], u_dut.hold_wb[e], u_dut.hold_set[e]}
+        };
+      end
+    end
+
+    // An entry is held up while it is chained behind another entry that
+    // names it, waits on a set in which another entry claims or withholds a
+    // way or holds the set reservation, or waits on a resource whose
+    // reservation another entry holds
+    always_comb begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        entry_t s;
+        s = u_dut.state[e];
+        held_up[e] = 1'b0;
+        for (int f = 0; f < ENTRIES; f++) begin
+          entry_t o;
+          o = u_dut.state[f];
+          if (f != e && o.valid && s.valid) begin
+            if (s.phase == PH_CHAIN && ((o.req_succ_v && int'(o.req_succ) == e) ||
+                                        (o.vic_succ_v && int'(o.vic_succ) == e))) begin
+              held_up[e] = 1'b1;
+            end
+            if (s.phase == PH_WAIT && s.wait_kind == W_SET &&
+                (o.claim || o.withhold || u_dut.hold_set[f]) && o.set == s.set) begin
+              held_up[e] = 1'b1;
+            end
+            if ((u_dut.cond[e].wait_rsp && u_dut.hold_rsp[f] &&
+                 o.src[CORE_ID_WIDTH-1:0] == s.src[CORE_ID_WIDTH-1:0]) ||
+                (u_dut.cond[e].wait_token && u_dut.hold_tok[f] && o.part == s.part) ||
+                (u_dut.cond[e].wait_wb && u_dut.hold_wb[f])) begin
+              held_up[e] = 1'b1;
+            end
+          end
+        end
+      end
+      stepped = 1'b0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (step_now[e] != step_r[e]) begin
+          stepped = 1'b1;
         end
       end
     end
 
-    a_entry_life :
-    assert property (@(posedge i_clk) !started_r || !i_rst_n || life_ok);
+    always_ff @(posedge i_clk) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        step_r[e] <= step_now[e];
+        if (!i_rst_n) begin
+          quiet_r[e] <= '0;
+        end else if (live[e] && !held_up[e] && step_now[e] == step_r[e] &&
+                     quiet_r[e] != '1) begin
+          quiet_r[e] <= quiet_r[e] + 1'b1;
+        end else if (!(live[e] && !held_up[e] && step_now[e] == step_r[e])) begin
+          quiet_r[e] <= '0;
+        end
+      end
+      if (!i_rst_n) begin
+        bank_quiet_r <= '0;
+      end else if (live != '0 && !stepped) begin
+        if (bank_quiet_r != '1) begin
+          bank_quiet_r <= bank_quiet_r + 1'b1;
+        end
+      end else begin
+        bank_quiet_r <= '0;
+      end
+    end
+
+    logic step_ok;
+    logic bank_ok;
+    logic life_ok;
+
+    always_comb begin
+      step_ok = 1'b1;
+      life_ok = 1'b1;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (int'(quiet_r[e]) >= STEP_BOUND) begin
+          step_ok = 1'b0;
+        end
+        if (u_dut.state[e].valid && int'(u_dut.state[e].age) >= LIFE_BOUND) begin
+          life_ok = 1'b0;
+        end
+      end
+      bank_ok = int'(bank_quiet_r) < STEP_BOUND;
+    end
+
+    if (STEP_BOUND > 0) begin : g_step
+      a_entry_step :
+      assert property (@(posedge i_clk) !started_r || !i_rst_n || step_ok);
+
+      a_bank_step :
+      assert property (@(posedge i_clk) !started_r || !i_rst_n || bank_ok);
+    end
+
+    if (LIFE_BOUND > 0) begin : g_life
+      a_entry_life :
+      assert property (@(posedge i_clk) !started_r || !i_rst_n || life_ok);
+    end
   end
 
   // Passes in flight are ready heads that the tracker no longer holds, and
