@@ -1,4 +1,4 @@
-// Formal harness of the tracker's line ownership
+// Formal harness of the tracker
 
 module tracker_formal
   import gw_pkg::*;
@@ -7,7 +7,8 @@ module tracker_formal
 #(
     parameter int ENTRIES = 4,
 
-    // Progress check, and the most cycles each wait on the environment lasts
+    // Progress checks, the most cycles each wait on the environment lasts,
+    // and the bounds of the checks (0 leaves a check out)
     parameter bit PROGRESS      = 1'b0,
     parameter int ISSUE_WAIT    = 0,
     parameter int RESULT_WAIT   = 1,
@@ -278,11 +279,7 @@ module tracker_formal
   end
 
   // ---------------------------------------------------------------------
-  // Progress: with the environment answering within the times above, every
-  // entry that nothing else holds up changes state within STEP_BOUND cycles,
-  // some live entry does so within STEP_BOUND cycles, and every entry frees
-  // within LIFE_BOUND cycles of its allocation. A bound of 0 leaves its
-  // check out.
+  // Progress
 
   if (PROGRESS) begin : g_progress
     localparam int COUNT_WIDTH = 8;
@@ -813,6 +810,41 @@ module tracker_formal
       a_bank_step :
       assert property (@(posedge i_clk) !started_r || !i_rst_n || bank_ok);
     end
+
+    // Reach the waits that the step checks are about
+    logic missed_frees;
+    logic refused_blocked;
+    logic holder_commits;
+    logic withheld_replay;
+
+    always_comb begin
+      missed_frees = 1'b0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (missed_r[e] && u_dut.free_sel[e]) begin
+          missed_frees = 1'b1;
+        end
+      end
+      refused_blocked = i_res_valid && i_res.kind == RES_WAIT_RSP &&
+          i_rsp_slot_avail[u_dut.state[i_res.entry].src[CORE_ID_WIDTH-1:0]];
+      holder_commits = i_res_valid && i_res.kind == RES_COMMIT &&
+          (resv_rsp_r[i_res.entry] || resv_tok_r[i_res.entry] || resv_wb_r[i_res.entry]);
+      withheld_replay = i_res_valid && i_res.kind == RES_REPLAY && !u_dut.state[i_res.entry].by_way;
+    end
+
+    c_missed_frees :
+    cover property (@(posedge i_clk) started_r && i_rst_n && missed_frees);
+
+    c_refused_blocked :
+    cover property (@(posedge i_clk) started_r && i_rst_n && refused_blocked);
+
+    c_holder_commits :
+    cover property (@(posedge i_clk) started_r && i_rst_n && holder_commits);
+
+    c_withheld_replay :
+    cover property (@(posedge i_clk) started_r && i_rst_n && withheld_replay);
+
+    c_set_held :
+    cover property (@(posedge i_clk) started_r && i_rst_n && u_dut.hold_set != '0);
 
     if (LIFE_BOUND > 0) begin : g_life
       a_entry_life :
