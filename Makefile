@@ -7,7 +7,7 @@ TOP := gw_l2
 
 include tools/tools.mk
 
-.PHONY: all lint test elab model formal coverage mutants synth pnr gls clean
+.PHONY: all lint test elab model formal formal_progress coverage mutants synth pnr gls clean
 
 all: lint test elab
 
@@ -28,18 +28,23 @@ model:
 	bash dv/model/run_models.sh $(BUILD)/model
 
 # Proofs of the age arbiter's grant rules and wait bound, the tracker's one
-# owner per line with its covers, the ingress credits and delivery, the memory
-# interface's same-line order and the I/O port's order and counts. The
-# tracker's entry-life check (dv/formal/tracker/tracker_life.sby) is not part
-# of it, see the README.
+# owner per line with its covers, the tracker's step checks (bounded here,
+# unbounded in formal_progress), the ingress credits and delivery, the memory
+# interface's same-line order and the I/O port's order and counts
 formal:
 	cd dv/formal/age_arbiter && sby -f --prefix $(abspath $(BUILD))/formal/age_arbiter age_arbiter.sby
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker tracker.sby n2_prove
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker tracker.sby n3_prove
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker tracker.sby n3_cover
+	cd dv/formal/tracker && timeout 600 sby -f --prefix $(abspath $(BUILD))/formal/tracker_life tracker_life.sby n2_step_bmc
 	cd dv/formal/ingress && timeout 600 sby -f -j 2 --prefix $(abspath $(BUILD))/formal/ingress ingress.sby
 	cd dv/formal/mem_if && timeout 600 sby -f -j 2 --prefix $(abspath $(BUILD))/formal/mem_if mem_if.sby
 	cd dv/formal/io_port && timeout 600 sby -f -j 2 --prefix $(abspath $(BUILD))/formal/io_port io_port.sby
+
+# Unbounded proof of the tracker's step checks at two entries, 13 to 21
+# minutes, outside CI
+formal_progress:
+	cd dv/formal/tracker && timeout 1800 sby -f --prefix $(abspath $(BUILD))/formal/tracker_life tracker_life.sby n2_step
 
 # Line, branch and cover-point coverage in Verilator of the test list, less
 # the tests named in dv/coverage_skip.txt
