@@ -633,8 +633,8 @@ frees, except while it is done without a claimed way, and it owns its victim
 line until the eviction ends. ``make formal`` proves with SymbiYosys that at
 most one entry owns a line in every reachable state, at two entries and at
 three entries. Both are unbounded proofs by k-induction (smtbmc with Yices,
-induction depth 3), and took 11 s and 38 s here, with 76 s for the whole of
-``make formal``. Two entries is the smallest tracker in which two entries
+induction depth 3), and took 13 s and 36 s here, with 475 s for the whole of
+``make formal`` on a machine shared with other jobs. Two entries is the smallest tracker in which two entries
 meet on one line, and three is the smallest in which a hand-off occurs. Four
 entries and more are not proved.
 
@@ -705,18 +705,71 @@ wake of a victim successor within eight.
 Progress
 ~~~~~~~~
 
-The progress property is written in the harness (``a_entry_life``, with
-``PROGRESS`` set). It states that, at two entries, every entry frees within
-``LIFE_BOUND`` cycles of its allocation when the environment answers within
-the times below. No bound has been established yet, and the check is not
-part of ``make formal``. With the times below, bounded runs of
-``dv/formal/tracker/tracker_life.sby`` (abc bmc3) found entries still live
-40, 50 and 64 cycles after allocation, at depths 43, 53 and 67. These are
-legal runs of the harness, in which an entry goes through two misses, a
-steal, a set wait behind the other entry, a CompAck and the pass that takes
-back an error grant. Any bound is therefore above 64 cycles. The run to
-depth 67 took 15.5 minutes here, so a run deep enough to confirm a bound
-does not fit the time of ``make formal``.
+With ``PROGRESS`` set, the harness also stands in for the environment and for
+the lookup pipeline of the specification's bound, at two entries. It answers
+every wait on the environment within the times of the first table below, and
+it gives a pass only a result that the pipeline could give for what the pass
+saw between its issue and its result. Three checks are written on it.
+
+==================== ==========================================================
+Assertion            Rule
+==================== ==========================================================
+``a_entry_step``     A live entry that no other entry holds up changes state
+                     within ``STEP_BOUND`` cycles.
+``a_bank_step``      While any entry is live, some entry changes state within
+                     ``STEP_BOUND`` cycles.
+``a_entry_life``     Every entry frees within ``LIFE_BOUND`` cycles of its
+                     allocation.
+==================== ==========================================================
+
+An entry changes state when its phase, pass, wait kind, snoop, refill, PutM,
+data command or eviction fields or its claim change, when it enters or
+leaves the new-work queue, the issue register or the pipeline, and when it
+takes or gives up a reservation. It is held up while it is chained behind
+another entry that names it as a successor, while it waits on a set in which
+another entry claims a way, withholds a way or holds the set reservation, and
+while it waits on a resource whose reservation another entry holds.
+
+``make formal`` checks ``a_entry_step`` and ``a_bank_step`` to a depth of 24
+cycles (task ``n2_step_bmc`` of ``dv/formal/tracker/tracker_life.sby``, abc
+bmc3, 175 s here). ``make formal_progress`` proves both unbounded by
+property-directed reachability (task ``n2_step``, abc pdr, 772 s and 1,268 s in two runs here on the shared machine), with
+``STEP_BOUND`` at 8. The same run proves the invariants of the one-owner
+proof and the harness's own assertions under the progress assumptions. The
+unbounded proof is left out of ``make formal`` because it alone takes longer
+than that target's budget of about ten minutes. To show that the assumptions
+leave the waits reachable, task ``n2_cover`` (run by hand) reaches a refusal
+for a response slot that was available, a commit by a reservation holder,
+the set reservation, a replay on a held-back way and the free of a miss that
+waited on its set, all within 13 cycles of reset (7 minutes here).
+
+``a_entry_life`` is not proved, and task ``n2_life`` (a bounded run with
+``LIFE_BOUND`` at 40) was not run on the harness as it now stands. On the
+earlier harness, which limited each entry to one wait, replay or relink
+instead of following the pipeline's refusal rules, bounded runs reached
+entries still live 40, 50 and 64 cycles after allocation (depths 43, 53 and
+67, the last in 15.5 minutes), so a depth that could confirm a life bound
+does not fit the run time of ``make formal``.
+
+The two step checks give a life bound once the changes of state are counted.
+By ``a_bank_step``, some entry changes state in every ``STEP_BOUND`` cycles
+while any entry is live, so an entry's life is at most ``STEP_BOUND`` cycles
+for each change of state that it or the other entries make during its life,
+plus ``STEP_BOUND``. ``a_entry_step`` adds that the changes are the entry's
+own while nothing holds it up, so no wake-up is lost. The count of changes
+is not proved. A pass and the waits around it make a bounded number of
+changes, so the count follows from the specification's argument: at most
+eight passes per entry besides those repeated while held back, and the work
+of A + 4 entries ahead of it, which at two entries (A at most 1) is the work
+of five entries, with the passes repeated while an entry is held back by a
+withheld way or the set reservation under the specification's longer bounds
+for those waits. The specification's pass time P is 50 cycles at two entries,
+while the harness's pipeline answers a pass within two cycles of its issue,
+so the harness's ``STEP_BOUND`` of 8 stands for P and the response times
+together and is not derived from U. ``a_entry_life`` states the property
+that the tracker's ``a_life_bound`` assertion checks in simulation at full
+size (the age of every live entry below its bound), but ``LIFE_BOUND`` is not
+computed from the specification's L.
 
 ==================== ======= ===================================================
 Parameter            Value   Assumption, in cycles of waiting at most
@@ -734,24 +787,47 @@ Parameter            Value   Assumption, in cycles of waiting at most
                              entry waits for becomes free.
 ==================== ======= ===================================================
 
-Three more parameters limit the pipeline's choices. ``RETRIES`` (1) is the
-number of results per entry that end in a wait, a replay or a relink other
-than a stolen one. ``STEALS`` (1) is the number of times an entry is stolen,
-because a line whose eviction an entry waited for is gone from the cache and
-cannot be chosen as a victim again until that entry runs. ``SNOOP_CORES`` (1)
-limits snoops and recalls to core 0. The results also follow the pipeline's
-own rules. Grants and CompAcks go to cores, a miss refills or writes its own
-line, an eviction has a victim, a victim read comes with a data command and
-is the entry's only one while it runs, a pass other than the request pass
-ends the entry, waits for its CompAck or replays it, the pass that takes back
-an error grant ends the entry, and a set wait names a set in which another
-live entry claims a way.
+These times stand for the specification's response times at the harness's
+scale. The results follow the pipeline's rules as the RTL has them, and each
+rule is written with its reason above its assumption in the harness:
 
-The check therefore says nothing about finding 4 of the tracker review (a
-woken waiter holds no reservation), which ``RETRIES`` assumes away. All these
-are parameters of ``tracker_formal``, so you can point the check at the
-response times of the specification by changing them in
-``dv/formal/tracker/tracker_life.sby``.
+* Only a commit of the bank spends a response slot, a writeback slot or a
+  token, and only a pass that holds the reservation or saw no holder or
+  waiter of it while in flight. A resource that is available therefore goes
+  away only in the two cycles after such a commit.
+* A pass is refused a resource only when the resource is missing, when it
+  lacks the reservation while a holder or waiter blocks it, or, for a
+  response slot, when a holder ahead of its core can use a slot.
+* A set wait comes only to a first pass without a claim. A set and way
+  operation waits on a way that another entry claims, and a miss also on
+  ways held back from it by a withheld way or the set reservation. The
+  result flags a release of the set exactly when one came between the
+  pass's issue and its result.
+* A first pass is replayed only on a way held back by another entry, or, for
+  a set and way operation, on a way that a pass ahead of it has just
+  written. It relinks only when stolen or, unless it is a set and way
+  operation, when it returns behind a way that another entry claims.
+* A miss that waited on its set heads its line, so its line stays out of
+  the cache until it refills it. Its first pass misses again, is refused
+  only for a token, its set or a writeback slot, claims a victim when it
+  commits, and its line is never chosen as a victim. Errors are outside the
+  bound, so no retired way turns it into an error grant.
+* A line whose eviction an entry waited for is not chosen as a held victim
+  again while that entry can be stolen (``STEALS`` is 1), for the same
+  reason.
+* A Clean replays its first pass once, because every core that could take
+  the line back in E or M is chained behind it.
+* The two lines lie in set 0 or 1, each always in the same one, and a victim
+  lies in the set of its miss.
+* Grants and CompAcks go to cores, a miss refills or writes its own line, an
+  eviction has a victim, a victim read comes with a data command and is the
+  entry's only one while it runs, and a pass other than the first one ends
+  the entry, waits for its CompAck or replays a Clean.
+
+``SNOOP_CORES`` (1) limits snoops and recalls to core 0, a reduced size like
+the entry count. The harness does not limit the number of waits, replays
+and relinks of an entry, so the checks include a woken waiter whose resource
+a newer pass takes first (finding 4 of the review of the rebuilt tracker).
 
 Protocol engine
 ---------------

@@ -120,9 +120,11 @@ First review
      - Bank cases ``chains`` (requests to the request line and the victim
        line of one miss, a request in the cycle its blocker frees) and
        ``set_full``, passing. ``top_dr6_busy_set``, passing. ``tracker``, passing.
-       Not built: a proof that every entry is freed within a bound. The
-       property is written, but at two entries the harness reaches lives of
-       64 cycles, and no bound was confirmed within an affordable depth.
+       The step checks of the tracker's progress harness at two entries,
+       bounded to 24 cycles in ``make formal`` and unbounded in ``make
+       formal_progress``, passing. They show that no entry waits for a
+       wake-up that never comes while no other entry holds it up. Not
+       built: a proof that every entry is freed within a bound.
    * - 7
      - With one in-order bank input and a data pair reserved at issue, a read
        cannot issue right after another read and the Evict behind it cannot
@@ -339,7 +341,11 @@ registered as the set's last way frees, among other cases.
        writeback slot of a memory port busy) and ``top_bound_tokens`` (one
        partition starved of tokens while others lend), each on two seeds
        with the bound assertion enabled, passing. Misses waiting on a set
-       hold the set reservation of the later review.
+       hold the set reservation of the later review. The step checks of
+       ``make formal`` (bounded) and ``make formal_progress`` (unbounded), at
+       two entries, passing. Their harness lets newer passes take a woken
+       waiter's resource as the pipeline can, and they show that no entry
+       stalls, not that a waiter is served within a bound.
    * - 5
      - The timeout reporting bound was not stated. With a short timeout the
        reports of freeing entries starved the sweep, and a flood of protocol

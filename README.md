@@ -75,7 +75,8 @@ unit and top-level test of `dv/tests.list` on its fixed seed),
 `formal` (the proofs in `dv/formal/`), `mutants` (the mutation table for the
 units whose tests pass) and `coverage` (line, branch and cover-point coverage
 in Verilator, described below). Other targets are `model` (protocol models,
-outside CI),
+outside CI), `formal_progress` (the unbounded proof of the tracker's step
+checks, outside CI),
 `synth` (the full design at 480 MHz), `pnr` (one bank at 64 sets through
 layout and equivalence checking) and `gls` (a top-level test on the
 synthesized netlist). The tools behind each step are listed in
@@ -226,8 +227,9 @@ These sign-off items are not met:
 - One bank after layout (`make pnr`) misses slow-corner setup at 480 MHz
   (see the measured results and the known issues).
 - The bound on a tracker entry's life is specified, built and checked in
-  simulation, but not proved. The formal progress check of the tracker
-  does not hold at the depths that fit the run time.
+  simulation, but not proved. At two entries the tracker is proved never to
+  stall an entry that no other entry holds up, but the number of steps in
+  an entry's life is not proved.
 - `gw_bank_pipe.sv` (about 750 lines of logic) and `gw_tracker.sv` (about
   650) are still past the 600-line guide. Their write stage and issue pick
   are split out, and a further split is not made.
@@ -356,16 +358,31 @@ Other known issues:
   invariants of the proof added it took almost four minutes. The claim of a
   way by at most one entry is checked in simulation only, because it rests
   on the lookup pipeline's victim choice, which the harness leaves free.
-- No bound on a tracker entry's life is proved. The progress property and
-  its assumed response times are written (`a_entry_life` in
-  `dv/formal/tracker/tracker_formal.sv`, run by `tracker_life.sby`), but at
-  two entries the harness reaches entries still live 50 and 64 cycles after
-  allocation (depths 53 and 67), so the check fails at its current
-  `LIFE_BOUND` of 50. The run to depth 67 took 15.5 minutes, so a depth
-  that could confirm a larger bound does not fit `make formal`, and the
-  check is not part of it. Its assumptions (one retry and one steal per
-  entry) were written before the wait reservations and are not derived
-  from them.
+- No bound on a tracker entry's life is proved. At two entries, with the
+  environment answering within the harness's times and the pipeline's
+  refusal rules in place of a retry count, `make formal_progress` proves
+  unbounded that every entry that no other entry holds up changes state
+  within 8 cycles and that some live entry always does so within 8 cycles
+  (`a_entry_step` and `a_bank_step`, 13 and 21 minutes in two runs).
+  `make formal` checks the same two properties only to a depth of 24
+  cycles, because the unbounded proof does not fit its time. The count of
+  steps in an entry's life, which turns these into a life bound, is argued
+  in the architecture and not proved. The life property itself
+  (`a_entry_life`, task `n2_life` of `dv/formal/tracker/tracker_life.sby`)
+  is not part of either target and was not run on the current harness. On
+  the earlier one, with one retry per entry, bounded runs reached entries
+  still live 64 cycles after allocation at depth 67 (15.5 minutes). Nothing
+  is proved at three entries or more.
+- The end of a bank's set reservation wakes no entry. A miss that waits on
+  its set only because the reservation held back its ways is woken by the
+  next way release in that set. Within the assumptions of the life bound
+  the holder always commits with a claim, so a release follows when it
+  frees. A double-bit tag error that retires a way of the set while the
+  holder waits turns its pass into an error grant without a claim, and a
+  newer miss waiting behind the reservation then waits until some other
+  claim in the set is released. This was found by reading the RTL while
+  writing the progress harness, which excludes errors as the specification
+  does. No test shows it.
 - A double-bit tag error on a way that a transaction holds is handled and
   logged only by the first lookup of the set after the transaction ends, so
   in a set that sees no more traffic it stays unreported. The bank test
