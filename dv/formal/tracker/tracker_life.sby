@@ -24,6 +24,8 @@ n2_life: abc bmc3
 n2_step: read_slang -DSYNTHESIS -DFORMAL -G ENTRIES=2 -G PROGRESS=1 -G STEP_BOUND=8 --top tracker_formal gw_pkg.sv gw_bank_pkg.sv gw_trk_pkg.sv gw_fifo.sv gw_age_arbiter.sv gw_trk_admit.sv gw_trk_chain.sv gw_trk_entry.sv gw_trk_snoop.sv gw_trk_wait.sv gw_trk_issue.sv gw_tracker.sv gw_trk_props.sv tracker_formal.sv
 n2_step_bmc: read_slang -DSYNTHESIS -DFORMAL -G ENTRIES=2 -G PROGRESS=1 -G STEP_BOUND=8 --top tracker_formal gw_pkg.sv gw_bank_pkg.sv gw_trk_pkg.sv gw_fifo.sv gw_age_arbiter.sv gw_trk_admit.sv gw_trk_chain.sv gw_trk_entry.sv gw_trk_snoop.sv gw_trk_wait.sv gw_trk_issue.sv gw_tracker.sv gw_trk_props.sv tracker_formal.sv
 n2_cover: read_slang -DSYNTHESIS -DFORMAL -G ENTRIES=2 -G PROGRESS=1 -G STEP_BOUND=8 --top tracker_formal gw_pkg.sv gw_bank_pkg.sv gw_trk_pkg.sv gw_fifo.sv gw_age_arbiter.sv gw_trk_admit.sv gw_trk_chain.sv gw_trk_entry.sv gw_trk_snoop.sv gw_trk_wait.sv gw_trk_issue.sv gw_tracker.sv gw_trk_props.sv tracker_formal.sv
+# A hand-off needs three entries
+n2_cover: chformal -cover -remove tracker_formal/u_dut.c_hand_off
 n2_life: read_slang -DSYNTHESIS -DFORMAL -G ENTRIES=2 -G PROGRESS=1 -G LIFE_BOUND=40 --top tracker_formal gw_pkg.sv gw_bank_pkg.sv gw_trk_pkg.sv gw_fifo.sv gw_age_arbiter.sv gw_trk_admit.sv gw_trk_chain.sv gw_trk_entry.sv gw_trk_snoop.sv gw_trk_wait.sv gw_trk_issue.sv gw_tracker.sv gw_trk_props.sv tracker_formal.sv
 prep -top tracker_formal
 
