@@ -732,8 +732,9 @@ while it waits on a resource whose reservation another entry holds.
 
 ``make formal`` checks ``a_entry_step`` and ``a_bank_step`` to a depth of 24
 cycles (task ``n2_step_bmc`` of ``dv/formal/tracker/tracker_life.sby``, abc
-bmc3, 175 s here). ``make formal_progress`` proves both unbounded by
-property-directed reachability (task ``n2_step``, abc pdr, 772 s and 1,268 s in two runs here on the shared machine), with
+bmc3, 146 s and 175 s in two runs here). ``make formal_progress`` proves both
+unbounded by property-directed reachability (task ``n2_step``, abc pdr,
+772 s and 1,268 s in two runs on a machine shared with other jobs), with
 ``STEP_BOUND`` at 8. The same run proves the invariants of the one-owner
 proof and the harness's own assertions under the progress assumptions. The
 unbounded proof is left out of ``make formal`` because it alone takes longer
