@@ -227,7 +227,8 @@ These sign-off items are not met:
 - One bank after layout (`make pnr`) misses slow-corner setup at 480 MHz
   (see the measured results and the known issues).
 - The bound on a tracker entry's life is specified, built and checked in
-  simulation, but not proved. At two entries the tracker is proved never to
+  simulation, but not proved. At two entries, and with the environment
+  answering within the harness's times, the tracker is proved never to
   stall an entry that no other entry holds up, but the number of steps in
   an entry's life is not proved.
 - `gw_bank_pipe.sv` (about 750 lines of logic) and `gw_tracker.sv` (about
