@@ -223,6 +223,23 @@ module gw_trk_wait
     drop_set = i_steal | free_sel_r | (keep_set ? '0 : res_onehot);
   end
 
+  // Holders whose set reservation ended without a claim (an error grant, a
+  // relink or a steal). Their free is reported as a way release of the set,
+  // because the misses that the reservation held back wait for a release and
+  // no claim of the holder will make one.
+  logic [ENTRIES-1:0] set_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_end_r <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        set_end_r[e] <= (set_end_r[e] || (hold_set_r[e] && drop_set[e] &&
+            !(res_onehot[e] && i_res_kind == RES_COMMIT && i_res_claim))) && !free_sel_r[e];
+      end
+    end
+  end
+
   // Order of the response slot holders, which share the bank's buffer
   logic [NUM_CORES-1:0] rsp_before_r  [NUM_CORES];
   logic [NUM_CORES-1:0] rsp_pick_core;
@@ -417,7 +434,8 @@ module gw_trk_wait
     end else begin
       free_sel_r   <= free_hold ? '0 : free_pick;
       free_r       <= !free_hold && free_cand != '0;
-      free_claim_r <= !free_hold && (free_state.claim || free_state.withhold);
+      free_claim_r <= !free_hold && (free_state.claim || free_state.withhold ||
+          ((set_end_r | hold_set_r) & free_pick) != '0);
       free_quota_r <= !free_hold && free_state.quota;
       free_io_r    <= !free_hold && int'(free_state.src) == ADM_SRC_IO;
       free_maint_r <= !free_hold && int'(free_state.src) == ADM_SRC_MAINT;
