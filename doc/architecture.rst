@@ -541,7 +541,11 @@ wait almost all the time. Because the count reaches the flags four passes
 after the commit that completes it, at most four more newer claims
 follow. The holder is woken by every release in its set, as before, and
 keeps the reservation while it is refused for its set, a token or a
-writeback slot. Any other result, a steal and a free release it. A miss
+writeback slot. Any other result, a steal and a free release it. A holder
+whose reservation ends without a claim (an error grant, a relink or a steal)
+reports its own free as a way release of its set, as an entry with a claim
+does, because the newer misses held back by the reservation wait for a
+release that no claim of the holder will make. A miss
 releases its token reservation when it waits on its set, since that wait can
 last as long as the claims ahead of it.
 

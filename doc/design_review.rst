@@ -663,7 +663,23 @@ found later by a failing top-level test, not by the review.
        let through) seed 5 still missed the corner. Bank case
        ``reserved_hit`` (in ``bank``, and alone with the bound check in
        ``bank_reserved_hit``), passing. On the design before the fix it
-       fails, because the newer hits are not granted (run by hand).
+       fails, because the newer hits are not granted (a one-off run).
+   * - 13
+     - The end of the set reservation wakes no entry. A holder whose pass
+       ends without a claim (an error grant after a double-bit tag error
+       retires a way of the set, a relink or a steal) releases the
+       reservation, and a newer miss that waited on the set only because
+       the reservation held back its ways waits until some other claim in
+       the set is released, which in an idle set never happens. Found by
+       reading the RTL while writing the progress harness.
+     - Medium
+     - A holder whose reservation ends without a claim reports its free as
+       a way release of its set, as an entry with a claim does, so the
+       waiters are woken and passes in flight are replayed.
+     - No directed case. ``bank``, ``tracker`` on four seeds,
+       ``top_evict_hazard_s1`` and ``_s5``, ``top_all_mix_s1``,
+       ``top_bound_tokens``, ``top_dr6_busy_set``, ``top_tag_held`` and
+       ``top_bound_mnt_claimed``, passing with the change.
 
 Protocol models
 ===============

@@ -321,16 +321,11 @@ Other known issues:
   the earlier one, with one retry per entry, bounded runs reached entries
   still live 64 cycles after allocation at depth 67 (15.5 minutes). Nothing
   is proved at three entries or more.
-- The end of a bank's set reservation wakes no entry. A miss that waits on
-  its set only because the reservation held back its ways is woken by the
-  next way release in that set. Within the assumptions of the life bound
-  the holder always commits with a claim, so a release follows when it
-  frees. A double-bit tag error that retires a way of the set while the
-  holder waits turns its pass into an error grant without a claim, and a
-  newer miss waiting behind the reservation then waits until some other
-  claim in the set is released. This was found by reading the RTL while
-  writing the progress harness, which excludes errors as the specification
-  does. No test shows it.
+- A holder of a bank's set reservation whose pass ends without a claim
+  reports its free as a way release of its set, so that the misses held
+  back by the reservation are woken (review of the waits, finding 13). No
+  directed case places a double-bit tag error, a relink or a steal on a
+  reservation holder.
 - A double-bit tag error on a way that a transaction holds is handled and
   logged only by the first lookup of the set after the transaction ends, so
   in a set that sees no more traffic it stays unreported. The bank case
