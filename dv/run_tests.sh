@@ -2,10 +2,11 @@
 # Test runner
 #
 # Runs every line of a test list (name, file list, seed, plusargs) with the
-# simulator command given, in parallel. A test passes only when the simulator
-# exits 0 and its log ends with "TEST PASSED". A failing test named in the
-# known-issues list of the README (a line "- `name`: reason") is reported as a
-# known issue and does not fail the run.
+# simulator command given, in parallel, the longest tests of dv/test_times.txt
+# first. A test passes only when the simulator exits 0 and its log ends with
+# "TEST PASSED". A failing test named in the known-issues list of the README
+# (a line "- `name`: reason") is reported as a known issue and does not fail
+# the run.
 set -u
 
 sim="$1"
@@ -13,8 +14,16 @@ list="$2"
 out="$3"
 jobs="${4:-2}"
 known="README.md"
+times="dv/test_times.txt"
+log_limit_kb=$((1024 * 1024))
 
 mkdir -p "$out"
+
+# User plus system seconds of a finished run
+cpu_seconds() {
+  awk '/^[0-9.]+ [0-9.]+ [0-9.]+$/ { printf "%.0f", $2 + $3; found = 1 }
+    END { if (!found) printf "?" }' "$out/$1.time" 2>/dev/null || printf "?"
+}
 
 run_one() {
   local name="$1" flist="$2" seed="$3"
@@ -31,21 +40,40 @@ run_one() {
       args+=("$arg")
     fi
   done
+  # Stop a run whose log reaches the limit, to keep a failing test from
+  # filling the disk
+  ulimit -f "$log_limit_kb"
+
+  # Record wall and CPU seconds of the run beside its log
   # shellcheck disable=SC2086
-  if timeout 1800 $sim -f "$flist" --top tb --seed "$seed" "${args[@]}" >"$log" 2>&1 &&
+  if /usr/bin/time -f "%e %U %S" -o "$out/$name.time" \
+    timeout 1800 $sim -f "$flist" --top tb --seed "$seed" "${args[@]}" >"$log" 2>&1 &&
     tail -n 5 "$log" | grep -q "TEST PASSED"; then
-    echo "PASS $name ($((SECONDS - start)) s)"
+    echo "PASS $name ($((SECONDS - start)) s, cpu $(cpu_seconds "$name") s)"
   else
-    echo "FAIL $name ($((SECONDS - start)) s, log $log)"
+    echo "FAIL $name ($((SECONDS - start)) s, cpu $(cpu_seconds "$name") s, log $log)"
+    if [ "$(stat -c %s "$log")" -ge $((log_limit_kb * 1024)) ]; then
+      echo "note: the log of $name reached $((log_limit_kb / 1024)) MiB and the run was stopped"
+    fi
   fi
 }
-export -f run_one
-export sim out RANDOM_INIT
+export -f run_one cpu_seconds
+export sim out RANDOM_INIT log_limit_kb
 
 echo "test: running $(grep -cv '^\s*\(#\|$\)' "$list") tests from $list with $jobs jobs"
-grep -v '^\s*\(#\|$\)' "$list" |
+bash dv/order_tests.sh "$times" "$list" |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ |
   tee "$out/summary.txt"
+
+# Write the CPU seconds of each test, the source of dv/test_times.txt
+{
+  echo "# CPU seconds (user plus system) of each test, written by dv/run_tests.sh"
+  grep -E '^(PASS|FAIL) ' "$out/summary.txt" | awk '{ print $2 }' | sort |
+    while read -r name; do
+      cpu=$(cpu_seconds "$name")
+      [ "$cpu" = "?" ] || echo "$name $cpu"
+    done
+} >"$out/times.txt"
 
 passed=0
 failed=0
