@@ -7,13 +7,10 @@ out="$2"
 runs="${3:-2}"
 skip="${4:-}"
 threads="${TOOL_THREADS:-2}"
+opt="${COVERAGE_OPT:--O0}"
+times="dv/test_times.txt"
 mkdir -p "$out"
 start=$SECONDS
-
-# Run at most four at a time
-if [ "$runs" -gt 4 ]; then
-  runs=4
-fi
 
 # Leave out the tests that the skip file names
 list="$out/tests.list"
@@ -26,32 +23,57 @@ if [ -n "$skip" ]; then
     "$(grep -c . "$list") kept, the others named in $skip"
 fi
 
-# Build one model per file list. The C++ is compiled without optimization,
-# which cuts the build of the top-level testbench from about 15 minutes to 3
-# and makes the tests run about five times slower.
+# Model folder of a file list
+model_name() {
+  local name
+  name=$(echo "${1%.f}" | tr '/' '_')
+  echo "${name%_tb}"
+}
+
+# User plus system seconds of a finished command
+cpu_seconds() {
+  awk '/^[0-9.]+ [0-9.]+ [0-9.]+$/ { printf "%.0f", $2 + $3; found = 1 }
+    END { if (!found) printf "?" }' "$1" 2>/dev/null || printf "?"
+}
+
+# Build one model per file list, then mark it built or failed for the runs
+# that wait on it. The C++ is compiled at $opt (-O0 by default), which cuts
+# the build of the top-level testbench from about 15 minutes to 3 and makes
+# the tests run about five times slower.
 build_one() {
   local flist="$1"
-  local name
-  name=$(echo "${flist%.f}" | tr '/' '_')
-  name=${name%_tb}
-  local begin=$SECONDS
-  if verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
-    -j "$threads" -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" \
+  local name begin=$SECONDS
+  name=$(model_name "$flist")
+  rm -f "$out/$name.built" "$out/$name.failed"
+  if /usr/bin/time -f "%e %U %S" -o "$out/$name.build.time" \
+    verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
+    -j "$threads" -MAKEFLAGS "OPT_FAST=$opt OPT_GLOBAL=$opt" \
     -f "$flist" --top-module tb -Mdir "$out/$name" >"$out/$name.build.log" 2>&1; then
-    echo "coverage: built $flist ($((SECONDS - begin)) s)"
+    echo "coverage: built $flist ($((SECONDS - begin)) s, cpu $(cpu_seconds "$out/$name.build.time") s)"
+    touch "$out/$name.built"
   else
     echo "coverage: build of $flist failed, see $out/$name.build.log"
+    touch "$out/$name.failed"
     return 1
   fi
 }
 
-# Run one line of the list into its own coverage file
+# Run one line of the list into its own coverage file, once its model is built
 run_one() {
   local test="$1" flist="$2" seed="$3"
   shift 3
-  local name args=() arg begin=$SECONDS
-  name=$(echo "${flist%.f}" | tr '/' '_')
-  name=${name%_tb}
+  local name args=() arg begin
+  name=$(model_name "$flist")
+
+  # Wait for the model
+  while [ ! -e "$out/$name.built" ] && [ ! -e "$out/$name.failed" ]; do
+    sleep 2
+  done
+  if [ -e "$out/$name.failed" ]; then
+    echo "FAIL $test (its testbench did not build)"
+    return 0
+  fi
+  begin=$SECONDS
 
   # Drop the random-start marker, since the model starts from zero state
   for arg in "$@"; do
@@ -63,35 +85,45 @@ run_one() {
   done
 
   # Let a failed assertion run on to the end, so the test still writes its
-  # coverage, and fail the test on any error in its log instead
+  # coverage, and fail the test on any error in its log instead. Stop a run
+  # whose log reaches 1 GiB, to keep it from filling the disk.
   rm -f "$out/$test.dat"
-  if (cd "$out" && timeout 1800 "./$name/Vtb" +verilator+seed+"$seed" +verilator+error+limit+1000000 \
-    +verilator+coverage+file+"$test.dat" "${args[@]}" >"$test.log" 2>&1) &&
+  if (cd "$out" && ulimit -f $((1024 * 1024)) &&
+    /usr/bin/time -f "%e %U %S" -o "$test.time" \
+      timeout 1800 "./$name/Vtb" +verilator+seed+"$seed" +verilator+error+limit+1000000 \
+      +verilator+coverage+file+"$test.dat" "${args[@]}" >"$test.log" 2>&1) &&
     ! grep -q "%Error" "$out/$test.log" &&
     grep -v "^- " "$out/$test.log" | tail -n 5 | grep -q "TEST PASSED"; then
-    echo "PASS $test ($((SECONDS - begin)) s)"
+    echo "PASS $test ($((SECONDS - begin)) s, cpu $(cpu_seconds "$out/$test.time") s)"
   else
-    echo "FAIL $test ($((SECONDS - begin)) s)"
+    echo "FAIL $test ($((SECONDS - begin)) s, cpu $(cpu_seconds "$out/$test.time") s)"
   fi
 }
-export -f build_one run_one
-export out threads
+export -f model_name cpu_seconds build_one run_one
+export out threads opt
 
-# Build every testbench of the list
-echo "coverage: building testbenches, $runs at a time with $threads threads each"
-grep -v '^\s*\(#\|$\)' "$list" | awk '{print $2}' | sort -u |
-  xargs -P "$runs" -I{} bash -c 'build_one "$@"' _ {}
+# Build every testbench of the list in the order of the runs, which start as
+# their models are ready
+rm -f "$out"/*.built "$out"/*.failed
+echo "coverage: building testbenches at $opt, $runs at a time with $threads threads each"
+bash dv/order_tests.sh "$times" "$list" | awk '!seen[$2]++ { print $2 }' |
+  xargs -P "$runs" -I{} bash -c 'build_one "$@"' _ {} &
+builds=$!
 
-# Run every line of the list
+# Run every line of the list, the longest tests first
 total=$(grep -cv '^\s*\(#\|$\)' "$list")
 echo "coverage: running $total tests from $list, $runs at a time"
-grep -v '^\s*\(#\|$\)' "$list" |
+bash dv/order_tests.sh "$times" "$list" |
   xargs -P "$runs" -L 1 bash -c 'run_one "$@"' _ |
   tee "$out/summary.txt"
 
 # Sort the results, known issues apart
 status=0
 passed=0
+if ! wait "$builds"; then
+  echo "coverage: a testbench did not build"
+  status=1
+fi
 while read -r verdict test _; do
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
