@@ -6,9 +6,10 @@ and appends one row per line to the table with the first operator of the
 fixed list that applies. Rows are only ever added.
 
 run: applies each row of the table to a copy of the repository, checks that
-the copy still builds, and runs the row's test there. A mutant is killed when
-the test fails on its own (a failed check, assertion or the cycle watchdog).
-A build error or a wall-clock time-out is not a kill.
+the copy still builds, and runs the row's test there, the rows of the longest
+tests first. A mutant is killed when the test fails on its own (a failed
+check, assertion or the cycle watchdog). A build error, a wall-clock time-out
+or a log that reaches its size limit is not a kill.
 """
 
 import argparse
@@ -19,8 +20,11 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
+TIMES = "dv/test_times.txt"
+LOG_LIMIT = 1 << 30
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -167,7 +171,25 @@ def apply(row, root):
     return True
 
 
+def read_times():
+    """CPU seconds of each test from the last recorded make test run."""
+    times = {}
+    if os.path.exists(TIMES):
+        with open(TIMES) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) == 2 and not words[0].startswith("#"):
+                    times[words[0]] = float(words[1])
+    return times
+
+
 def run_one(row, sim, lint, build, tests):
+    start = time.monotonic()
+    row, verdict, note = try_row(row, sim, lint, build, tests)
+    return row, verdict, note, round(time.monotonic() - start)
+
+
+def try_row(row, sim, lint, build, tests):
     root = os.path.join(build, f"m{row['id']}")
     shutil.rmtree(root, ignore_errors=True)
     shutil.copytree(".", root, ignore=shutil.ignore_patterns("build", ".git"))
@@ -175,17 +197,21 @@ def run_one(row, sim, lint, build, tests):
         return row, "gone", "line no longer matches"
     flist, seed, plusargs = tests[row["test"]]
     log = os.path.join(root, "mutant.log")
+    # bound the log, since a mutant can make a test print without end
+    limited = ["bash", "-c", f'ulimit -f {LOG_LIMIT >> 10} && exec "$@"', "limit"]
     built = subprocess.run(lint + ["-f", flist], cwd=root, stdout=subprocess.DEVNULL,
                            stderr=subprocess.DEVNULL)
     if built.returncode != 0:
         return row, "no-build", "does not build"
     try:
         with open(log, "w") as out:
-            result = subprocess.run(sim.split() + ["-f", flist, "--top", "tb", "--seed", seed]
-                                    + plusargs, cwd=root, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=1200)
+            result = subprocess.run(limited + sim.split()
+                                    + ["-f", flist, "--top", "tb", "--seed", seed] + plusargs,
+                                    cwd=root, stdout=out, stderr=subprocess.STDOUT, timeout=1200)
     except subprocess.TimeoutExpired:
         return row, "timeout", "wall-clock time-out (not a kill)"
+    if os.path.getsize(log) >= LOG_LIMIT:
+        return row, "log-limit", f"log reached {LOG_LIMIT >> 20} MiB (not a kill)"
     # read only the end, since a mutant that fails every cycle can leave a
     # log of many GB
     with open(log, "rb") as handle:
@@ -205,6 +231,9 @@ def cmd_run(args):
             if words and not words[0].startswith("#"):
                 tests[words[0]] = (words[1], words[2], words[3:])
     rows = [row for row in read_table() if row["unit"] in args.units]
+    # start the rows of the longest tests first, so the last rows to finish are short
+    times = read_times()
+    rows.sort(key=lambda row: -times.get(row["test"], float("inf")))
     os.makedirs(args.build, exist_ok=True)
     lint = args.lint.split()
     failed = 0
@@ -212,9 +241,9 @@ def cmd_run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, row, args.sim, lint, args.build, tests) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, verdict, note = future.result()
+            row, verdict, note, seconds = future.result()
             waived = bool(row["waiver"])
-            print(f"mutant {row['id']} {row['file']}:{row['line']} {verdict}"
+            print(f"mutant {row['id']} {row['file']}:{row['line']} {verdict} ({seconds} s)"
                   f"{' (waived: ' + row['waiver'] + ')' if waived and verdict == 'survived' else ''}"
                   f"{' ' + note if note else ''}", flush=True)
             if verdict == "killed":
