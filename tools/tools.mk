@@ -10,6 +10,10 @@ export GATESYN LAYPNR POPPY EQCHECK TOOL_THREADS
 # Simulator command prefix; assertions are on unless --no-assert is given
 SIM := $(POPPY) sim --threads $(TOOL_THREADS)
 
+# Simulator command for a mutant's test, ended by its first error because one
+# error already fails the test
+MUTANT_SIM := $(SIM) --stop-after-errors 1
+
 # Options that start the design from random register state, for the test
 # list's @RANDOM_INIT marker
 RANDOM_INIT := --two-state=random:7 --two-state-module gw_l2
