@@ -7,7 +7,8 @@ TOP := gw_l2
 
 include tools/tools.mk
 
-.PHONY: all lint test elab model formal coverage mutants synth pnr gls clean
+.PHONY: all lint test elab model formal coverage mutants synth pnr gls clean ci ci-runs \
+  ci-runs-serial
 
 all: lint test elab
 
@@ -54,8 +55,19 @@ clean:
 MUTANT_UNITS := common data_array mem_if ingress egress ctrl io_port maint bank
 
 mutants:
-	python3 dv/mutants/mutate.py run --sim "$(SIM)" --lint "$(SIM) --lint-only --top tb" \
+	python3 dv/mutants/mutate.py run --sim "$(MUTANT_SIM)" --lint "$(SIM) --lint-only --top tb" \
 	  --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_UNITS)
 
-# What CI runs on every landing
-ci: lint test elab formal mutants coverage
+# What CI runs on every landing. Lint, elab and formal use one or two cores,
+# so they run beside the simulations, and each prints its output when it ends.
+ci:
+	$(MAKE) --no-print-directory -j 3 --output-sync=target lint elab formal ci-runs
+
+# The simulations run one target after another, each on every core, and print
+# as they go. They run at a lower priority, because the proofs beside them
+# have wall-clock limits.
+ci-runs:
+	nice -n 10 $(MAKE) --no-print-directory --output-sync=none ci-runs-serial
+
+ci-runs-serial: test mutants coverage
+.NOTPARALLEL: ci-runs-serial
