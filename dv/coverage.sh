@@ -6,7 +6,6 @@ full_list="$1"
 out="$2"
 runs="${3:-2}"
 skip="${4:-}"
-threads="${TOOL_THREADS:-2}"
 opt="${COVERAGE_OPT:--O0}"
 times="dv/test_times.txt"
 mkdir -p "$out"
@@ -36,10 +35,10 @@ cpu_seconds() {
     END { if (!found) printf "?" }' "$1" 2>/dev/null || printf "?"
 }
 
-# Build one model per file list, then mark it built or failed for the runs
-# that wait on it. The C++ is compiled at $opt (-O0 by default), which cuts
-# the build of the top-level testbench from about 15 minutes to 3 and makes
-# the tests run about five times slower.
+# Build one model per file list on every job, then mark it built or failed
+# for the runs that wait on it. The C++ is compiled at $opt (-O0 by default),
+# which cuts the build of the top-level testbench from about 15 minutes to 3
+# and makes the tests run about five times slower.
 build_one() {
   local flist="$1"
   local name begin=$SECONDS
@@ -47,7 +46,7 @@ build_one() {
   rm -f "$out/$name.built" "$out/$name.failed"
   if /usr/bin/time -f "%e %U %S" -o "$out/$name.build.time" \
     verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
-    -j "$threads" -MAKEFLAGS "OPT_FAST=$opt OPT_GLOBAL=$opt" \
+    -j "$runs" -MAKEFLAGS "OPT_FAST=$opt OPT_GLOBAL=$opt" \
     -f "$flist" --top-module tb -Mdir "$out/$name" >"$out/$name.build.log" 2>&1; then
     echo "coverage: built $flist ($((SECONDS - begin)) s, cpu $(cpu_seconds "$out/$name.build.time") s)"
     touch "$out/$name.built"
@@ -100,14 +99,21 @@ run_one() {
   fi
 }
 export -f model_name cpu_seconds build_one run_one
-export out threads opt
+export out runs opt
 
-# Build every testbench of the list in the order of the runs, which start as
-# their models are ready
+# Build the testbenches one at a time, the one with the most recorded test
+# time first, while the tests start as their models are ready. Verilator
+# splits a build into one C++ file per job. Built in two, the top-level
+# testbench needed over 4.3 GB in one compiler process at -O0, so two large
+# builds at once can run the machine out of memory.
 rm -f "$out"/*.built "$out"/*.failed
-echo "coverage: building testbenches at $opt, $runs at a time with $threads threads each"
-bash dv/order_tests.sh "$times" "$list" | awk '!seen[$2]++ { print $2 }' |
-  xargs -P "$runs" -I{} bash -c 'build_one "$@"' _ {} &
+echo "coverage: building testbenches at $opt, one at a time on $runs jobs"
+[ -f "$times" ] || times=/dev/null
+awk 'FILENAME == ARGV[1] { if ($1 !~ /^#/ && NF == 2) cpu[$1] = $2; next }
+  { total[$2] += ($1 in cpu) ? cpu[$1] : 1e9 }
+  END { for (flist in total) print total[flist], flist }' "$times" "$list" |
+  sort -k1,1gr | awk '{ print $2 }' |
+  xargs -I{} bash -c 'build_one "$@"' _ {} &
 builds=$!
 
 # Run every line of the list, the longest tests first
