@@ -81,6 +81,52 @@ layout and equivalence checking) and `gls` (a top-level test on the
 synthesized netlist). The tools behind each step are listed in
 `tools/README.rst`.
 
+### Continuous integration
+
+`.ci/run` installs its packages with apt and runs `make ci`. In `make ci`
+the simulations (`test`, then `mutants`, then `coverage`) run one target
+after another, each with `JOBS` runs at once (every core by default). Beside
+them, `lint` and `elab` run and then `formal`, which use one or two cores. The
+simulations run at a lower priority (`nice`), because the proofs have
+wall-clock limits. The simulation targets print each result as it comes,
+while `lint`, `elab` and `formal` print their output in one block when each
+ends. A failing target fails `make ci` once the targets already running have
+ended.
+
+`make test`, `make mutants` and `make coverage` start the longest tests
+first, by the CPU seconds in `dv/test_times.txt`. A test that the file does
+not list starts before the others. `dv/run_tests.sh` writes the same table
+to `$(BUILD)/test/times.txt` after every run, and you refresh
+`dv/test_times.txt` by copying it there when tests are added or change
+length. A test's log may reach 1 GiB, and a run that passes it is stopped
+and fails. In `make mutants` the simulator also ends a mutant's run at its
+first error, which already fails the test. `make coverage` builds its
+testbenches one at a time on every job and starts each test as soon as its
+testbench is built.
+
+The time of `make ci` is set by the CPU time of the simulations, because
+they keep every core busy. The table gives the CPU time (user plus system)
+of each target and the wall time that it would take alone on an idle 8-core
+machine. Every wall time is an estimate, made from the CPU time divided by
+the cores the target can use. The runs were made on a machine shared with
+other work at a load average of about 50, so their own wall times were up
+to ten times their CPU times and are not given. Contention also inflates
+CPU time, so the estimates are on the high side.
+
+| Target | CPU time | Idle wall time on 8 cores (estimate) | Source of the CPU time |
+|---|---|---|---|
+| `make lint` | 80 s | 80 s | measured |
+| `make elab` | 2 s | 2 s | measured |
+| `make formal` | 500 s | 400 s | measured proof by proof, the `sby -j 2` proofs overlap |
+| `make test` | 15,900 s | 2,000 s | measured on 112 of the 154 tests (11,400 s), the rest estimated from an earlier run's wall times |
+| `make mutants` | 500 s | 100 s | estimated from three bank rows (65 s together), one of which took 134 s when run to the end |
+| `make coverage` | about 8,000 s | about 1,200 s | estimated from an earlier run of 1,958 s at four runs at once, not measured here |
+| `make ci` | about 25,000 s | about 3,300 s (55 minutes) | the simulation targets in sequence, with `lint`, `elab` and `formal` beside them |
+
+The requirements aim CI at half an hour, which this misses. `make test`
+alone needs about 33 minutes of the eight cores. `make ci` has not been run
+end to end in this arrangement.
+
 ### Mixed random test
 
 `top_all_mix` runs every source of traffic and error together on eight
@@ -139,7 +185,7 @@ specification gives the bound and the meaning of each time.
 ### Coverage
 
 `make coverage` builds every testbench of `dv/tests.list` in Verilator with
-line, branch and cover-point coverage, runs the tests four at a time, merges
+line, branch and cover-point coverage, runs the tests `JOBS` at a time, merges
 the data of the tests that pass and fails below 90% of the lines or branches
 of the RTL, or on a cover point of the test plan that no test reaches and
 `dv/coverage_exclusions.txt` does not list with its reason. The cover points
@@ -319,6 +365,19 @@ reports it as a known issue without failing the run.
   set reservation to hits is listed below.
 
 Other known issues:
+
+- `make formal` has wall-clock limits (300 s in `dv/formal/tracker/tracker.sby`
+  and 600 s on the ingress, memory interface and I/O port proofs in the
+  Makefile). On a machine shared with other work at a load average of about
+  50, the tracker's three-entry proof (47 s of CPU) and the ingress proof
+  (118 s of CPU) ran past them and failed, and both passed when run again
+  without the limits. In `make ci` the simulations beside the proofs run at a
+  lower priority for this reason.
+- The top-level testbench's coverage build at -O0, split in two, was killed
+  by the kernel for lack of memory at 4.3 GB in one compiler process while
+  other work used the machine. `make coverage` now builds one testbench at a
+  time on every job, which splits it in `JOBS` parts, but its peak memory is
+  not measured.
 
 - A dirty line that keeps an uncorrectable word through a partial I/O write
   is written to memory as read when it is evicted, as specified, so later
