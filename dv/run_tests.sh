@@ -53,7 +53,7 @@ run_one() {
   else
     echo "FAIL $name ($((SECONDS - start)) s, cpu $(cpu_seconds "$name") s, log $log)"
     if [ "$(stat -c %s "$log")" -ge $((log_limit_kb * 1024)) ]; then
-      echo "note: the log of $name reached $((log_limit_kb / 1024)) MiB and the run was stopped"
+      echo "note: the log of $name reached $((log_limit_kb / 1024)) MiB and the run was stopped" >&2
     fi
   fi
 }
