@@ -118,13 +118,13 @@ CPU time, so the estimates are on the high side.
 | `make lint` | 80 s | 80 s | measured |
 | `make elab` | 2 s | 2 s | measured |
 | `make formal` | 500 s | 400 s | measured proof by proof, the `sby -j 2` proofs overlap |
-| `make test` | 15,900 s | 2,000 s | measured on 112 of the 154 tests (11,400 s), the rest estimated from an earlier run's wall times |
+| `make test` | 16,100 s | 2,000 s | measured, the sum over the 154 tests |
 | `make mutants` | 500 s | 100 s | estimated from three bank rows (65 s together), one of which took 134 s when run to the end |
 | `make coverage` | about 8,000 s | about 1,200 s | estimated from an earlier run of 1,958 s at four runs at once, not measured here |
 | `make ci` | about 25,000 s | about 3,300 s (55 minutes) | the simulation targets in sequence, with `lint`, `elab` and `formal` beside them |
 
 The requirements aim CI at half an hour, which this misses. `make test`
-alone needs about 33 minutes of the eight cores. `make ci` has not been run
+alone needs about 34 minutes of the eight cores. `make ci` has not been run
 end to end in this arrangement.
 
 ### Mixed random test
