@@ -7,12 +7,13 @@ EQCHECK ?= eqcheck
 TOOL_THREADS ?= 2
 export GATESYN LAYPNR POPPY EQCHECK TOOL_THREADS
 
-# Simulator command prefix; assertions are on unless --no-assert is given
-SIM := $(POPPY) sim --threads $(TOOL_THREADS)
+# Simulator run of one test (file list, seed, plusargs) and build check of
+# one testbench; assertions are on
+SIM_RUN := tools/sim_run.sh
+SIM_LINT := tools/sim_lint.sh
 
-# Simulator command for a mutant's test, ended by its first error because one
-# error already fails the test
-MUTANT_SIM := $(SIM) --stop-after-errors 1
+# A mutant's test ends at its first error, because one error already fails it
+MUTANT_SIM := $(SIM_RUN) --stop-first
 
 # Options that start the design from random register state, for the test
 # list's @RANDOM_INIT marker
