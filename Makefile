@@ -22,7 +22,7 @@ lint:
 
 # Self-checking unit and top-level tests on fixed seeds
 test:
-	bash dv/run_tests.sh "$(SIM)" dv/tests.list $(BUILD)/test $(JOBS)
+	bash dv/run_tests.sh "$(SIM_RUN)" dv/tests.list $(BUILD)/test $(JOBS)
 
 # Protocol models, outside CI
 model:
@@ -60,7 +60,7 @@ clean:
 MUTANT_UNITS := common data_array mem_if ingress egress ctrl io_port maint bank
 
 mutants:
-	python3 dv/mutants/mutate.py run --sim "$(MUTANT_SIM)" --lint "$(SIM) --lint-only --top tb" \
+	python3 dv/mutants/mutate.py run --sim "$(MUTANT_SIM)" --lint "$(SIM_LINT)" \
 	  --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_UNITS)
 
 # What CI runs on every landing. Lint, elab and formal use one or two cores,

@@ -47,7 +47,7 @@ run_one() {
   # Record wall and CPU seconds of the run beside its log
   # shellcheck disable=SC2086
   if /usr/bin/time -f "%e %U %S" -o "$out/$name.time" \
-    timeout 1800 $sim -f "$flist" --top tb --seed "$seed" "${args[@]}" >"$log" 2>&1 &&
+    timeout 1800 $sim "$flist" "$seed" "${args[@]}" >"$log" 2>&1 &&
     tail -n 5 "$log" | grep -q "TEST PASSED"; then
     echo "PASS $name ($((SECONDS - start)) s, cpu $(cpu_seconds "$name") s)"
   else

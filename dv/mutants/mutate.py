@@ -199,14 +199,14 @@ def try_row(row, sim, lint, build, tests):
     log = os.path.join(root, "mutant.log")
     # bound the log, since a mutant can make a test print without end
     limited = ["bash", "-c", f'ulimit -f {LOG_LIMIT >> 10} && exec "$@"', "limit"]
-    built = subprocess.run(lint + ["-f", flist], cwd=root, stdout=subprocess.DEVNULL,
+    built = subprocess.run(lint + [flist], cwd=root, stdout=subprocess.DEVNULL,
                            stderr=subprocess.DEVNULL)
     if built.returncode != 0:
         return row, "no-build", "does not build"
     try:
         with open(log, "w") as out:
             result = subprocess.run(limited + sim.split()
-                                    + ["-f", flist, "--top", "tb", "--seed", seed] + plusargs,
+                                    + [flist, seed] + plusargs,
                                     cwd=root, stdout=out, stderr=subprocess.STDOUT, timeout=1200)
     except subprocess.TimeoutExpired:
         return row, "timeout", "wall-clock time-out (not a kill)"
