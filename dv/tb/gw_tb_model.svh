@@ -164,9 +164,11 @@ class gw_tb_model;
     golden[a] = d;
   endfunction
 
-  // Open a window in which the line may turn into memory's copy
+  // Open a window in which the line may turn into memory's copy. Keep the
+  // start of a window that no read has settled yet, because a refill after
+  // that earlier Invalidate may already have brought memory's copy back.
   function void open_discard(line_addr_t a);
-    discard_open[a] = cycle;
+    if (!discard_open.exists(a)) discard_open[a] = cycle;
     discard_done.delete(a);
   endfunction
 

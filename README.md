@@ -109,7 +109,9 @@ every read, with two exceptions that the specification allows:
   refill), but only if memory was read for the line after that event. For
   an address range this is allowed once per line, and for a set and way or
   whole-cache range until the command completes, because the walk can meet
-  the line again in another way after its refill.
+  the line again in another way after its refill. A later Invalidate that
+  covers the line before any read has settled the earlier one keeps the
+  earlier start, because a refill in between may already hold memory's copy.
 - An I/O write answered after the line was seen with memory's copy may
   have been dropped with the line, and a partial write answered SLVERR may
   have failed on any of its lines that had a memory read error. The value
