@@ -89,6 +89,7 @@ class gw_tb_model;
     int id;
     bit maybe_lost;
     bit maybe_failed;
+    longint accepted;
     logic [LINE_WIDTH/8-1:0] mask;
     line_data_t data;
   } io_piece_t;
@@ -278,6 +279,7 @@ class gw_tb_model;
     p.id = id;
     p.maybe_lost = 0;
     p.maybe_failed = 0;
+    p.accepted = cycle;
     p.mask = mask;
     p.data = data;
     io_pending[a].push_back(p);
@@ -406,6 +408,17 @@ class gw_tb_model;
         if (history[a][i].ended >= since) begin
           values.push_back(history[a][i].value);
           keys.push_back(history[a][i].serial * 64);
+
+          // Writes that may have been dropped with the line can have been
+          // performed on a value it held before the drop
+          d = history[a][i].value;
+          if (io_pending.exists(a))
+            for (int k = 0; k < io_pending[a].size(); k++) begin
+              if (!io_pending[a][k].maybe_lost || io_pending[a][k].accepted > history[a][i].ended) break;
+              d = io_apply(d, io_pending[a][k]);
+              values.push_back(d);
+              keys.push_back(history[a][i].serial * 64 + k + 1);
+            end
         end
     d = value_of(a);
     serial = version.exists(a) ? version[a] : 0;
