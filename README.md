@@ -235,12 +235,12 @@ Each figure names the make target that measured it.
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) |
 | Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make test` (`top_fairness`) |
-| Clock of the full design (`SETS=512`, 1,070,481 cells) at the slow corner | 480 MHz, no negative slack | worst slack +5 ps by the layout estimate, met; -422 ps with an ideal clock and wide nets unbuffered, on a path from the tracker's issue register into the lookup pipeline's `s2_rel_r` (units in the table below) | `make synth` |
-| One bank (`SETS=64`, 146,777 standard cells and 26 macros) after layout, slow corner setup | no negative slack | -47 ps, missed, on the path from the reset input into a tracker entry's state, with five endpoints below zero and -111 ps in total (see the known issues) | `make pnr` |
-| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +22, +394 and +6 ps | `make pnr` |
+| Clock of the full design (`SETS=512`, 1,075,161 cells) at the slow corner | 480 MHz, no negative slack | worst slack +62 ps by the layout estimate, met; -645 ps with an ideal clock and wide nets unbuffered, on a path from the lookup pipeline's commit result register `s6_res_r` into the egress (units in the table below) | `make synth` |
+| One bank (`SETS=64`, 141,491 standard cells and 26 macros) after layout, slow corner setup | no negative slack | -28.5 ps, missed, on the path from the admission valid port `i_adm_core_valid[6]` through 39 buffers (1,291 ps, mostly hold repair) into the tracker wait logic's age matrix `age_r` (see the known issues) | `make pnr` |
+| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +6.0, +398.4 and +8.6 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met (no unrouted net, no router DRC violation, no open or dead end) | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
-| Synthesized full design (`SETS=512`, 1,070,481 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (built and run in 68 s), `io_random` on seed 1 passed (16,258 cycles, built and run in 227 s) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`) |
+| Synthesized full design (`SETS=512`, 1,075,161 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (run in 51 s), `io_random` on seed 1 passed (run in 186 s) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`) |
 | Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.5% of lines (3,383 of 3,400), 99.4% of branches (994 of 1,000), 83 of 83 cover points, 3 line exclusions with reasons | `make coverage` |
 | I/O partition at a rate of 16 lines per 1,024 cycles (BURST 4), streaming full-line write misses | within the budget | 16 lines in each window after the first (35 in the first, after an idle spell), against 250 to 256 when unlimited | `make test` (`top_io_write_budget_s1`) |
 | I/O port alone, 256-byte INCR bursts over the four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 on hits and misses, reads and writes of hits together 15.7 each; memory 11.9 and 15.6 bytes per cycle in the miss phases | `make test` (`top_io_throughput`) |
@@ -250,38 +250,41 @@ The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
 cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
 unlimited and slot quotas at their reset value of 16.
 
-The synthesis, gate-level and layout figures are from one run each of
-`make synth`, `make gls` and `make pnr` on the design before the set
-reservation's change, with the lookup pipeline's write stage and the
-tracker's issue pick already in modules of their own, and before the
-tracker's shared helpers moved into its package. That change was checked
-equivalent for the whole tracker at 32 entries, comparing the synthesized
-tracker with its RTL from before the change. Synthesis, layout and the
-gate-level test were not run again after the set reservation was limited
-to newer entries and the commit stage moved into its own module. The layout estimate,
-which places the netlist and buffers its wide nets, is the figure the
-480 MHz check uses. The coverage figures are from runs on the design before
-the wait reservations and were not repeated after them.
+The synthesis and gate-level figures are from one run each of `make synth`
+and `make gls` on the design as built except the wake at the end of a set
+reservation (review of the waits, finding 13), a change of one register per
+tracker entry and one term of the free's release flag that was made after
+the runs. The layout figures are from one run of `make pnr` on the same
+design.The layout estimate, which
+places the netlist and buffers its wide nets, is the figure the 480 MHz
+check uses. The coverage figures are from runs on the design before the
+wait reservations and were not repeated after them.
 
 The table below gives the worst slack by unit from the same `make synth`
 run, with an ideal clock and wide nets unbuffered. A path between two units
 counts for both. Synthesis met its aim on the full design, so no unit was
 built alone and no unit has a layout estimate of its own. By the layout
-estimate the worst path (+5 ps) lies in the egress, from a response cut
-register (`cut_core_r`) to `rspdn_data_r`.
+estimate the worst path (+62 ps) lies in the egress, from a response cut
+register (`cut_core_r`) to `rspdn_data_r`. With an ideal clock most of the
+worst paths start at the lookup pipeline's commit result register
+(`s6_res_r`), whose bits drive up to 38 pins through a single small
+inverter in this netlist. The run before the set reservation's change gave
+-422 ps on the whole design and -157 ps on the worst path from `s6_res_r`,
+so with an ideal clock the commit stage's paths are longer than before that
+change, while the layout estimate improved from +5 to +62 ps.
 
 | Unit | Paths ending in it (ps) | Paths starting in it (ps) | Worst path ending in it |
 |---|---|---|---|
-| Lookup pipeline | -422 | -164 | tracker's `issue_r` to `s2_rel_r`, 1.71 ns of it in one inverter driving 52 pins |
-| Tracker | -353 | -422 | `issue_r` back to itself, through the same net |
-| Egress | -322 | -322 | a done queue's `empty_r` to `rspdn_data_r`, 53 cells |
-| I/O port | -195 | -195 | read side `r_burst_r` to `r_next_burst_r`, 23 cells |
-| Bandwidth regulator | -172 | -172 | `over_r` to `level_r`, 35 cells |
-| Data array | -157 | +168 | lookup pipeline's `s6_res_r` to the command queue's `cmd_mem_r`, 40 cells |
-| Memory interface | -85 | -67 | `s6_res_r` to a writeback buffer's `state_r`, 46 cells |
-| Maintenance engine | -48 | +264 | `s6_res_r` to `slot_open_r`, 45 cells |
-| Core ingress | -4 | +35 | I/O write queue's `rd_ptr_r` to a PutM job queue entry, 27 cells |
-| Control block | +9 | +9 | error log's `evt_valid_r` to `data_corr_count_r`, 34 cells |
+| Egress | -645 | -180 | `s6_res_r` to a bank's `avail_r`, 44 cells |
+| Memory interface | -634 | -200 | `s6_res_r` to a writeback buffer's `next_id_r`, 45 cells |
+| Lookup pipeline | -624 | -645 | `s6_res_r` back to `s6_res_r` through the commit decision, 41 cells |
+| Data array | -621 | +105 | `s6_res_r` to the command queue's `cmd_mem_r`, 40 cells |
+| Maintenance engine | -585 | +335 | `s6_res_r` to `slot_open_r`, 43 cells |
+| Bandwidth regulator | -545 | -134 | `s6_res_r` to `stock_r`, 42 cells |
+| Tracker | -328 | -422 | the issue pick's `issue_r` back to itself, 1.71 ns of it in one inverter driving 52 pins |
+| I/O port | -131 | -131 | read side `split_active_r` to `split_line_r`, 30 cells |
+| Core ingress | -57 | -57 | a PutM job queue's `rd_ptr_r` to its `empty_r`, 31 cells |
+| Control block | -31 | -31 | error log's `evt_r` to `tag_corr_count_r`, 39 cells |
 
 ## Release status
 
@@ -290,7 +293,12 @@ tested at the top level, and no test is listed as a known issue. These
 sign-off items are not met:
 
 - One bank after layout (`make pnr`) misses slow-corner setup at 480 MHz
-  by 47 ps (see the measured results and the known issues).
+  by 28.5 ps (see the measured results and the known issues).
+- With an ideal clock and unbuffered wide nets, the paths from the lookup
+  pipeline's commit result register are longer than before the set
+  reservation's change (-624 against -157 ps at their worst), although the
+  full design meets 480 MHz by the layout estimate (+62 ps). The
+  requirement that the commit stage get no longer is not shown to hold.
 - The bound on a tracker entry's life is specified, built and checked in
   simulation, but not proved. At two entries, and with the environment
   answering within the harness's times, the tracker is proved never to
@@ -325,42 +333,35 @@ Other known issues:
 - An I/O read miss installs nothing, as specified, so I/O reads of one
   uncached line each read memory in turn, one behind the other.
 - The full design meets 480 MHz in synthesis only by the layout estimate
-  (+5 ps). With an ideal clock and unbuffered wide nets it misses by 422 ps,
-  on a path from the tracker's issue register into the lookup pipeline's
-  `s2_rel_r`, 1.71 ns of which is one inverter driving 52 pins that
-  synthesis leaves to layout to buffer. The tracker's issue register back
-  to itself (-353 ps) goes through the same net. Paths within the egress
-  (-322 ps), the I/O port's read side (-195 ps) and the regulator
-  (-172 ps), and from the lookup pipeline's commit stage into the data
-  array (-157 ps), the memory interface (-85 ps) and the maintenance
-  engine (-48 ps), miss by their depth (23 to 53 cells) and, in the I/O
-  port, a net of 38 pins (342 ps).
-- One bank after layout (`make pnr`) misses slow-corner setup by 47 ps.
-  The worst path runs from the reset input `i_rst_n` through the reset's
-  buffer tree and the synchronous reset gate into a tracker entry's state
-  (`g_entry[15]`, `s_r[74]`). Of its 1,911 ps after the port's budget of
-  625 ps, 1,179 ps are 38 hold buffers. The reset is timed from clock tree
-  synthesis on with the same minimum input delay as the other ports (5% of
-  the period), while the clock reaches the registers about 460 ps after the
-  edge, so every short path from a port needs hold buffers, and hold repair
-  puts many of them on nets that the long paths share. A timing report of
-  the paths from the other inputs shows the admission valid
-  `i_adm_core_valid[4]` missing into the same register by 18 ps, through the
-  same buffers. The endpoint list of the sign-off step has four outputs
-  below zero as well: `o_rsp_slot_alloc` (-26 ps, 25 cells after the lookup
-  pipeline's commit stage `s6_res_r`), `o_wb_slot_alloc` (-20 ps) and
-  `o_tok_spend` (-7 ps), which start at the same register, and
-  `o_putm_ready` (-10 ps) on a path from `i_rspup` straight through the
-  bank, for which the two port budgets leave 773 ps.
-  Hold buffers are 31,700 of the 146,777 standard cells. Two attempts at
-  closing setup were made on the design before the wait reservations. The
-  first registered the bank's configuration inputs and gave -58 ps
-  (admission valid to an entry's way field). The second selected an
-  admission's way fields by the maintenance grant alone and loaded the
-  error holder without its valid, and gave -69 ps on another port path, so
-  the difference between runs was as large as the change. No further
-  change is made. Registering the handshake inputs would add a cycle to
-  every hit, against the 14-cycle latency target.
+  (+62 ps). With an ideal clock and unbuffered wide nets it misses by
+  645 ps. Most of the worst paths start at the lookup pipeline's commit
+  result register `s6_res_r`, whose bits drive up to 38 pins through one
+  small inverter in this netlist, and end in the egress, the memory
+  interface, the data array's command queue, the maintenance engine, the
+  regulator and the commit stage itself (-545 to -645 ps, 40 to 45 cells).
+  The tracker's issue register back to itself (-328 ps) is 1.71 ns of one
+  inverter driving 52 pins that synthesis leaves to layout to buffer.
+- One bank after layout (`make pnr`) misses slow-corner setup by 28.5 ps.
+  The worst path runs from the admission valid port `i_adm_core_valid[6]`
+  through 39 buffers (1,291 ps, mostly hold repair) into the tracker wait
+  logic's age matrix (`u_wait.age_r`). The ports carry an input budget of
+  625 ps and a minimum input delay of 5% of the period, while the clock
+  reaches the registers several hundred ps after the edge, so every short
+  path from a port needs hold buffers, and hold repair puts many of them on
+  nets that the long paths share. The other endpoints below zero are a
+  write data pin of the data array's line buffer (-17 ps), tracker entry
+  state bits (-10 ps and better) and the output `o_wb_slot_alloc`
+  (-6 ps). Two attempts at closing setup were made on the design before the
+  wait reservations. The first registered the bank's configuration inputs
+  and gave -58 ps (admission valid to an entry's way field). The second
+  selected an admission's way fields by the maintenance grant alone and
+  loaded the error holder without its valid, and gave -69 ps on another
+  port path, so the difference between runs was as large as the change.
+  Later runs without a timing change gave -47 ps (design before the set
+  reservation's change, worst path from the reset input) and -28.5 ps (the
+  design as measured above). No further change is made. Registering the
+  handshake inputs would add a cycle to every hit, against the 14-cycle
+  latency target.
 - The tracker's one-owner-per-line proof is unbounded only at two and three
   entries. Nothing is proved at four entries or more. The bounded check at
   four entries (14 cycles) was dropped from `make formal`, because with the
@@ -446,13 +447,13 @@ Other known issues:
   operation is replayed, not parked, so it takes an issue slot every pass
   until the operation frees.
 - At gate level only `smoke` runs by default. On the netlist of the design
-  before the set reservation's change, `smoke` and `io_random` (seed 1,
-  cores and the I/O master together, given by name in `GLS_TEST`) passed.
-  `random_mix`, `reset_mid`, `mem_err`, `evict_dirty`, `latency`,
-  `split_l1` and `ctrl_traffic` passed on seed 1 only on a netlist of the
-  design before the tracker was rebuilt and were not run again. Cell delays
-  are not simulated, and the tests named in the gate-level section cannot
-  run on the netlist.
+  measured above, `smoke` and `io_random` (seed 1, cores and the I/O
+  master together, given by name in `GLS_TEST`) passed. `random_mix`,
+  `reset_mid`, `mem_err`, `evict_dirty`, `latency`, `split_l1` and
+  `ctrl_traffic` passed on seed 1 only on a netlist of the design before
+  the tracker was rebuilt and were not run again. Cell delays are not
+  simulated, and the tests named in the gate-level section cannot run on
+  the netlist.
 - The reported growth of simulator memory with simulated time (about 2.2 GB
   after 12,000 cycles of random traffic) was not reproduced with the
   simulator version in `tools/README.rst`. The peak resident size was
