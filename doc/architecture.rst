@@ -56,9 +56,10 @@ Control block             ``gw_ctrl_regs``, ``gw_ctrl_errors``,                 
                           ``gw_ctrl_counters``
 I/O-coherent port         ``gw_io_port``, ``gw_io_rd``, ``gw_io_wr``             in the design
 Maintenance engine        ``gw_maint``                                           in the design
-Common blocks             ``gw_pkg``, ``gw_ram_1p``, ``gw_ram_2p``,              in the design
-                          ``gw_regfile``, ``gw_fifo``, ``gw_secded_enc``,
-                          ``gw_secded_dec``, ``gw_age_arbiter``
+Common blocks             ``gw_pkg``, ``gw_ram_pkg``, ``gw_ram_1p``,             in the design
+                          ``gw_ram_2p``, ``gw_regfile``, ``gw_fifo``,
+                          ``gw_secded_enc``, ``gw_secded_dec``,
+                          ``gw_age_arbiter``
 ========================= ====================================================== =============
 
 
