@@ -106,27 +106,14 @@ testbenches one at a time on every job and starts each test as soon as its
 testbench is built.
 
 The time of `make ci` is set by the CPU time of the simulations, because
-they keep every core busy. The table gives the CPU time (user plus system)
-of each target and the wall time that it would take alone on an idle 8-core
-machine. Every wall time is an estimate, made from the CPU time divided by
-the cores the target can use. The runs were made on a machine shared with
-other work at a load average of about 50, so their own wall times were up
-to ten times their CPU times and are not given. Contention also inflates
-CPU time, so the estimates are on the high side.
-
-| Target | CPU time | Idle wall time on 8 cores (estimate) | Source of the CPU time |
-|---|---|---|---|
-| `make lint` | 80 s | 80 s | measured |
-| `make elab` | 2 s | 2 s | measured |
-| `make formal` | 500 s | 400 s | measured proof by proof, the `sby -j 2` proofs overlap |
-| `make test` | 16,100 s | 2,000 s | measured, the sum over the 154 tests |
-| `make mutants` | 500 s | 100 s | estimated from three bank rows (65 s together), one of which took 134 s when run to the end |
-| `make coverage` | about 8,000 s | about 1,200 s | estimated from an earlier run of 1,958 s at four runs at once, not measured here |
-| `make ci` | about 25,000 s | about 3,300 s (55 minutes) | the simulation targets in sequence, with `lint`, `elab` and `formal` beside them |
-
-The requirements aim CI at half an hour, which this misses. `make test`
-alone needs about 34 minutes of the eight cores. `make ci` has not been run
-end to end in this arrangement.
+they keep every core busy. On the idle 8-core machine, `make ci` was run in
+two parts on the design as built. The first ran `lint`, `elab`, `formal`,
+`test` and `mutants` in 23.5 minutes: `test` took 22.5 minutes, with
+`lint`, `elab` and `formal` (all proofs passed in about 6 minutes) beside
+it, and `mutants` 30 s. The second ran `make coverage` alone in 19 minutes
+(about 120 minutes of CPU time). `make ci` therefore takes about 43 minutes,
+against the half hour at which the requirements aim CI. `make test` alone
+needs 22.5 minutes of the eight cores.
 
 ### Mixed random test
 
@@ -241,7 +228,7 @@ Each figure names the make target that measured it.
 | One bank after layout, routing | every net routed, no DRC | met (no unrouted net, no router DRC violation, no open or dead end) | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
 | Synthesized full design (`SETS=512`, 1,075,161 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (run in 51 s), `io_random` on seed 1 passed (run in 186 s) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`) |
-| Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.5% of lines (3,383 of 3,400), 99.4% of branches (994 of 1,000), 83 of 83 cover points, 3 line exclusions with reasons | `make coverage` |
+| Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.5% of lines (3,565 of 3,582), 99.4% of branches (1,022 of 1,028), 83 of 83 cover points, 3 line exclusions with reasons; 84 of 88 tests passed, the four known issues left out | `make coverage` |
 | I/O partition at a rate of 16 lines per 1,024 cycles (BURST 4), streaming full-line write misses | within the budget | 16 lines in each window after the first (35 in the first, after an idle spell), against 250 to 256 when unlimited | `make test` (`top_io_write_budget_s1`) |
 | I/O port alone, 256-byte INCR bursts over the four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 on hits and misses, reads and writes of hits together 15.7 each; memory 11.9 and 15.6 bytes per cycle in the miss phases | `make test` (`top_io_throughput`) |
 
@@ -257,8 +244,8 @@ tracker entry and one term of the free's release flag that was made after
 the runs. The layout figures are from one run of `make pnr` on the same
 design.The layout estimate, which
 places the netlist and buffers its wide nets, is the figure the 480 MHz
-check uses. The coverage figures are from runs on the design before the
-wait reservations and were not repeated after them.
+check uses. The coverage figures are from `make coverage` on the design as
+built.
 
 The table below gives the worst slack by unit from the same `make synth`
 run, with an ideal clock and wide nets unbuffered. A path between two units
