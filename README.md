@@ -304,12 +304,13 @@ traffic on the same seeds.
 - `top_all_mix_s8`: in the coverage build a read of line 0x4816 returns a
   store that core 4 made after it took the line in M (cycle 10956) and
   passed on in its snoop answer, and the scoreboard expects memory's copy.
-  The I/O read that was open on the line returned memory's copy at cycles
-  10958 and 10959, after that store, and the scoreboard took each of those
-  sightings as the line's value under the running whole-cache Invalidate.
-  The port trace points to that scoreboard rule (an older sighting
-  replacing a later store), not to the design, but this was read from one
-  run and is not fixed.
+  The beats of I/O read #748 (accepted at cycle 10818) showed memory's copy
+  of the line at cycles 10958 and 10959, after that store, although its
+  line operation was performed before core 4's grant, and the scoreboard
+  took each of those beats as the line turning into memory's copy under the
+  running whole-cache Invalidate, which replaced core 4's store as the
+  line's value. The port trace of the run points to that scoreboard rule,
+  not to the design, but the rule is not fixed.
 - `top_all_mix_s6`: in the coverage build an I/O read of line 0x4823
   (read #1206, cycle 18251) returns beats that the scoreboard finds in no
   single value the line held while the read was open. Not traced. It is
