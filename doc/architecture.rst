@@ -464,8 +464,13 @@ response slots of each core (eight), the writeback slots, the token stock of
 each partition (eight) and one set, described with the busy-way mask below.
 Each is a register that names the entry holding it. Every cycle, the oldest waiting entry whose
 resource has no holder becomes its holder. Age is allocation order, kept in an
-age matrix over the entries that is updated at every allocation, so the pick
-is the oldest entry of its own resource as well. A holder is woken, with no
+age matrix over the entries, so the pick is the oldest entry of its own
+resource as well. The matrix is written in the cycle after an allocation,
+from a register of the allocated entry, and in that cycle every reader of the
+matrix takes the entry allocated in the previous cycle as younger than all
+others. The order that the readers see is therefore the same as if the matrix
+were written at the allocation, and the admission ports reach only the
+register, not the matrix's 496 bits. A holder is woken, with no
 other entry, while it waits on the resource it holds and that resource is
 available. A miss that keeps its token reservation while it waits for a
 writeback slot is therefore woken by the slot and never by the token. Its issue carries a flag for

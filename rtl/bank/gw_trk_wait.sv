@@ -89,32 +89,51 @@ module gw_trk_wait
   endfunction
 
   logic [  PAIRS-1:0] age_r;
+  logic [ENTRIES-1:0] alloc_d_r;
   logic [ENTRIES-1:0] older [ENTRIES];
 
+  // Register the allocation
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_d_r <= '0;
+    end else begin
+      alloc_d_r <= i_alloc;
+    end
+  end
+
+  // Expand the matrix, with the entry allocated in the previous cycle behind
+  // every other, because the matrix takes that allocation only at the end of
+  // the cycle
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       for (int j = 0; j < ENTRIES; j++) begin
-        if (i < j) begin
-          older[i][j] = age_r[pair(i, j)];
-        end else if (i > j) begin
-          older[i][j] = !age_r[pair(j, i)];
-        end else begin
+        if (i == j) begin
           older[i][j] = 1'b1;
+        end else if (alloc_d_r[j]) begin
+          older[i][j] = 1'b1;
+        end else if (alloc_d_r[i]) begin
+          older[i][j] = 1'b0;
+        end else if (i < j) begin
+          older[i][j] = age_r[pair(i, j)];
+        end else begin
+          older[i][j] = !age_r[pair(j, i)];
         end
       end
     end
   end
 
-  // Make a new entry the youngest
+  // Make the registered allocation the youngest. The matrix is written from
+  // the register, not from the admission ports, because a port path into it
+  // picks up the hold buffers of the ports' short paths.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       age_r <= '1;
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
         for (int j = i + 1; j < ENTRIES; j++) begin
-          if (i_alloc[i]) begin
+          if (alloc_d_r[i]) begin
             age_r[pair(i, j)] <= 1'b0;
-          end else if (i_alloc[j]) begin
+          end else if (alloc_d_r[j]) begin
             age_r[pair(i, j)] <= 1'b1;
           end
         end
@@ -352,7 +371,6 @@ module gw_trk_wait
   // Timeout flags: age in the next cycle at least the timeout
 
   logic [ENTRIES-1:0] due_r;
-  logic [ENTRIES-1:0] alloc_d_r;
   logic [ENTRIES-1:0] owed;
   logic [       31:0] timeout_r;
   logic [       31:0] bound_r;
@@ -369,13 +387,11 @@ module gw_trk_wait
       short_r   <= 1'b0;
       changed_r <= 1'b0;
       due_r     <= '0;
-      alloc_d_r <= '0;
     end else begin
       timeout_r <= i_trk_timeout;
       bound_r   <= i_trk_timeout - 32'd2;
       short_r   <= i_trk_timeout <= 32'd2;
       changed_r <= i_trk_timeout != timeout_r;
-      alloc_d_r <= i_alloc;
       for (int e = 0; e < ENTRIES; e++) begin
         due_r[e] <= timeout_r != '0 && (short_r || at_least(i_state[e].age, bound_r));
       end
