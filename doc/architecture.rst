@@ -158,6 +158,16 @@ the entry in the same cycle, so a message never reaches a bank that cannot
 hold it. The partition is sampled here and kept in the entry. The way mask is
 read again at the victim choice.
 
+In its own cycle the grant reaches only narrow registers: the CAM stage's copy
+of the message, a register of the allocated entry, and the quota counts, each
+of which selects between two counts prepared before the grant is known. The
+entry itself takes the message from those registers in the next cycle. In
+that cycle its outputs and its next state are formed from the new state, so
+every reader sees the entry as if it had been loaded in cycle 1, and the age
+order is handled in the same way (see the waits below). The admission ports
+therefore never reach the state of the 32 entries, whose paths would take on
+the hold buffers that the ports' short paths need.
+
 The bank registers the partition map, way masks, slot quotas and tracker
 timeout where they enter it, so that the input delay of those ports ends at a
 register and never reaches the tracker's quota and timeout logic. A

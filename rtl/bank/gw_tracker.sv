@@ -207,6 +207,10 @@ module gw_tracker
   // Issue
   logic        [      ENTRIES-1:0] issue_load;
 
+  // Allocation of the previous cycle
+  logic        [      ENTRIES-1:0] alloc_r;
+  logic                            adm_quota_r;
+
   // ---------------------------------------------------------------------
   // Units
 
@@ -244,6 +248,19 @@ module gw_tracker
   );
 
   assign o_adm_entry = adm_entry;
+
+  // Register the allocation. Its entry and age order take it from these
+  // registers and from the CAM stage's copy of the message in the next cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_r <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        alloc_r[e] <= adm_go && adm_onehot[e];
+      end
+    end
+    adm_quota_r <= adm_quota;
+  end
 
   gw_trk_chain #(
       .ENTRIES(ENTRIES)
@@ -348,7 +365,7 @@ module gw_tracker
       .i_rst_n         (i_rst_n),
       .i_state         (state),
       .i_cond          (cond),
-      .i_alloc         (adm_go ? adm_onehot : '0),
+      .i_alloc_prev    (alloc_r),
       .i_steal         (steal),
       .i_res_valid     (i_res_valid),
       .i_res_entry     (i_res.entry),
@@ -414,10 +431,10 @@ module gw_tracker
 
   // Shared event fields
   always_comb begin
-    bus.adm_src       = adm_src;
-    bus.adm_quota     = adm_quota;
-    bus.adm_part      = adm_part;
-    bus.adm_msg       = adm_msg;
+    bus.adm_src       = cam_src;
+    bus.adm_quota     = adm_quota_r;
+    bus.adm_part      = cam_part;
+    bus.adm_msg       = cam_msg;
     bus.cam_id        = cam_id;
     bus.steal_id      = steal_id;
     bus.holder_id     = holder_id;
@@ -440,7 +457,7 @@ module gw_tracker
   // Events of each entry
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      evt[e].alloc          = adm_go && adm_onehot[e];
+      evt[e].alloc          = alloc_r[e];
       evt[e].cam_chain      = cam_chain && cam_onehot[e];
       evt[e].cam_head       = cam_head && cam_onehot[e];
       evt[e].link_req       = link_req[e];

@@ -19,6 +19,8 @@ module gw_trk_entry
 );
 
   entry_t s_r;
+  entry_t s_new;
+  entry_t s_cur;
   entry_t s_nxt;
 
   logic   res_commit;
@@ -30,27 +32,53 @@ module gw_trk_entry
   logic   in_flight;
   logic   vic_release;
 
+  // Load a new entry from the admission of the previous cycle. The register
+  // takes it at the end of this cycle, and until then the entry's outputs and
+  // its next state start from the new state, so every reader sees the entry
+  // as if it had been loaded in the admission's cycle. The admission ports
+  // thus reach no entry state.
+  always_comb begin
+    s_new           = '0;
+    s_new.valid     = 1'b1;
+    s_new.phase     = PH_READY;
+    s_new.pass      = PASS_REQ;
+    s_new.snp_op    = FWD_SNP_SHARED;
+    s_new.nodata_op = RSPDN_WB_ACK;
+    s_new.src       = i_bus.adm_src;
+    s_new.quota     = i_bus.adm_quota;
+    s_new.part      = i_bus.adm_part;
+    s_new.op        = i_bus.adm_msg.op;
+    s_new.addr      = i_bus.adm_msg.addr;
+    s_new.txn       = i_bus.adm_msg.txn;
+    s_new.by_way    = i_bus.adm_msg.by_way;
+    s_new.mway      = i_bus.adm_msg.way;
+    s_new.age       = 32'd1;
+  end
+
+  assign s_cur = i_evt.alloc ? s_new : s_r;
+
   assign res_commit = i_evt.res && i_bus.res.kind == RES_COMMIT;
   assign res_relink = i_evt.res && i_bus.res.kind == RES_RELINK;
 
   // Ends of evictions, refills and snoops
-  assign evict_end = s_r.valid && s_r.evicting && !s_r.wbc_pend && s_r.snp_pend == '0 &&
-      s_r.snp_wait == '0 && !s_r.vic_read;
-  assign fill_go = s_r.valid && s_r.phase == PH_MISS && !s_r.evicting && s_r.refill &&
-      s_r.fill_beats == 2'b11;
-  assign snoop_end = s_r.valid && s_r.phase == PH_SNOOP && s_r.snp_pend == '0 && s_r.snp_wait == '0;
-  assign set_wake = s_r.valid && s_r.phase == PH_WAIT && s_r.wait_kind == W_SET &&
-      i_bus.release_valid && s_r.set == i_bus.release_set;
-  assign vic_release = s_r.vic_hold && (i_evt.wbc_sent || (evict_end && !s_r.vic_wb));
+  assign evict_end = s_cur.valid && s_cur.evicting && !s_cur.wbc_pend && s_cur.snp_pend == '0 &&
+      s_cur.snp_wait == '0 && !s_cur.vic_read;
+  assign fill_go = s_cur.valid && s_cur.phase == PH_MISS && !s_cur.evicting && s_cur.refill &&
+      s_cur.fill_beats == 2'b11;
+  assign snoop_end = s_cur.valid && s_cur.phase == PH_SNOOP && s_cur.snp_pend == '0 &&
+      s_cur.snp_wait == '0;
+  assign set_wake = s_cur.valid && s_cur.phase == PH_WAIT && s_cur.wait_kind == W_SET &&
+      i_bus.release_valid && s_cur.set == i_bus.release_set;
+  assign vic_release = s_cur.vic_hold && (i_evt.wbc_sent || (evict_end && !s_cur.vic_wb));
 
   // A steal reaches a queued or waiting entry at once, and an entry in flight
   // through the stolen flag
-  assign in_flight = !((s_r.phase == PH_WAIT || s_r.fu_pend) && !i_evt.issue_load) &&
+  assign in_flight = !((s_cur.phase == PH_WAIT || s_cur.fu_pend) && !i_evt.issue_load) &&
       !(i_evt.res && i_bus.res.kind != RES_COMMIT);
 
   // Next state
   always_comb begin
-    s_nxt = s_r;
+    s_nxt = s_cur;
 
     // Leave the follow-up set when loaded for issue
     if (i_evt.issue_load) begin
@@ -62,7 +90,7 @@ module gw_trk_entry
       case (i_bus.res.kind)
         RES_RELINK: begin
           s_nxt.stolen = 1'b0;
-          if ((s_r.stolen && !i_evt.wake_vic) || i_evt.steal) begin
+          if ((s_cur.stolen && !i_evt.wake_vic) || i_evt.steal) begin
             s_nxt.phase = PH_CHAIN;
           end else begin
             s_nxt.phase   = PH_READY;
@@ -87,7 +115,7 @@ module gw_trk_entry
         end
         RES_WAIT_SET: begin
           s_nxt.set = i_bus.res.set;
-          if (s_r.by_way && s_r.pass == PASS_REQ) begin
+          if (s_cur.by_way && s_cur.pass == PASS_REQ) begin
             s_nxt.withhold = 1'b1;
           end
           if (i_bus.res_set_now) begin
@@ -120,7 +148,7 @@ module gw_trk_entry
               s_nxt.snp_data   = 1'b0;
               s_nxt.owner_kept = 1'b0;
               // Keep the line of a set and way target for the snoops
-              if (s_r.by_way) begin
+              if (s_cur.by_way) begin
                 s_nxt.vic_addr = i_bus.res.vic_addr;
               end
             end
@@ -162,7 +190,7 @@ module gw_trk_entry
     if (i_evt.cam_head) begin
       s_nxt.in_chain = 1'b1;
       s_nxt.phase    = PH_READY;
-      if (s_r.op == OP_PUTM) begin
+      if (s_cur.op == OP_PUTM) begin
         s_nxt.fu_pend = 1'b1;
       end
     end
@@ -187,12 +215,12 @@ module gw_trk_entry
     if (i_evt.hand_rec) begin
       s_nxt.hand_v = 1'b1;
       s_nxt.hand   = i_bus.holder_id;
-    end else if (s_r.hand_v && i_vic_release[s_r.hand]) begin
+    end else if (s_cur.hand_v && i_vic_release[s_cur.hand]) begin
       s_nxt.hand_v = 1'b0;
     end
 
     // Count data commands
-    s_nxt.dc_pend = s_r.dc_pend + 2'(res_commit && i_bus.res.data_cmd) - 2'(i_evt.done);
+    s_nxt.dc_pend = s_cur.dc_pend + 2'(res_commit && i_bus.res.data_cmd) - 2'(i_evt.done);
     if (i_evt.done) begin
       if (i_bus.done_kind == DC_READ_WB || i_bus.done_kind == DC_IO_WB) begin
         s_nxt.vic_read = 1'b0;
@@ -204,8 +232,8 @@ module gw_trk_entry
 
       // Undo a partial write over a clean line that kept a bad word. The
       // entry still holds its line and way, because a merge always claims.
-      if (i_bus.done_err && i_bus.done_kind == DC_MERGE && s_r.op == OP_IO_WRITE_PART &&
-          s_r.phase == PH_DONE && s_r.claim) begin
+      if (i_bus.done_err && i_bus.done_kind == DC_MERGE && s_cur.op == OP_IO_WRITE_PART &&
+          s_cur.phase == PH_DONE && s_cur.claim) begin
         s_nxt.data_err = 1'b1;
         s_nxt.phase    = PH_READY;
         s_nxt.fu_pend  = 1'b1;
@@ -216,7 +244,7 @@ module gw_trk_entry
     // Take line buffer beats
     if (i_evt.fill) begin
       s_nxt.fill_beats[i_bus.fill_beat] = 1'b1;
-      s_nxt.fill_err = s_r.fill_err || i_bus.fill_err;
+      s_nxt.fill_err = s_cur.fill_err || i_bus.fill_err;
     end
     if (i_evt.putm) begin
       s_nxt.putm_beats[i_bus.putm_beat] = 1'b1;
@@ -224,20 +252,20 @@ module gw_trk_entry
 
     // Absorb snoop responses and CompAck
     if (i_evt.snp_resp) begin
-      s_nxt.snp_wait = s_r.snp_wait & ~i_bus.rsp_core;
+      s_nxt.snp_wait = s_cur.snp_wait & ~i_bus.rsp_core;
       if (i_bus.rsp_data) begin
-        if (s_r.snp_recall) begin
-          s_nxt.vic_data = s_r.vic_data || s_r.vic_wb;
+        if (s_cur.snp_recall) begin
+          s_nxt.vic_data = s_cur.vic_data || s_cur.vic_wb;
         end else begin
           s_nxt.snp_data = 1'b1;
         end
       end
-      if (i_bus.rsp_keeps && !s_r.snp_recall) begin
+      if (i_bus.rsp_keeps && !s_cur.snp_recall) begin
         s_nxt.owner_kept = 1'b1;
       end
     end
     if (i_evt.ack) begin
-      if (s_r.data_err) begin
+      if (s_cur.data_err) begin
         s_nxt.phase   = PH_READY;
         s_nxt.fu_pend = 1'b1;
         s_nxt.pass    = PASS_UNLIST;
@@ -255,16 +283,16 @@ module gw_trk_entry
     end
 
     // End the eviction: commit the writeback slot, then release the victim
-    if (evict_end && s_r.vic_wb) begin
+    if (evict_end && s_cur.vic_wb) begin
       s_nxt.wbc_pend = 1'b1;
       s_nxt.vic_wb   = 1'b0;
     end
-    if ((evict_end && !s_r.vic_wb) || i_evt.wbc_sent) begin
+    if ((evict_end && !s_cur.vic_wb) || i_evt.wbc_sent) begin
       s_nxt.wbc_pend   = 1'b0;
       s_nxt.evicting   = 1'b0;
       s_nxt.vic_hold   = 1'b0;
       s_nxt.vic_succ_v = 1'b0;
-      if (s_r.phase == PH_MISS && !s_r.refill) begin
+      if (s_cur.phase == PH_MISS && !s_cur.refill) begin
         s_nxt.phase = PH_DONE;
       end
     end
@@ -290,12 +318,12 @@ module gw_trk_entry
 
     // Run as the new head of the line. A stolen successor in flight keeps
     // running instead, since its pass now finds the line free.
-    if (i_evt.wake_req || (i_evt.wake_vic && !(s_r.stolen && !res_relink))) begin
+    if (i_evt.wake_req || (i_evt.wake_vic && !(s_cur.stolen && !res_relink))) begin
       s_nxt.phase   = PH_READY;
       s_nxt.fu_pend = 1'b1;
       s_nxt.pass    = PASS_REQ;
     end
-    if (i_evt.wake_vic && s_r.stolen) begin
+    if (i_evt.wake_vic && s_cur.stolen) begin
       s_nxt.stolen = 1'b0;
     end
 
@@ -326,27 +354,8 @@ module gw_trk_entry
     end
 
     // Count the age, up to its largest value
-    if (s_r.age != '1) begin
-      s_nxt.age = s_r.age + 1'b1;
-    end
-
-    // Allocate, last because a free entry has no other event
-    if (i_evt.alloc) begin
-      s_nxt           = '0;
-      s_nxt.valid     = 1'b1;
-      s_nxt.phase     = PH_READY;
-      s_nxt.pass      = PASS_REQ;
-      s_nxt.snp_op    = FWD_SNP_SHARED;
-      s_nxt.nodata_op = RSPDN_WB_ACK;
-      s_nxt.src       = i_bus.adm_src;
-      s_nxt.quota     = i_bus.adm_quota;
-      s_nxt.part      = i_bus.adm_part;
-      s_nxt.op        = i_bus.adm_msg.op;
-      s_nxt.addr      = i_bus.adm_msg.addr;
-      s_nxt.txn       = i_bus.adm_msg.txn;
-      s_nxt.by_way    = i_bus.adm_msg.by_way;
-      s_nxt.mway      = i_bus.adm_msg.way;
-      s_nxt.age       = 32'd1;
+    if (s_cur.age != '1) begin
+      s_nxt.age = s_cur.age + 1'b1;
     end
   end
 
@@ -361,26 +370,26 @@ module gw_trk_entry
     end
   end
 
-  assign o_state = s_r;
+  assign o_state = s_cur;
 
   // Conditions for the other units
   always_comb begin
-    o_cond.req_tail = s_r.valid && s_r.in_chain && !s_r.req_succ_v;
-    o_cond.vic_tail = s_r.vic_hold && !s_r.vic_succ_v;
-    o_cond.head = s_r.valid && s_r.in_chain && s_r.phase != PH_CHAIN;
-    o_cond.open_head = o_cond.head && s_r.pass == PASS_REQ &&
-        (s_r.phase == PH_READY || s_r.phase == PH_WAIT);
-    o_cond.owns_req = o_cond.head && !o_cond.open_head && !(s_r.phase == PH_DONE && !s_r.claim);
-    o_cond.fu_ready = s_r.fu_pend && (s_r.op != OP_PUTM || s_r.putm_beats == 2'b11);
-    o_cond.fwd_ready = s_r.valid && s_r.snp_pend != '0 && s_r.dc_pend == '0;
-    o_cond.nodata_ready = s_r.valid && s_r.nodata_pend;
-    o_cond.wbc_ready = s_r.valid && s_r.wbc_pend;
-    o_cond.free_ready = s_r.valid && s_r.phase == PH_DONE && s_r.dc_pend == '0 &&
-        !s_r.nodata_pend && !s_r.wbc_pend && !s_r.evicting;
+    o_cond.req_tail = s_cur.valid && s_cur.in_chain && !s_cur.req_succ_v;
+    o_cond.vic_tail = s_cur.vic_hold && !s_cur.vic_succ_v;
+    o_cond.head = s_cur.valid && s_cur.in_chain && s_cur.phase != PH_CHAIN;
+    o_cond.open_head = o_cond.head && s_cur.pass == PASS_REQ &&
+        (s_cur.phase == PH_READY || s_cur.phase == PH_WAIT);
+    o_cond.owns_req = o_cond.head && !o_cond.open_head && !(s_cur.phase == PH_DONE && !s_cur.claim);
+    o_cond.fu_ready = s_cur.fu_pend && (s_cur.op != OP_PUTM || s_cur.putm_beats == 2'b11);
+    o_cond.fwd_ready = s_cur.valid && s_cur.snp_pend != '0 && s_cur.dc_pend == '0;
+    o_cond.nodata_ready = s_cur.valid && s_cur.nodata_pend;
+    o_cond.wbc_ready = s_cur.valid && s_cur.wbc_pend;
+    o_cond.free_ready = s_cur.valid && s_cur.phase == PH_DONE && s_cur.dc_pend == '0 &&
+        !s_cur.nodata_pend && !s_cur.wbc_pend && !s_cur.evicting;
     o_cond.vic_release = vic_release;
-    o_cond.wait_token = s_r.valid && s_r.phase == PH_WAIT && s_r.wait_kind == W_TOKEN;
-    o_cond.wait_rsp = s_r.valid && s_r.phase == PH_WAIT && s_r.wait_kind == W_RSP;
-    o_cond.wait_wb = s_r.valid && s_r.phase == PH_WAIT && s_r.wait_kind == W_WB;
+    o_cond.wait_token = s_cur.valid && s_cur.phase == PH_WAIT && s_cur.wait_kind == W_TOKEN;
+    o_cond.wait_rsp = s_cur.valid && s_cur.phase == PH_WAIT && s_cur.wait_kind == W_RSP;
+    o_cond.wait_wb = s_cur.valid && s_cur.phase == PH_WAIT && s_cur.wait_kind == W_WB;
   end
 
   // ---------------------------------------------------------------------
@@ -391,20 +400,21 @@ module gw_trk_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.alloc |-> !s_r.valid);
 
   a_res_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.res |-> s_r.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.res |-> s_cur.valid);
 
   a_free_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_evt.free |-> o_cond.free_ready && !s_r.vic_hold);
+    i_evt.free |-> o_cond.free_ready && !s_cur.vic_hold);
 
   a_done_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.done |-> s_r.dc_pend != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.done |-> s_cur.dc_pend != '0);
 
   a_fill_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.fill |-> s_r.valid && s_r.refill);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_evt.fill |-> s_cur.valid && s_cur.refill);
 
   a_relink_first_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_relink |-> s_r.pass == PASS_REQ);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_relink |-> s_cur.pass == PASS_REQ);
 
   a_steal_open_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -418,22 +428,22 @@ module gw_trk_entry
   a_vic_link_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_evt.link_vic_cam || i_evt.link_vic_steal || i_evt.link_vic_hand |->
-    !s_r.vic_succ_v && !vic_release);
+    !s_cur.vic_succ_v && !vic_release);
 
   a_req_link_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_evt.link_req |-> !s_r.req_succ_v && !i_evt.free);
+    i_evt.link_req |-> !s_cur.req_succ_v && !i_evt.free);
 
   a_vic_succ_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_r.vic_succ_v |-> s_r.vic_hold);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_cur.vic_succ_v |-> s_cur.vic_hold);
 
   a_io_no_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s_r.valid && int'(s_r.src) == ADM_SRC_IO |-> s_r.phase != PH_ACK && !s_r.nodata_pend);
+    s_cur.valid && int'(s_cur.src) == ADM_SRC_IO |-> s_cur.phase != PH_ACK && !s_cur.nodata_pend);
 
   a_withhold_by_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s_r.withhold |-> s_r.valid && s_r.by_way);
+    s_cur.withhold |-> s_cur.valid && s_cur.by_way);
 
   a_one_wake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -16,7 +16,7 @@ module gw_trk_wait
     input entry_t      [ENTRIES-1:0] i_state,
     input entry_cond_t [ENTRIES-1:0] i_cond,
     // verilator lint_on UNUSEDSIGNAL
-    input logic        [ENTRIES-1:0] i_alloc,
+    input logic        [ENTRIES-1:0] i_alloc_prev,
     input logic        [ENTRIES-1:0] i_steal,
     input logic                      i_res_valid,
     input trk_id_t                   i_res_entry,
@@ -89,17 +89,7 @@ module gw_trk_wait
   endfunction
 
   logic [  PAIRS-1:0] age_r;
-  logic [ENTRIES-1:0] alloc_d_r;
   logic [ENTRIES-1:0] older [ENTRIES];
-
-  // Register the allocation
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alloc_d_r <= '0;
-    end else begin
-      alloc_d_r <= i_alloc;
-    end
-  end
 
   // Expand the matrix, with the entry allocated in the previous cycle behind
   // every other, because the matrix takes that allocation only at the end of
@@ -109,9 +99,9 @@ module gw_trk_wait
       for (int j = 0; j < ENTRIES; j++) begin
         if (i == j) begin
           older[i][j] = 1'b1;
-        end else if (alloc_d_r[j]) begin
+        end else if (i_alloc_prev[j]) begin
           older[i][j] = 1'b1;
-        end else if (alloc_d_r[i]) begin
+        end else if (i_alloc_prev[i]) begin
           older[i][j] = 1'b0;
         end else if (i < j) begin
           older[i][j] = age_r[pair(i, j)];
@@ -122,18 +112,19 @@ module gw_trk_wait
     end
   end
 
-  // Make the registered allocation the youngest. The matrix is written from
-  // the register, not from the admission ports, because a port path into it
-  // picks up the hold buffers of the ports' short paths.
+  // Make the allocation of the previous cycle the youngest. The matrix is
+  // written from the tracker's allocation register, not from the admission
+  // ports, because a port path into it picks up the hold buffers of the
+  // ports' short paths.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       age_r <= '1;
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
         for (int j = i + 1; j < ENTRIES; j++) begin
-          if (alloc_d_r[i]) begin
+          if (i_alloc_prev[i]) begin
             age_r[pair(i, j)] <= 1'b0;
-          end else if (alloc_d_r[j]) begin
+          end else if (i_alloc_prev[j]) begin
             age_r[pair(i, j)] <= 1'b1;
           end
         end
@@ -400,7 +391,7 @@ module gw_trk_wait
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      owed[e] = due_r[e] && !alloc_d_r[e] && i_state[e].valid && !i_state[e].seen &&
+      owed[e] = due_r[e] && !i_alloc_prev[e] && i_state[e].valid && !i_state[e].seen &&
           !free_sel_r[e] && !rep_onehot_r[e];
     end
   end
