@@ -150,6 +150,25 @@ module gw_data_array
     end
   end
 
+  // Write the line buffer a cycle after the beat is taken. The write selects
+  // come from the bank's ports through the tracker's rsp up match, and those
+  // paths carry hold buffers, so they end at flops rather than at the macro.
+  // A row is read only after its entry has counted its beats and made a pass,
+  // several cycles after the write.
+  logic                    lb_wr_en_r;
+  logic [LB_ADDR_BITS-1:0] lb_wr_addr_r;
+  beat_t                   lb_wr_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lb_wr_en_r <= 1'b0;
+    end else begin
+      lb_wr_en_r <= lb_wr_en;
+    end
+    lb_wr_addr_r <= lb_wr_addr;
+    lb_wr_data_r <= lb_wr_data;
+  end
+
   gw_ram_2p #(
       .DEPTH(LB_ROWS),
       .WIDTH(BEAT_WIDTH)
@@ -158,9 +177,9 @@ module gw_data_array
       .i_rd_en  (lb_rd_en),
       .i_rd_addr(lb_rd_addr),
       .o_rd_data(lb_rd_data),
-      .i_wr_en  (lb_wr_en),
-      .i_wr_addr(lb_wr_addr),
-      .i_wr_data(lb_wr_data)
+      .i_wr_en  (lb_wr_en_r),
+      .i_wr_addr(lb_wr_addr_r),
+      .i_wr_data(lb_wr_data_r)
   );
 
   // Command queue
@@ -647,6 +666,11 @@ module gw_data_array
   ) && $stable(
       i_lb_putm_data
   ));
+
+  a_lb_read_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(lb_rd_en && lb_wr_en_r && lb_rd_addr == lb_wr_addr_r))
+  else $error("line buffer row read in the cycle of its delayed write");
 
   a_merge_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_write |-> !scrub_write && !issue)
