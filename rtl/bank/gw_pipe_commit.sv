@@ -179,7 +179,10 @@ module gw_pipe_commit
   logic                           s5_tok_blocked_r;
   logic                           s5_wb_blocked_r;
 
+  way_mask_t                      s5_vic_wb_r;
+
   logic                           s6_valid_r;
+  way_mask_t                      s6_claim_mask_r;
   issue_t                         s6_op_r;
   action_t                        s6_act_r;
   result_t                        s6_res_r;
@@ -209,10 +212,15 @@ module gw_pipe_commit
 
   assign s6_commit     = s6_valid_r && s6_res_r.kind == RES_COMMIT;
   assign s6_claim      = s6_commit && s6_res_r.claim;
-  assign s6_claim_mask = s6_claim ? way_mask_t'(1) << s6_res_r.way : '0;
+  assign s6_claim_mask = s6_claim_mask_r;
   assign s6_set        = addr_set(s6_op_r.addr);
   assign wr_row        = i_wr_row;
   assign enc_row       = i_enc_row;
+
+  // Take the row leaving the decision stage with this cycle's write
+  row_t s4_row;
+
+  assign s4_row = bypass(i_row, i_set, i_byp_valid, i_byp_set, wr_row);
 
   // Register the decision, and the reservation checks of this stage so that
   // it only combines them with the resources it finds
@@ -224,7 +232,7 @@ module gw_pipe_commit
     end
     s5_op_r <= i_op;
     s5_rel_r <= i_rel || released(i_set, i_release_valid, i_release_set);
-    s5_row_r <= bypass(i_row, i_set, i_byp_valid, i_byp_set, wr_row);
+    s5_row_r <= s4_row;
     s5_busy_r <= i_busy;
     s5_ahead_r <= s5_valid_r && addr_set(s5_op_r.addr) == i_set;
     s5_act_r <= i_act;
@@ -247,6 +255,15 @@ module gw_pipe_commit
     s5_wb_blocked_r <= !i_op.resv_wb && i_wb_block;
   end
 
+  // Find the ways whose eviction needs a writeback a stage ahead, so that
+  // the victim's need reaches the writeback slot port through one bit
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < WAYS; w++) begin
+      s5_vic_wb_r[w] <= s4_row.states[w].valid && !i_ded_inval[w] &&
+          (s4_row.states[w].dirty || s4_row.states[w].dir == DIR_X);
+    end
+  end
+
   set_t                           s5_set;
   way_mask_t                      s5_busy;
   logic       [CORE_ID_WIDTH-1:0] s5_core;
@@ -257,6 +274,7 @@ module gw_pipe_commit
   logic                           wb_ok;
   logic                           vic_found;
   logic       [ WAY_ID_WIDTH-1:0] vic_way;
+  way_mask_t                      vic_onehot;
   way_state_t                     vic_state;
   sharers_t                       vic_sharers;
   tag_data_t                      vic_tag;
@@ -301,6 +319,7 @@ module gw_pipe_commit
       .i_plru      (s5_row_r.plru),
       .o_found     (vic_found),
       .o_way       (vic_way),
+      .o_onehot    (vic_onehot),
       .i_touch     (s6_touch_r),
       .i_touch_way (s6_upd_way_r),
       .i_touch_plru(s6_row_r.plru),
@@ -313,7 +332,7 @@ module gw_pipe_commit
     vic_sharers = s5_row_r.sharers[vic_way];
     vic_tag     = s5_row_r.tags[vic_way];
     vic_valid   = vic_state.valid && !s5_ded_inval_r[vic_way];
-    vic_need_wb = vic_valid && (vic_state.dirty || vic_state.dir == DIR_X);
+    vic_need_wb = (vic_onehot & s5_vic_wb_r) != '0;
     vic_read    = vic_valid && vic_state.dirty;
     vic_recall  = (vic_valid && vic_state.dir != DIR_I) ? vic_sharers : '0;
     vic_addr    = {vic_tag[TAG_WIDTH-1:0], s5_set, BANK_ID_WIDTH'(BANK_ID)};
@@ -492,9 +511,12 @@ module gw_pipe_commit
   // Row change carried to the write stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s6_valid_r <= 1'b0;
+      s6_valid_r      <= 1'b0;
+      s6_claim_mask_r <= '0;
     end else begin
-      s6_valid_r <= s5_valid_r;
+      s6_valid_r      <= s5_valid_r;
+      s6_claim_mask_r <= !(s5_commit && s5_res.claim) ? '0 :
+          s5_act_r.miss ? vic_onehot : way_mask_t'(1) << s5_way_r;
     end
     s6_op_r           <= s5_op_r;
     s6_res_r          <= s5_res;
@@ -564,6 +586,18 @@ module gw_pipe_commit
   a_commit_way_unclaimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s5_commit && s5_op_r.pass == PASS_REQ && s5_act_r.uses_way |-> !s5_busy[s5_way_r]);
+
+  a_claim_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s6_claim_mask_r == (s6_claim ? way_mask_t'(1) << s6_res_r.way : '0));
+
+  a_victim_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_valid_r |-> vic_onehot == way_mask_t'(1) << vic_way);
+
+  a_victim_wb :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_valid_r |-> vic_need_wb == (vic_valid && (vic_state.dirty || vic_state.dir == DIR_X)));
 
   a_victim_unclaimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

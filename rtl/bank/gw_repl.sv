@@ -12,6 +12,7 @@ module gw_repl
     input  logic      [       NODES-1:0] i_plru,
     output logic                         o_found,
     output logic      [WAY_ID_WIDTH-1:0] o_way,
+    output way_mask_t                    o_onehot,
 
     // Recency update
     input  logic                    i_touch,
@@ -25,6 +26,8 @@ module gw_repl
   logic [WAYS-1:0] free_cand;
   logic [WAY_ID_WIDTH-1:0] free_way;
   logic [WAY_ID_WIDTH-1:0] lru_way;
+  logic [NODES-1:0] turn_right;
+  way_mask_t lru_onehot;
 
   // Mark subtrees that hold a candidate
   always_comb begin
@@ -68,6 +71,25 @@ module gw_repl
 
   assign o_found = i_cand != '0;
   assign o_way   = (free_cand != '0) ? free_way : lru_way;
+
+  // Give the same victim as a one-hot mask. Each leaf checks the turn of
+  // every node above it at once, so the mask does not wait for the walk.
+  always_comb begin
+    int node;
+    for (int n = 0; n < NODES; n++) begin
+      turn_right[n] = i_plru[n] ? has[2*n+2] : !has[2*n+1];
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      lru_onehot[w] = 1'b1;
+      node = 0;
+      for (int level = 0; level < LEVELS; level++) begin
+        lru_onehot[w] = lru_onehot[w] && turn_right[node] == w[LEVELS-1-level];
+        node = w[LEVELS-1-level] ? 2 * node + 2 : 2 * node + 1;
+      end
+    end
+  end
+
+  assign o_onehot = (free_cand != '0) ? free_cand & (~free_cand + 1'b1) : lru_onehot;
 
   // Point every node on the path away from the touched way
   always_comb begin
