@@ -230,6 +230,14 @@ the claimed-way check, the victim choice, the outcome, the data command and
 the slot and token claims. ``gw_bank_pipe`` keeps the array reads, the tag
 correction and the decision, and connects the two stage modules.
 
+The commit stage drives the writeback slot allocation out of the bank in
+the cycle of its decision, so its path to that port is kept short. The claim
+of the write stage is held as a way mask register loaded from the commit
+decision, the victim choice also gives its way as a one-hot mask in which
+every leaf checks the turns of the nodes above it at once, and whether each
+way would need a writeback is registered in cycle 6. The victim's need for
+a writeback slot is then one AND-OR of two masks.
+
 The pipeline model reads the mask in cycle 4 and merges the write stage's
 claim in cycles 4 to 7, as the RTL does.
 
@@ -960,6 +968,12 @@ check bits, and issues one beat per cycle from the head command.
 ``gw_data_array`` holds the line buffer and the macros, the read path, the
 merge of I/O write data and the scrub, and holds the queue's issue in the
 cycle in which it rewrites a row.
+
+A beat taken into the line buffer (refill, snoop data or PutM data) is
+written into the macro a cycle later, from registers, because its selects
+come from the bank's ports through the tracker's rsp up match. A row is read
+only after its entry has counted both beats and made a pass through the
+pipeline, which is several cycles later, so the delay is never seen.
 
 The read path registers the macro outputs, selects the macro and corrects each
 64-bit word in separate stages. Each macro tile selects its own write data
