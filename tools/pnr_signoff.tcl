@@ -13,6 +13,8 @@ foreach corner $::env(CORNERS) {
     report_checks -path_delay $side -corner $corner -group_path_count 1 > $file.rpt
     report_checks -path_delay $side -corner $corner -group_path_count 20 -endpoint_path_count 1 \
       -format end > ${file}_endpoints.rpt
+    report_checks -path_delay $side -corner $corner -group_path_count 20 -endpoint_path_count 1 \
+      -fields {fanout cap slew} > ${file}_paths.rpt
     set channel [open $file.txt r]
     set text [read $channel]
     close $channel
