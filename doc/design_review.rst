@@ -176,6 +176,38 @@ First review
      - ``make synth`` of the full design and ``make pnr`` of one bank. Their
        latest figures, and the paths that still miss, are in the README's
        measured results and known issues.
+   * - 11
+     - Found in layout, not by the review. The bank's ports have a minimum
+       input delay of 5% of the period while the clock reaches the registers
+       several hundred ps after the edge, so every short path from a port
+       gets hold buffers, and where a port's net also starts a long path into
+       wide state, those buffers sit on the long path. The admission valids
+       reached the tracker's 496-bit age matrix and the 6,816 bits of entry
+       state in the grant's cycle, the rsp up match selected the line buffer
+       macro's write data, and the commit stage decoded the write stage's
+       claim and walked the victim tree before the writeback slot port.
+       ``make pnr`` missed slow-corner setup by 28.5 ps, on a path from
+       ``i_adm_core_valid[6]`` into the age matrix through 39 buffers
+       (1,291 ps, mostly from hold repair).
+     - High
+     - The age matrix and the entries take an allocation a cycle later from
+       registers, and until then their readers see the new entry as if it
+       were loaded (the entry allocated in the previous cycle is the
+       youngest). The line buffer's write port is registered. The write
+       stage's claim is a mask register, the victim is also given one-hot,
+       and each way's writeback need is registered a stage ahead.
+     - ``make pnr``: slow-corner setup +51.4 ps, hold +38.4 ps, fast-corner
+       setup +426.3 ps and hold +8.2 ps, routed clean and equivalent. The
+       clock tree stage's hold repair found 2,212 endpoints below the margin
+       and added 9,351 buffers, against 4,321 and 13,296 in a run on the
+       design before the change that was stopped after that stage.
+       ``tracker`` and ``_s2`` to ``_s4``, ``bank``,
+       ``bank_reserved_hit``, ``data_array``, every ``top_bound_*`` line,
+       ``top_latency`` (14 cycles), ``top_bandwidth`` (95.1%),
+       ``top_all_mix_s1`` to ``_s3`` and ``top_evict_hazard_s1``, ``_s2`` and
+       ``_s7``, passing. The tracker tasks of ``make formal``, passing, with
+       ``n2_step_bmc`` run again without its 600 s limit after it ran past
+       it on the loaded machine.
 
 Second review
 =============

@@ -223,8 +223,8 @@ Each figure names the make target that measured it.
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) |
 | Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make test` (`top_fairness`) |
 | Clock of the full design (`SETS=512`, 1,075,161 cells) at the slow corner | 480 MHz, no negative slack | worst slack +62 ps by the layout estimate, met; -645 ps with an ideal clock and wide nets unbuffered, on a path from the lookup pipeline's commit result register `s6_res_r` into the egress (units in the table below) | `make synth` |
-| One bank (`SETS=64`, 141,491 standard cells and 26 macros) after layout, slow corner setup | no negative slack | -28.5 ps, missed, on the path from the admission valid port `i_adm_core_valid[6]` through 39 buffers (1,291 ps, mostly hold repair) into the tracker wait logic's age matrix `age_r` (see the known issues) | `make pnr` |
-| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +6.0, +398.4 and +8.6 ps | `make pnr` |
+| One bank (`SETS=64`, 139,288 standard cells and 26 macros) after layout, slow corner setup | no negative slack | +51.4 ps, met, on the path from the admission valid port `i_adm_core_valid[6]` through the arbiter to the output `o_adm_entry[4]` (see the known issues) | `make pnr` |
+| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +38.4, +426.3 and +8.2 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met (no unrouted net, no router DRC violation, no open or dead end) | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
 | Synthesized full design (`SETS=512`, 1,075,161 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (run in 51 s), `io_random` on seed 1 passed (run in 186 s) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`) |
@@ -241,11 +241,10 @@ The synthesis and gate-level figures are from one run each of `make synth`
 and `make gls` on the design as built except the wake at the end of a set
 reservation (review of the waits, finding 13), a change of one register per
 tracker entry and one term of the free's release flag that was made after
-the runs. The layout figures are from one run of `make pnr` on the same
-design.The layout estimate, which
-places the netlist and buffers its wide nets, is the figure the 480 MHz
-check uses. The coverage figures are from `make coverage` on the design as
-built.
+the runs. The layout figures are from one run of `make pnr` on the design
+as built. The layout estimate, which places the netlist and buffers its
+wide nets, is the figure the 480 MHz check uses. The coverage figures are
+from `make coverage` on the design as built.
 
 The table below gives the worst slack by unit from the same `make synth`
 run, with an ideal clock and wide nets unbuffered. A path between two units
@@ -276,12 +275,11 @@ change, while the layout estimate improved from +5 to +62 ps.
 ## Release status
 
 Release 1.0 is not made. Every feature of the requirements is built and
-tested at the top level. Two seeds of the combined random test fail their
-scoreboard in the coverage build (see the known issues), and until they are
-traced a data fault is not ruled out. These sign-off items are not met:
+tested at the top level, and one bank meets 480 MHz after layout at both
+corners, routed clean and equivalent to its RTL (`make pnr`). Two seeds of
+the combined random test fail their scoreboard in the coverage build (see
+the known issues), and until they are traced a data fault is not ruled out. These sign-off items are not met:
 
-- One bank after layout (`make pnr`) misses slow-corner setup at 480 MHz
-  by 28.5 ps (see the measured results and the known issues).
 - With an ideal clock and unbuffered wide nets, the paths from the lookup
   pipeline's commit result register are longer than before the set
   reservation's change (-624 against -157 ps at their worst), although the
@@ -355,27 +353,24 @@ Other known issues:
   regulator and the commit stage itself (-545 to -645 ps, 40 to 45 cells).
   The tracker's issue register back to itself (-328 ps) is 1.71 ns of one
   inverter driving 52 pins that synthesis leaves to layout to buffer.
-- One bank after layout (`make pnr`) misses slow-corner setup by 28.5 ps.
-  The worst path runs from the admission valid port `i_adm_core_valid[6]`
-  through 39 buffers (1,291 ps, mostly hold repair) into the tracker wait
-  logic's age matrix (`u_wait.age_r`). The ports carry an input budget of
-  625 ps and a minimum input delay of 5% of the period, while the clock
-  reaches the registers several hundred ps after the edge, so every short
-  path from a port needs hold buffers, and hold repair puts many of them on
-  nets that the long paths share. The other endpoints below zero are a
-  write data pin of the data array's line buffer (-17 ps), tracker entry
-  state bits (-10 ps and better) and the output `o_wb_slot_alloc`
-  (-6 ps). Two attempts at closing setup were made on the design before the
-  wait reservations. The first registered the bank's configuration inputs
-  and gave -58 ps (admission valid to an entry's way field). The second
-  selected an admission's way fields by the maintenance grant alone and
-  loaded the error holder without its valid, and gave -69 ps on another
-  port path, so the difference between runs was as large as the change.
-  Later runs without a timing change gave -47 ps (design before the set
-  reservation's change, worst path from the reset input) and -28.5 ps (the
-  design as measured above). No further change is made. Registering the
-  handshake inputs would add a cycle to every hit, against the 14-cycle
-  latency target.
+- One bank after layout (`make pnr`) meets 480 MHz at both corners with
+  the least margin on paths from the bank's ports. The ports carry an input
+  budget of 625 ps and a minimum input delay of 5% of the period, while the
+  clock reaches the registers several hundred ps after the edge, so every
+  short path from a port needs hold buffers, and where the port's net also
+  starts a long path, those buffers lie on it. 12,114 of the 139,288 cells
+  are hold buffers. Earlier runs missed slow-corner setup by 28.5 to 69 ps
+  on such paths into the tracker's age matrix and entry state, the line
+  buffer's write data and `o_wb_slot_alloc`, and those paths were changed
+  (first review, finding 11). All 20 worst setup paths at the slow corner
+  now start at ports: the admission valids through the arbiter to
+  `o_adm_entry` (+51.4 ps, with 89 ps in three hold buffers at the port),
+  `i_rspup` to `o_putm_ready` (+68.1 ps), and `i_rspup` through the rsp up
+  match into the line buffer's write data registers (+69.9 ps, with 552 ps
+  in 14 hold buffers, 11 of them in front of the register for the data
+  bit's own short path). Two runs before these changes, with no timing
+  change between them, gave -47 and -28.5 ps, so the least margin is about
+  twice that spread. The figures are from one run.
 - The tracker's one-owner-per-line proof is unbounded only at two and three
   entries. Nothing is proved at four entries or more. The bounded check at
   four entries (14 cycles) was dropped from `make formal`, because with the
