@@ -187,6 +187,8 @@ module gw_bank_pipe
   set_t                           s5_set;
   tags_t                          s5_tags;
   way_mask_t                      s5_poison;
+  logic                           s5_claim;
+  way_mask_t                      s5_claim_mask;
   logic                           s6_valid;
   logic                           s6_commit;
   logic                           s6_claim;
@@ -299,11 +301,13 @@ module gw_bank_pipe
   // ---------------------------------------------------------------------
   // Stage 2: array outputs and the busy ways of the set
 
-  set_t     s2_set;
-  row_t     s2_row;
-  tag_row_t s2_tag_row;
+  set_t      s2_set;
+  row_t      s2_row;
+  tag_row_t  s2_tag_row;
+  way_mask_t s2_busy;
 
   assign s2_set       = addr_set(s2_op_r.addr);
+  assign s2_busy      = merge_claim(i_busy_mask, s2_set, s6_claim, s6_set, s6_claim_mask);
   assign o_busy_set   = wide_set(s2_set);
   assign o_busy_entry = s2_op_r.entry;
 
@@ -323,6 +327,10 @@ module gw_bank_pipe
     end
   end
 
+  // Merge into the busy ways the claims of the write stage and of the commit
+  // stage. Each later stage merges only the commit stage's claim, and only
+  // into its next register, so the decision reads the busy ways from a
+  // register.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s3_valid_r <= 1'b0;
@@ -333,7 +341,7 @@ module gw_bank_pipe
     s3_rel_r     <= s2_rel_r || released(s2_set, i_release_valid, i_release_set);
     s3_tag_row_r <= s2_tag_row;
     s3_row_r     <= s2_row;
-    s3_busy_r    <= merge_claim(i_busy_mask, s2_set, s6_claim, s6_set, s6_claim_mask);
+    s3_busy_r    <= merge_claim(s2_busy, s2_set, s5_claim, s5_set, s5_claim_mask);
   end
 
   // ---------------------------------------------------------------------
@@ -368,7 +376,7 @@ module gw_bank_pipe
     end
     s4_op_r   <= s3_op_r;
     s4_rel_r  <= s3_rel_r || released(s3_set, i_release_valid, i_release_set);
-    s4_busy_r <= merge_claim(s3_busy_r, s3_set, s6_claim, s6_set, s6_claim_mask);
+    s4_busy_r <= merge_claim(s3_busy_r, s3_set, s5_claim, s5_set, s5_claim_mask);
     if (byp_valid && byp_set == s3_set) begin
       s4_row_r    <= wr_row;
       s4_single_r <= '0;
@@ -385,7 +393,6 @@ module gw_bank_pipe
   // Stage 4: way compare and protocol decision
 
   set_t                          s4_set;
-  way_mask_t                     s4_busy;
   way_mask_t                     s4_held;
   way_mask_t                     s4_hit_vec;
   logic                          s4_hit;
@@ -399,10 +406,10 @@ module gw_bank_pipe
   action_t                       s4_act;
 
   assign s4_set = addr_set(s4_op_r.addr);
-  assign s4_busy = merge_claim(s4_busy_r, s4_set, s6_claim, s6_set, s6_claim_mask);
 
   // A follow-up pass holds its own way, which the busy mask leaves out
-  assign s4_held = (s4_op_r.pass != PASS_REQ) ? s4_busy | (way_mask_t'(1) << s4_op_r.way) : s4_busy;
+  assign s4_held = (s4_op_r.pass != PASS_REQ) ? s4_busy_r | (way_mask_t'(1) << s4_op_r.way) :
+      s4_busy_r;
 
   // Compare tags and pick the target way
   always_comb begin
@@ -471,7 +478,7 @@ module gw_bank_pipe
       .i_set            (s4_set),
       .i_rel            (s4_rel_r),
       .i_row            (s4_row_r),
-      .i_busy           (s4_busy),
+      .i_busy           (s4_busy_r),
       .i_act            (s4_act),
       .i_way            (s4_way),
       .i_unusable       (s4_unusable),
@@ -486,6 +493,8 @@ module gw_bank_pipe
       .o_s5_set         (s5_set),
       .o_s5_tags        (s5_tags),
       .o_s5_poison      (s5_poison),
+      .o_s5_claim       (s5_claim),
+      .o_s5_claim_mask  (s5_claim_mask),
       .i_enc_row        (enc_row),
       .i_byp_valid      (byp_valid),
       .i_byp_set        (byp_set),

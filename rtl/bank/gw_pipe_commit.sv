@@ -43,6 +43,8 @@ module gw_pipe_commit
     output logic      [           SET_BITS-1:0] o_s5_set,
     output logic      [WAYS*TAG_DATA_WIDTH-1:0] o_s5_tags,
     output way_mask_t                           o_s5_poison,
+    output logic                                o_s5_claim,
+    output way_mask_t                           o_s5_claim_mask,
     input  logic      [      TAG_ROW_WIDTH-1:0] i_enc_row,
 
     // Writes that this stage takes in place of its row
@@ -156,12 +158,16 @@ module gw_pipe_commit
     return release_valid && release_set == wide_set(set);
   endfunction
 
+  function automatic way_mask_t merge_claim(way_mask_t busy, set_t set, logic claim,
+                                            set_t claim_set, way_mask_t claim_mask);
+    return (claim && claim_set == set) ? busy | claim_mask : busy;
+  endfunction
+
   logic                           s5_valid_r;
   issue_t                         s5_op_r;
   logic                           s5_rel_r;
   row_t                           s5_row_r;
   way_mask_t                      s5_busy_r;
-  logic                           s5_ahead_r;
   logic                           s5_way_written_r;
   action_t                        s5_act_r;
   logic       [ WAY_ID_WIDTH-1:0] s5_way_r;
@@ -180,6 +186,9 @@ module gw_pipe_commit
   logic                           s5_wb_blocked_r;
 
   logic                           s6_valid_r;
+  logic                           s6_commit_r;
+  logic                           s6_claim_r;
+  way_mask_t                      s6_claim_mask_r;
   issue_t                         s6_op_r;
   action_t                        s6_act_r;
   result_t                        s6_res_r;
@@ -198,54 +207,6 @@ module gw_pipe_commit
   logic                           s6_single_r;
   logic                           s6_occ_dec_r;
   part_t                          s6_occ_dec_part_r;
-
-  logic                           s6_commit;
-  logic                           s6_claim;
-  way_mask_t                      s6_claim_mask;
-  set_t                           s6_set;
-  row_t                           wr_row;
-  tag_row_t                       enc_row;
-  way_mask_t                      s5_poison;
-
-  assign s6_commit     = s6_valid_r && s6_res_r.kind == RES_COMMIT;
-  assign s6_claim      = s6_commit && s6_res_r.claim;
-  assign s6_claim_mask = s6_claim ? way_mask_t'(1) << s6_res_r.way : '0;
-  assign s6_set        = addr_set(s6_op_r.addr);
-  assign wr_row        = i_wr_row;
-  assign enc_row       = i_enc_row;
-
-  // Register the decision, and the reservation checks of this stage so that
-  // it only combines them with the resources it finds
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s5_valid_r <= 1'b0;
-    end else begin
-      s5_valid_r <= i_valid;
-    end
-    s5_op_r <= i_op;
-    s5_rel_r <= i_rel || released(i_set, i_release_valid, i_release_set);
-    s5_row_r <= bypass(i_row, i_set, i_byp_valid, i_byp_set, wr_row);
-    s5_busy_r <= i_busy;
-    s5_ahead_r <= s5_valid_r && addr_set(s5_op_r.addr) == i_set;
-    s5_act_r <= i_act;
-    s5_way_r <= i_way;
-    s5_unusable_r <= i_unusable;
-    s5_ded_inval_r <= i_ded_inval;
-    s5_ded_retire_r <= i_ded_retire;
-    s5_double_r <= (i_byp_valid && i_byp_set == i_set) ? i_wr_poison : i_double;
-    s5_way_written_r <= way_written(
-        i_set, i_way, s6_commit, s6_set, s6_upd_r, s6_upd_way_r, s6_ded_inval_r | s6_ded_retire_r
-    );
-    s5_single_r <= i_single != '0;
-    s5_way_mask_r <= i_way_mask[i_op.part];
-    s5_withheld_r <= i_withheld;
-    s5_reserved_r <= i_reserved;
-    s5_closed_r <= i_closed;
-    s5_rsp_blocked_r <= !i_op.resv_rsp && i_rsp_block[i_op.src[CORE_ID_WIDTH-1:0]];
-    s5_rsp_ahead_r <= i_rsp_ahead[i_op.src[CORE_ID_WIDTH-1:0]];
-    s5_tok_blocked_r <= !i_op.resv_tok && i_tok_block[i_op.part];
-    s5_wb_blocked_r <= !i_op.resv_wb && i_wb_block;
-  end
 
   set_t                           s5_set;
   way_mask_t                      s5_busy;
@@ -276,10 +237,61 @@ module gw_pipe_commit
   logic                           s5_takes_way;
   result_t                        s5_res;
   data_cmd_t                      s5_cmd;
+  way_mask_t                      s5_poison;
+  logic                           s5_claim;
+  way_mask_t                      s5_claim_mask;
+  logic                           s5_upd;
+  logic       [ WAY_ID_WIDTH-1:0] s5_upd_way;
+  way_mask_t                      s5_cleared;
+
+  set_t                           s6_set;
+  row_t                           wr_row;
+  tag_row_t                       enc_row;
+
+  assign s6_set  = addr_set(s6_op_r.addr);
+  assign wr_row  = i_wr_row;
+  assign enc_row = i_enc_row;
+
+  // Register the decision, and the reservation checks of this stage so that
+  // it only combines them with the resources it finds. The busy ways and the
+  // way-written check take the claim and the row change of the pass in this
+  // stage here, a cycle before that pass is in the write stage, so that no
+  // path runs from the write stage's registers into the decision below.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s5_valid_r <= 1'b0;
+    end else begin
+      s5_valid_r <= i_valid;
+    end
+    s5_op_r <= i_op;
+    s5_rel_r <= i_rel || released(i_set, i_release_valid, i_release_set);
+    s5_row_r <= bypass(i_row, i_set, i_byp_valid, i_byp_set, wr_row);
+    s5_busy_r <= merge_claim(i_busy, i_set, s5_claim, s5_set, s5_claim_mask);
+    s5_act_r <= i_act;
+    s5_way_r <= i_way;
+    s5_unusable_r <= i_unusable;
+    s5_ded_inval_r <= i_ded_inval;
+    s5_ded_retire_r <= i_ded_retire;
+    s5_double_r <= (i_byp_valid && i_byp_set == i_set) ? i_wr_poison : i_double;
+    s5_way_written_r <= way_written(
+        i_set, i_way, s6_commit_r, s6_set, s6_upd_r, s6_upd_way_r, s6_ded_inval_r | s6_ded_retire_r
+    ) || way_written(
+        i_set, i_way, s5_commit, s5_set, s5_upd, s5_upd_way, s5_cleared
+    );
+    s5_single_r <= i_single != '0;
+    s5_way_mask_r <= i_way_mask[i_op.part];
+    s5_withheld_r <= i_withheld;
+    s5_reserved_r <= i_reserved;
+    s5_closed_r <= i_closed;
+    s5_rsp_blocked_r <= !i_op.resv_rsp && i_rsp_block[i_op.src[CORE_ID_WIDTH-1:0]];
+    s5_rsp_ahead_r <= i_rsp_ahead[i_op.src[CORE_ID_WIDTH-1:0]];
+    s5_tok_blocked_r <= !i_op.resv_tok && i_tok_block[i_op.part];
+    s5_wb_blocked_r <= !i_op.resv_wb && i_wb_block;
+  end
 
   assign s5_set = addr_set(s5_op_r.addr);
   assign s5_core = s5_op_r.src[CORE_ID_WIDTH-1:0];
-  assign s5_busy = (s5_ahead_r && s6_claim) ? s5_busy_r | s6_claim_mask : s5_busy_r;
+  assign s5_busy = s5_busy_r;
 
   // Resources the pass may take
   assign rsp_ok = i_rsp_slot_avail[s5_core] && !s5_rsp_blocked_r &&
@@ -346,15 +358,7 @@ module gw_pipe_commit
       s5_kind = RES_REPLAY;
     end else if (s5_closed_r && s5_takes_way) begin
       s5_kind = RES_REPLAY;
-    end else if (s5_op_r.pass == PASS_REQ && s5_op_r.by_way && (s5_way_written_r || way_written(
-            s5_set,
-            s5_way_r,
-            s6_commit,
-            s6_set,
-            s6_upd_r,
-            s6_upd_way_r,
-            s6_ded_inval_r | s6_ded_retire_r
-        ))) begin
+    end else if (s5_op_r.pass == PASS_REQ && s5_op_r.by_way && s5_way_written_r) begin
       s5_kind = RES_REPLAY;
     end else if (s5_act_r.rsp && !rsp_ok) begin
       s5_kind = RES_WAIT_RSP;
@@ -449,6 +453,14 @@ module gw_pipe_commit
 
   assign o_cmd = s5_cmd;
 
+  // Claim of the pass, and the way it changes, for the registers that take
+  // them a cycle ahead of the write stage
+  assign s5_claim = s5_commit && s5_res.claim;
+  assign s5_claim_mask = s5_claim ? way_mask_t'(1) << s5_res.way : '0;
+  assign s5_upd = s5_act_r.miss || s5_act_r.upd;
+  assign s5_upd_way = s5_act_r.miss ? vic_way : s5_way_r;
+  assign s5_cleared = (s5_ded_inval_r | s5_ded_retire_r) & ~s5_busy;
+
   // Claim slots and tokens
   assign o_tok_spend = s5_commit && (s5_act_r.miss || s5_act_r.refill_only || s5_act_r.wb_only);
   assign o_tok_part = s5_op_r.part;
@@ -492,9 +504,15 @@ module gw_pipe_commit
   // Row change carried to the write stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s6_valid_r <= 1'b0;
+      s6_valid_r      <= 1'b0;
+      s6_commit_r     <= 1'b0;
+      s6_claim_r      <= 1'b0;
+      s6_claim_mask_r <= '0;
     end else begin
-      s6_valid_r <= s5_valid_r;
+      s6_valid_r      <= s5_valid_r;
+      s6_commit_r     <= s5_commit;
+      s6_claim_r      <= s5_claim;
+      s6_claim_mask_r <= s5_claim_mask;
     end
     s6_op_r           <= s5_op_r;
     s6_res_r          <= s5_res;
@@ -533,10 +551,12 @@ module gw_pipe_commit
   assign o_s5_set          = s5_set;
   assign o_s5_tags         = s5_row_r.tags;
   assign o_s5_poison       = s5_poison;
+  assign o_s5_claim        = s5_claim;
+  assign o_s5_claim_mask   = s5_claim_mask;
   assign o_s6_valid        = s6_valid_r;
-  assign o_s6_commit       = s6_commit;
-  assign o_s6_claim        = s6_claim;
-  assign o_s6_claim_mask   = s6_claim_mask;
+  assign o_s6_commit       = s6_commit_r;
+  assign o_s6_claim        = s6_claim_r;
+  assign o_s6_claim_mask   = s6_claim_mask_r;
   assign o_s6_set          = s6_set;
   assign o_s6_op           = s6_op_r;
   assign o_s6_act          = s6_act_r;
@@ -609,6 +629,14 @@ module gw_pipe_commit
   a_io_no_rsp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s5_valid_r && int'(s5_op_r.src) == ADM_SRC_IO |-> !s5_act_r.rsp && !s5_act_r.nodata);
+
+  // The write stage's commit and claim are registered from this stage's
+  // and must match the result they are registered with
+  a_s6_commit_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s6_commit_r == (s6_valid_r && s6_res_r.kind == RES_COMMIT) &&
+    s6_claim_r == (s6_commit_r && s6_res_r.claim) &&
+    s6_claim_mask_r == (s6_claim_r ? way_mask_t'(1) << s6_res_r.way : '0));
 
   a_io_miss_no_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
