@@ -192,36 +192,45 @@ the tracker and waits for it, as described under waits and reservations.
 
 Operations on one line or one way are ordered at the commit stage (cycle 7).
 The tracker's busy-way mask for the set is read in cycle 4. A claim reaches
-the tracker only from the write stage (cycle 8), so every stage from cycle 4
-to cycle 7 merges the claim of the operation in the write stage when it is for
-the same set. An operation therefore reaches cycle 7 with every way claimed by
-the operations ahead of it, including the victim that the operation one ahead
-chose in the previous cycle. A hit and a miss both commit in cycle 7. The miss
-excludes the claimed ways from its victim choice. A hit on a claimed way is
-returned to the tracker and waits behind the entry that claimed it (see the
-transaction tracker). A set and way operation on a claimed way waits on the
-set instead, and its way is withheld until it frees. Cycle 4 reads the
-withheld ways of the set and the set reservation flags together with the
-busy-way mask and merges nothing into them. A miss leaves a withheld way out
-of its victim choice, and a first pass that hits a withheld way is replayed,
-unless it is a set and way operation or its entry already holds a claimed
-way.
+the tracker only from the write stage (cycle 8), so an operation must merge
+the claims of the four operations ahead of it when they are for its set. Cycle
+4 merges the claim of the operation in the write stage. The claim that the
+commit stage makes is merged in the same cycle into the busy-way registers
+that carry the operations of cycles 4 to 6 into their next stage, so cycles 5
+to 7 read their busy ways from a register. An operation therefore reaches
+cycle 7 with every way claimed by the operations ahead of it, including the
+victim that the operation one ahead chose in the previous cycle. A hit and a
+miss both commit in cycle 7. The miss excludes the claimed ways from its
+victim choice. A hit on a claimed way is returned to the tracker and waits
+behind the entry that claimed it (see the transaction tracker). A set and way
+operation on a claimed way waits on the set instead, and its way is withheld
+until it frees. Cycle 4 reads the withheld ways of the set and the set
+reservation flags together with the busy-way mask and merges nothing into
+them. A miss leaves a withheld way out of its victim choice, and a first pass
+that hits a withheld way is replayed, unless it is a set and way operation or
+its entry already holds a claimed way.
 
 The write stage takes its tag row ready encoded. Cycle 7 encodes the row as
 carried and the tag that a miss installs, and cycle 8 only places that tag in
-its way. The write address is registered in cycle 7 as well, one copy for
-each array. The bypass into earlier stages takes committed writes alone,
-because no operation issues before the initialization sweep ends. The
-write stage, with the row write, the bypass registers and the events of a
-committed pass, is placed in its own module (``gw_pipe_write``). So is the
-commit stage (``gw_pipe_commit``), from the registers that take the decision
-of cycle 6 to those that carry the row change into the write stage. It holds
-the claimed-way check, the victim choice, the outcome, the data command and
-the slot and token claims. ``gw_bank_pipe`` keeps the array reads, the tag
-correction and the decision, and connects the two stage modules.
+its way. The write address is registered in cycle 7 as well, one copy for each
+array. So are the write stage's commit and claim flags, and the check that
+replays a set and way operation when an operation ahead changes its way, which
+takes the change of the operation in cycle 7 into the register of the
+operation behind it. The commit decision thus reads no register of the write
+stage, and the pass result register feeds only the tracker and the refill
+read. The bypass into earlier stages takes committed writes alone, because no
+operation issues before the initialization sweep ends. The write stage, with
+the row write, the bypass registers and the events of a committed pass, is
+placed in its own module (``gw_pipe_write``). So is the commit stage
+(``gw_pipe_commit``), from the registers that take the decision of cycle 6 to
+those that carry the row change into the write stage. It holds the claimed-way
+check, the victim choice, the outcome, the data command and the slot and token
+claims. ``gw_bank_pipe`` keeps the array reads, the tag correction and the
+decision, and connects the two stage modules.
 
 The pipeline model reads the mask in cycle 4 and merges the write stage's
-claim in cycles 4 to 7, as the RTL does.
+claim in cycles 4 to 7. Each cycle then sees the same busy ways as in the
+RTL.
 
 The plan below is for an unloaded ReadShared hit, counted from the cycle the
 core's request is accepted. It puts the first data beat in cycle 14, the

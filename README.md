@@ -238,11 +238,12 @@ cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
 unlimited and slot quotas at their reset value of 16.
 
 The synthesis and gate-level figures are from one run each of `make synth`
-and `make gls` on the design as built except the wake at the end of a set
-reservation (review of the waits, finding 13), a change of one register per
-tracker entry and one term of the free's release flag that was made after
-the runs. The layout figures are from one run of `make pnr` on the same
-design.The layout estimate, which
+and `make gls` on the design as built except two changes made after the
+runs. One is the wake at the end of a set reservation (review of the waits,
+finding 13), a change of one register per tracker entry and one term of the
+free's release flag. The other is the commit stage's change described below
+the unit table. The layout figures are from one run of `make pnr` on the
+same design. The layout estimate, which
 places the netlist and buffers its wide nets, is the figure the 480 MHz
 check uses. The coverage figures are from `make coverage` on the design as
 built.
@@ -257,7 +258,7 @@ worst paths start at the lookup pipeline's commit result register
 (`s6_res_r`), whose bits drive up to 38 pins through a single small
 inverter in this netlist. The run before the set reservation's change gave
 -422 ps on the whole design and -157 ps on the worst path from `s6_res_r`,
-so with an ideal clock the commit stage's paths are longer than before that
+so with an ideal clock the commit stage's paths were longer than before that
 change, while the layout estimate improved from +5 to +62 ps.
 
 | Unit | Paths ending in it (ps) | Paths starting in it (ps) | Worst path ending in it |
@@ -273,6 +274,51 @@ change, while the layout estimate improved from +5 to +62 ps.
 | Core ingress | -57 | -57 | a PutM job queue's `rd_ptr_r` to its `empty_r`, 31 cells |
 | Control block | -31 | -31 | error log's `evt_r` to `tag_corr_count_r`, 39 cells |
 
+By the RTL, the paths from `s6_res_r` ran through the write stage's
+commit and claim flags, which were decoded from it, into the busy ways and
+the way-written check of the commit decision, and from there into the slot,
+token and command outputs. The set reservation's change added one replay
+term (a claiming hit in a closed set) to that decision, the reserved flag to
+the registered unusable ways, and in the tracker a count of newer claims
+that reads the result's kind, claim flag, entry and set. After the run
+above, the commit stage was changed so that the claim of a committing pass
+is merged into the busy-way and way-written registers of the passes behind
+it in the same cycle, and the write stage's commit and claim flags have
+registers of their own. `s6_res_r` then feeds only the tracker and the
+refill read (see the architecture description, bank lookup pipeline). `make
+synth` has not been run on this change. One bank alone (`gw_bank`,
+`SETS=512`, the constraints of `make synth`) was synthesized on the design
+before the set reservation's change, before this change and after it, with
+`GW_UNITS="commit u_pipe.u_commit.* s6 u_pipe.u_commit.s6_*"
+tools/synth.sh gw_bank rtl/gw_l2.f SETS=512 DIR`, because no make target
+builds a bank alone at that size. The design before the set reservation's
+change has no commit module, so its write stage registers were matched as
+`u_pipe.s6_*`. With an ideal clock the runs gave:
+
+| Worst path | Before the set reservation | Before this change | After this change |
+|---|---|---|---|
+| Starting at a write stage register (`s6_*`) | -52.7 ps, `s6_res_r` to the command queue's `cmd_count_r` | -187.9 ps, `s6_res_r` to the command queue's `cmd_mem_r`, 30 cells | +418.6 ps, `s6_op_r` to a tracker entry |
+| Starting at `s6_res_r` | as above | as above | +477.9 ps, to `s3_tag_row_r`, 9 cells |
+| Starting at any commit stage register | not measured | -187.9 ps, as above | +105.9 ps, `s5_row_r` to `o_rsp_slot_alloc`, 21 cells |
+| Ending at a commit stage register | not measured | -68.5 ps, `s6_res_r` back to `s6_res_r` | +65.6 ps, `s4_op_r` to `s5_act_r`, 30 cells |
+| Whole bank | -1,092 ps | -833.5 ps | -507.2 ps |
+| Whole bank, layout estimate | +48 ps | +69 ps | +42 ps |
+
+The worst path of the whole bank lies outside the commit stage in each run:
+a data array register (`merge_copy_r`) driving the write data of the
+macros in the first two runs, and after the change a bit of the tracker's issue register
+that drives 52 pins through one inverter on its way to the pipeline's
+`s2_rel_r` (-372.7 ps on the same path before the change). Both are wide
+nets that synthesis leaves to layout to buffer, and they moved between runs
+by more than the change explains.
+
+The lookup pipeline after the change (`gw_bank_pipe`, with two sets) was
+proved equal at its ports to the one before it by signal correspondence in
+Yosys (`equiv_make` and `equiv_simple -seq 2`), with each new register
+matched to the value it replaces, from registers at zero and a reset in the
+first cycle. The check needs a copy of the old pipeline, so it is not kept in
+the repository.
+
 ## Release status
 
 Release 1.0 is not made. Every feature of the requirements is built and
@@ -283,10 +329,16 @@ traced a data fault is not ruled out. These sign-off items are not met:
 - One bank after layout (`make pnr`) misses slow-corner setup at 480 MHz
   by 28.5 ps (see the measured results and the known issues).
 - With an ideal clock and unbuffered wide nets, the paths from the lookup
-  pipeline's commit result register are longer than before the set
-  reservation's change (-624 against -157 ps at their worst), although the
-  full design meets 480 MHz by the layout estimate (+62 ps). The
-  requirement that the commit stage get no longer is not shown to hold.
+  pipeline's commit result register were longer after the set
+  reservation's change (-624 against -157 ps at their worst in the full
+  design), although the full design meets 480 MHz by the layout estimate
+  (+62 ps). The commit stage has since been changed so that no path runs
+  from that register into the commit decision. In synthesis of one bank
+  alone the worst path from the commit stage's registers went from -187.9
+  to +105.9 ps, against -52.7 ps from the write stage's registers before
+  the set reservation's change. `make synth` of the full design has not
+  been run on this change, so the requirement that the commit stage get no
+  longer is not yet shown for the full design.
 - The bound on a tracker entry's life is specified, built and checked in
   simulation, but not proved. At two entries, and with the environment
   answering within the harness's times, the tracker is proved never to
@@ -354,7 +406,9 @@ Other known issues:
   interface, the data array's command queue, the maintenance engine, the
   regulator and the commit stage itself (-545 to -645 ps, 40 to 45 cells).
   The tracker's issue register back to itself (-328 ps) is 1.71 ns of one
-  inverter driving 52 pins that synthesis leaves to layout to buffer.
+  inverter driving 52 pins that synthesis leaves to layout to buffer. These
+  figures are from the run before the commit stage's change described
+  under the measured results.
 - One bank after layout (`make pnr`) misses slow-corner setup by 28.5 ps.
   The worst path runs from the admission valid port `i_adm_core_valid[6]`
   through 39 buffers (1,291 ps, mostly hold repair) into the tracker wait
