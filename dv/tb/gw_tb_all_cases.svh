@@ -145,7 +145,7 @@
     while (!all_over) begin
       if (all_pause) begin
         all_paused[0] = 1;
-        @(cycle_done);
+        next_cycle();
         continue;
       end
       all_paused[0] = 0;
@@ -168,11 +168,11 @@
     // Load again after an error grant from a memory read error
     for (int tries = 0; tries < 4 && !model.any_holder(a); tries++) begin
       op(7, OP_LOAD, a);
-      while (l1[7].directed.size() > 0 || l1[7].line_txn.exists(a)) @(cycle_done);
+      while (l1[7].directed.size() > 0 || l1[7].line_txn.exists(a)) next_cycle();
     end
     op(7, OP_EVICT, a);
     op(7, OP_IEVICT, a);
-    while (l1[7].directed.size() > 0 || l1[7].req_q.size() > 0 || model.any_holder(a)) @(cycle_done);
+    while (l1[7].directed.size() > 0 || l1[7].req_q.size() > 0 || model.any_holder(a)) next_cycle();
     wait_cycles(30);
 
     // Install a line of the other quiet set too, because the last write of
@@ -181,9 +181,9 @@
       line_addr_t f;
       f = fresh_line(line_set(a) % cfg.sets == ALL_QUIET_SET ? ALL_QUIET_SET + 1 : ALL_QUIET_SET, line_bank(a));
       op(7, OP_LOAD, f);
-      while (l1[7].directed.size() > 0 || l1[7].line_txn.exists(f)) @(cycle_done);
+      while (l1[7].directed.size() > 0 || l1[7].line_txn.exists(f)) next_cycle();
       op(7, OP_EVICT, f);
-      while (l1[7].directed.size() > 0 || l1[7].req_q.size() > 0 || model.any_holder(f)) @(cycle_done);
+      while (l1[7].directed.size() > 0 || l1[7].req_q.size() > 0 || model.any_holder(f)) next_cycle();
       wait_cycles(30);
     end
     ram_read(RAM_TAG, line_bank(a));
@@ -204,11 +204,11 @@
     longint t;
     t = model.cycle;
     op(7, OP_LOAD, a);
-    while (l1[7].directed.size() > 0 || l1[7].line_txn.exists(a)) @(cycle_done);
+    while (l1[7].directed.size() > 0 || l1[7].line_txn.exists(a)) next_cycle();
     refilled = model.refilled_since(a, t);
     op(7, OP_EVICT, a);
     op(7, OP_IEVICT, a);
-    while (l1[7].directed.size() > 0 || l1[7].req_q.size() > 0 || model.any_holder(a)) @(cycle_done);
+    while (l1[7].directed.size() > 0 || l1[7].req_q.size() > 0 || model.any_holder(a)) next_cycle();
     wait_cycles(30);
   endtask
 
@@ -339,7 +339,7 @@
       int k;
       if (all_pause) begin
         all_paused[1] = 1;
-        @(cycle_done);
+        next_cycle();
         continue;
       end
       all_paused[1] = 0;
@@ -380,7 +380,7 @@
     logic [APB_DATA_WIDTH-1:0] value;
     gw_tb_io_burst first[$];
     all_pause = 1;
-    while (!all_paused[0] || !all_paused[1]) @(cycle_done);
+    while (!all_paused[0] || !all_paused[1]) next_cycle();
     wait_cycles(200 + $urandom_range(300));
     io_feed_stop = 1;
     foreach (l1[c]) l1[c].random_on = 0;
@@ -491,7 +491,7 @@
 
     // Wind down and read everything back
     all_pause = 1;
-    while (!all_paused[0] || !all_paused[1]) @(cycle_done);
+    while (!all_paused[0] || !all_paused[1]) next_cycle();
     all_over = 1;
     io_feed_stop = 1;
     drain();

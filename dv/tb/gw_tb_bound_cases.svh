@@ -164,7 +164,7 @@
   // Measure the environment's response times at the ports of the L2
   task env_monitor();
     forever begin
-      @(cycle_done);
+      next_cycle();
       if (!env_watch) continue;
       watched_cycles++;
       for (int b = 0; b < NUM_BANKS; b++)
@@ -604,7 +604,7 @@
     wr(R_MNT_CTRL, mnt_ctrl_word(m.op, m.range, 1));
     completed = 0;
     while (model.cycle - t0 <= limit) begin
-      @(cycle_done);
+      next_cycle();
       if (apb_vif.irq === 1'b1) begin
         completed = 1;
         break;

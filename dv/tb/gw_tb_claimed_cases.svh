@@ -83,7 +83,7 @@
     fwd_owed = 0;
     dn_owed = 0;
     forever begin
-      @(cycle_done);
+      next_cycle();
       if (core_vif[7].rspup_credit === 1'b1) credits++;
       if (core_vif[7].fwd_valid === 1'b1) begin
         rspup_msg_t m;
@@ -514,7 +514,7 @@
 
   task core7_credit_count();
     forever begin
-      @(cycle_done);
+      next_cycle();
       if (core_vif[7].rspup_credit === 1'b1) core7_rspup_credits++;
     end
   endtask
@@ -547,7 +547,7 @@
   task automatic wait_timeout_irq(longint last, output longint seen);
     seen = -1;
     while (model.cycle <= last) begin
-      @(cycle_done);
+      next_cycle();
       if (apb_vif.irq === 1'b1) begin
         seen = model.cycle;
         return;

@@ -281,7 +281,7 @@
     limit = model.cycle + 30000 + longint'(expected) * longint'(m.interval > 0 ? m.interval : 1) * 4;
     completed = 0;
     while (model.cycle < limit) begin
-      @(cycle_done);
+      next_cycle();
       if (apb_vif.irq === 1'b1) begin
         completed = 1;
         break;

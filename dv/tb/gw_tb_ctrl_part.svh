@@ -98,7 +98,7 @@
 
   task automatic inflight_monitor();
     forever begin
-      @(cycle_done);
+      next_cycle();
       if (inflight_on) begin
         int n;
         n = 0;
@@ -395,7 +395,7 @@
 
   task automatic request_monitor();
     forever begin
-      @(cycle_done);
+      next_cycle();
       foreach (core_vif[c])
         if (core_vif[c].req_valid === 1'b1 && core_vif[c].req.op != REQ_EVICT)
           req_cycles[core_vif[c].req.addr].push_back(model.cycle);

@@ -10,7 +10,7 @@ class gw_tb_env;
   gw_tb_io_master io;
   bit io_on;
 
-  event cycle_done;
+  longint cycles_done;
   bit in_reset;
   longint reset_start;
   bit reset_checked;
@@ -222,7 +222,7 @@ class gw_tb_env;
       model.cycle++;
       if (in_reset && cfg.test == "apb_first_cycle") begin
         check_reset_outputs();
-        ->cycle_done;
+        cycles_done++;
         continue;
       end
       if (in_reset && (cfg.test == "reset_mid" || cfg.test == "random_init" || cfg.test == "io_reset"
@@ -247,7 +247,7 @@ class gw_tb_env;
       if (model.cycle % 5000 == 0)
         $display("tb: cycle %0d, %0d loads checked, %0d stores, %0d errors", model.cycle,
                  model.loads_checked, model.stores, model.errors);
-      ->cycle_done;
+      cycles_done++;
     end
   endtask
 
@@ -296,12 +296,22 @@ class gw_tb_env;
     end
   endfunction
 
+  // Wait on a count of the agents' cycles, not on a named event. Verilator
+  // clears an event's trigger whenever a process starts to wait on it, so a
+  // thread that began to wait at the edge after the trigger made every other
+  // waiter miss that cycle.
+  task automatic next_cycle();
+    longint seen;
+    seen = cycles_done;
+    wait (cycles_done != seen);
+  endtask
+
   task wait_cycles(int n);
-    repeat (n) @(cycle_done);
+    repeat (n) next_cycle();
   endtask
 
   task wait_idle();
-    do @(cycle_done); while (!all_idle());
+    do next_cycle(); while (!all_idle());
   endtask
 
   // Reset the L2 with the cores and the memory, then queue one load per core
@@ -750,7 +760,7 @@ class gw_tb_env;
     o.measure = 1;
     samples_before = l1[0].lat_samples.size();
     l1[0].directed.push_back(o);
-    do @(cycle_done); while (l1[0].directed.size() > 0 || l1[0].outstanding > 0);
+    do next_cycle(); while (l1[0].directed.size() > 0 || l1[0].outstanding > 0);
     l2_access = l1[0].lat_samples.size() > samples_before;
     latency = l2_access ? l1[0].lat_samples[$] : 0;
   endtask

@@ -31,7 +31,7 @@
         next += 256;
         burst++;
         budget_lines_pushed += 4;
-      end else @(cycle_done);
+      end else next_cycle();
     end
   endtask
 

@@ -147,7 +147,7 @@
     sent = 0;
     while (sent < bursts && !io_feed_stop) begin
       if (io.queued() < io_depth && io.push_random($urandom_range(99) < io_write_pct)) sent++;
-      else @(cycle_done);
+      else next_cycle();
     end
   endtask
 
@@ -155,7 +155,7 @@
   task io_read_back(longint unsigned base, int lines);
     for (int i = 0; i < lines; i += 4) begin
       io_push(io.make(0, 8'(8'h60 + (i / 4) % 5), base + longint'(i) * 64, 15, 4, AXI_BURST_INCR));
-      while (io.queued() >= 16) @(cycle_done);
+      while (io.queued() >= 16) next_cycle();
     end
     wait_idle();
   endtask
@@ -295,7 +295,7 @@
     cycle0 = model.cycle;
     for (int i = 0; i < lines; i += 4) begin
       io_push(io.make(1, 8'(i / 4 % 4), IO_STREAM + longint'(i) * 64, 15, 4, AXI_BURST_INCR));
-      while (io.queued() >= 16) @(cycle_done);
+      while (io.queued() >= 16) next_cycle();
     end
     wait_idle();
     io_rate("full-line write misses", mem0, cycle0);
@@ -320,7 +320,7 @@
     cycle0 = model.cycle;
     for (int i = 0; i < lines; i += 4) begin
       io_push(io.make(1, 8'(i / 4 % 4), IO_STREAM + longint'(i) * 64, 15, 4, AXI_BURST_INCR));
-      while (io.queued() >= 16) @(cycle_done);
+      while (io.queued() >= 16) next_cycle();
     end
     wait_idle();
     io_rate("full-line write hits", mem0, cycle0);
@@ -333,7 +333,7 @@
       io_push(io.make(0, 8'(8'h10 + i / 4 % 4), IO_STREAM + longint'(i) * 64, 15, 4, AXI_BURST_INCR));
       io_push(io.make(1, 8'(8'h20 + i / 4 % 4), IO_STREAM + longint'((i + 128) % lines) * 64, 15, 4,
                       AXI_BURST_INCR));
-      while (io.queued() >= 16) @(cycle_done);
+      while (io.queued() >= 16) next_cycle();
     end
     wait_idle();
     io_rate("reads and writes of hits together", mem0, cycle0);
@@ -957,9 +957,9 @@
         if (i % 3 == 0) io_push(io_line_read(a, 8'(8'h70 + i % 4)));
         else if (i % 3 == 1) io_push(io_line_write(a, '1, 8'(8'h74 + i % 4)));
         else io_push(io_line_write(a, sparse_mask(), 8'(8'h74 + i % 4)));
-        while (io.queued() >= 8) @(cycle_done);
+        while (io.queued() >= 8) next_cycle();
       end
-      while (!io.idle()) @(cycle_done);
+      while (!io.idle()) next_cycle();
       $display("tb: phase %0d, %0d I/O reads and %0d writes answered in %0d cycles with every core on bank 0",
                phase, io.reads_done - reads0, io.writes_done - writes0, model.cycle - start);
       if (io.reads_done - reads0 != 16 || io.writes_done - writes0 != 32)
@@ -1028,12 +1028,12 @@
     first.push_back(io.make(0, 8'h13, IO_REGION + 'h80, 3, 4, AXI_BURST_INCR));
     foreach (first[i]) io_push(first[i]);
     io_timing(100, 100);
-    while (model.cycle < release_cycle + offset - 2) @(cycle_done);
+    while (model.cycle < release_cycle + offset - 2) next_cycle();
     io.hold_ar = 0;
     io.hold_aw = 0;
     io.hold_w = 0;
-    @(cycle_done);
-    @(cycle_done);
+    next_cycle();
+    next_cycle();
     $display("tb: AR and AW valid from cycle %0d, the first credit of this sweep expected at %0d", model.cycle,
              release_cycle + offset);
     wait_idle();
