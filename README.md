@@ -297,7 +297,7 @@ traced a data fault is not ruled out. These sign-off items are not met:
 
 A test that fails is named here with its reason, stays in the suite, and
 is reported by the test runner as a known issue without failing the run.
-The four tests below pass in the simulator (`make test`) and fail only in
+The two tests below pass in the simulator (`make test`) and fail only in
 the Verilator build of `make coverage`, whose random streams give other
 traffic on the same seeds.
 
@@ -316,14 +316,6 @@ traffic on the same seeds.
   single value the line held while the read was open. Not traced. It is
   likely of the same kind as `top_all_mix_s8`, because the line is under a
   running Invalidate, but a design fault is not ruled out.
-- `top_bound_wb_full`: in the coverage build the testbench's own check of
-  its environment fails, because rsp down credit returns are measured at
-  up to 614 cycles against the stated T_C of 64, so the life bound does not
-  apply. The same test in the simulator measures at most 4 cycles, and the
-  L1 model returns each credit within 2 cycles of its message, so the
-  measurement in the coverage build is suspected. Not traced.
-- `top_bound_wb_full_s2`: as `top_bound_wb_full`, with up to 132 cycles
-  measured against 64.
 
 Other known issues:
 
