@@ -190,12 +190,17 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
     op_values[b.serial] = kept;
     op_keys[b.serial] = kept_keys;
 
-    // Only memory's copy fits, so the line lost its value
+    // Only memory's copy fits, so the line lost its value. Take the copy as
+    // the line's value only if the line has not changed since the read was
+    // accepted, because the read's line operation can have been performed
+    // before that change (interface specification, I/O port, Ordering, and
+    // Meeting requests).
     begin
       bit only_copy;
       only_copy = kept_keys.size() > 0;
       foreach (kept_keys[i]) if (kept_keys[i] >= 0 || kept_keys[i] <= -1000) only_copy = 0;
-      if (only_copy && kept_keys.size() == 1) model.take_copy(l, kept[0]);
+      if (only_copy && kept_keys.size() == 1 && !model.changed_since(l, b.accept_cycle))
+        model.take_copy(l, kept[0]);
     end
     if (n == b.len) begin
       op_values.delete(b.serial);

@@ -22,8 +22,9 @@ class gw_tb_model;
   // Progress
   longint last_progress;
 
-  // Cycle of the last store per line
+  // Cycle of the last store per line, and of the last change of any kind
   longint last_store[line_addr_t];
+  longint last_change[line_addr_t];
 
   // Lines whose value can turn into memory's copy, with the cycle that
   // allowed it: an Invalidate covering the line, or a memory write error of
@@ -162,6 +163,7 @@ class gw_tb_model;
       end
     end
     version[a] = (version.exists(a) ? version[a] : 0) + 1;
+    last_change[a] = cycle;
     golden[a] = d;
   endfunction
 
@@ -177,6 +179,10 @@ class gw_tb_model;
   function void close_discards();
     foreach (discard_open[a]) discard_done[a] = 1;
     discard_repeats = 0;
+  endfunction
+
+  function bit changed_since(line_addr_t a, longint since);
+    return last_change.exists(a) && last_change[a] >= since;
   endfunction
 
   function bit refilled_since(line_addr_t a, longint since);
@@ -507,6 +513,7 @@ class gw_tb_model;
     replay_wait.delete();
     putm_data.delete();
     last_store.delete();
+    last_change.delete();
     discard_open.delete();
     discard_done.delete();
     loss_open.delete();

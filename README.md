@@ -146,6 +146,12 @@ every read, with two exceptions that the specification allows:
   the line again in another way after its refill. A later Invalidate that
   covers the line before any read has settled the earlier one keeps the
   earlier start, because a refill in between may already hold memory's copy.
+  An I/O read that shows memory's copy makes that copy the line's value
+  only if the line has not changed since the read was accepted. The
+  interface specification leaves the order of an I/O read and the other
+  accesses to its line free (I/O port, Ordering, and Meeting requests), so
+  the read's line operation can have been performed before that change,
+  and its beats can arrive after a later store.
 - An I/O write answered after the line was seen with memory's copy may
   have been dropped with the line, and a partial write answered SLVERR may
   have failed on any of its lines that had a memory read error. The value
@@ -483,11 +489,14 @@ Other known issues:
   the ports. After a discard or a lost write it accepts memory's copy and
   that copy with any later I/O writes, a write answered SLVERR may have
   failed on any of its partial lines with a read error, and the maintenance
-  completion check leaves out lines with an I/O write still unanswered. The
-  rule that an I/O write seen performed implies every earlier write of its
-  id was never needed in the `all_mix` seeds, because no earlier write of
-  the same id was still unanswered when a later one was seen, so that order
-  is checked only through the response order.
+  completion check leaves out lines with an I/O write still unanswered. An
+  I/O read that shows memory's copy after its line changed while the read
+  was open settles nothing, so both the latest value and memory's copy stay
+  possible until a core grant or a later read shows which one the line
+  holds. The rule that an I/O write seen performed implies every earlier
+  write of its id was never needed in the `all_mix` seeds, because no
+  earlier write of the same id was still unanswered when a later one was
+  seen, so that order is checked only through the response order.
 - The tag entries' positions in a tag RAM row are not specified, so the
   tag cases of `all_mix` find the bits of a line's entry by the change the
   line's installation makes. The last write of a tag row can stay out of
