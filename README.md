@@ -282,9 +282,7 @@ change, while the layout estimate improved from +5 to +62 ps.
 ## Release status
 
 Release 1.0 is not made. Every feature of the requirements is built and
-tested at the top level. Two seeds of the combined random test fail their
-scoreboard in the coverage build (see the known issues), and until they are
-traced a data fault is not ruled out. These sign-off items are not met:
+tested at the top level. These sign-off items are not met:
 
 - One bank after layout (`make pnr`) misses slow-corner setup at 480 MHz
   by 28.5 ps (see the measured results and the known issues).
@@ -303,25 +301,10 @@ traced a data fault is not ruled out. These sign-off items are not met:
 
 A test that fails is named here with its reason, stays in the suite, and
 is reported by the test runner as a known issue without failing the run.
-The four tests below pass in the simulator (`make test`) and fail only in
+The two tests below pass in the simulator (`make test`) and fail only in
 the Verilator build of `make coverage`, whose random streams give other
 traffic on the same seeds.
 
-- `top_all_mix_s8`: in the coverage build a read of line 0x4816 returns a
-  store that core 4 made after it took the line in M (cycle 10956) and
-  passed on in its snoop answer, and the scoreboard expects memory's copy.
-  The beats of I/O read #748 (accepted at cycle 10818) showed memory's copy
-  of the line at cycles 10958 and 10959, after that store, although its
-  line operation was performed before core 4's grant, and the scoreboard
-  took each of those beats as the line turning into memory's copy under the
-  running whole-cache Invalidate, which replaced core 4's store as the
-  line's value. The port trace of the run points to that scoreboard rule,
-  not to the design, but the rule is not fixed.
-- `top_all_mix_s6`: in the coverage build an I/O read of line 0x4823
-  (read #1206, cycle 18251) returns beats that the scoreboard finds in no
-  single value the line held while the read was open. Not traced. It is
-  likely of the same kind as `top_all_mix_s8`, because the line is under a
-  running Invalidate, but a design fault is not ruled out.
 - `top_bound_wb_full`: in the coverage build the testbench's own check of
   its environment fails, because rsp down credit returns are measured at
   up to 614 cycles against the stated T_C of 64, so the life bound does not
