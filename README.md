@@ -146,6 +146,12 @@ every read, with two exceptions that the specification allows:
   the line again in another way after its refill. A later Invalidate that
   covers the line before any read has settled the earlier one keeps the
   earlier start, because a refill in between may already hold memory's copy.
+  An I/O read that shows memory's copy makes that copy the line's value
+  only if the line has not changed since the read was accepted. The
+  interface specification leaves the order of an I/O read and the other
+  accesses to its line free (I/O port, Ordering, and Meeting requests), so
+  the read's line operation can have been performed before that change,
+  and its beats can arrive after a later store.
 - An I/O write answered after the line was seen with memory's copy may
   have been dropped with the line, and a partial write answered SLVERR may
   have failed on any of its lines that had a memory read error. The value
@@ -322,9 +328,8 @@ the repository.
 
 Release 1.0 is not made. Every feature of the requirements is built and
 tested at the top level, and one bank meets 480 MHz after layout at both
-corners, routed clean and equivalent to its RTL (`make pnr`). Two seeds of
-the combined random test fail their scoreboard in the coverage build (see
-the known issues), and until they are traced a data fault is not ruled out. These sign-off items are not met:
+corners, routed clean and equivalent to its RTL (`make pnr`). These
+sign-off items are not met:
 
 - With an ideal clock and unbuffered wide nets, the paths from the lookup
   pipeline's commit result register were longer after the set
@@ -347,25 +352,8 @@ the known issues), and until they are traced a data fault is not ruled out. Thes
 
 A test that fails is named here with its reason, stays in the suite, and
 is reported by the test runner as a known issue without failing the run.
-The two tests below pass in the simulator (`make test`) and fail only in
-the Verilator build of `make coverage`, whose random streams give other
-traffic on the same seeds.
+No test of the list fails today.
 
-- `top_all_mix_s8`: in the coverage build a read of line 0x4816 returns a
-  store that core 4 made after it took the line in M (cycle 10956) and
-  passed on in its snoop answer, and the scoreboard expects memory's copy.
-  The beats of I/O read #748 (accepted at cycle 10818) showed memory's copy
-  of the line at cycles 10958 and 10959, after that store, although its
-  line operation was performed before core 4's grant, and the scoreboard
-  took each of those beats as the line turning into memory's copy under the
-  running whole-cache Invalidate, which replaced core 4's store as the
-  line's value. The port trace of the run points to that scoreboard rule,
-  not to the design, but the rule is not fixed.
-- `top_all_mix_s6`: in the coverage build an I/O read of line 0x4823
-  (read #1206, cycle 18251) returns beats that the scoreboard finds in no
-  single value the line held while the read was open. Not traced. It is
-  likely of the same kind as `top_all_mix_s8`, because the line is under a
-  running Invalidate, but a design fault is not ruled out.
 
 Other known issues:
 
@@ -524,11 +512,14 @@ Other known issues:
   the ports. After a discard or a lost write it accepts memory's copy and
   that copy with any later I/O writes, a write answered SLVERR may have
   failed on any of its partial lines with a read error, and the maintenance
-  completion check leaves out lines with an I/O write still unanswered. The
-  rule that an I/O write seen performed implies every earlier write of its
-  id was never needed in the `all_mix` seeds, because no earlier write of
-  the same id was still unanswered when a later one was seen, so that order
-  is checked only through the response order.
+  completion check leaves out lines with an I/O write still unanswered. An
+  I/O read that shows memory's copy after its line changed while the read
+  was open settles nothing, so both the latest value and memory's copy stay
+  possible until a core grant or a later read shows which one the line
+  holds. The rule that an I/O write seen performed implies every earlier
+  write of its id was never needed in the `all_mix` seeds, because no
+  earlier write of the same id was still unanswered when a later one was
+  seen, so that order is checked only through the response order.
 - The tag entries' positions in a tag RAM row are not specified, so the
   tag cases of `all_mix` find the bits of a line's entry by the change the
   line's installation makes. The last write of a tag row can stay out of
