@@ -354,7 +354,6 @@ A test that fails is named here with its reason, stays in the suite, and
 is reported by the test runner as a known issue without failing the run.
 No test of the list fails today.
 
-
 Other known issues:
 
 - `make formal` has wall-clock limits (300 s in `dv/formal/tracker/tracker.sby`
