@@ -8,12 +8,15 @@ TOOL_THREADS ?= 2
 export GATESYN LAYPNR POPPY EQCHECK TOOL_THREADS
 
 # Simulator run of one test (file list, seed, plusargs) and build check of
-# one testbench; assertions are on
-SIM_RUN := tools/sim_run.sh
+# one testbench; assertions are on. The test runs keep each compiled
+# testbench in a cache under the build folder.
+SIM_CACHE ?= $(BUILD)/sim_cache
+SIM_RUN := tools/sim_run.sh --cache $(SIM_CACHE)
 SIM_LINT := tools/sim_lint.sh
 
-# A mutant's test ends at its first error, because one error already fails it
-MUTANT_SIM := $(SIM_RUN) --stop-first
+# A mutant's test ends at its first error, because one error already fails it.
+# Each mutant is a new text that is run once, so it stays out of the cache.
+MUTANT_SIM := tools/sim_run.sh --stop-first
 
 # Options that start the design from random register state, for the test
 # list's @RANDOM_INIT marker
