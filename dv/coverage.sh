@@ -6,7 +6,7 @@ full_list="$1"
 out="$2"
 runs="${3:-2}"
 skip="${4:-}"
-opt="${COVERAGE_OPT:--O0}"
+opt="${COVERAGE_OPT:--O1}"
 times="dv/test_times.txt"
 mkdir -p "$out"
 start=$SECONDS
@@ -36,9 +36,11 @@ cpu_seconds() {
 }
 
 # Build one model per file list on every job, then mark it built or failed
-# for the runs that wait on it. The C++ is compiled at $opt (-O0 by default),
-# which cuts the build of the top-level testbench from about 15 minutes to 3
-# and makes the tests run about five times slower.
+# for the runs that wait on it. The model's evaluation code is compiled at
+# $opt (-O1 by default) and the rest without optimization. Loops whose body
+# exceeds 1,000 statements are left rolled, because unrolling the cover
+# module's nested searches gave one C++ function of 248,000 lines that
+# took most of the build's time and memory.
 build_one() {
   local flist="$1"
   local name begin=$SECONDS
@@ -46,7 +48,7 @@ build_one() {
   rm -f "$out/$name.built" "$out/$name.failed"
   if /usr/bin/time -f "%e %U %S" -o "$out/$name.build.time" \
     verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
-    -j "$runs" -MAKEFLAGS "OPT_FAST=$opt OPT_GLOBAL=$opt" \
+    --unroll-stmts 1000 -j "$runs" -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     -f "$flist" --top-module tb -Mdir "$out/$name" >"$out/$name.build.log" 2>&1; then
     echo "coverage: built $flist ($((SECONDS - begin)) s, cpu $(cpu_seconds "$out/$name.build.time") s)"
     touch "$out/$name.built"
@@ -103,9 +105,9 @@ export out runs opt
 
 # Build the testbenches one at a time, the one with the most recorded test
 # time first, while the tests start as their models are ready. Verilator
-# splits a build into one C++ file per job. Built in two, the top-level
-# testbench needed over 4.3 GB in one compiler process at -O0, so two large
-# builds at once can run the machine out of memory.
+# splits a build into one C++ file per job. Built in three, the top-level
+# testbench needed up to 1.5 GB in one process, and before its large loops
+# were left rolled 4.7 GB, so the builds still run one at a time.
 rm -f "$out"/*.built "$out"/*.failed
 echo "coverage: building testbenches at $opt, one at a time on $runs jobs"
 [ -f "$times" ] || times=/dev/null
