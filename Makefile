@@ -48,9 +48,12 @@ formal_progress:
 	cd dv/formal/tracker && timeout 1800 sby -f --prefix $(abspath $(BUILD))/formal/tracker_life tracker_life.sby n2_step
 
 # Line, branch and cover-point coverage in Verilator of the test list, less
-# the tests named in dv/coverage_skip.txt
+# the tests named in $(COVERAGE_SKIP). With COVERAGE_SKIP empty every test
+# runs, which dv/coverage_gain.py needs to write the skip list again.
+COVERAGE_SKIP ?= dv/coverage_skip.txt
+
 coverage:
-	bash dv/coverage.sh dv/tests.list $(BUILD)/coverage $(JOBS) dv/coverage_skip.txt
+	bash dv/coverage.sh dv/tests.list $(BUILD)/coverage $(JOBS) $(COVERAGE_SKIP)
 
 clean:
 	rm -rf $(BUILD)
