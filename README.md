@@ -107,13 +107,46 @@ testbench is built.
 
 The time of `make ci` is set by the CPU time of the simulations, because
 they keep every core busy. On the idle 8-core machine, `make ci` was run in
-two parts on the design as built. The first ran `lint`, `elab`, `formal`,
-`test` and `mutants` in 23.5 minutes: `test` took 22.5 minutes, with
-`lint`, `elab` and `formal` (all proofs passed in about 6 minutes) beside
-it, and `mutants` 30 s. The second ran `make coverage` alone in 19 minutes
-(about 120 minutes of CPU time). `make ci` therefore takes about 43 minutes,
-against the half hour at which the requirements aim CI. `make test` alone
-needs 22.5 minutes of the eight cores.
+two parts on the design as built, before the two changes below. The first
+ran `lint`, `elab`, `formal`, `test` and `mutants` in 23.5 minutes: `test`
+took 22.5 minutes, with `lint`, `elab` and `formal` (all proofs passed in
+about 6 minutes) beside it, and `mutants` 30 s. The second ran
+`make coverage` alone in 19 minutes (about 120 minutes of CPU time).
+`make ci` therefore took about 43 minutes, against the half hour at which
+the requirements aim CI.
+
+Two changes were then made, and neither drops a test, a seed or a check.
+`make test` keeps each compiled testbench in a simulator cache under
+`$(BUILD)`, so that the tests of one file list share one build (the
+measurements are in `tools/README.rst`). `make coverage` compiles the
+model at -O1 with large loops left rolled, and leaves out the tests whose
+coverage data adds nothing (see Coverage). These CPU times, user plus system
+as `/usr/bin/time` and the test runners record them, were measured on the
+machine shared with other work at a load of 20 to 57 on eight cores, so
+they are higher than on an idle machine:
+
+| Measurement | Before | After |
+|---|---|---|
+| Build of `dv/tb/tb.f` for coverage, three jobs | 851 s, 4.7 GB in its largest process | 492 and 550 s in two builds, 1.5 GB |
+| `top_smoke`, `top_random_mix_s1`, `top_io_random_s1` in the coverage build | 8.4, 49.2 and 96.4 s | 2.8, 9.7 and 22.1 s |
+| Tests that `make coverage` keeps, with their builds, in the run of every test | not measured under load | 1,555 s (20 tests, five testbenches) |
+| `make coverage JOBS=3`, at a load of about 20 | not measured under load | 1,446 s, 10.2 minutes |
+| All 155 tests in the coverage build, builds and runs | not measured | 5,128 s (2,615 s of runs) |
+| `top_smoke` in the simulator, seeds 11 and 12 | 27.9 and 27.0 s | 20.5 and 20.0 s |
+
+The estimate for `make ci` on the idle 8-core machine is about 28 minutes.
+`make test` saves the build of most of its 155 runs, 2 to 7 CPU seconds
+each, which is 5 to 18 CPU minutes or 1 to 2 minutes of the eight cores,
+so it takes about 21 minutes. `mutants` stays at 30 s. In `make coverage`
+the five builds (1,261 CPU seconds under load) run one after another, and
+the 20 tests (about 290 CPU seconds) run beside them as their testbenches
+are ready. Before, the top-level build took 851 CPU seconds under load and
+about 3 minutes on the idle machine. At that ratio the five builds take
+about 6 minutes, which sets the time of `make coverage`. The sum is
+21 + 0.5 + 6 = 27.5 minutes. This was not run in full on an idle machine.
+On two cores, `make test` alone needs up to about 90 minutes (22.5 minutes
+of eight cores), which leaves little room below the 120-minute limit of a
+CI run.
 
 ### Mixed random test
 
@@ -182,9 +215,24 @@ the data of the tests that pass and fails below 90% of the lines or branches
 of the RTL, or on a cover point of the test plan that no test reaches and
 `dv/coverage_exclusions.txt` does not list with its reason. The cover points
 are SystemVerilog cover properties in `dv/tb/gw_tb_cover.sv`, watching the
-ports of `gw_l2`. The tests named in `dv/coverage_skip.txt` (the four
-target measurements and the extra seeds of several random cases) are left out,
-because their data added nothing to the rest. Verilator counts no line for
+ports of `gw_l2`. The tests named in `dv/coverage_skip.txt` are left out,
+because their data adds nothing to the rest. `dv/coverage_gain.py` writes
+that list from a run of every test (`make coverage COVERAGE_SKIP=`). It
+first drops whole file lists, so that their testbenches are not built, and
+then single tests, the costliest first, as long as every line, branch and
+cover point hit by all the tests keeps a test that hits it. A failing test
+still runs but gives no data. On the test list of 155 tests, all the tests
+together and the 20 kept (16 passing, the four known issues failing) hit
+the same 3,565 of 3,582 lines, 1,022 of 1,028 branches and 83 of 83 cover
+points, with the same uncovered lines and branches. A change of the design
+or the tests can move a point to a test that is skipped. A lost cover point
+fails `make coverage`, but lost lines and branches only lower its figures,
+so you write the list again from a run of every test after such changes.
+The model's evaluation code is compiled at -O1, the rest at -O0, and loops
+of more than 1,000 statements are left rolled. Rolled loops make Verilator evaluate some
+combinational blocks more often, so their hit counts differ from an
+unrolled build, but on three tests the logs and the points hit were the
+same. Verilator counts no line for
 a continuous assignment, so the SECDED and ECC blocks have no line points,
 and `top_random_init` runs from zero state there.
 
@@ -228,7 +276,7 @@ Each figure names the make target that measured it.
 | One bank after layout, routing | every net routed, no DRC | met (no unrouted net, no router DRC violation, no open or dead end) | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
 | Synthesized full design (`SETS=512`, 1,075,161 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (run in 51 s), `io_random` on seed 1 passed (run in 186 s) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`) |
-| Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.5% of lines (3,565 of 3,582), 99.4% of branches (1,022 of 1,028), 83 of 83 cover points, 3 line exclusions with reasons; 84 of 88 tests passed, the four known issues left out | `make coverage` |
+| Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.5% of lines (3,565 of 3,582), 99.4% of branches (1,022 of 1,028), 83 of 83 cover points, 3 line exclusions with reasons; 16 of the 20 tests kept passed, the four known issues left out, and all 155 tests together hit the same points | `make coverage` |
 | I/O partition at a rate of 16 lines per 1,024 cycles (BURST 4), streaming full-line write misses | within the budget | 16 lines in each window after the first (35 in the first, after an idle spell), against 250 to 256 when unlimited | `make test` (`top_io_write_budget_s1`) |
 | I/O port alone, 256-byte INCR bursts over the four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 on hits and misses, reads and writes of hits together 15.7 each; memory 11.9 and 15.6 bytes per cycle in the miss phases | `make test` (`top_io_throughput`) |
 
