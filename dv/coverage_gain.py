@@ -64,7 +64,7 @@ def main():
         if fields and not fields[0].startswith("#"):
             flists[fields[0]] = fields[1]
 
-    # Read the data of every test that passed; a failing test still runs
+    # Read the data of every test that passed
     tests = {}
     failing = set()
     for line in (out / "summary.txt").read_text().splitlines():
@@ -105,7 +105,7 @@ def main():
             hits.subtract(counts)
             dropped.extend(members[flist])
 
-    # Then drop single tests, the costliest first
+    # Drop single tests next, the costliest first
     for name in sorted(set(tests) - set(dropped), key=lambda name: -run[name]):
         if all(hits[key] > 1 for key in tests[name]):
             hits.subtract(tests[name])
