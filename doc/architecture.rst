@@ -328,9 +328,9 @@ modules, and ``RESERVED`` (two) the entries reserved per core. The helpers of
 ``gw_trk_pkg`` work on vectors of ``TRK_ENTRIES`` (32) bits, because a
 package function cannot take a module parameter, and a module casts its own
 vectors to and from that width. ``gw_tracker`` therefore stops elaboration
-when ``ENTRIES`` is larger. The formal proofs run the tracker at two and
-three entries with no reserved entries, so every entry is then in the shared
-pool.
+when ``ENTRIES`` is larger. The formal proofs run the tracker at two, three
+and four entries with no reserved entries, so every entry is then in the
+shared pool.
 
 Entry state
 ~~~~~~~~~~~
@@ -670,13 +670,20 @@ bound of every entry, as the interface specification describes.
 An entry owns its request line from the commit of its request pass until it
 frees, except while it is done without a claimed way, and it owns its victim
 line until the eviction ends. ``make formal`` proves with SymbiYosys that at
-most one entry owns a line in every reachable state, at two entries and at
-three entries. Both are unbounded proofs by k-induction (smtbmc with Yices,
-induction depth 3), and took 13 s and 36 s in one run of ``make formal``,
-whose whole run took 475 s on a machine shared with other jobs. Two entries
-is the smallest tracker in which two entries
-meet on one line, and three is the smallest in which a hand-off occurs. Four
-entries and more are not proved.
+most one entry owns a line in every reachable state, at two, three and four
+entries. All three are unbounded proofs by k-induction at an induction depth
+of 3. The proofs at two and three entries use smtbmc with Yices and took 13 s
+and 36 s in one run of ``make formal``, whose whole run took 475 s on a
+machine shared with other jobs. The proof at four entries uses smtbmc with
+Boolector and has its own limit of 900 s. It took 259 s of wall time (184 s
+of CPU) at a load average of about 45 here, and the same proof with Yices
+took 485 s (246 s of CPU). Two entries is the smallest tracker in which two
+entries meet on one line, three is the smallest in which a hand-off occurs,
+and four is the smallest in which the successor fields of three chained
+entries can close a loop while a fourth entry heads their line or holds it as
+its victim. The induction at four entries fails on such a loop unless
+``a_one_predecessor`` rules it out, as it now does. Five entries and more are
+not proved.
 
 The induction needs the invariants below. They are assertions of the same
 run, proved with it, and they sit in the bound module ``gw_trk_props``
@@ -720,9 +727,11 @@ Assertion                Rule
 ``a_victim_line_heads``  A head of a line held as another entry's victim is the one
                          the holder registers now, the one it has stolen, or a done
                          head without a claim whose ``hand`` names the holder.
-``a_one_predecessor``    No entry is named by two successor fields, two entries
-                         never name each other, and a chained entry is named and
-                         sits behind a head or a victim holder of its line.
+``a_one_predecessor``    No entry is named by two successor fields, a walk back
+                         from a named entry through the fields that name it ends
+                         at an entry that no field names, and a chained entry is
+                         named and sits behind a head or a victim holder of its
+                         line.
 ======================== ============================================================
 
 The harness ``tracker_formal`` keeps every line in a two-line space and behaves

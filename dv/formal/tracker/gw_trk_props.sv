@@ -264,26 +264,48 @@ module gw_trk_props
 
   `GW_TRK_PROPS_EVAL begin
     logic [ENTRIES-1:0] named;
+    trk_id_t            pred[ENTRIES];
     head_ok     = 1'b1;
     vic_head_ok = 1'b1;
     pred_ok     = 1'b1;
 
-    // Every entry is named by at most one successor field, and two entries
-    // never name each other
+    // Every entry is named by at most one successor field
     named = '0;
     for (int f = 0; f < ENTRIES; f++) begin
+      pred[f] = '0;
+    end
+    for (int f = 0; f < ENTRIES; f++) begin
       if (state[f].req_succ_v && live_id(state[f].req_succ)) begin
-        if (named[state[f].req_succ] || (state[state[f].req_succ].req_succ_v &&
-                                         int'(state[state[f].req_succ].req_succ) == f)) begin
+        if (named[state[f].req_succ]) begin
           pred_ok = 1'b0;
         end
         named[state[f].req_succ] = 1'b1;
+        pred[state[f].req_succ]  = TRK_ID_WIDTH'(f);
       end
       if (state[f].vic_succ_v && live_id(state[f].vic_succ)) begin
         if (named[state[f].vic_succ]) begin
           pred_ok = 1'b0;
         end
         named[state[f].vic_succ] = 1'b1;
+        pred[state[f].vic_succ]  = TRK_ID_WIDTH'(f);
+      end
+    end
+
+    // Walk back from every named entry. The walk must reach an entry that no
+    // field names, because successor fields that close a loop keep each
+    // other named after the head of their line has gone.
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (named[e]) begin
+        trk_id_t at;
+        at = TRK_ID_WIDTH'(e);
+        for (int step = 0; step < ENTRIES; step++) begin
+          if (named[at]) begin
+            at = pred[at];
+          end
+        end
+        if (named[at]) begin
+          pred_ok = 1'b0;
+        end
       end
     end
 

@@ -110,7 +110,9 @@ they keep every core busy. On the idle 8-core machine, `make ci` was run in
 two parts on the design as built. The first ran `lint`, `elab`, `formal`,
 `test` and `mutants` in 23.5 minutes: `test` took 22.5 minutes, with
 `lint`, `elab` and `formal` (all proofs passed in about 6 minutes) beside
-it, and `mutants` 30 s. The second ran `make coverage` alone in 19 minutes
+it, and `mutants` 30 s. The tracker's four-entry proof was added to `formal`
+after that run and adds about 4.5 minutes, so `formal` still ends before
+`test`. The second ran `make coverage` alone in 19 minutes
 (about 120 minutes of CPU time). `make ci` therefore takes about 43 minutes,
 against the half hour at which the requirements aim CI. `make test` alone
 needs 22.5 minutes of the eight cores.
@@ -327,13 +329,14 @@ traffic on the same seeds.
 
 Other known issues:
 
-- `make formal` has wall-clock limits (300 s in `dv/formal/tracker/tracker.sby`
-  and 600 s on the ingress, memory interface and I/O port proofs in the
-  Makefile). On a machine shared with other work at a load average of about
-  50, the tracker's three-entry proof (47 s of CPU) and the ingress proof
-  (118 s of CPU) ran past them and failed, and both passed when run again
-  without the limits. In `make ci` the simulations beside the proofs run at a
-  lower priority for this reason.
+- `make formal` has wall-clock limits (300 s in
+  `dv/formal/tracker/tracker.sby`, 900 s on its four-entry proof, and 600 s
+  on the ingress, memory interface and I/O port proofs in the Makefile). On
+  a machine shared with other work at a load average of about 50, the
+  tracker's three-entry proof (47 s of CPU) and the ingress proof (118 s of
+  CPU) ran past them and failed, and both passed when run again without the
+  limits. In `make ci` the simulations beside the proofs run at a lower
+  priority for this reason.
 - The top-level testbench's coverage build at -O0, split in two, was killed
   by the kernel for lack of memory at 4.3 GB in one compiler process while
   other work used the machine. `make coverage` now builds one testbench at a
@@ -376,12 +379,12 @@ Other known issues:
   design as measured above). No further change is made. Registering the
   handshake inputs would add a cycle to every hit, against the 14-cycle
   latency target.
-- The tracker's one-owner-per-line proof is unbounded only at two and three
-  entries. Nothing is proved at four entries or more. The bounded check at
-  four entries (14 cycles) was dropped from `make formal`, because with the
-  invariants of the proof added it took almost four minutes. The claim of a
-  way by at most one entry is checked in simulation only, because it rests
-  on the lookup pipeline's victim choice, which the harness leaves free.
+- The tracker's one-owner-per-line proof is unbounded at two, three and four
+  entries. Nothing is proved at five entries or more. The four-entry proof
+  (task `n4_prove`, k-induction with Boolector) took 259 s of wall time and
+  184 s of CPU at a load average of about 45. The claim of a way by at most
+  one entry is checked in simulation only, because it rests on the lookup
+  pipeline's victim choice, which the harness leaves free.
 - No bound on a tracker entry's life is proved. At two entries, with the
   environment answering within the harness's times and the pipeline's
   refusal rules in place of a retry count, `make formal_progress` proves
