@@ -43,7 +43,7 @@ formal:
 	cd dv/formal/mem_if && timeout 600 sby -f -j 2 --prefix $(abspath $(BUILD))/formal/mem_if mem_if.sby
 	cd dv/formal/io_port && timeout 600 sby -f -j 2 --prefix $(abspath $(BUILD))/formal/io_port io_port.sby
 
-# Unbounded proof of the tracker's step checks at two entries, 13 to 21
+# Unbounded proof of the tracker's step checks at two entries, 13 to 29
 # minutes, outside CI
 formal_progress:
 	cd dv/formal/tracker && timeout 1800 sby -f --prefix $(abspath $(BUILD))/formal/tracker_life tracker_life.sby n2_step

@@ -781,25 +781,45 @@ while it waits on a resource whose reservation another entry holds.
 
 ``make formal`` checks ``a_entry_step`` and ``a_bank_step`` to a depth of 24
 cycles (task ``n2_step_bmc`` of ``dv/formal/tracker/tracker_life.sby``, abc
-bmc3, 146 s and 175 s in two runs here). ``make formal_progress`` proves both
-unbounded by property-directed reachability (task ``n2_step``, abc pdr,
-772 s and 1,268 s in two runs on a machine shared with other jobs), with
-``STEP_BOUND`` at 8. The same run proves the invariants of the one-owner
-proof and the harness's own assertions under the progress assumptions. The
-unbounded proof is left out of ``make formal`` because it alone takes longer
-than that target's budget of about ten minutes. To show that the assumptions
-leave the waits reachable, task ``n2_cover`` (run by hand) reaches a refusal
-for a response slot that was available, a commit by a reservation holder,
-the set reservation, a replay on a held-back way and the free of a miss that
-waited on its set, all within 13 cycles of reset (7 minutes here).
+bmc3, 146 s and 175 s in two runs here, and 111 s in the last run). ``make
+formal_progress`` proves both unbounded by property-directed reachability
+(task ``n2_step``, abc pdr, 772 s and 1,268 s in two runs on a machine shared
+with other jobs, and 1,726 s in the last run at a load average of 25 to 50,
+close to the target's limit of 1,800 s), with ``STEP_BOUND`` at 8. The same
+run proves the invariants of the one-owner proof and the harness's own
+assertions under the progress assumptions. The unbounded proof is left out of
+``make formal`` because it alone takes longer than that target's budget of
+about ten minutes. To show that the assumptions leave the waits reachable,
+task ``n2_cover`` (run by hand) reaches a refusal for a response slot that was
+available, a commit by a reservation holder, the set reservation, a replay on
+a held-back way and the free of a miss that waited on its set, all within 13
+cycles of reset (7 minutes here, and 9 minutes in the last run). The last runs
+of the three tasks were made before the harness took its rule on replays, and
+that of ``n2_step`` also before the rules on refusals by operation, on misses
+refused for a token or a writeback slot and on the source of each operation.
+Those rules only add assumptions, so the step results hold for the harness as
+it stands, while the covers were not rerun with the rule on replays.
 
-``a_entry_life`` is not proved, and task ``n2_life`` (a bounded run with
-``LIFE_BOUND`` at 40) was not run on the harness as it now stands. On the
-earlier harness, which limited each entry to one wait, replay or relink
-instead of following the pipeline's refusal rules, bounded runs reached
-entries still live 40, 50 and 64 cycles after allocation (depths 43, 53 and
-67, the last in 15.5 minutes), so a depth that could confirm a life bound
-does not fit the run time of ``make formal``.
+``a_entry_life`` is not proved. Task ``n2_life`` (abc bmc3, ``LIFE_BOUND`` at
+40, depth 43) passes in 96 s, but at that depth the check cannot yet see an
+entry 40 cycles old, because the first allocation comes in cycle 2 and the
+clocked check samples the cycle before. The same check one cycle deeper fails,
+and bounded runs with ``LIFE_BOUND`` at 64 reach an entry still live 64 cycles
+after its allocation at depth 68 (5 to 10 minutes of bmc3). Each such trace
+was followed back to a result or an admission that the pipeline or the source
+cannot give, and the harness now has the rules for those: the pass that takes
+back an error grant, the refusals by operation and pass, the misses refused
+for a token or a writeback slot, the source of each operation and the replay
+of a Clean. With all of these rules the run at 64 cycles still fails at depth
+68 (14 minutes of bmc3). In its trace a ReadShared allocated in cycle 2 is
+refused a response slot three times and a token once on its first pass and a
+response slot twice on its fill pass, while four newer entries come and go,
+and its refill ends in an error grant that a later pass takes back. That trace
+was not followed further, so it is not known whether the design can give it. A
+refill error is outside the specification's bound, and the harness does not
+rule it out. An unbounded run of ``a_entry_life`` by abc pdr, with
+``LIFE_BOUND`` at 40 and before those rules, was stopped undecided after 24
+minutes (18 minutes of CPU).
 
 The two step checks give a life bound once the changes of state are counted.
 By ``a_bank_step``, some entry changes state in every ``STEP_BOUND`` cycles
@@ -848,6 +868,16 @@ rule is written with its reason above its assumption in the harness:
 * A pass is refused a resource only when the resource is missing, when it
   lacks the reservation while a holder or waiter blocks it, or, for a
   response slot, when a holder ahead of its core can use a slot.
+* A pass is refused only for a resource that its action uses, as the
+  protocol engine and the commit stage decide it. Only reads of cores are
+  refused a response slot. Only a first pass is refused a token or a
+  writeback slot, and only that of a read or a partial write that misses, of
+  an I/O read or full write that misses or, for a writeback slot, of a
+  maintenance operation that evicts. A set wait comes only to a miss of a
+  read or a partial write and to a set and way operation. A PutM and an
+  Evict are never refused for these, and neither is the pass that takes back
+  an error grant or drops the line of an undone partial write, which also
+  issues no data command.
 * A set wait comes only to a first pass without a claim. A set and way
   operation waits on a way that another entry claims, and a miss also on
   ways held back from it by a withheld way or the set reservation. The
@@ -858,15 +888,21 @@ rule is written with its reason above its assumption in the harness:
   written. It relinks only when stolen or, unless it is a set and way
   operation, when it returns behind a way that another entry claims.
 * A miss that waited on its set heads its line, so its line stays out of
-  the cache until it refills it. Its first pass misses again, is refused
-  only for a token, its set or a writeback slot, claims a victim when it
-  commits, and its line is never chosen as a victim. Errors are outside the
-  bound, so no retired way turns it into an error grant.
+  the cache until it refills it. The same holds for a read of a core or a
+  partial I/O write whose first pass waited on a token or a writeback slot,
+  because only a miss of these is refused for those. Its first pass misses
+  again, is refused only for a token, its set or a writeback slot, claims a
+  victim when it commits, and its line is never chosen as a victim. Errors
+  are outside the bound, so no retired way turns it into an error grant.
 * A line whose eviction an entry waited for is not chosen as a held victim
   again while that entry can be stolen (``STEALS`` is 1), for the same
   reason.
-* A Clean replays its first pass once, because every core that could take
-  the line back in E or M is chained behind it.
+* Only a Clean replays its first pass, from the pass that ends its snoops,
+  and only once, because every core that could take the line back in E or M
+  is chained behind it.
+* Each source admits only its own operations. The cores send reads, Evicts
+  and PutMs, the I/O port its reads and writes, and the maintenance engine
+  its three operations, which are the only ones by set and way.
 * The two lines lie in set 0 or 1, each always in the same one, and a victim
   lies in the set of its miss.
 * Grants and CompAcks go to cores, a miss refills or writes its own line, an

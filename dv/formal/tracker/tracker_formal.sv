@@ -379,6 +379,18 @@ module tracker_formal
     logic [NUM_PARTS-1:0] tok_avail_r;
     logic                 wb_avail_r;
 
+    // Take from each source only the operations that it sends. The cores
+    // send reads, Evicts and PutMs, the I/O port reads and writes, and the
+    // maintenance engine its three operations, the only ones by set and way.
+    always_comb begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        assume (i_adm_core[c].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE, OP_EVICT,
+                                         OP_PUTM});
+      end
+      assume (i_adm_io.op inside {OP_IO_READ, OP_IO_WRITE_FULL, OP_IO_WRITE_PART});
+      assume (i_adm_maint.op inside {OP_MNT_CLEAN, OP_MNT_INVAL, OP_MNT_FLUSH});
+    end
+
     // Conditions that wait on the environment
     always_comb begin
       issue_wait  = issue_valid && !i_issue_take;
@@ -485,7 +497,11 @@ module tracker_formal
             if (res_here[e] && i_res.kind == RES_COMMIT && i_res.next == NX_REPLAY) begin
               replayed_r[e] <= 1'b1;
             end
-            if (res_here[e] && i_res.kind == RES_WAIT_SET && !u_dut.state[e].by_way) begin
+            if (res_here[e] && !u_dut.state[e].by_way &&
+                (i_res.kind == RES_WAIT_SET ||
+                 (i_res.kind inside {RES_WAIT_TOKEN, RES_WAIT_WB} && pass_r[e] == PASS_REQ &&
+                  u_dut.state[e].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE,
+                                            OP_IO_WRITE_PART}))) begin
               missed_r[e] <= 1'b1;
             end
           end
@@ -593,6 +609,28 @@ module tracker_formal
           assume (i_res.kind != RES_WAIT_WB || !i_wb_slot_avail ||
                   (!resv_wb_r[i_res.entry] && wb_block_seen[i_res.entry]));
 
+          // A pass is refused only for a resource that its action uses.
+          // Only reads of cores send a response, and only a first pass
+          // misses, refills, evicts or writes back: a miss of a read or a
+          // partial write, a read or full write miss of the I/O port, or an
+          // eviction by a maintenance operation. A PutM and an Evict use
+          // none of them, and neither does the pass that takes back an
+          // error grant or drops the line of an undone partial write.
+          assume (i_res.kind != RES_WAIT_RSP ||
+                  u_dut.state[i_res.entry].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE});
+          assume (!(i_res.kind inside {RES_WAIT_TOKEN, RES_WAIT_WB}) || pass_r[i_res.entry] == PASS_REQ);
+          assume (i_res.kind != RES_WAIT_TOKEN ||
+                  u_dut.state[i_res.entry].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE,
+                                                      OP_IO_READ, OP_IO_WRITE_FULL, OP_IO_WRITE_PART});
+          assume (i_res.kind != RES_WAIT_WB ||
+                  u_dut.state[i_res.entry].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE,
+                                                      OP_IO_WRITE_FULL, OP_IO_WRITE_PART,
+                                                      OP_MNT_CLEAN, OP_MNT_INVAL, OP_MNT_FLUSH});
+          assume (i_res.kind != RES_WAIT_SET || u_dut.state[i_res.entry].by_way ||
+                  u_dut.state[i_res.entry].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE,
+                                                      OP_IO_WRITE_PART});
+          assume (pass_r[i_res.entry] != PASS_UNLIST || i_res.kind == RES_COMMIT);
+
           // The pipeline collects the releases of the pass's set from its
           // issue to its result, and flags nothing else
           assume (i_res.set_released == release_seen[i_res.entry][i_res.set[0]]);
@@ -639,12 +677,17 @@ module tracker_formal
           assume (i_res.next != NX_EVICT || i_res.vic_valid);
           assume (!(i_res.vic_valid && i_res.vic_read) || i_res.data_cmd);
           // Later passes end the entry, hand it to its CompAck or replay a
-          // Clean, and the pass that takes back an error grant ends it
+          // Clean. The pass that takes back an error grant or drops the line
+          // of an undone partial write ends the entry without a data
+          // command, so a failed merge cannot bring it back again.
           assume (pass_r[i_res.entry] == PASS_REQ || i_res.next inside {NX_FREE, NX_ACK, NX_REPLAY});
-          assume (pass_r[i_res.entry] != PASS_UNLIST || i_res.next == NX_FREE);
-          // A Clean replays its first pass once. Every core that could take
-          // the line back in E or M is chained behind it, so the replayed
-          // pass finds no owner to snoop and does not replay again.
+          assume (pass_r[i_res.entry] != PASS_UNLIST || (i_res.next == NX_FREE && !i_res.data_cmd));
+          // Only the pass of a Clean that ends its snoops replays the first
+          // pass, and only once. Every core that could take the line back in
+          // E or M is chained behind it, so the replayed pass finds no owner
+          // to snoop and does not replay again.
+          assume (i_res.next != NX_REPLAY || (u_dut.state[i_res.entry].op == OP_MNT_CLEAN &&
+                                              pass_r[i_res.entry] == PASS_SNOOP_DONE));
           assume (i_res.next != NX_REPLAY || !replayed_r[i_res.entry]);
         end
 
@@ -652,10 +695,13 @@ module tracker_formal
         assume (!i_res_valid || ((i_res.snoop_mask | i_res.recall_mask) >> SNOOP_CORES) == '0);
 
         // A miss that waited on its set heads its line, so the line stays out
-        // of the cache until that miss refills it. Its first pass therefore
-        // misses again. It needs no response slot and uses no way, so it is
-        // refused only for a token, its set or a writeback slot, it claims a
-        // victim when it commits, and its line is never chosen as a victim.
+        // of the cache until that miss refills it. So does a read of a core
+        // or a partial write whose first pass waited on a token or a
+        // writeback slot, because only its miss is refused for those. Its
+        // first pass therefore misses again. It needs no response slot and
+        // uses no way, so it is refused only for a token, its set or a
+        // writeback slot, it claims a victim when it commits, and its line
+        // is never chosen as a victim.
         // Errors are outside the bound, so no retired way turns the miss
         // into an error grant.
         if (i_res_valid && missed_r[i_res.entry] && pass_r[i_res.entry] == PASS_REQ) begin

@@ -293,7 +293,8 @@ traced a data fault is not ruled out. These sign-off items are not met:
   simulation, but not proved. At two entries, and with the environment
   answering within the harness's times, the tracker is proved never to
   stall an entry that no other entry holds up, but the number of steps in
-  an entry's life is not proved.
+  an entry's life is not proved, and bounded runs of the life check at two
+  entries do not confirm any bound (see the known issues).
 
 ## Known issues
 
@@ -390,16 +391,22 @@ Other known issues:
   refusal rules in place of a retry count, `make formal_progress` proves
   unbounded that every entry that no other entry holds up changes state
   within 8 cycles and that some live entry always does so within 8 cycles
-  (`a_entry_step` and `a_bank_step`, 13 and 21 minutes in two runs).
-  `make formal` checks the same two properties only to a depth of 24
+  (`a_entry_step` and `a_bank_step`, 13 and 21 minutes in two runs, and 29
+  minutes, close to the target's 30-minute limit, at a load average of 25 to
+  50). `make formal` checks the same two properties only to a depth of 24
   cycles, because the unbounded proof does not fit its time. The count of
   steps in an entry's life, which turns these into a life bound, is argued
   in the architecture and not proved. The life property itself
   (`a_entry_life`, task `n2_life` of `dv/formal/tracker/tracker_life.sby`)
-  is not part of either target and was not run on the current harness. On
-  the earlier one, with one retry per entry, bounded runs reached entries
-  still live 64 cycles after allocation at depth 67 (15.5 minutes). Nothing
-  is proved at three entries or more.
+  is not part of either target. Its task passes at depth 43 only because the
+  check cannot see an entry 40 cycles old by then. Deeper bounded runs found
+  entries live 64 cycles after allocation, each time through a pass result
+  or an admission that the design cannot give, and the harness was corrected
+  for each (see the architecture's progress section). With all of those
+  rules an entry is still live 64 cycles after allocation at depth 68, in a
+  trace that was not followed back and that includes a refill error, which
+  is outside the specification's bound. No life bound is confirmed at any
+  depth, and nothing is proved at three entries or more.
 - A holder of a bank's set reservation whose pass ends without a claim
   reports its free as a way release of its set, so that the misses held
   back by the reservation are woken (review of the waits, finding 13). No
