@@ -781,7 +781,7 @@ while it waits on a resource whose reservation another entry holds.
 
 ``make formal`` checks ``a_entry_step`` and ``a_bank_step`` to a depth of 24
 cycles (task ``n2_step_bmc`` of ``dv/formal/tracker/tracker_life.sby``, abc
-bmc3, 146 s and 175 s in two runs here, and 111 s in the last run). ``make
+bmc3, 146 s and 175 s in two runs here, and 160 s in the last run). ``make
 formal_progress`` proves both unbounded by property-directed reachability
 (task ``n2_step``, abc pdr, 772 s and 1,268 s in two runs on a machine shared
 with other jobs, and 1,726 s in the last run at a load average of 25 to 50,
@@ -794,11 +794,12 @@ task ``n2_cover`` (run by hand) reaches a refusal for a response slot that was
 available, a commit by a reservation holder, the set reservation, a replay on
 a held-back way and the free of a miss that waited on its set, all within 13
 cycles of reset (7 minutes here, and 9 minutes in the last run). The last runs
-of the three tasks were made before the harness took its rule on replays, and
-that of ``n2_step`` also before the rules on refusals by operation, on misses
-refused for a token or a writeback slot and on the source of each operation.
-Those rules only add assumptions, so the step results hold for the harness as
-it stands, while the covers were not rerun with the rule on replays.
+of ``n2_step`` and ``n2_cover`` were made before the harness took its rule on
+replays, and that of ``n2_step`` also before the rules on refusals by
+operation, on misses refused for a token or a writeback slot and on the source
+of each operation. Those rules only add assumptions, so the unbounded step
+proof holds for the harness as it stands, while the covers were not rerun with
+the rule on replays.
 
 ``a_entry_life`` is not proved. Task ``n2_life`` (abc bmc3, ``LIFE_BOUND`` at
 40, depth 43) passes in 96 s, but at that depth the check cannot yet see an
