@@ -355,9 +355,9 @@ modules, and ``RESERVED`` (two) the entries reserved per core. The helpers of
 ``gw_trk_pkg`` work on vectors of ``TRK_ENTRIES`` (32) bits, because a
 package function cannot take a module parameter, and a module casts its own
 vectors to and from that width. ``gw_tracker`` therefore stops elaboration
-when ``ENTRIES`` is larger. The formal proofs run the tracker at two and
-three entries with no reserved entries, so every entry is then in the shared
-pool.
+when ``ENTRIES`` is larger. The formal proofs run the tracker at two, three
+and four entries with no reserved entries, so every entry is then in the
+shared pool.
 
 Entry state
 ~~~~~~~~~~~
@@ -702,13 +702,20 @@ bound of every entry, as the interface specification describes.
 An entry owns its request line from the commit of its request pass until it
 frees, except while it is done without a claimed way, and it owns its victim
 line until the eviction ends. ``make formal`` proves with SymbiYosys that at
-most one entry owns a line in every reachable state, at two entries and at
-three entries. Both are unbounded proofs by k-induction (smtbmc with Yices,
-induction depth 3), and took 13 s and 36 s in one run of ``make formal``,
-whose whole run took 475 s on a machine shared with other jobs. Two entries
-is the smallest tracker in which two entries
-meet on one line, and three is the smallest in which a hand-off occurs. Four
-entries and more are not proved.
+most one entry owns a line in every reachable state, at two, three and four
+entries. All three are unbounded proofs by k-induction at an induction depth
+of 3. The proofs at two and three entries use smtbmc with Yices and took 13 s
+and 36 s in one run of ``make formal``, whose whole run took 475 s on a
+machine shared with other jobs. The proof at four entries uses smtbmc with
+Boolector and has its own limit of 900 s. It took 259 s of wall time (184 s
+of CPU) at a load average of about 45 here, and the same proof with Yices
+took 485 s (246 s of CPU). Two entries is the smallest tracker in which two
+entries meet on one line, three is the smallest in which a hand-off occurs,
+and four is the smallest in which the successor fields of three chained
+entries can close a loop while a fourth entry heads their line or holds it as
+its victim. The induction at four entries fails on such a loop unless
+``a_one_predecessor`` rules it out, as it now does. Five entries and more are
+not proved.
 
 The induction needs the invariants below. They are assertions of the same
 run, proved with it, and they sit in the bound module ``gw_trk_props``
@@ -752,9 +759,11 @@ Assertion                Rule
 ``a_victim_line_heads``  A head of a line held as another entry's victim is the one
                          the holder registers now, the one it has stolen, or a done
                          head without a claim whose ``hand`` names the holder.
-``a_one_predecessor``    No entry is named by two successor fields, two entries
-                         never name each other, and a chained entry is named and
-                         sits behind a head or a victim holder of its line.
+``a_one_predecessor``    No entry is named by two successor fields, a walk back
+                         from a named entry through the fields that name it ends
+                         at an entry that no field names, and a chained entry is
+                         named and sits behind a head or a victim holder of its
+                         line.
 ======================== ============================================================
 
 The harness ``tracker_formal`` keeps every line in a two-line space and behaves
@@ -804,25 +813,46 @@ while it waits on a resource whose reservation another entry holds.
 
 ``make formal`` checks ``a_entry_step`` and ``a_bank_step`` to a depth of 24
 cycles (task ``n2_step_bmc`` of ``dv/formal/tracker/tracker_life.sby``, abc
-bmc3, 146 s and 175 s in two runs here). ``make formal_progress`` proves both
-unbounded by property-directed reachability (task ``n2_step``, abc pdr,
-772 s and 1,268 s in two runs on a machine shared with other jobs), with
-``STEP_BOUND`` at 8. The same run proves the invariants of the one-owner
-proof and the harness's own assertions under the progress assumptions. The
-unbounded proof is left out of ``make formal`` because it alone takes longer
-than that target's budget of about ten minutes. To show that the assumptions
-leave the waits reachable, task ``n2_cover`` (run by hand) reaches a refusal
-for a response slot that was available, a commit by a reservation holder,
-the set reservation, a replay on a held-back way and the free of a miss that
-waited on its set, all within 13 cycles of reset (7 minutes here).
+bmc3, 146 s and 175 s in two runs here, and 160 s in the last run). ``make
+formal_progress`` proves both unbounded by property-directed reachability
+(task ``n2_step``, abc pdr, 772 s and 1,268 s in two runs on a machine shared
+with other jobs, and 1,726 s in the last run at a load average of 25 to 50,
+close to the target's limit of 1,800 s), with ``STEP_BOUND`` at 8. The same
+run proves the invariants of the one-owner proof and the harness's own
+assertions under the progress assumptions. The unbounded proof is left out of
+``make formal`` because it alone takes longer than that target's budget of
+about ten minutes. To show that the assumptions leave the waits reachable,
+task ``n2_cover`` (run by hand) reaches a refusal for a response slot that was
+available, a commit by a reservation holder, the set reservation, a replay on
+a held-back way and the free of a miss that waited on its set, all within 13
+cycles of reset (7 minutes here, and 9 minutes in the last run). The last runs
+of ``n2_step`` and ``n2_cover`` were made before the harness took its rule on
+replays, and that of ``n2_step`` also before the rules on refusals by
+operation, on misses refused for a token or a writeback slot and on the source
+of each operation. Those rules only add assumptions, so the unbounded step
+proof holds for the harness as it stands, while the covers were not rerun with
+the rule on replays.
 
-``a_entry_life`` is not proved, and task ``n2_life`` (a bounded run with
-``LIFE_BOUND`` at 40) was not run on the harness as it now stands. On the
-earlier harness, which limited each entry to one wait, replay or relink
-instead of following the pipeline's refusal rules, bounded runs reached
-entries still live 40, 50 and 64 cycles after allocation (depths 43, 53 and
-67, the last in 15.5 minutes), so a depth that could confirm a life bound
-does not fit the run time of ``make formal``.
+``a_entry_life`` is not proved. Task ``n2_life`` (abc bmc3, ``LIFE_BOUND`` at
+40, depth 43) passes in 96 s, but at that depth the check cannot yet see an
+entry 40 cycles old, because the first allocation comes in cycle 2 and the
+clocked check samples the cycle before. The same check one cycle deeper fails,
+and bounded runs with ``LIFE_BOUND`` at 64 reach an entry still live 64 cycles
+after its allocation at depth 68 (5 to 10 minutes of bmc3). Each such trace
+was followed back to a result or an admission that the pipeline or the source
+cannot give, and the harness now has the rules for those: the pass that takes
+back an error grant, the refusals by operation and pass, the misses refused
+for a token or a writeback slot, the source of each operation and the replay
+of a Clean. With all of these rules the run at 64 cycles still fails at depth
+68 (14 minutes of bmc3). In its trace a ReadShared allocated in cycle 2 is
+refused a response slot three times and a token once on its first pass and a
+response slot twice on its fill pass, while four newer entries come and go,
+and its refill ends in an error grant that a later pass takes back. That trace
+was not followed further, so it is not known whether the design can give it. A
+refill error is outside the specification's bound, and the harness does not
+rule it out. An unbounded run of ``a_entry_life`` by abc pdr, with
+``LIFE_BOUND`` at 40 and before those rules, was stopped undecided after 24
+minutes (18 minutes of CPU).
 
 The two step checks give a life bound once the changes of state are counted.
 By ``a_bank_step``, some entry changes state in every ``STEP_BOUND`` cycles
@@ -871,6 +901,16 @@ rule is written with its reason above its assumption in the harness:
 * A pass is refused a resource only when the resource is missing, when it
   lacks the reservation while a holder or waiter blocks it, or, for a
   response slot, when a holder ahead of its core can use a slot.
+* A pass is refused only for a resource that its action uses, as the
+  protocol engine and the commit stage decide it. Only reads of cores are
+  refused a response slot. Only a first pass is refused a token or a
+  writeback slot, and only that of a read or a partial write that misses, of
+  an I/O read or full write that misses or, for a writeback slot, of a
+  maintenance operation that evicts. A set wait comes only to a miss of a
+  read or a partial write and to a set and way operation. A PutM and an
+  Evict are never refused for these, and neither is the pass that takes back
+  an error grant or drops the line of an undone partial write, which also
+  issues no data command.
 * A set wait comes only to a first pass without a claim. A set and way
   operation waits on a way that another entry claims, and a miss also on
   ways held back from it by a withheld way or the set reservation. The
@@ -881,15 +921,21 @@ rule is written with its reason above its assumption in the harness:
   written. It relinks only when stolen or, unless it is a set and way
   operation, when it returns behind a way that another entry claims.
 * A miss that waited on its set heads its line, so its line stays out of
-  the cache until it refills it. Its first pass misses again, is refused
-  only for a token, its set or a writeback slot, claims a victim when it
-  commits, and its line is never chosen as a victim. Errors are outside the
-  bound, so no retired way turns it into an error grant.
+  the cache until it refills it. The same holds for a read of a core or a
+  partial I/O write whose first pass waited on a token or a writeback slot,
+  because only a miss of these is refused for those. Its first pass misses
+  again, is refused only for a token, its set or a writeback slot, claims a
+  victim when it commits, and its line is never chosen as a victim. Errors
+  are outside the bound, so no retired way turns it into an error grant.
 * A line whose eviction an entry waited for is not chosen as a held victim
   again while that entry can be stolen (``STEALS`` is 1), for the same
   reason.
-* A Clean replays its first pass once, because every core that could take
-  the line back in E or M is chained behind it.
+* Only a Clean replays its first pass, from the pass that ends its snoops,
+  and only once, because every core that could take the line back in E or M
+  is chained behind it.
+* Each source admits only its own operations. The cores send reads, Evicts
+  and PutMs, the I/O port its reads and writes, and the maintenance engine
+  its three operations, which are the only ones by set and way.
 * The two lines lie in set 0 or 1, each always in the same one, and a victim
   lies in the set of its miss.
 * Grants and CompAcks go to cores, a miss refills or writes its own line, an

@@ -144,6 +144,8 @@ are ready. Before, the top-level build took 851 CPU seconds under load and
 about 3 minutes on the idle machine. At that ratio the five builds take
 about 6 minutes, which sets the time of `make coverage`. The sum is
 21 + 0.5 + 6 = 27.5 minutes. This was not run in full on an idle machine.
+The tracker's four-entry proof was added to `formal` after these runs and
+adds about 4.5 minutes to it, so `formal` still ends before `test`.
 On two cores, `make test` alone needs up to about 90 minutes (22.5 minutes
 of eight cores), which leaves little room below the 120-minute limit of a
 CI run.
@@ -394,7 +396,8 @@ sign-off items are not met:
   simulation, but not proved. At two entries, and with the environment
   answering within the harness's times, the tracker is proved never to
   stall an entry that no other entry holds up, but the number of steps in
-  an entry's life is not proved.
+  an entry's life is not proved, and bounded runs of the life check at two
+  entries do not confirm any bound (see the known issues).
 
 ## Known issues
 
@@ -404,13 +407,14 @@ No test of the list fails today.
 
 Other known issues:
 
-- `make formal` has wall-clock limits (300 s in `dv/formal/tracker/tracker.sby`
-  and 600 s on the ingress, memory interface and I/O port proofs in the
-  Makefile). On a machine shared with other work at a load average of about
-  50, the tracker's three-entry proof (47 s of CPU) and the ingress proof
-  (118 s of CPU) ran past them and failed, and both passed when run again
-  without the limits. In `make ci` the simulations beside the proofs run at a
-  lower priority for this reason.
+- `make formal` has wall-clock limits (300 s in
+  `dv/formal/tracker/tracker.sby`, 900 s on its four-entry proof, and 600 s
+  on the ingress, memory interface and I/O port proofs in the Makefile). On
+  a machine shared with other work at a load average of about 50, the
+  tracker's three-entry proof (47 s of CPU) and the ingress proof (118 s of
+  CPU) ran past them and failed, and both passed when run again without the
+  limits. In `make ci` the simulations beside the proofs run at a lower
+  priority for this reason.
 - The top-level testbench's coverage build at -O0, split in two, was killed
   by the kernel for lack of memory at 4.3 GB in one compiler process while
   other work used the machine. `make coverage` now builds one testbench at a
@@ -452,27 +456,33 @@ Other known issues:
   bit's own short path). Two runs before these changes, with no timing
   change between them, gave -47 and -28.5 ps, so the least margin is about
   twice that spread. The figures are from one run.
-- The tracker's one-owner-per-line proof is unbounded only at two and three
-  entries. Nothing is proved at four entries or more. The bounded check at
-  four entries (14 cycles) was dropped from `make formal`, because with the
-  invariants of the proof added it took almost four minutes. The claim of a
-  way by at most one entry is checked in simulation only, because it rests
-  on the lookup pipeline's victim choice, which the harness leaves free.
+- The tracker's one-owner-per-line proof is unbounded at two, three and four
+  entries. Nothing is proved at five entries or more. The four-entry proof
+  (task `n4_prove`, k-induction with Boolector) took 259 s of wall time and
+  184 s of CPU at a load average of about 45. The claim of a way by at most
+  one entry is checked in simulation only, because it rests on the lookup
+  pipeline's victim choice, which the harness leaves free.
 - No bound on a tracker entry's life is proved. At two entries, with the
   environment answering within the harness's times and the pipeline's
   refusal rules in place of a retry count, `make formal_progress` proves
   unbounded that every entry that no other entry holds up changes state
   within 8 cycles and that some live entry always does so within 8 cycles
-  (`a_entry_step` and `a_bank_step`, 13 and 21 minutes in two runs).
-  `make formal` checks the same two properties only to a depth of 24
+  (`a_entry_step` and `a_bank_step`, 13 and 21 minutes in two runs, and 29
+  minutes, close to the target's 30-minute limit, at a load average of 25 to
+  50). `make formal` checks the same two properties only to a depth of 24
   cycles, because the unbounded proof does not fit its time. The count of
   steps in an entry's life, which turns these into a life bound, is argued
   in the architecture and not proved. The life property itself
   (`a_entry_life`, task `n2_life` of `dv/formal/tracker/tracker_life.sby`)
-  is not part of either target and was not run on the current harness. On
-  the earlier one, with one retry per entry, bounded runs reached entries
-  still live 64 cycles after allocation at depth 67 (15.5 minutes). Nothing
-  is proved at three entries or more.
+  is not part of either target. Its task passes at depth 43 only because the
+  check cannot see an entry 40 cycles old by then. Deeper bounded runs found
+  entries live 64 cycles after allocation, each time through a pass result
+  or an admission that the design cannot give, and the harness was corrected
+  for each (see the architecture's progress section). With all of those
+  rules an entry is still live 64 cycles after allocation at depth 68, in a
+  trace that was not followed back and that includes a refill error, which
+  is outside the specification's bound. No life bound is confirmed at any
+  depth, and nothing is proved at three entries or more.
 - A holder of a bank's set reservation whose pass ends without a claim
   reports its free as a way release of its set, so that the misses held
   back by the reservation are woken (review of the waits, finding 13). No
