@@ -133,6 +133,7 @@ they are higher than on an idle machine:
 | `make coverage JOBS=3`, at a load of about 20 | not measured under load | 1,446 s, 10.2 minutes |
 | All 155 tests in the coverage build, builds and runs | not measured | 5,128 s (2,615 s of runs) |
 | `top_smoke` in the simulator, seeds 11 and 12 | 27.9 and 27.0 s | 20.5 and 20.0 s |
+| First 36 tests of `make test JOBS=3` (longest first), stopped there for time | 7,862 s in `dv/test_times.txt`, recorded with one thread under other load | 4,912 s, all passed |
 
 The estimate for `make ci` on the idle 8-core machine is about 28 minutes.
 `make test` saves the build of most of its 155 runs, 2 to 7 CPU seconds
