@@ -196,18 +196,17 @@ First review
        youngest). The line buffer's write port is registered. The write
        stage's claim is a mask register, the victim is also given one-hot,
        and each way's writeback need is registered a stage ahead.
-     - ``make pnr``: slow-corner setup +51.4 ps, hold +38.4 ps, fast-corner
-       setup +426.3 ps and hold +8.2 ps, routed clean and equivalent. The
-       clock tree stage's hold repair found 2,212 endpoints below the margin
-       and added 9,351 buffers, against 4,321 and 13,296 in a run on the
-       design before the change that was stopped after that stage.
-       ``tracker`` and ``_s2`` to ``_s4``, ``bank``,
-       ``bank_reserved_hit``, ``data_array``, every ``top_bound_*`` line,
-       ``top_latency`` (14 cycles), ``top_bandwidth`` (95.1%),
-       ``top_all_mix_s1`` to ``_s3`` and ``top_evict_hazard_s1``, ``_s2`` and
-       ``_s7``, passing. The tracker tasks of ``make formal``, passing, with
-       ``n2_step_bmc`` run again without its 600 s limit after it ran past
-       it on the loaded machine.
+     - ``make pnr``: slow-corner setup +55.9 ps, hold +41.9 ps, fast-corner
+       setup +420.1 ps and hold +9.2 ps, routed clean and equivalent, and
+       +51.4 ps at the slow corner before the commit stage's registered
+       claims were merged. The clock tree stage's hold repair found 2,367
+       endpoints below the margin and added 11,120 buffers, against 4,321
+       and 13,296 in a run on the design before the change that was
+       stopped after that stage. Every line of the test list, run in parts
+       through the test runner, passing before the merge, and ``bank``, ``top_latency`` (14 cycles) and
+       ``top_bandwidth`` (95.1%) after it. The tracker tasks of ``make
+       formal`` before the merge, passing, with ``n2_step_bmc`` run again
+       without its 600 s limit after it ran past it on the loaded machine.
 
 Second review
 =============

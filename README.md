@@ -279,12 +279,12 @@ Each figure names the make target that measured it.
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) |
 | Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make test` (`top_fairness`) |
-| Clock of the full design (`SETS=512`, 1,075,161 cells) at the slow corner | 480 MHz, no negative slack | worst slack +62 ps by the layout estimate, met; -645 ps with an ideal clock and wide nets unbuffered, on a path from the lookup pipeline's commit result register `s6_res_r` into the egress (units in the table below) | `make synth` |
-| One bank (`SETS=64`, 139,288 standard cells and 26 macros) after layout, slow corner setup | no negative slack | +51.4 ps, met, on the path from the admission valid port `i_adm_core_valid[6]` through the arbiter to the output `o_adm_entry[4]` (see the known issues) | `make pnr` |
-| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +38.4, +426.3 and +8.2 ps | `make pnr` |
+| Clock of the full design (`SETS=512`, 1,073,121 cells) at the slow corner | 480 MHz, no negative slack | worst slack +60 ps by the layout estimate, met, on a path from the tracker's allocation register `alloc_r` into the order of the response slot holders; -1,053 ps with an ideal clock and wide nets unbuffered, on a path from the data array's `merge_copy_r` into a data macro's write data (units in the table below) | `make synth` |
+| One bank (`SETS=64`, 143,715 standard cells and 26 macros) after layout, slow corner setup | no negative slack | +55.9 ps, met, on the path from the admission valid port `i_adm_maint_valid` through the arbiter to the output `o_adm_entry[1]` (see the known issues) | `make pnr` |
+| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +41.9, +420.1 and +9.2 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met (no unrouted net, no router DRC violation, no open or dead end) | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
-| Synthesized full design (`SETS=512`, 1,075,161 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (run in 51 s), `io_random` on seed 1 passed (run in 186 s) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`) |
+| Synthesized full design (`SETS=512`, 1,073,121 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (run in 29 s), `io_random` on seed 1 passed (run in 106 s) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`) |
 | Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.5% of lines (3,565 of 3,582), 99.4% of branches (1,022 of 1,028), 83 of 83 cover points, 3 line exclusions with reasons; 16 of the 20 tests kept passed, the four known issues left out, and all 155 tests together hit the same points | `make coverage` |
 | I/O partition at a rate of 16 lines per 1,024 cycles (BURST 4), streaming full-line write misses | within the budget | 16 lines in each window after the first (35 in the first, after an idle spell), against 250 to 256 when unlimited | `make test` (`top_io_write_budget_s1`) |
 | I/O port alone, 256-byte INCR bursts over the four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 on hits and misses, reads and writes of hits together 15.7 each; memory 11.9 and 15.6 bytes per cycle in the miss phases | `make test` (`top_io_throughput`) |
@@ -294,41 +294,42 @@ The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
 cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
 unlimited and slot quotas at their reset value of 16.
 
-The synthesis and gate-level figures are from one run each of `make synth`
-and `make gls` on the design before three changes made after the runs:
-the wake at the end of a set reservation (review of the waits, finding 13),
-the bank's port paths described under the known issues, and the commit
-stage's change described below the unit table. The layout figures are from
-one run of `make pnr` on the design with the port path changes and without
-the commit stage's change. The layout estimate, which places the netlist
-and buffers its wide nets, is the figure the 480 MHz check uses. The
-coverage figures are from `make coverage` on the design as built.
+The synthesis, gate-level and layout figures are from one run each of
+`make synth`, `make gls` and `make pnr` on the design as built. The layout
+estimate, which places the netlist and buffers its wide nets, is the figure
+the 480 MHz check uses. The coverage figures are from `make coverage` on the
+design as built.
 
 The table below gives the worst slack by unit from the same `make synth`
 run, with an ideal clock and wide nets unbuffered. A path between two units
 counts for both. Synthesis met its aim on the full design, so no unit was
 built alone and no unit has a layout estimate of its own. By the layout
-estimate the worst path (+62 ps) lies in the egress, from a response cut
-register (`cut_core_r`) to `rspdn_data_r`. With an ideal clock most of the
-worst paths start at the lookup pipeline's commit result register
-(`s6_res_r`), whose bits drive up to 38 pins through a single small
-inverter in this netlist. The run before the set reservation's change gave
--422 ps on the whole design and -157 ps on the worst path from `s6_res_r`,
-so with an ideal clock the commit stage's paths were longer than before that
-change, while the layout estimate improved from +5 to +62 ps.
+estimate the worst path (+60 ps, 34 cells) lies in the tracker, from the
+allocation register `alloc_r`, which selects the new state of an entry's
+213 bits in the cycle after admission, through the reservation pick into
+the order of the response slot holders (`rsp_before_r`). With an ideal
+clock the worst paths are wide nets that synthesis leaves to layout to
+buffer: the data array's merge copy register driving the write data of the
+macros, and the tracker's issue register driving 52 pins through one
+inverter. No path from the commit result register `s6_res_r` is the worst
+path of any unit. The worst path starting in the lookup pipeline (-180 ps,
+44 cells) runs from the commit stage's busy ways `s5_busy_r` through the
+commit decision back into `s6_res_r`. The run before the set reservation's
+change gave -422 ps on the whole design by the ideal clock and +5 ps by the
+layout estimate, and the run after it -645 and +62 ps.
 
 | Unit | Paths ending in it (ps) | Paths starting in it (ps) | Worst path ending in it |
 |---|---|---|---|
-| Egress | -645 | -180 | `s6_res_r` to a bank's `avail_r`, 44 cells |
-| Memory interface | -634 | -200 | `s6_res_r` to a writeback buffer's `next_id_r`, 45 cells |
-| Lookup pipeline | -624 | -645 | `s6_res_r` back to `s6_res_r` through the commit decision, 41 cells |
-| Data array | -621 | +105 | `s6_res_r` to the command queue's `cmd_mem_r`, 40 cells |
-| Maintenance engine | -585 | +335 | `s6_res_r` to `slot_open_r`, 43 cells |
-| Bandwidth regulator | -545 | -134 | `s6_res_r` to `stock_r`, 42 cells |
-| Tracker | -328 | -422 | the issue pick's `issue_r` back to itself, 1.71 ns of it in one inverter driving 52 pins |
-| I/O port | -131 | -131 | read side `split_active_r` to `split_line_r`, 30 cells |
-| Core ingress | -57 | -57 | a PutM job queue's `rd_ptr_r` to its `empty_r`, 31 cells |
-| Control block | -31 | -31 | error log's `evt_r` to `tag_corr_count_r`, 39 cells |
+| Data array | -1,053 | -1,053 | `merge_copy_r` to a data macro's write data, 2.24 ns of it in one inverter driving 64 pins |
+| Lookup pipeline | -428 | -180 | the tracker's `issue_r` to `s2_rel_r`, 1.71 ns of it in one inverter driving 53 pins |
+| Tracker | -328 | -428 | the issue pick's `issue_r` back to itself, 1.71 ns of it in one inverter driving 52 pins |
+| I/O port | -319 | -319 | read side `r_burst_r` to `r_next_burst_r`, 25 cells |
+| Egress | -225 | -225 | a response cut register `cut_core_r` to `rspdn_data_r`, 54 cells |
+| Bandwidth regulator | -150 | -150 | `over_r` to `level_r`, 36 cells |
+| Memory interface | -78 | -78 | a refill read queue's `rd_ptr_r` to its `empty_r`, 30 cells |
+| Maintenance engine | +41 | +446 | the I/O port's write queue `rd_ptr_r` to `valid_r`, 29 cells |
+| Control block | +27 | +27 | error log's `evt_r` to `data_corr_count_r`, 29 cells |
+| Core ingress | +20 | +52 | the I/O port's write queue `rd_ptr_r` to a PutM job queue's `mem`, 23 cells |
 
 By the RTL, the paths from `s6_res_r` ran through the write stage's
 commit and claim flags, which were decoded from it, into the busy ways and
@@ -336,13 +337,13 @@ the way-written check of the commit decision, and from there into the slot,
 token and command outputs. The set reservation's change added one replay
 term (a claiming hit in a closed set) to that decision, the reserved flag to
 the registered unusable ways, and in the tracker a count of newer claims
-that reads the result's kind, claim flag, entry and set. After the run
-above, the commit stage was changed so that the claim of a committing pass
+that reads the result's kind, claim flag, entry and set. The commit stage
+was then changed so that the claim of a committing pass
 is merged into the busy-way and way-written registers of the passes behind
 it in the same cycle, and the write stage's commit and claim flags have
 registers of their own. `s6_res_r` then feeds only the tracker and the
-refill read (see the architecture description, bank lookup pipeline). `make
-synth` has not been run on this change. One bank alone (`gw_bank`,
+refill read (see the architecture description, bank lookup pipeline). The
+`make synth` run of the unit table above includes this change. One bank alone (`gw_bank`,
 `SETS=512`, the constraints of `make synth`) was synthesized on the design
 before the set reservation's change, before this change and after it, with
 `GW_UNITS="commit u_pipe.u_commit.* s6 u_pipe.u_commit.s6_*"
@@ -385,14 +386,18 @@ sign-off items are not met:
 - With an ideal clock and unbuffered wide nets, the paths from the lookup
   pipeline's commit result register were longer after the set
   reservation's change (-624 against -157 ps at their worst in the full
-  design), although the full design meets 480 MHz by the layout estimate
+  design), although the full design met 480 MHz by the layout estimate
   (+62 ps). The commit stage has since been changed so that no path runs
   from that register into the commit decision. In synthesis of one bank
   alone the worst path from the commit stage's registers went from -187.9
   to +105.9 ps, against -52.7 ps from the write stage's registers before
-  the set reservation's change. `make synth` of the full design has not
-  been run on this change, so the requirement that the commit stage get no
-  longer is not yet shown for the full design.
+  the set reservation's change. In `make synth` of the full design with
+  the change, no path from `s6_res_r` is the worst of any unit, and the
+  worst path starting in the lookup pipeline is -180 ps (from the busy ways
+  `s5_busy_r` through the commit decision into `s6_res_r`), against -157 ps
+  from `s6_res_r` before the set reservation's change. The requirement
+  that the commit stage get no longer is therefore still not shown for the
+  full design.
 - The bound on a tracker entry's life is specified, built and checked in
   simulation, but not proved. At two entries, and with the environment
   answering within the harness's times, the tracker is proved never to
@@ -429,34 +434,35 @@ Other known issues:
 - An I/O read miss installs nothing, as specified, so I/O reads of one
   uncached line each read memory in turn, one behind the other.
 - The full design meets 480 MHz in synthesis only by the layout estimate
-  (+62 ps). With an ideal clock and unbuffered wide nets it misses by
-  645 ps. Most of the worst paths start at the lookup pipeline's commit
-  result register `s6_res_r`, whose bits drive up to 38 pins through one
-  small inverter in this netlist, and end in the egress, the memory
-  interface, the data array's command queue, the maintenance engine, the
-  regulator and the commit stage itself (-545 to -645 ps, 40 to 45 cells).
-  The tracker's issue register back to itself (-328 ps) is 1.71 ns of one
-  inverter driving 52 pins that synthesis leaves to layout to buffer. These
-  figures are from the run before the commit stage's change described
-  under the measured results.
+  (+60 ps). With an ideal clock and unbuffered wide nets it misses by
+  1,053 ps. The worst paths are wide nets that synthesis leaves to layout
+  to buffer: the data array's merge copy register `merge_copy_r` drives the
+  write data of its macros with 2.24 ns in one inverter driving 64 pins,
+  and the tracker's issue register drives 52 pins through one inverter
+  (1.71 ns) on its way back to itself and into the lookup pipeline's
+  `s2_rel_r` (-328 and -428 ps). By the layout estimate the worst path
+  starts at the tracker's allocation register `alloc_r`, which drives the
+  new-state select of its entry's 213 bits.
 - One bank after layout (`make pnr`) meets 480 MHz at both corners with
   the least margin on paths from the bank's ports. The ports carry an input
   budget of 625 ps and a minimum input delay of 5% of the period, while the
   clock reaches the registers several hundred ps after the edge, so every
   short path from a port needs hold buffers, and where the port's net also
-  starts a long path, those buffers lie on it. 12,114 of the 139,288 cells
+  starts a long path, those buffers lie on it. 17,349 of the 143,715 cells
   are hold buffers. Earlier runs missed slow-corner setup by 28.5 to 69 ps
   on such paths into the tracker's age matrix and entry state, the line
   buffer's write data and `o_wb_slot_alloc`, and those paths were changed
   (first review, finding 11). All 20 worst setup paths at the slow corner
   now start at ports: the admission valids through the arbiter to
-  `o_adm_entry` (+51.4 ps, with 89 ps in three hold buffers at the port),
-  `i_rspup` to `o_putm_ready` (+68.1 ps), and `i_rspup` through the rsp up
-  match into the line buffer's write data registers (+69.9 ps, with 552 ps
-  in 14 hold buffers, 11 of them in front of the register for the data
-  bit's own short path). Two runs before these changes, with no timing
+  `o_adm_entry` (+55.9 ps, with 236 ps in seven hold buffers at the port),
+  `i_rspup` to `o_wbd_slot`, `o_wbd_valid` and `o_rspup_ready` (+69.1 ps
+  and more), and `i_rspup` through the rsp up match into the line buffer's
+  write data registers (+75.4 ps, with 696 ps in 22 hold buffers, 18 of
+  them in front of the register for the data bit's own short path). A run
+  of the same changes before the commit stage's registered claims were
+  merged gave +51.4 ps, and two runs before the changes, with no timing
   change between them, gave -47 and -28.5 ps, so the least margin is about
-  twice that spread. The figures are from one run.
+  twice the spread seen between runs.
 - The tracker's one-owner-per-line proof is unbounded at two, three and four
   entries. Nothing is proved at five entries or more. The four-entry proof
   (task `n4_prove`, k-induction with Boolector) took 259 s of wall time and
