@@ -204,9 +204,12 @@ First review
        and 13,296 in a run on the design before the change that was
        stopped after that stage. Every line of the test list, run in parts
        through the test runner, passing before the merge, and ``bank``, ``top_latency`` (14 cycles) and
-       ``top_bandwidth`` (95.1%) after it. The tracker tasks of ``make
-       formal`` before the merge, passing, with ``n2_step_bmc`` run again
-       without its 600 s limit after it ran past it on the loaded machine.
+       ``top_bandwidth`` (95.1%), ``tracker``, ``bank_reserved_hit``,
+       ``data_array``, ``top_all_mix_s1``, ``top_evict_hazard_s1`` and
+       ``top_bound_tokens`` after it. The tracker tasks of ``make formal``,
+       passing before and after the merge. Before it, ``n2_step_bmc`` ran
+       past its 600 s limit on the loaded machine and passed when run again
+       without the limit.
 
 Second review
 =============
