@@ -147,6 +147,12 @@ about 6 minutes, which sets the time of `make coverage`. The sum is
 21 + 0.5 + 6 = 27.5 minutes. This was not run in full on an idle machine.
 The tracker's four-entry proof was added to `formal` after these runs and
 adds about 4.5 minutes to it, so `formal` still ends before `test`.
+One `.ci/run` from a clean clone of the design as built, with an empty
+HOME, took 63 minutes on the 8-core machine while a layout, a synthesis
+run and other simulations kept its load average at 35 to 50: `test` took
+50 minutes (155 passed), `formal` ended after 19 minutes beside it (the
+four-entry proof took 450 s), `mutants` under a minute and `coverage`
+10 minutes.
 On two cores, `make test` alone needs up to about 90 minutes (22.5 minutes
 of eight cores), which leaves little room below the 120-minute limit of a
 CI run.
@@ -230,10 +236,13 @@ that list from a run of every test (`make coverage COVERAGE_SKIP=`). It
 first drops whole file lists, so that their testbenches are not built, and
 then single tests, the costliest first, as long as every line, branch and
 cover point hit by all the tests keeps a test that hits it. A failing test
-still runs but gives no data. On the test list of 155 tests, all the tests
-together and the 20 kept (16 passing, the four known issues failing) hit
-the same 3,565 of 3,582 lines, 1,022 of 1,028 branches and 83 of 83 cover
-points, with the same uncovered lines and branches. A change of the design
+still runs but gives no data. On the test list of 155 tests, on the design
+before the bank's port path and commit stage changes, all the tests
+together and the 20 kept (16 passing, four then failing) hit the same
+3,565 of 3,582 lines, 1,022 of 1,028 branches and 83 of 83 cover points,
+with the same uncovered lines and branches. The list was not written again
+on the design as built, where the 20 kept tests all pass and hit the
+figures of the measured results. A change of the design
 or the tests can move a point to a test that is skipped. A lost cover point
 fails `make coverage`, but lost lines and branches only lower its figures,
 so you write the list again from a run of every test after such changes.
@@ -285,7 +294,7 @@ Each figure names the make target that measured it.
 | One bank after layout, routing | every net routed, no DRC | met (no unrouted net, no router DRC violation, no open or dead end) | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
 | Synthesized full design (`SETS=512`, 1,073,121 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (run in 29 s), `io_random` on seed 1 passed (run in 106 s) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`) |
-| Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.5% of lines (3,565 of 3,582), 99.4% of branches (1,022 of 1,028), 83 of 83 cover points, 3 line exclusions with reasons; 16 of the 20 tests kept passed, the four known issues left out, and all 155 tests together hit the same points | `make coverage` |
+| Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.6% of lines (3,605 of 3,620), 99.5% of branches (1,037 of 1,042), 83 of 83 cover points, 3 line exclusions with reasons; the 20 tests kept all passed | `make coverage` |
 | I/O partition at a rate of 16 lines per 1,024 cycles (BURST 4), streaming full-line write misses | within the budget | 16 lines in each window after the first (35 in the first, after an idle spell), against 250 to 256 when unlimited | `make test` (`top_io_write_budget_s1`) |
 | I/O port alone, 256-byte INCR bursts over the four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 on hits and misses, reads and writes of hits together 15.7 each; memory 11.9 and 15.6 bytes per cycle in the miss phases | `make test` (`top_io_throughput`) |
 
@@ -378,32 +387,29 @@ the repository.
 
 ## Release status
 
-Release 1.0 is not made. Every feature of the requirements is built and
-tested at the top level, and one bank meets 480 MHz after layout at both
-corners, routed clean and equivalent to its RTL (`make pnr`). These
-sign-off items are not met:
+This is release 1.0. Every feature of the requirements is built and tested
+at the top level, and every test of the list passes in the simulator and in
+the coverage build. One bank meets 480 MHz after layout at both corners,
+routed clean and equivalent to its RTL (`make pnr`), and the full design
+meets 480 MHz by the layout estimate (`make synth`). The measured results
+above are from runs on this design. These items are not proved or not
+shown:
 
-- With an ideal clock and unbuffered wide nets, the paths from the lookup
-  pipeline's commit result register were longer after the set
-  reservation's change (-624 against -157 ps at their worst in the full
-  design), although the full design met 480 MHz by the layout estimate
-  (+62 ps). The commit stage has since been changed so that no path runs
-  from that register into the commit decision. In synthesis of one bank
-  alone the worst path from the commit stage's registers went from -187.9
-  to +105.9 ps, against -52.7 ps from the write stage's registers before
-  the set reservation's change. In `make synth` of the full design with
-  the change, no path from `s6_res_r` is the worst of any unit, and the
-  worst path starting in the lookup pipeline is -180 ps (from the busy ways
-  `s5_busy_r` through the commit decision into `s6_res_r`), against -157 ps
-  from `s6_res_r` before the set reservation's change. The requirement
-  that the commit stage get no longer is therefore still not shown for the
-  full design.
 - The bound on a tracker entry's life is specified, built and checked in
-  simulation, but not proved. At two entries, and with the environment
-  answering within the harness's times, the tracker is proved never to
-  stall an entry that no other entry holds up, but the number of steps in
-  an entry's life is not proved, and bounded runs of the life check at two
-  entries do not confirm any bound (see the known issues).
+  simulation by an assertion that the `top_bound_*` tests and
+  `bank_reserved_hit` enable, but not proved. At two entries, and with the
+  environment answering within the harness's times, the tracker is proved
+  never to stall an entry that no other entry holds up, but the number of
+  steps in an entry's life is not proved, and bounded runs of the life
+  check at two entries do not confirm any bound (see the known issues).
+- One owner per line is proved at two, three and four tracker entries, not
+  at five or more.
+- With an ideal clock and unbuffered wide nets the full design misses by
+  1,053 ps, on wide nets that synthesis leaves to layout to buffer (see the
+  unit table). The worst path starting in the lookup pipeline is -180 ps,
+  against -157 ps from the commit result register `s6_res_r` before the set
+  reservation's change, so the commit stage is not shown to be as short as
+  it was before that change.
 
 ## Known issues
 
@@ -421,12 +427,10 @@ Other known issues:
   CPU) ran past them and failed, and both passed when run again without the
   limits. In `make ci` the simulations beside the proofs run at a lower
   priority for this reason.
-- The top-level testbench's coverage build at -O0, split in two, was killed
-  by the kernel for lack of memory at 4.3 GB in one compiler process while
-  other work used the machine. `make coverage` now builds one testbench at a
-  time on every job, which splits it in `JOBS` parts, but its peak memory is
-  not measured.
-
+- The coverage build of the top-level testbench needed 1.5 GB in its
+  largest process at -O1 with large loops left rolled (4.7 GB before, at
+  -O0). The peak of a whole `make coverage` run, with its tests running
+  beside the builds, is not measured.
 - A dirty line that keeps an uncorrectable word through a partial I/O write
   is written to memory as read when it is evicted, as specified, so later
   reads from memory see no error. DATA_UNCORR is logged at the write and at
