@@ -765,3 +765,182 @@ written from them runs as a top-level test.
      - High
      - As for case 4.
      - ``make model``, passing. Bank case ``hit_on_victim``, passing. ``top_model_two_misses_two_apart``, passing.
+
+Review of the plan for way locking
+==================================
+
+The way locking part of *Gromwell-L2 after release 1.0: stashing and way
+locking* (section "Way locking for real-time partitions") was reviewed
+before any of it was built, against the requirements, *Gromwell-L2
+interface specification* and *Gromwell-L2 architecture*. The RTL of victim
+choice, the commit stage, the admission arbiter, the maintenance engine,
+the data command queue and the partition counters was read to check how
+each is built. The cases worked were a Load that moves a line while a miss,
+a core request, a PutM or another Load meets it in the same set, a Load
+past the locked capacity of a set whose locked lines are dirty, data and
+tag errors, retired ways and refill errors under a Load, Loads of a
+throttled partition beside I/O traffic, WAY_LOCK and WAY_MASK written
+around misses in flight, partitions of one way and with shared ways, and
+the budgets of capacity, victim choice timing, passes, pass time, tokens
+and occupancy. The locked capacity of the measured case (1,024 lines
+against the 4,096 lines of two ways) and the timing of victim choice, with
+WAY_MASK and WAY_LOCK combined in cycle 6 into the mask register that the
+commit stage reads, hold as planned. Unlike the sections above, none of the
+fixes below is built. Each is a corrected rule of the plan, and every test
+named is still to be written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Partition 1 has WAY_MASK 0x000F, WAY_LOCK is 0x0003, and every way
+       of set s is valid. Line L is dirty in unlocked way 5 and core 2
+       holds it in M. A Load of L chooses way 0 and commits its move in
+       cycle t, claiming way 0, and the row write of cycle t+1 puts L in
+       way 0 and clears way 5. A ReadShared miss of core 4 (partition 0,
+       mask 0xFFFF) to another line of set s is one pass behind. It commits
+       in cycle t+1 on the row it read before that write, in which way 5
+       still holds L and is not claimed, and the pseudo-LRU order can pick
+       way 5. The miss recalls L from core 2 and writes core 2's data to
+       memory, while way 0 still lists core 2 as the owner of L with older
+       data. Core 2's next ReadShared of L is dropped as a request from the
+       owner and never granted, and a read by core 3 gets the older data.
+       If the move claims way 5 instead, a Load one pass behind can choose
+       way 0 the same way and overwrite L at its fill.
+     - High
+     - A move changes two ways in one row write, and the passes behind it
+       see only claims, so its commit puts both ways in the claim mask that
+       those passes merge. The tracker records the locked way alone as the
+       entry's claim, and the source way is invalid for every pass that
+       reads the row after the write.
+     - Not built: a bank case with this timing (a miss one pass behind a
+       move in a full set, the pseudo-LRU order at the source way), and the
+       pipeline model with the move, whose one-owner check must fail
+       without the fix.
+   * - 2
+     - WAY_LOCK is 0x0003, and locked ways 0 and 1 of set s hold loaded
+       lines A and B, both dirty in the L2 after the real-time core's
+       PutMs. A Load of C, found in unlocked way 4, chooses way 0. The pass
+       must read A from way 0 into a writeback slot and then copy C from
+       way 4 into way 0, in that order. The commit stage sends one data
+       command per pass and the tracker holds one claimed way per entry.
+       Sending only the copy loses A's data, sending only the victim read
+       leaves A's data under C's tag, and moving the row while the copy
+       waits for a later pass leaves way 4, whose data the copy still
+       needs, invalid and unclaimed for another miss to fill first.
+     - High
+     - A Load whose chosen locked way holds a valid line first commits the
+       displacement alone. The way is claimed and evicted as a miss evicts
+       its victim (victim read, recall, writeback, LOCK_REPLACED). The
+       Load's own line stays where it is and its request pass counts as
+       uncommitted, so a miss that takes that line as its victim meanwhile
+       takes the Load over as it takes any uncommitted head. When the
+       eviction ends, the Load replays its request pass with the claimed
+       way as its target, and moves its line there (one pass, one data
+       command) or refills it there if it is now absent. A move into an
+       invalid locked way is that one pass from the start. A Load makes at
+       most seven passes (refused for its set, woken and stolen, refused a
+       writeback slot, the displacement, the replay refused a token, the
+       replay, the fill), within the eight of the progress section.
+     - Not built: a top-level case that loads past the locked capacity of
+       sets whose locked lines are dirty in the L2 or held in M by an L1,
+       with each moved line in an unlocked way, then reads every line from
+       a core and, after a Flush, from memory. A bank case in which a miss
+       takes the Load's line as its victim during the displacement. The
+       tracker proof harness with the Load's replay and the steal of an
+       entry that holds a claim.
+   * - 3
+     - Line C is dirty in unlocked way 4 with a double-bit error in one
+       64-bit word, and a Load moves it to a locked way. A copy through the
+       line buffer, which holds no check bits, written as a fill writes,
+       gives the word fresh check bits over its wrong data. Later reads of
+       C return that data without the error flag, and its eviction writes
+       it to memory as good.
+     - High
+     - The copy is one data command that reads the source way and writes
+       the locked way through the merge stage with no byte replaced, so
+       every word read with a double-bit error is written with
+       uncorrectable check bits, as a partial write keeps it, and the read
+       logs DATA_UNCORR. A single-bit error is corrected in the copy and
+       the source way is not rewritten. The copy costs the array two reads,
+       two writes and one idle cycle, as a merge does, so no data command
+       grows longer and the pass time P is unchanged.
+     - Not built: ``data_array`` cases of a copy with single-bit and
+       double-bit words, and a top-level case that moves a dirty line with
+       a double-bit word, reads it from a core (error flag) and flushes it
+       (DATA_UNCORR, memory written as read).
+   * - 4
+     - Partition 1 has WAY_MASK 0x000F and WAY_LOCK is 0x0001. Way 0 of set
+       s holds a loaded dirty line whose tag takes a double-bit error, and
+       the way is retired. Software loads its working set again. The Load
+       of a line found in unlocked way 2 of set s has no candidate, because
+       a retired way is never chosen, and waits on its set as a miss would.
+       No release gives it a way, so the command never completes, and while
+       BUSY is set every START is refused, so the set and way Invalidate
+       that would clear way 0 cannot run until a reset. The plan also gives
+       no outcome for a Load of an absent line in a set with a retired way
+       (a miss there gets an error grant, and a Load has no requester) or
+       for a refill error, and in both the command ends with DONE although
+       the line is not locked.
+     - High
+     - A Load waits on its set only while a locked way of WAY_MASK[PART]
+       that is not retired is claimed or withheld. When there is no such
+       way, when its line is absent from a set with a retired way, or when
+       its refill fails (MEM_READ logged, the way left invalid), it
+       installs nothing, leaves its line where it is and sets LOAD_SHORT,
+       which the bank reports with the line operation's done. LOAD_SHORT
+       then means that some line of the range was not in a locked way when
+       its line operation ended.
+     - Not built: top-level cases of a Load in a set whose only locked way
+       is retired (the command completes with LOAD_SHORT, and a set and way
+       Invalidate then clears the way), of an absent line in a set with a
+       retired way, and of a refill error (LOAD_SHORT, MEM_READ and its
+       address).
+   * - 5
+     - The maintenance source is admitted with partition 0 and outside the
+       slot quotas. A Load of a 64 KiB range of absent lines into partition
+       1, at BW_RATE 16 lines per 1024 cycles, BW_BURST 64 and
+       MNT_RATE.INTERVAL at its reset value of 1, gets at most 84 lines at
+       once (BW_BURST plus 20) and then fills all sixteen shared entries of
+       every bank with Loads waiting for tokens. The remaining 940 lines or
+       more take about 60,000 cycles, and a bank frees a Load about every
+       256 cycles. The I/O port and every core beyond its two reserved
+       entries wait for those frees, so the cores keep at most 16 misses in
+       flight per bank against the 20 that memory saturation needs. The budget of partition 1 then limits every other partition.
+       If the entry kept partition 0, the Load would also use WAY_MASK0,
+       the tokens of partition 0 and its tag.
+     - Medium
+     - A Load's entry is admitted with partition PART, which selects its
+       way mask, tokens, tag and counters, and counts against
+       SLOT_QUOTA[PART] in each bank as a core request of PART does. Like
+       the I/O port, the maintenance source may always hold one shared
+       entry per bank, so a quota of zero slows a Load and never stops it.
+       Clean, Invalidate and Flush are admitted as today.
+     - Not built: a top-level case of this Load with SLOT_QUOTA1 at 4
+       beside I/O reads and misses of other partitions, which checks that
+       no bank holds more than four Load entries and compares the I/O read
+       latency with the same run without the Load. ``top_bound_tokens``
+       with Loads among its work.
+   * - 6
+     - Line C of partition 0 is moved into locked way 0, which holds loaded
+       line A of partition 1. That pass needs two decrements (C from
+       partition 0, A from partition 1) and one increment (C for partition
+       1), and a bank reports one of each per cycle, so OCCUPANCY1 stays a
+       line too high. A line that a Load finds already in a locked way
+       keeps the partition of the request that installed it, against the
+       rule that a loaded line is tagged with PART.
+     - Low
+     - With the displacement in a pass of its own (case 2), each pass
+       reports at most one decrement and one increment. The displacement
+       lowers the count of the displaced line's partition, and the move
+       lowers the count of the line's old partition and raises that of
+       PART. A line found in a locked way keeps its tag, and the plan says
+       so.
+     - Not built: every top-level Load case compares OCCUPANCY0 to 7 with
+       the reference model after the command.
