@@ -222,10 +222,13 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
 
     // A partial write miss whose refill met a memory read error is not
     // performed. Which of the lines with a read error failed is not seen,
-    // so each of them may or may not have been performed.
+    // so each of them may or may not have been performed. A line touched
+    // twice takes two partial line operations, even when its strobes
+    // cover it all together.
     if (resp === AXI_RESP_SLVERR && expected == AXI_RESP_OKAY) begin
       foreach (b.lines[i])
-        if (b.mask[b.lines[i]] != '1 && model.read_error_open(b.lines[i])) failed[b.lines[i]] = 1;
+        if ((b.mask[b.lines[i]] != '1 || b.pieces[b.lines[i]] > 1) && model.read_error_open(b.lines[i]))
+          failed[b.lines[i]] = 1;
       if (failed.num() > 0) begin
         expected = AXI_RESP_SLVERR;
         model.claims_min++;

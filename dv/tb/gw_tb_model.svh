@@ -356,14 +356,29 @@ class gw_tb_model;
     end
   endfunction
 
+  // Pending operation i of a line and the next one are the two line
+  // operations of a burst that touches the line twice, which are performed
+  // in either order and can each fail alone
+  function bit io_pair(line_addr_t a, int i);
+    return i + 1 < io_pending[a].size() && io_pending[a][i+1].serial == io_pending[a][i].serial;
+  endfunction
+
   // Number of pending I/O writes of the line that, applied to a base
-  // value, give the data seen, or -1
+  // value, give the data seen, or -1. When the second operation of a pair
+  // alone explains the data, it is moved ahead of the first.
   function int io_prefix(line_addr_t a, line_data_t base, line_data_t seen);
     line_data_t d;
     d = base;
     if (seen === d) return 0;
     if (!io_pending.exists(a)) return -1;
     for (int i = 0; i < io_pending[a].size(); i++) begin
+      if (io_pair(a, i) && io_apply(d, io_pending[a][i+1]) === seen && io_apply(d, io_pending[a][i]) !== seen) begin
+        io_piece_t p;
+        p = io_pending[a][i];
+        io_pending[a][i] = io_pending[a][i+1];
+        io_pending[a][i+1] = p;
+        return i + 1;
+      end
       d = io_apply(d, io_pending[a][i]);
       if (seen === d) return i + 1;
     end
@@ -432,6 +447,10 @@ class gw_tb_model;
     keys.push_back(serial * 64);
     if (io_pending.exists(a))
       for (int i = 0; i < io_pending[a].size(); i++) begin
+        if (io_pair(a, i)) begin
+          values.push_back(io_apply(d, io_pending[a][i+1]));
+          keys.push_back(serial * 64 + i + 1);
+        end
         d = io_apply(d, io_pending[a][i]);
         values.push_back(d);
         keys.push_back(serial * 64 + i + 1);
