@@ -200,7 +200,7 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
       only_copy = kept_keys.size() > 0;
       foreach (kept_keys[i]) if (kept_keys[i] >= 0 || kept_keys[i] <= -1000) only_copy = 0;
       if (only_copy && kept_keys.size() == 1 && !model.changed_since(l, b.accept_cycle))
-        model.take_copy(l, kept[0]);
+        model.take_copy(l, kept[0], b.accept_cycle);
     end
     if (n == b.len) begin
       op_values.delete(b.serial);

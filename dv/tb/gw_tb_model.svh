@@ -34,6 +34,8 @@ class gw_tb_model;
   // which one the line holds.
   longint discard_open[line_addr_t];
   bit discard_done[line_addr_t];
+  longint discard_last[line_addr_t];
+  longint discard_end[line_addr_t];
   bit discard_repeats;
   longint loss_open[line_addr_t];
   line_data_t alt_values[line_addr_t][$];
@@ -173,11 +175,16 @@ class gw_tb_model;
   function void open_discard(line_addr_t a);
     if (!discard_open.exists(a)) discard_open[a] = cycle;
     discard_done.delete(a);
+    discard_last[a] = cycle;
+    discard_end.delete(a);
   endfunction
 
   // The Invalidate has completed, so the next read of the line settles it
   function void close_discards();
-    foreach (discard_open[a]) discard_done[a] = 1;
+    foreach (discard_open[a]) begin
+      discard_done[a] = 1;
+      discard_end[a] = cycle;
+    end
     discard_repeats = 0;
   endfunction
 
@@ -245,12 +252,20 @@ class gw_tb_model;
     retire_alternatives(a);
     discard_open.delete(a);
     discard_done.delete(a);
+    discard_last.delete(a);
+    discard_end.delete(a);
     loss_open.delete(a);
     alt_values.delete(a);
   endfunction
 
-  // A read showed a memory-based value, which becomes the line's value
-  function void take_copy(line_addr_t a, line_data_t d);
+  // A read showed a memory-based value, which becomes the line's value.
+  // An access that started at cycle since can have been performed before
+  // every Invalidate that had not completed by then.
+  function void take_copy(line_addr_t a, line_data_t d, longint since = -1);
+    bit later;
+    if (since < 0) since = cycle;
+    later = discard_open.exists(a) && discard_last[a] > discard_open[a]
+      && !(discard_end.exists(a) && discard_end[a] <= since);
     if (discard_open.exists(a)) discards_seen++;
     else losses_seen++;
     note($sformatf("line 0x%0h seen with memory's copy", a));
@@ -266,6 +281,22 @@ class gw_tb_model;
       discard_open[a] = cycle;
       loss_open.delete(a);
       alt_values.delete(a);
+    end else if (later) begin
+
+      // The copy can come from an earlier Invalidate of the window, so the
+      // latest one can still drop the line, and its window stays open
+      longint start, ended;
+      bit done;
+      start = discard_last[a];
+      done = discard_done.exists(a);
+      ended = discard_end.exists(a) ? discard_end[a] : 0;
+      close_copy(a);
+      discard_open[a] = start;
+      discard_last[a] = start;
+      if (done) begin
+        discard_done[a] = 1;
+        discard_end[a] = ended;
+      end
     end else close_copy(a);
   endfunction
 
@@ -535,6 +566,8 @@ class gw_tb_model;
     last_change.delete();
     discard_open.delete();
     discard_done.delete();
+    discard_last.delete();
+    discard_end.delete();
     loss_open.delete();
     alt_values.delete();
     alt_history.delete();
