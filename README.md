@@ -178,7 +178,7 @@ cycles and fails when any kind of event stays below its minimum, listed at
 the end of `dv/tb/gw_tb_all_cases.svh`.
 
 The scoreboard expects the latest value of a line in its store order on
-every read, with two exceptions that the specification allows:
+every read, with these exceptions, which the specification allows:
 
 - After an Invalidate covering the line, or a memory write error of the
   line, a read may return memory's copy (with I/O writes merged after the
@@ -188,6 +188,11 @@ every read, with two exceptions that the specification allows:
   the line again in another way after its refill. A later Invalidate that
   covers the line before any read has settled the earlier one keeps the
   earlier start, because a refill in between may already hold memory's copy.
+  A read that shows memory's copy settles only the Invalidates that had
+  completed by the acceptance of an I/O read or the grant of a core
+  request, because its line operation can come before that of a later
+  Invalidate (Meeting requests, maintenance operation and traffic on one
+  line). The window of the later Invalidate then stays open from its start.
   An I/O read that shows memory's copy makes that copy the line's value
   only if the line has not changed since the read was accepted. The
   interface specification leaves the order of an I/O read and the other
@@ -200,6 +205,12 @@ every read, with two exceptions that the specification allows:
   without such a write stays possible until a read shows which one the line
   holds, and a write is taken as dropped when an L1 still holds the line at
   its response, because performing it would have taken that copy back.
+- A burst that touches a line twice writes it with two partial line
+  operations, even when their strobes together cover the line. The two are
+  performed in either order, and a refill error can fail one of them alone,
+  so a read may show the bytes of the second without those of the first,
+  and the write is answered SLVERR (I/O port, Bursts and responses, Line
+  operations, Ordering and Responses).
 - An I/O read may return any value the line held while the read was open.
 
 A memory write must carry the latest value, or an older one only when
