@@ -200,7 +200,7 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
       only_copy = kept_keys.size() > 0;
       foreach (kept_keys[i]) if (kept_keys[i] >= 0 || kept_keys[i] <= -1000) only_copy = 0;
       if (only_copy && kept_keys.size() == 1 && !model.changed_since(l, b.accept_cycle))
-        model.take_copy(l, kept[0]);
+        model.take_copy(l, kept[0], b.accept_cycle);
     end
     if (n == b.len) begin
       op_values.delete(b.serial);
@@ -222,10 +222,13 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
 
     // A partial write miss whose refill met a memory read error is not
     // performed. Which of the lines with a read error failed is not seen,
-    // so each of them may or may not have been performed.
+    // so each of them may or may not have been performed. A line touched
+    // twice takes two partial line operations, even when its strobes
+    // cover it all together.
     if (resp === AXI_RESP_SLVERR && expected == AXI_RESP_OKAY) begin
       foreach (b.lines[i])
-        if (b.mask[b.lines[i]] != '1 && model.read_error_open(b.lines[i])) failed[b.lines[i]] = 1;
+        if ((b.mask[b.lines[i]] != '1 || b.pieces[b.lines[i]] > 1) && model.read_error_open(b.lines[i]))
+          failed[b.lines[i]] = 1;
       if (failed.num() > 0) begin
         expected = AXI_RESP_SLVERR;
         model.claims_min++;
