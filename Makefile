@@ -7,8 +7,8 @@ TOP := gw_l2
 
 include tools/tools.mk
 
-.PHONY: all lint test elab model formal formal_progress coverage mutants synth pnr gls clean ci \
-  ci-runs ci-runs-serial
+.PHONY: all lint test elab model formal formal_progress coverage mutants synth pnr gls \
+  clean ci ci-runs ci-runs-serial
 
 all: lint test elab
 
@@ -20,9 +20,15 @@ lint:
 	@echo "lint: slang on $(RTL_LIST)"
 	slang --top $(TOP) -f $(RTL_LIST) -f rtl/common/macro_models.f
 
-# Self-checking unit and top-level tests on fixed seeds
+# Self-checking unit and top-level tests on fixed seeds, less the seeds
+# named in $(REGRESS_ONLY)
+TESTS ?= dv/tests.list
+REGRESS_ONLY ?= dv/regress_only.txt
+
 test:
-	bash dv/run_tests.sh "$(SIM_RUN)" dv/tests.list $(BUILD)/test $(JOBS)
+	@mkdir -p $(BUILD)
+	python3 dv/ci_tests.py $(TESTS) $(REGRESS_ONLY) $(BUILD)/ci.list
+	bash dv/run_tests.sh "$(SIM_RUN)" $(BUILD)/ci.list $(BUILD)/test $(JOBS)
 
 # Protocol models, outside CI
 model:
@@ -54,7 +60,7 @@ formal_progress:
 COVERAGE_SKIP ?= dv/coverage_skip.txt
 
 coverage:
-	bash dv/coverage.sh dv/tests.list $(BUILD)/coverage $(JOBS) $(COVERAGE_SKIP)
+	bash dv/coverage.sh $(TESTS) $(BUILD)/coverage $(JOBS) $(COVERAGE_SKIP)
 
 clean:
 	rm -rf $(BUILD)
