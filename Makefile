@@ -7,7 +7,7 @@ TOP := gw_l2
 
 include tools/tools.mk
 
-.PHONY: all lint test elab model formal formal_progress coverage mutants synth pnr gls \
+.PHONY: all lint test regress elab model formal formal_progress coverage mutants synth pnr gls \
   clean ci ci-runs ci-runs-serial
 
 all: lint test elab
@@ -20,8 +20,9 @@ lint:
 	@echo "lint: slang on $(RTL_LIST)"
 	slang --top $(TOP) -f $(RTL_LIST) -f rtl/common/macro_models.f
 
-# Self-checking unit and top-level tests on fixed seeds, less the seeds
-# named in $(REGRESS_ONLY)
+# Self-checking unit and top-level tests on fixed seeds. make test runs the
+# list less the seeds named in $(REGRESS_ONLY), and make regress runs every
+# line of it in the simulator and then in the coverage build.
 TESTS ?= dv/tests.list
 REGRESS_ONLY ?= dv/regress_only.txt
 
@@ -29,6 +30,9 @@ test:
 	@mkdir -p $(BUILD)
 	python3 dv/ci_tests.py $(TESTS) $(REGRESS_ONLY) $(BUILD)/ci.list
 	bash dv/run_tests.sh "$(SIM_RUN)" $(BUILD)/ci.list $(BUILD)/test $(JOBS)
+
+regress:
+	bash dv/regress.sh "$(SIM_RUN)" $(TESTS) $(BUILD)/regress $(JOBS)
 
 # Protocol models, outside CI
 model:
@@ -55,8 +59,9 @@ formal_progress:
 	cd dv/formal/tracker && timeout 1800 sby -f --prefix $(abspath $(BUILD))/formal/tracker_life tracker_life.sby n2_step
 
 # Line, branch and cover-point coverage in Verilator of the test list, less
-# the tests named in $(COVERAGE_SKIP). With COVERAGE_SKIP empty every test
-# runs, which dv/coverage_gain.py needs to write the skip list again.
+# the tests named in $(COVERAGE_SKIP). dv/coverage_gain.py writes the skip
+# list again from a run of every test, such as the coverage part of
+# make regress.
 COVERAGE_SKIP ?= dv/coverage_skip.txt
 
 coverage:

@@ -125,29 +125,38 @@ bash dv/order_tests.sh "$times" "$list" |
   xargs -P "$runs" -L 1 bash -c 'run_one "$@"' _ |
   tee "$out/summary.txt"
 
-# Sort the results, known issues apart
+# Sort the results. Known issues of this build are README lines
+# "- `name` in the coverage build: reason", apart from the simulator's.
 status=0
 passed=0
+failed=0
+known_failed=0
 if ! wait "$builds"; then
   echo "coverage: a testbench did not build"
   status=1
 fi
 while read -r verdict test _; do
+  known_line=$(grep -m 1 "^- \`$test\` in the coverage build:" README.md || true)
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
-  elif grep -q "^- \`$test\`:" README.md; then
-    echo "coverage: $test failed, a known issue"
+    [ -z "$known_line" ] || echo "coverage: $test passes but is listed in README.md"
+  elif [ -n "$known_line" ]; then
+    known_failed=$((known_failed + 1))
+    echo "coverage: known issue: $known_line"
   else
+    failed=$((failed + 1))
     echo "coverage: $test failed, see $out/$test.log"
-    status=1
   fi
 done < <(grep -E '^(PASS|FAIL) ' "$out/summary.txt")
 reported=$(grep -cE '^(PASS|FAIL) ' "$out/summary.txt" || true)
 if [ "$reported" -ne "$total" ]; then
   echo "coverage: $total tests listed, $reported reported"
-  status=1
+  failed=$((failed + total - reported))
 fi
+[ "$failed" -eq 0 ] || status=1
 echo "coverage: $passed of $total tests passed in $((SECONDS - start)) s"
+echo "coverage: $known_failed known issues failed as listed"
+echo "coverage: $passed passed, $failed failed"
 
 # Merge the data of the tests that passed, since a failed test shows no
 # checked behaviour
