@@ -53,6 +53,8 @@ def main():
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--skip", help="write the tests that add nothing to this file")
+    parser.add_argument("--regress-only", default="dv/regress_only.txt",
+                        help="seeds outside make ci, dropped before the others")
     args = parser.parse_args()
     out = pathlib.Path(args.out)
     excluded, _, _ = read_exclusions(args.exclusions)
@@ -105,8 +107,15 @@ def main():
             hits.subtract(counts)
             dropped.extend(members[flist])
 
-    # Drop single tests next, the costliest first
-    for name in sorted(set(tests) - set(dropped), key=lambda name: -run[name]):
+    # Drop single tests next, the seeds outside make ci first and then the
+    # costliest, because make ci runs every test that coverage keeps
+    regress_only = set()
+    if args.regress_only:
+        with open(args.regress_only) as handle:
+            regress_only = {line.split()[0] for line in handle
+                            if line.strip() and not line.startswith("#")}
+    for name in sorted(set(tests) - set(dropped),
+                       key=lambda name: (name not in regress_only, -run[name])):
         if all(hits[key] > 1 for key in tests[name]):
             hits.subtract(tests[name])
             dropped.append(name)
@@ -124,7 +133,7 @@ def main():
         with open(args.skip, "w") as handle:
             handle.write("# Tests that make coverage leaves out, written by dv/coverage_gain.py from\n"
                          "# a coverage run of every test. Each adds no line, branch or cover point\n"
-                         "# to the tests kept, and make test still runs every one of them.\n")
+                         "# to the tests kept, and make regress still runs every one of them.\n")
             handle.writelines(f"{name}\n" for name in flists if name in dropped)
 
 
