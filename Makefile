@@ -8,7 +8,7 @@ TOP := gw_l2
 include tools/tools.mk
 
 .PHONY: all lint test regress elab model formal formal_progress coverage mutants synth pnr gls \
-  clean ci ci-runs ci-runs-serial
+  clean ci ci-checks ci-runs
 
 all: lint test elab
 
@@ -78,16 +78,16 @@ mutants:
 	python3 dv/mutants/mutate.py run --sim "$(MUTANT_SIM)" --lint "$(SIM_LINT)" \
 	  --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_UNITS)
 
-# What CI runs on every landing. Lint, elab and formal use one or two cores,
-# so they run beside the simulations, and each prints its output when it ends.
+# What CI runs on every landing. The proofs run first, with only lint and
+# elab beside them at the lowest priority, because each proof has a
+# wall-clock limit that simulations on the same cores could push it past.
+# The simulations then run one target after another, each on every core.
 ci:
-	$(MAKE) --no-print-directory -j 3 --output-sync=target lint elab formal ci-runs
+	$(MAKE) --no-print-directory -j 3 --output-sync=target formal ci-checks
+	$(MAKE) --no-print-directory ci-runs
 
-# The simulations run one target after another, each on every core, and print
-# as they go. They run at a lower priority, because the proofs beside them
-# have wall-clock limits.
-ci-runs:
-	nice -n 10 $(MAKE) --no-print-directory --output-sync=none ci-runs-serial
+ci-checks:
+	nice -n 19 $(MAKE) --no-print-directory -j 2 --output-sync=target lint elab
 
-ci-runs-serial: test mutants coverage
-.NOTPARALLEL: ci-runs-serial
+ci-runs: test mutants coverage
+.NOTPARALLEL: ci-runs
