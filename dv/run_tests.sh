@@ -60,6 +60,7 @@ run_one() {
 export -f run_one cpu_seconds
 export sim out RANDOM_INIT log_limit_kb
 
+start=$SECONDS
 echo "test: running $(grep -cv '^\s*\(#\|$\)' "$list") tests from $list with $jobs jobs"
 bash dv/order_tests.sh "$times" "$list" |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ |
@@ -100,6 +101,8 @@ if [ $((passed + failed + known_failed)) -ne "$total" ]; then
   failed=$((failed + total - passed - known_failed))
 fi
 
+echo "test: finished in $((SECONDS - start)) s, with $(awk '!/^#/ { sum += $2 } END { print sum + 0 }' \
+  "$out/times.txt") CPU seconds of tests"
 echo "$known_failed known issues failed as listed"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
