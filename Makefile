@@ -83,11 +83,11 @@ mutants:
 # wall-clock limit that simulations on the same cores could push it past.
 # The simulations then run one target after another, each on every core.
 ci:
-	$(MAKE) --no-print-directory -j 3 --output-sync=target formal ci-checks
+	$(MAKE) --no-print-directory -j 2 --output-sync=target formal ci-checks
 	$(MAKE) --no-print-directory ci-runs
 
 ci-checks:
-	nice -n 19 $(MAKE) --no-print-directory -j 2 --output-sync=target lint elab
+	nice -n 19 $(MAKE) --no-print-directory lint elab
 
 ci-runs: test mutants coverage
 .NOTPARALLEL: ci-runs
