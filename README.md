@@ -69,93 +69,105 @@ The test command is:
 make ci
 ```
 
-It runs `lint` (Verilator `-Wall` and slang on `rtl/gw_l2.f`), `test` (every
-unit and top-level test of `dv/tests.list` on its fixed seed),
-`elab` (synthesis lint for latches, loops, undriven and multiply driven nets),
-`formal` (the proofs and bounded checks in `dv/formal/`), `mutants` (the mutation table for the
-units whose tests pass) and `coverage` (line, branch and cover-point coverage
-in Verilator, described below). Other targets are `model` (protocol models,
-outside CI), `formal_progress` (the unbounded proof of the tracker's step
-checks, outside CI),
-`synth` (the full design at 480 MHz), `pnr` (one bank at 64 sets through
-layout and equivalence checking) and `gls` (a top-level test on the
+It runs `lint` (Verilator `-Wall` and slang on `rtl/gw_l2.f`), `formal`
+(the proofs and bounded checks in `dv/formal/`), `elab` (synthesis lint for
+latches, loops, undriven and multiply driven nets), `test` (the unit and
+top-level tests of the CI list, described below), `mutants` (the mutation
+table for the units whose tests pass) and `coverage` (line, branch and
+cover-point coverage in Verilator, described below). `make regress` runs
+every test and seed of `dv/tests.list`, in the simulator and in the coverage
+build. Other targets are `model` (protocol models, outside CI),
+`formal_progress` (the unbounded proof of the tracker's step checks, outside
+CI), `synth` (the full design at 480 MHz), `pnr` (one bank at 64 sets
+through layout and equivalence checking) and `gls` (a top-level test on the
 synthesized netlist). The tools behind each step are listed in
 `tools/README.rst`.
 
 ### Continuous integration
 
-`.ci/run` installs its packages with apt and runs `make ci`. In `make ci`
-the simulations (`test`, then `mutants`, then `coverage`) run one target
-after another, each with `JOBS` runs at once (every core by default). Beside
-them, `lint` and `elab` run and then `formal`, which use one or two cores. The
-simulations run at a lower priority (`nice`), because the proofs have
-wall-clock limits. The simulation targets print each result as it comes,
-while `lint`, `elab` and `formal` print their output in one block when each
-ends. A failing target fails `make ci` once the targets already running have
-ended.
+`.ci/run` installs its packages with apt and runs `make ci`. The proofs of
+`formal` run first, with `lint` and `elab` beside them at the lowest
+priority (`nice -n 19`). Every proof has a wall-clock limit, and on a
+machine with two cores the simulations beside it could push it past the
+limit, so no simulation starts until the proofs end. Then `test`, `mutants`
+and `coverage` run one after another, each with `JOBS` runs at once (every
+core by default). A failing target fails `make ci` once the targets beside
+it have ended, and the targets after it do not start.
 
-`make test`, `make mutants` and `make coverage` start the longest tests
-first, by the CPU seconds in `dv/test_times.txt`. A test that the file does
-not list starts before the others. `dv/run_tests.sh` writes the same table
-to `$(BUILD)/test/times.txt` after every run, and you refresh
-`dv/test_times.txt` by copying it there when tests are added or change
-length. A test's log may reach 1 GiB, and a run that passes it is stopped
-and fails. In `make mutants` the simulator also ends a mutant's run at its
+`dv/tests.list` holds every test and seed. `make test` runs the CI list,
+which is the same on every machine: the lines of `dv/tests.list` less the
+seeds named in `dv/regress_only.txt`. Its rule is as follows. A test run on
+one seed, and each seed of a test run on two, stays in the CI list. Of a
+random test run on three seeds or more, the two lowest seeds stay, and so
+does every other seed that a row of `dv/mutants/mutants.tsv` names or that
+`make coverage` keeps (that `dv/coverage_skip.txt` does not name). Every
+other seed may be named in `dv/regress_only.txt`. The CI list therefore
+holds every directed and unit test, every test of the measured results,
+every life bound test (`top_bound_*`), the test of every mutation row, every
+test that `make coverage` runs and at least two seeds of every random test.
+`make test` checks `dv/regress_only.txt` against the rule before it starts
+and fails on a name that the rule keeps in the CI list. A line added to
+`dv/tests.list` runs in `make ci` unless its name is added to
+`dv/regress_only.txt`, and no line is ever taken out of `dv/tests.list`.
+
+Of the 155 lines of `dv/tests.list`, the CI list holds 93. These 62 seeds
+run only in `make regress`:
+
+| Test | Seeds in `make ci` | Seeds only in `make regress` |
+|---|---|---|
+| `tracker` (unit) | 1, 2 | 3, 4 |
+| `io_port` (unit) | 1, 2 | 3 |
+| `top_random_mix` | 1, 2 | 3 to 8 |
+| `top_credits_min` | 1, 2, 7 | 3, 4, 5, 6, 8 |
+| `top_dr6_busy_set` | 1, 2 | 3 to 8 |
+| `top_mem_err` | 1, 2 | 3 to 8 |
+| `top_evict_mix` | 1, 2 | 3 to 8 |
+| `top_evict_dirty` | 1, 2 | 3 to 8 |
+| `top_evict_shared` | 1, 2 | 3 to 8 |
+| `top_evict_hazard` | 1, 2 | 3 to 8 |
+| `top_split_l1` | 1, 2 | 3 to 8 |
+| `top_io_random` | 1, 2 | 3, 4 |
+| `top_all_mix` | 1, 2, 6, 8 | 3, 4, 5, 7 |
+
+Seed 7 of `top_credits_min` and seeds 6 and 8 of `top_all_mix` stay
+because `make coverage` keeps them.
+
+`make regress` runs every line of `dv/tests.list` in the simulator, and then
+every line again in the coverage build of `make coverage` with no test left
+out. Each part prints its results as they come and then its counts of tests
+passed, failed and failed as known issues. The target ends with the counts
+of both parts together, in the line `N passed, N failed`, and fails on any
+failure that the known issues do not list and on a coverage report below
+its limits. A known issue in the simulator is a line "- `name`: reason" of
+the known issues below, and one in the coverage build a line "- `name` in
+the coverage build: reason", so that each build has its own. You run
+`make regress` in full on the final design of every change to the RTL or the
+testbench. A seed that fails there is listed as a known issue and stays in
+the list. The coverage data of its second part can write the skip list of
+`make coverage` again:
+
+```
+python3 dv/coverage_gain.py build/regress/coverage --skip dv/coverage_skip.txt
+```
+
+The script drops the seeds of `dv/regress_only.txt` before the other tests,
+so that the tests that `make coverage` keeps are tests that `make ci` runs
+anyway. If it keeps one of those seeds all the same, `make test` names it,
+and you take it out of `dv/regress_only.txt`.
+
+`make test`, `make regress`, `make mutants` and `make coverage` start the
+longest tests first, by the CPU seconds in `dv/test_times.txt`. A test that
+the file does not list starts before the others. `dv/run_tests.sh` writes
+the same table to `$(BUILD)/test/times.txt` after every run, and you refresh
+`dv/test_times.txt` from the `make regress` run (in
+`$(BUILD)/regress/test/times.txt`) when tests are added or change length.
+A test's log may reach 1 GiB, and a run that passes it is stopped and
+fails. In `make mutants` the simulator also ends a mutant's run at its
 first error, which already fails the test. `make coverage` builds its
 testbenches one at a time on every job and starts each test as soon as its
-testbench is built.
-
-The time of `make ci` is set by the CPU time of the simulations, because
-they keep every core busy. On the idle 8-core machine, `make ci` was run in
-two parts on the design as built, before the two changes below. The first
-ran `lint`, `elab`, `formal`, `test` and `mutants` in 23.5 minutes: `test`
-took 22.5 minutes, with `lint`, `elab` and `formal` (all proofs passed in
-about 6 minutes) beside it, and `mutants` 30 s. The second ran
-`make coverage` alone in 19 minutes (about 120 minutes of CPU time).
-`make ci` therefore took about 43 minutes, against the half hour at which
-the requirements aim CI.
-
-Two changes were then made, and neither drops a test, a seed or a check.
-`make test` keeps each compiled testbench in a simulator cache under
-`$(BUILD)`, so that the tests of one file list share one build (the
-measurements are in `tools/README.rst`). `make coverage` compiles the
-model at -O1 with large loops left rolled, and leaves out the tests whose
-coverage data adds nothing (see Coverage). These CPU times, user plus system
-as `/usr/bin/time` and the test runners record them, were measured on the
-machine shared with other work at a load of 20 to 57 on eight cores, so
-they are higher than on an idle machine:
-
-| Measurement | Before | After |
-|---|---|---|
-| Build of `dv/tb/tb.f` for coverage, three jobs | 851 s, 4.7 GB in its largest process | 492 and 550 s in two builds, 1.5 GB |
-| `top_smoke`, `top_random_mix_s1`, `top_io_random_s1` in the coverage build | 8.4, 49.2 and 96.4 s | 2.8, 9.7 and 22.1 s |
-| Tests that `make coverage` keeps, with their builds, in the run of every test | not measured under load | 1,555 s (20 tests, five testbenches) |
-| `make coverage JOBS=3`, at a load of about 20 | not measured under load | 1,446 s, 10.2 minutes |
-| All 155 tests in the coverage build, builds and runs | not measured | 5,128 s (2,615 s of runs) |
-| `top_smoke` in the simulator, seeds 11 and 12 | 27.9 and 27.0 s | 20.5 and 20.0 s |
-| First 36 tests of `make test JOBS=3` (longest first), stopped there for time | 7,862 s in `dv/test_times.txt`, recorded with one thread under other load | 4,912 s, all passed |
-
-The estimate for `make ci` on the idle 8-core machine is about 28 minutes.
-`make test` saves the build of most of its 155 runs, 2 to 7 CPU seconds
-each, which is 5 to 18 CPU minutes or 1 to 2 minutes of the eight cores,
-so it takes about 21 minutes. `mutants` stays at 30 s. In `make coverage`
-the five builds (1,261 CPU seconds under load) run one after another, and
-the 20 tests (about 290 CPU seconds) run beside them as their testbenches
-are ready. Before, the top-level build took 851 CPU seconds under load and
-about 3 minutes on the idle machine. At that ratio the five builds take
-about 6 minutes, which sets the time of `make coverage`. The sum is
-21 + 0.5 + 6 = 27.5 minutes. This was not run in full on an idle machine.
-The tracker's four-entry proof was added to `formal` after these runs and
-adds about 4.5 minutes to it, so `formal` still ends before `test`.
-One `.ci/run` from a clean clone of the design as built, with an empty
-HOME, took 63 minutes on the 8-core machine while a layout, a synthesis
-run and other simulations kept its load average at 35 to 50: `test` took
-50 minutes (155 passed), `formal` ended after 19 minutes beside it (the
-four-entry proof took 450 s), `mutants` under a minute and `coverage`
-10 minutes.
-On two cores, `make test` alone needs up to about 90 minutes (22.5 minutes
-of eight cores), which leaves little room below the 120-minute limit of a
-CI run.
+testbench is built. `TESTS` names another test list for `make test`,
+`make regress` and `make coverage`, for example a few lines copied from
+`dv/tests.list`.
 
 ### Mixed random test
 
@@ -232,7 +244,8 @@ of the RTL, or on a cover point of the test plan that no test reaches and
 are SystemVerilog cover properties in `dv/tb/gw_tb_cover.sv`, watching the
 ports of `gw_l2`. The tests named in `dv/coverage_skip.txt` are left out,
 because their data adds nothing to the rest. `dv/coverage_gain.py` writes
-that list from a run of every test (`make coverage COVERAGE_SKIP=`). It
+that list from a run of every test, such as the second part of
+`make regress` (see Continuous integration). It
 first drops whole file lists, so that their testbenches are not built, and
 then single tests, the costliest first, as long as every line, branch and
 cover point hit by all the tests keeps a test that hits it. A failing test
@@ -388,8 +401,8 @@ the repository.
 ## Release status
 
 This is release 1.0. Every feature of the requirements is built and tested
-at the top level, and every test of the list passes in the simulator and in
-the coverage build. One bank meets 480 MHz after layout at both corners,
+at the top level, and every test of the list passes in the simulator. In
+the coverage build `top_all_mix_s7` fails (see the known issues). One bank meets 480 MHz after layout at both corners,
 routed clean and equivalent to its RTL (`make pnr`), and the full design
 meets 480 MHz by the layout estimate (`make synth`). The measured results
 above are from runs on this design. These items are not proved or not
@@ -415,7 +428,16 @@ shown:
 
 A test that fails is named here with its reason, stays in the suite, and
 is reported by the test runner as a known issue without failing the run.
-No test of the list fails today.
+No test of the list fails in the simulator. One seed fails in the coverage
+build and passes in the simulator:
+
+- `top_all_mix_s7` in the coverage build: from cycle 16,059 the cores read
+  a value of line 0x4805 that the scoreboard does not expect, an I/O write
+  is answered SLVERR where OKAY is expected, and at cycle 21,034 an I/O read
+  beat matches no value its line held, which is the tenth error and stops
+  the test. This was seen in one run of the seed alone in the coverage
+  build, on the design of commit 7747d59. The same seed passes in the
+  simulator. The cause is not found.
 
 Other known issues:
 
@@ -425,8 +447,8 @@ Other known issues:
   a machine shared with other work at a load average of about 50, the
   tracker's three-entry proof (47 s of CPU) and the ingress proof (118 s of
   CPU) ran past them and failed, and both passed when run again without the
-  limits. In `make ci` the simulations beside the proofs run at a lower
-  priority for this reason.
+  limits. In `make ci` the proofs run before the simulations for this
+  reason, with only `lint` and `elab` beside them at the lowest priority.
 - The coverage build of the top-level testbench needed 1.5 GB in its
   largest process at -O1 with large loops left rolled (4.7 GB before, at
   -O0). The peak of a whole `make coverage` run, with its tests running
