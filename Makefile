@@ -7,8 +7,8 @@ TOP := gw_l2
 
 include tools/tools.mk
 
-.PHONY: all lint test elab model formal formal_progress coverage mutants synth pnr gls clean ci \
-  ci-runs ci-runs-serial
+.PHONY: all lint test regress elab model formal formal_progress coverage mutants synth pnr gls \
+  clean ci ci-checks ci-runs
 
 all: lint test elab
 
@@ -20,9 +20,19 @@ lint:
 	@echo "lint: slang on $(RTL_LIST)"
 	slang --top $(TOP) -f $(RTL_LIST) -f rtl/common/macro_models.f
 
-# Self-checking unit and top-level tests on fixed seeds
+# Self-checking unit and top-level tests on fixed seeds. make test runs the
+# list less the seeds named in $(REGRESS_ONLY), and make regress runs every
+# line of it in the simulator and then in the coverage build.
+TESTS ?= dv/tests.list
+REGRESS_ONLY ?= dv/regress_only.txt
+
 test:
-	bash dv/run_tests.sh "$(SIM_RUN)" dv/tests.list $(BUILD)/test $(JOBS)
+	@mkdir -p $(BUILD)
+	python3 dv/ci_tests.py $(TESTS) $(REGRESS_ONLY) $(BUILD)/ci.list
+	bash dv/run_tests.sh "$(SIM_RUN)" $(BUILD)/ci.list $(BUILD)/test $(JOBS)
+
+regress:
+	bash dv/regress.sh "$(SIM_RUN)" $(TESTS) $(BUILD)/regress $(JOBS)
 
 # Protocol models, outside CI
 model:
@@ -49,12 +59,13 @@ formal_progress:
 	cd dv/formal/tracker && timeout 1800 sby -f --prefix $(abspath $(BUILD))/formal/tracker_life tracker_life.sby n2_step
 
 # Line, branch and cover-point coverage in Verilator of the test list, less
-# the tests named in $(COVERAGE_SKIP). With COVERAGE_SKIP empty every test
-# runs, which dv/coverage_gain.py needs to write the skip list again.
+# the tests named in $(COVERAGE_SKIP). dv/coverage_gain.py writes the skip
+# list again from a run of every test, such as the coverage part of
+# make regress.
 COVERAGE_SKIP ?= dv/coverage_skip.txt
 
 coverage:
-	bash dv/coverage.sh dv/tests.list $(BUILD)/coverage $(JOBS) $(COVERAGE_SKIP)
+	bash dv/coverage.sh $(TESTS) $(BUILD)/coverage $(JOBS) $(COVERAGE_SKIP)
 
 clean:
 	rm -rf $(BUILD)
@@ -67,16 +78,16 @@ mutants:
 	python3 dv/mutants/mutate.py run --sim "$(MUTANT_SIM)" --lint "$(SIM_LINT)" \
 	  --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_UNITS)
 
-# What CI runs on every landing. Lint, elab and formal use one or two cores,
-# so they run beside the simulations, and each prints its output when it ends.
+# What CI runs on every landing. The proofs run first, with only lint and
+# elab beside them at the lowest priority, because each proof has a
+# wall-clock limit that simulations on the same cores could push it past.
+# The simulations then run one target after another, each on every core.
 ci:
-	$(MAKE) --no-print-directory -j 3 --output-sync=target lint elab formal ci-runs
+	$(MAKE) --no-print-directory -j 2 --output-sync=target formal ci-checks
+	$(MAKE) --no-print-directory ci-runs
 
-# The simulations run one target after another, each on every core, and print
-# as they go. They run at a lower priority, because the proofs beside them
-# have wall-clock limits.
-ci-runs:
-	nice -n 10 $(MAKE) --no-print-directory --output-sync=none ci-runs-serial
+ci-checks:
+	nice -n 19 $(MAKE) --no-print-directory lint elab
 
-ci-runs-serial: test mutants coverage
-.NOTPARALLEL: ci-runs-serial
+ci-runs: test mutants coverage
+.NOTPARALLEL: ci-runs
