@@ -24,5 +24,5 @@ done
 flist="$1"
 seed="$2"
 shift 2
-exec "${POPPY:-poppy}" sim --threads "${TOOL_THREADS:-2}" "${extra[@]}" -f "$flist" --top tb \
+exec "${POPPY:-poppy}" sim --threads "${SIM_THREADS:-1}" "${extra[@]}" -f "$flist" --top tb \
   --seed "$seed" "$@"

@@ -5,7 +5,11 @@ LAYPNR ?= laypnr
 POPPY ?= poppy
 EQCHECK ?= eqcheck
 TOOL_THREADS ?= 2
-export GATESYN LAYPNR POPPY EQCHECK TOOL_THREADS
+
+# One simulator thread per test, because the test runner already fills the
+# cores with tests and a second thread cost more CPU time than it saved
+SIM_THREADS ?= 1
+export GATESYN LAYPNR POPPY EQCHECK TOOL_THREADS SIM_THREADS
 
 # Simulator run of one test (file list, seed, plusargs) and build check of
 # one testbench; assertions are on. The test runs keep each compiled
