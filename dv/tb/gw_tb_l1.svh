@@ -589,8 +589,9 @@ class gw_tb_l1;
     op = it.hdr.op;
     t = int'(it.hdr.txn);
     p = pend[t];
-    model.note($sformatf("core %0d: %s%s txn %0d line 0x%0h", core, op.name(), it.hdr.err ? " error" : "",
-                         t, p.addr));
+    if (cfg.verbose)
+      model.note($sformatf("core %0d: %s%s txn %0d line 0x%0h", core, op.name(),
+                           it.hdr.err ? " error" : "", t, p.addr));
     model.count_grant(op, it.hdr.err);
 
     if (p.kind == PEND_NONE) begin
@@ -753,7 +754,8 @@ class gw_tb_l1;
         set_way(idx, L1_I);
       end
     end
-    model.note($sformatf("core %0d: %s line 0x%0h answered %s", core, m.op.name(), a, r.op.name()));
+    if (cfg.verbose)
+      model.note($sformatf("core %0d: %s line 0x%0h answered %s", core, m.op.name(), a, r.op.name()));
     rspup_q.push_back(r);
   endfunction
 
@@ -825,8 +827,9 @@ class gw_tb_l1;
         model.note_request(r.msg.addr);
       end
       if (r.msg.op == REQ_UPGRADE) upgrade_sent[r.msg.addr] = model.cycle;
-      model.note($sformatf("core %0d: %s line 0x%0h txn %0d", core, r.msg.op.name(), r.msg.addr,
-                           r.msg.txn));
+      if (cfg.verbose)
+        model.note($sformatf("core %0d: %s line 0x%0h txn %0d", core, r.msg.op.name(), r.msg.addr,
+                             r.msg.txn));
     end else vif.req_valid <= 1'b0;
 
     // Writeback channel, header held over both beats
@@ -843,7 +846,7 @@ class gw_tb_l1;
       m.data = wb_data_q[0][0+:BEAT_WIDTH];
       wb_credits--;
       model.note_putm_sent(m.addr, wb_data_q[0]);
-      model.note($sformatf("core %0d: PutM line 0x%0h txn %0d", core, m.addr, m.txn));
+      if (cfg.verbose) model.note($sformatf("core %0d: PutM line 0x%0h txn %0d", core, m.addr, m.txn));
       vif.wb_valid <= 1'b1;
       vif.wb <= m;
       wb_beat = 1;

@@ -169,8 +169,9 @@ class gw_tb_mem;
       if (last_b.exists(a) && (last_b[a] >= model.request_cycle(a)
                                || model.cycle - last_b[a] <= longint'(cfg.hazard_window))) begin
         hazard_reads++;
-        model.note($sformatf("mem%0d read of line 0x%0h %0d cycles after its write response", port, a,
-                             model.cycle - last_b[a]));
+        if (cfg.verbose)
+          model.note($sformatf("mem%0d read of line 0x%0h %0d cycles after its write response", port,
+                               a, model.cycle - last_b[a]));
       end
       if (read_ids.exists(int'(vif.arid)))
         model.fail($sformatf("memory port %0d: read id %0d reused while outstanding", port, vif.arid));
@@ -191,7 +192,7 @@ class gw_tb_mem;
         e.err = 0;
         ar_log.push_back(e);
       end
-      model.note($sformatf("mem%0d AR id %0d line 0x%0h", port, rd.id, a));
+      if (cfg.verbose) model.note($sformatf("mem%0d AR id %0d line 0x%0h", port, rd.id, a));
     end
 
     // Write address
@@ -276,7 +277,7 @@ class gw_tb_mem;
       bs.push_back(b);
       writes_done++;
       model.note_mem_write(aw.addr, d !== read_line(aw.addr));
-      model.note($sformatf("mem%0d write line 0x%0h", port, aw.addr));
+      if (cfg.verbose) model.note($sformatf("mem%0d write line 0x%0h", port, aw.addr));
     end
 
     // Read data and write response handshakes
@@ -323,11 +324,11 @@ class gw_tb_mem;
     // Pick a due read, oldest first within an id, any order across ids
     if (!r_busy) begin
       int pick[$];
+      bit [(1 << MEM_ID_WIDTH)-1:0] id_seen;
+      id_seen = '0;
       foreach (reads[i]) begin
-        bit older_same_id;
-        older_same_id = 0;
-        for (int j = 0; j < i; j++) if (reads[j].id == reads[i].id) older_same_id = 1;
-        if (!older_same_id && reads[i].due <= model.cycle) pick.push_back(i);
+        if (!id_seen[reads[i].id] && reads[i].due <= model.cycle) pick.push_back(i);
+        id_seen[reads[i].id] = 1'b1;
       end
       if (pick.size() > 0) begin
         int k;
@@ -354,11 +355,11 @@ class gw_tb_mem;
     // Pick a due write response, oldest first within an id, any order across ids
     if (!b_busy) begin
       int pick[$];
+      bit [(1 << MEM_ID_WIDTH)-1:0] id_seen;
+      id_seen = '0;
       foreach (bs[i]) begin
-        bit older_same_id;
-        older_same_id = 0;
-        for (int j = 0; j < i; j++) if (bs[j].id == bs[i].id) older_same_id = 1;
-        if (!older_same_id && bs[i].due <= model.cycle) pick.push_back(i);
+        if (!id_seen[bs[i].id] && bs[i].due <= model.cycle) pick.push_back(i);
+        id_seen[bs[i].id] = 1'b1;
       end
       if (pick.size() > 0) begin
         int k;

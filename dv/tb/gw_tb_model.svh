@@ -133,6 +133,8 @@ class gw_tb_model;
     if (errors >= cfg.max_errors) $fatal(1, "TEST FAILED: %0d errors, stopping", errors);
   endfunction
 
+  // Callers test cfg.verbose before they format a note, because the message
+  // would otherwise be built on every call
   function void note(string msg);
     if (cfg.verbose) $display("[%0d] %s", cycle, msg);
   endfunction
@@ -253,7 +255,7 @@ class gw_tb_model;
   function void take_copy(line_addr_t a, line_data_t d);
     if (discard_open.exists(a)) discards_seen++;
     else losses_seen++;
-    note($sformatf("line 0x%0h seen with memory's copy", a));
+    if (cfg.verbose) note($sformatf("line 0x%0h seen with memory's copy", a));
     set_value(a, d);
 
     // I/O writes not yet answered may have been performed before the line
@@ -768,17 +770,22 @@ class gw_tb_model;
       a = touched[i];
       owners = 0;
       sharers = 0;
-      who = "";
       for (int c = 0; c < NUM_CORES; c++) begin
         l1_state_e st;
         st = state_of(c, a);
         if (st == L1_E || st == L1_M) owners++;
         if (st == L1_S) sharers++;
-        if (st != L1_I) who = {who, $sformatf(" core%0d:%s", c, st.name())};
       end
       swmr_checks++;
-      if (owners > 1 || (owners == 1 && sharers > 0))
+      if (owners > 1 || (owners == 1 && sharers > 0)) begin
+        who = "";
+        for (int c = 0; c < NUM_CORES; c++) begin
+          l1_state_e st;
+          st = state_of(c, a);
+          if (st != L1_I) who = {who, $sformatf(" core%0d:%s", c, st.name())};
+        end
         fail($sformatf("line 0x%0h held by%s, breaking one writer or many readers", a, who));
+      end
     end
     touched.delete();
   endfunction
