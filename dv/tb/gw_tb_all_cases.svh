@@ -155,6 +155,19 @@
     all_paused[0] = 1;
   endtask
 
+  // Wait until the L2 has taken every request of core 7 from its buffer and
+  // one lookup pass (80 cycles at 32 entries) has gone by. A tag error
+  // injected before an Evict is decided finds the line still held by the
+  // core, and the way is retired instead of invalidated.
+  task all_settle();
+    bit was_on;
+    was_on = l1[7].random_on;
+    l1[7].random_on = 0;
+    while (l1[7].req_q.size() > 0 || l1[7].req_credits < REQ_CREDITS) next_cycle();
+    l1[7].random_on = was_on;
+    wait_cycles(80);
+  endtask
+
   // Install a clean line of a quiet set from core 7 and return the bits of
   // its tag row that changed, which all belong to the new line's entry
   // because the rest of the row is unchanged
@@ -173,7 +186,7 @@
     op(7, OP_EVICT, a);
     op(7, OP_IEVICT, a);
     while (l1[7].directed.size() > 0 || l1[7].req_q.size() > 0 || model.any_holder(a)) next_cycle();
-    wait_cycles(30);
+    all_settle();
 
     // Install a line of the other quiet set too, because the last write of
     // a tag row can be held back until the next write of the same RAM
@@ -184,7 +197,7 @@
       while (l1[7].directed.size() > 0 || l1[7].line_txn.exists(f)) next_cycle();
       op(7, OP_EVICT, f);
       while (l1[7].directed.size() > 0 || l1[7].req_q.size() > 0 || model.any_holder(f)) next_cycle();
-      wait_cycles(30);
+      all_settle();
     end
     ram_read(RAM_TAG, line_bank(a));
     bits.delete();
@@ -209,7 +222,7 @@
     op(7, OP_EVICT, a);
     op(7, OP_IEVICT, a);
     while (l1[7].directed.size() > 0 || l1[7].req_q.size() > 0 || model.any_holder(a)) next_cycle();
-    wait_cycles(30);
+    all_settle();
   endtask
 
   // Flip one bit of a data row of a line under traffic, never twice in one word
