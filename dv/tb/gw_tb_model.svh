@@ -232,13 +232,18 @@ class gw_tb_model;
     if (p.maybe_lost || p.maybe_failed) values.push_back(value_of(a));
     foreach (values[i]) begin
       line_data_t d;
-      bit seen;
       d = ((p.maybe_lost || p.maybe_failed) && i == values.size() - 1) ? values[i] : io_apply(values[i], p);
-      seen = 0;
-      foreach (next[j]) if (next[j] === d) seen = 1;
-      if (!seen && next.size() < 16) next.push_back(d);
+      add_value(next, d);
+
+      // A write that may have failed may be missing from every value
+      if (p.maybe_failed) add_value(next, values[i]);
     end
     alt_values[a] = next;
+  endfunction
+
+  function void add_value(ref line_data_t values[$], input line_data_t d);
+    foreach (values[j]) if (values[j] === d) return;
+    if (values.size() < 16) values.push_back(d);
   endfunction
 
   function void close_copy(line_addr_t a);
