@@ -264,7 +264,6 @@
     // Open the discard window of every line an Invalidate can reach, those
     // first stored while it runs included
     if (m.op == MNT_INVAL) begin
-      model.discard_repeats = m.range != RANGE_ADDR;
       foreach (model.golden[a]) if (mnt_covers(m, a)) model.open_discard(a);
       foreach (mnt_universe[i]) if (mnt_covers(m, mnt_universe[i])) model.open_discard(mnt_universe[i]);
     end

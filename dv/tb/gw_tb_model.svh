@@ -34,7 +34,6 @@ class gw_tb_model;
   // which one the line holds.
   longint discard_open[line_addr_t];
   bit discard_done[line_addr_t];
-  bit discard_repeats;
   longint loss_open[line_addr_t];
   line_data_t alt_values[line_addr_t][$];
   longint last_mem_read[line_addr_t];
@@ -178,7 +177,6 @@ class gw_tb_model;
   // The Invalidate has completed, so the next read of the line settles it
   function void close_discards();
     foreach (discard_open[a]) discard_done[a] = 1;
-    discard_repeats = 0;
   endfunction
 
   function bit changed_since(line_addr_t a, longint since);
@@ -265,9 +263,11 @@ class gw_tb_model;
     // was dropped
     if (io_pending.exists(a)) for (int i = 0; i < io_pending[a].size(); i++) io_pending[a][i].maybe_lost = 1;
 
-    // A set and way walk can meet the line again in another way after its
-    // refill, so the window stays open until the command completes
-    if (discard_repeats && discard_open.exists(a) && !discard_done.exists(a)) begin
+    // Keep the window open while an Invalidate over the line runs. The copy
+    // seen can come from an earlier window before the running command
+    // reaches the line, and a set and way walk can meet the line again in
+    // another way after its refill.
+    if (discard_open.exists(a) && !discard_done.exists(a)) begin
       discard_open[a] = cycle;
       loss_open.delete(a);
       alt_values.delete(a);
