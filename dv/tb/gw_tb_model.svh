@@ -36,7 +36,6 @@ class gw_tb_model;
   bit discard_done[line_addr_t];
   longint discard_last[line_addr_t];
   longint discard_end[line_addr_t];
-  bit discard_repeats;
   longint loss_open[line_addr_t];
   line_data_t alt_values[line_addr_t][$];
   longint last_mem_read[line_addr_t];
@@ -187,7 +186,6 @@ class gw_tb_model;
       discard_done[a] = 1;
       discard_end[a] = cycle;
     end
-    discard_repeats = 0;
   endfunction
 
   function bit changed_since(line_addr_t a, longint since);
@@ -241,13 +239,18 @@ class gw_tb_model;
     if (p.maybe_lost || p.maybe_failed) values.push_back(value_of(a));
     foreach (values[i]) begin
       line_data_t d;
-      bit seen;
       d = ((p.maybe_lost || p.maybe_failed) && i == values.size() - 1) ? values[i] : io_apply(values[i], p);
-      seen = 0;
-      foreach (next[j]) if (next[j] === d) seen = 1;
-      if (!seen && next.size() < 16) next.push_back(d);
+      add_value(next, d);
+
+      // A write that may have failed may be missing from every value
+      if (p.maybe_failed) add_value(next, values[i]);
     end
     alt_values[a] = next;
+  endfunction
+
+  function void add_value(ref line_data_t values[$], input line_data_t d);
+    foreach (values[j]) if (values[j] === d) return;
+    if (values.size() < 16) values.push_back(d);
   endfunction
 
   function void close_copy(line_addr_t a);
@@ -277,9 +280,11 @@ class gw_tb_model;
     // was dropped
     if (io_pending.exists(a)) for (int i = 0; i < io_pending[a].size(); i++) io_pending[a][i].maybe_lost = 1;
 
-    // A set and way walk can meet the line again in another way after its
-    // refill, so the window stays open until the command completes
-    if (discard_repeats && discard_open.exists(a) && !discard_done.exists(a)) begin
+    // Keep the window open while an Invalidate over the line runs. The copy
+    // seen can come from an earlier window before the running command
+    // reaches the line, and a set and way walk can meet the line again in
+    // another way after its refill.
+    if (discard_open.exists(a) && !discard_done.exists(a)) begin
       discard_open[a] = cycle;
       loss_open.delete(a);
       alt_values.delete(a);
