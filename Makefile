@@ -7,7 +7,7 @@ TOP := gw_l2
 
 include tools/tools.mk
 
-.PHONY: all lint test elab model formal formal_progress coverage mutants synth pnr gls clean ci \
+.PHONY: all lint test elab model formal formal_progress formal_full coverage mutants synth pnr gls clean ci \
   ci-runs ci-runs-serial
 
 all: lint test elab
@@ -47,6 +47,16 @@ formal:
 # minutes, outside CI
 formal_progress:
 	cd dv/formal/tracker && timeout 1800 sby -f --prefix $(abspath $(BUILD))/formal/tracker_life tracker_life.sby n2_step
+
+# The tracker's one owner per line with the invariants that are inductive in
+# one step, at three and four entries, then at the shipped 32 entries a
+# bounded check to a depth of 10 (about 22 minutes) and the unbounded proof,
+# which stays undecided at its limit of 3,600 s. Outside CI.
+formal_full:
+	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker_full tracker_full.sby n3_one_step
+	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker_full tracker_full.sby n4_one_step
+	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker_full tracker_full.sby n32_bmc
+	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker_full tracker_full.sby n32_prove
 
 # Line, branch and cover-point coverage in Verilator of the test list, less
 # the tests named in $(COVERAGE_SKIP). With COVERAGE_SKIP empty every test

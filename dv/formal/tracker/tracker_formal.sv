@@ -5,7 +5,16 @@ module tracker_formal
   import gw_bank_pkg::*;
   import gw_trk_pkg::*;
 #(
-    parameter int ENTRIES = 4,
+    parameter int ENTRIES  = 4,
+    parameter int RESERVED = 0,
+
+    // Also assert that every live entry and the CAM stage keep to the two
+    // lines, which narrows the induction's start states
+    parameter bit LINE_CHECK = 1'b0,
+
+    // Also assert that the free pick names at most one entry, which makes
+    // the invariants inductive in one step
+    parameter bit ONE_STEP = 1'b0,
 
     // Progress checks, the most cycles each wait on the environment lasts,
     // and the bounds of the checks (0 leaves a check out)
@@ -122,16 +131,19 @@ module tracker_formal
   logic io_done_err;
   // verilator lint_on UNUSEDSIGNAL
 
+  // A quota as large as its field allows, so it never refuses an entry
+  localparam int QUOTA = ENTRIES < 2 ** QUOTA_WIDTH ? ENTRIES : 2 ** QUOTA_WIDTH - 1;
+
   gw_tracker #(
       .ENTRIES (ENTRIES),
-      .RESERVED(0)
+      .RESERVED(RESERVED)
   ) u_dut (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_init_done      (started_r),
       .i_core_part      ('0),
       .i_io_part        ('0),
-      .i_slot_quota     ({NUM_PARTS{QUOTA_WIDTH'(ENTRIES)}}),
+      .i_slot_quota     ({NUM_PARTS{QUOTA_WIDTH'(QUOTA)}}),
       .i_trk_timeout    ('0),
       .i_adm_core_valid (i_adm_core_valid),
       .i_adm_core       (i_adm_core),
@@ -923,6 +935,37 @@ module tracker_formal
         count_ok = 1'b0;
       end
     end
+  end
+
+  // Keep live lines in the two-line space
+  if (LINE_CHECK) begin : g_line_check
+    logic lines_ok;
+
+    always_comb begin
+      lines_ok = !u_dut.u_chain.cam_valid_r ||
+          u_dut.u_chain.cam_msg_r.addr[LINE_ADDR_WIDTH-1:1] == '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (u_dut.state[e].valid && (u_dut.state[e].addr[LINE_ADDR_WIDTH-1:1] != '0 ||
+                                     u_dut.state[e].vic_addr[LINE_ADDR_WIDTH-1:1] != '0)) begin
+          lines_ok = 1'b0;
+        end
+      end
+    end
+
+    a_two_lines :
+    assert property (@(posedge i_clk) !started_r || !i_rst_n || lines_ok);
+  end
+
+  // Free one entry at a time
+  if (ONE_STEP) begin : g_one_step
+    logic pick_ok;
+
+    always_comb begin
+      pick_ok = (u_dut.u_wait.free_sel_r & (u_dut.u_wait.free_sel_r - 1'b1)) == '0;
+    end
+
+    a_one_free_pick :
+    assert property (@(posedge i_clk) !started_r || !i_rst_n || pick_ok);
   end
 
   a_flight_head :
