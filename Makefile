@@ -49,12 +49,14 @@ formal_progress:
 	cd dv/formal/tracker && timeout 1800 sby -f --prefix $(abspath $(BUILD))/formal/tracker_life tracker_life.sby n2_step
 
 # The tracker's one owner per line with the invariants that are inductive in
-# one step, at three and four entries, then at the shipped 32 entries a
-# bounded check to a depth of 10 (about 22 minutes) and the unbounded proof,
-# which stays undecided at its limit of 3,600 s. Outside CI.
+# one step, at three, four and five entries (about 13 minutes), then at the
+# shipped 32 entries a bounded check to a depth of 10 (about 22 minutes) and
+# the unbounded proof, which stays undecided at its limit of 3,600 s. Outside
+# CI.
 formal_full:
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker_full tracker_full.sby n3_one_step
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker_full tracker_full.sby n4_one_step
+	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker_full tracker_full.sby n5_one_step
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker_full tracker_full.sby n32_bmc
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker_full tracker_full.sby n32_prove
 
