@@ -355,9 +355,10 @@ modules, and ``RESERVED`` (two) the entries reserved per core. The helpers of
 ``gw_trk_pkg`` work on vectors of ``TRK_ENTRIES`` (32) bits, because a
 package function cannot take a module parameter, and a module casts its own
 vectors to and from that width. ``gw_tracker`` therefore stops elaboration
-when ``ENTRIES`` is larger. The formal proofs run the tracker at two, three
-and four entries with no reserved entries, so every entry is then in the
-shared pool.
+when ``ENTRIES`` is larger. The unbounded formal proofs run the tracker at
+two, three and four entries with no reserved entries, so every entry is then
+in the shared pool. The checks at the shipped size (32 entries, two reserved
+per core) are described under Proof at the shipped size.
 
 Entry state
 ~~~~~~~~~~~
@@ -714,8 +715,10 @@ entries meet on one line, three is the smallest in which a hand-off occurs,
 and four is the smallest in which the successor fields of three chained
 entries can close a loop while a fourth entry heads their line or holds it as
 its victim. The induction at four entries fails on such a loop unless
-``a_one_predecessor`` rules it out, as it now does. Five entries and more are
-not proved.
+``a_one_predecessor`` rules it out, as it now does. With two more
+invariants ``make formal_full`` proves the rule unbounded at five entries as
+well. No unbounded proof has closed at six entries or more, and at 32
+entries the rule is checked to a bound only (see Proof at the shipped size).
 
 The induction needs the invariants below. They are assertions of the same
 run, proved with it, and they sit in the bound module ``gw_trk_props``
@@ -782,6 +785,66 @@ entry depends on the pipeline's victim choice, which the harness leaves free,
 so it is checked in simulation only. A cover run at three entries in ``make
 formal`` reaches a steal within seven cycles of reset and a hand-off and the
 wake of a victim successor within eight.
+
+Proof at the shipped size
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make formal_full`` runs the same harness on the tracker as it ships, with
+``ENTRIES`` at 32 and ``RESERVED`` at two (``dv/formal/tracker/tracker_full.sby``).
+It keeps all 32 entries and all of the shared logic (admission with its
+reserved entries, line CAM, age matrix, waits and issue), so nothing is cut,
+and the harness assumes only what it assumes at the smaller sizes. The slot
+quota is held at 31, the largest value its field holds, so it never refuses
+an entry. At the smaller sizes it equals the entry count, with the same
+effect.
+
+Two assertions of the harness are added for these runs. ``a_one_free_pick``
+(parameter ``ONE_STEP``) states that the registered free pick names at most
+one entry. Without it the invariants need an induction depth of 3, because
+a start state may free two entries at once, and with it they are inductive
+in one step at an induction depth of 2. ``a_two_lines`` (parameter
+``LINE_CHECK``) states that every live entry's line and victim line and the
+line in the CAM stage lie in the two-line space, which narrows the states
+the induction starts from. Both are proved with the other invariants in the
+tasks at three, four and five entries below.
+
+=============== ========================================= ==========================================
+Task            Method                                    Result
+=============== ========================================= ==========================================
+``n3_one_step`` k-induction at depth 2, three entries,    Proved, 9 s.
+                smtbmc with Yices
+``n4_one_step`` k-induction at depth 2, four entries,     Proved, 61 s (``n4_prove`` took 259 s
+                smtbmc with Yices                         at depth 3 with Boolector).
+``n5_one_step`` k-induction at depth 2, five entries,     Proved, 694 s.
+                smtbmc with Yices
+``n32_prove``   k-induction at depth 2, 32 entries,       Undecided. The base case passes, and the
+                smtbmc with Boolector                     induction step was still running at the
+                                                          limit of 3,600 s.
+``n32_bmc``     Bounded check of ``a_one_owner_proof``    No violation to a depth of 10 cycles,
+                alone, 32 entries, abc bmc3               counting the reset cycle.
+=============== ========================================= ==========================================
+
+The times were taken at a load average of 20 to 32 on eight cores. The
+bounded check reached its depth of 10 after 21.5 minutes, in a run to a
+greater depth that was stopped in its eleventh cycle after 42 minutes. It
+removes every other assertion, because it needs no invariant and they make
+each step about five times larger. It is a weak check. One entry is
+allocated per cycle at most and the first in cycle 2, so in 10 cycles it
+sees at most eight live entries of the 32. A run with all assertions reached
+a depth of 7 cycles in 27 minutes. Three more inductions were undecided. One
+at 32 entries and depth 3 without ``a_one_free_pick`` was stopped after 26
+minutes, 22 of them in its induction step. One at five entries and depth 2
+without ``a_two_lines`` reached the limit of 3,600 s, and one at eight
+entries with both assertions was stopped after 12 minutes. With both
+assertions the time grows about tenfold with each entry from three to five,
+so a direct proof at 32 entries is not expected to close with these solvers.
+
+A proof over two symbolic entries, with the other 30 cut to what those two
+see, has not been built. The wake of one of the two comes from a third entry
+that names it as a successor, so the cut entries need invariants that relate
+three entries, and the invariants of the new-work queue, the CAM stage and
+the walk back through successor fields are stated over all entries at once.
+Each would have to be restated per entry and proved on the cut model first.
 
 Progress
 ~~~~~~~~

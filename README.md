@@ -76,7 +76,8 @@ unit and top-level test of `dv/tests.list` on its fixed seed),
 units whose tests pass) and `coverage` (line, branch and cover-point coverage
 in Verilator, described below). Other targets are `model` (protocol models,
 outside CI), `formal_progress` (the unbounded proof of the tracker's step
-checks, outside CI),
+checks, outside CI), `formal_full` (the tracker's one-owner rule at its
+shipped 32 entries, outside CI),
 `synth` (the full design at 480 MHz), `pnr` (one bank at 64 sets through
 layout and equivalence checking) and `gls` (a top-level test on the
 synthesized netlist). The tools behind each step are listed in
@@ -402,8 +403,9 @@ shown:
   never to stall an entry that no other entry holds up, but the number of
   steps in an entry's life is not proved, and bounded runs of the life
   check at two entries do not confirm any bound (see the known issues).
-- One owner per line is proved at two, three and four tracker entries, not
-  at five or more.
+- One owner per line is proved unbounded at two to five tracker entries,
+  not at six or more. At the shipped 32 entries it is checked only to a
+  depth of 10 cycles after reset (`make formal_full`).
 - With an ideal clock and unbuffered wide nets the full design misses by
   1,053 ps, on wide nets that synthesis leaves to layout to buffer (see the
   unit table). The worst path starting in the lookup pipeline is -180 ps,
@@ -468,11 +470,18 @@ Other known issues:
   change between them, gave -47 and -28.5 ps, so the least margin is about
   twice the spread seen between runs.
 - The tracker's one-owner-per-line proof is unbounded at two, three and four
-  entries. Nothing is proved at five entries or more. The four-entry proof
-  (task `n4_prove`, k-induction with Boolector) took 259 s of wall time and
-  184 s of CPU at a load average of about 45. The claim of a way by at most
-  one entry is checked in simulation only, because it rests on the lookup
-  pipeline's victim choice, which the harness leaves free.
+  entries in `make formal`. The four-entry proof (task `n4_prove`,
+  k-induction with Boolector) took 259 s of wall time and 184 s of CPU at a
+  load average of about 45. With two more invariants, `make formal_full`
+  proves it unbounded at three, four and five entries (9 s, 61 s and 694 s).
+  No unbounded proof has closed at six entries or more. At the shipped 32
+  entries with two reserved per core, `make formal_full` checks the rule
+  only to a depth of 10 cycles after reset (task `n32_bmc`, 21.5 minutes),
+  which reaches at most eight live entries, and its unbounded proof (task
+  `n32_prove`) is undecided at its limit of 3,600 s, so the target fails.
+  The claim of a way by at most one entry is checked in simulation only,
+  because it rests on the lookup pipeline's victim choice, which the harness
+  leaves free.
 - No bound on a tracker entry's life is proved. At two entries, with the
   environment answering within the harness's times and the pipeline's
   refusal rules in place of a retry count, `make formal_progress` proves
