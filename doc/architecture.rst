@@ -801,8 +801,9 @@ effect.
 Two assertions of the harness are added for these runs. ``a_one_free_pick``
 (parameter ``ONE_STEP``) states that the registered free pick names at most
 one entry. Without it the invariants need an induction depth of 3, because
-a start state may free two entries at once, and with it they are inductive
-in one step at an induction depth of 2. ``a_two_lines`` (parameter
+a start state may free two entries at once. With it the proofs at three,
+four and five entries close at a depth of 2, so there the invariants are
+inductive in one step. ``a_two_lines`` (parameter
 ``LINE_CHECK``) states that every live entry's line and victim line and the
 line in the CAM stage lie in the two-line space, which narrows the states
 the induction starts from. Both are proved with the other invariants in the
@@ -831,7 +832,8 @@ removes every other assertion, because it needs no invariant and they make
 each step about five times larger. It is a weak check. One entry is
 allocated per cycle at most and the first in cycle 2, so in 10 cycles it
 sees at most eight live entries of the 32. A run with all assertions reached
-a depth of 7 cycles in 27 minutes. Three more inductions were undecided. One
+a depth of 7 cycles in 27 minutes, and one of the owner rule alone with
+smtbmc and Yices was stopped in its third cycle after 9 minutes. Three more inductions were undecided. One
 at 32 entries and depth 3 without ``a_one_free_pick`` was stopped after 26
 minutes, 22 of them in its induction step. One at five entries and depth 2
 without ``a_two_lines`` reached the limit of 3,600 s, and one at eight
