@@ -836,8 +836,9 @@ a depth of 7 cycles in 27 minutes, and one of the owner rule alone with
 smtbmc and Yices was stopped in its third cycle after 9 minutes. Three more inductions were undecided. One
 at 32 entries and depth 3 without ``a_one_free_pick`` was stopped after 26
 minutes, 22 of them in its induction step. One at five entries and depth 2
-without ``a_two_lines`` reached the limit of 3,600 s, and one at eight
-entries with both assertions was stopped after 12 minutes. With both
+without ``a_two_lines`` reached the limit of 3,600 s, and two with both
+assertions were stopped, at six entries after 30 minutes and at eight
+entries after 12 minutes. With both
 assertions the time grows about tenfold with each entry from three to five,
 so a direct proof at 32 entries is not expected to close with these solvers.
 
