@@ -170,6 +170,29 @@ testbench is built. `TESTS` names another test list for `make test`,
 `make regress` and `make coverage`, for example a few lines copied from
 `dv/tests.list`.
 
+The figures below were measured on this machine on commit e7ff01f, whose
+RTL and testbench are those of the design as built. `.ci/run` ran from a
+clean clone with an empty HOME under `taskset -c 0,1`, so that `nproc`, and
+with it `JOBS`, was 2, while `make regress` ran on the other six cores.
+`make regress` ran from another clean clone under `taskset -c 2-7` with
+`JOBS=6`, beside `.ci/run` and a proof run.
+
+| Run | Result | Time |
+|---|---|---|
+| `.ci/run` on two cores | passed | 41.5 minutes (2,489 s) |
+| `formal` in it, with `lint` and `elab` beside | every proof passed | 8.1 minutes |
+| `test` in it | 93 passed, 0 failed, 2,660 CPU seconds of tests | 22.4 minutes |
+| `mutants` in it | 44 killed, row 46 waived | 1.0 minute |
+| `coverage` in it | 20 passed, lines 99.6%, branches 99.5%, 83 of 83 cover points | 9.9 minutes |
+| `make regress`, simulator part | 155 run, 155 passed, 0 failed, 0 known issues, 6,587 CPU seconds of tests | 27.2 minutes |
+| `make regress`, coverage part | 155 run, 155 passed, 0 failed, 0 known issues, lines 99.6% (3,605 of 3,620), branches 99.5% (1,037 of 1,042), 83 of 83 cover points | 14.4 minutes |
+
+All 155 tests in the coverage build and the 20 that `make coverage` keeps
+hit the same 3,605 lines, 1,037 branches and 83 cover points, so the skip
+list still holds on the design as built. Each test now runs on one simulator
+thread (see `tools/README.rst`), which took less CPU time than two threads
+when as many tests run as there are cores.
+
 ### Mixed random test
 
 `top_all_mix` runs every source of traffic and error together on eight
@@ -195,10 +218,11 @@ every read, with these exceptions, which the specification allows:
 
 - After an Invalidate covering the line, or a memory write error of the
   line, a read may return memory's copy (with I/O writes merged after the
-  refill), but only if memory was read for the line after that event. For
-  an address range this is allowed once per line, and for a set and way or
-  whole-cache range until the command completes, because the walk can meet
-  the line again in another way after its refill. A later Invalidate that
+  refill), but only if memory was read for the line after that event. This
+  stays allowed until the Invalidate completes, because a read can be
+  performed before the command reaches the line, and a set and way or
+  whole-cache walk can meet the line again in another way after its
+  refill. After that, the next read settles it. A later Invalidate that
   covers the line before any read has settled the earlier one keeps the
   earlier start, because a refill in between may already hold memory's copy.
   A read that shows memory's copy settles only the Invalidates that had
@@ -214,7 +238,8 @@ every read, with these exceptions, which the specification allows:
   and its beats can arrive after a later store.
 - An I/O write answered after the line was seen with memory's copy may
   have been dropped with the line, and a partial write answered SLVERR may
-  have failed on any of its lines that had a memory read error. The value
+  have failed on any of its lines that had a memory read error. Two such
+  writes to one line may both have failed. The value
   without such a write stays possible until a read shows which one the line
   holds, and a write is taken as dropped when an L1 still holds the line at
   its response, because performing it would have taken that copy back.
@@ -245,6 +270,43 @@ times, for example `+GW_T_SNP=200 +GW_T_FWD=200 +GW_T_ACK=200
 +GW_T_TOKEN=0`. A missing time ends the run with a fatal error. The
 progress section of the interface
 specification gives the bound and the meaning of each time.
+
+On release 1.0, seed 7 of `top_all_mix` failed in the coverage build, whose
+random streams give other traffic than the simulator's on the same seed.
+Its port trace showed two faults of the scoreboard and none of the design.
+At cycle 15,665 the I/O port accepted write #912 (id 151, a 256-byte WRAP
+burst from 0x120170), which touches line 0x4805 twice, as bytes 48 to 63
+and then bytes 0 to 47. The refill of one of the two line operations met a
+memory read error, the other was performed alone, core 5 read the line with
+bytes 0 to 47 written at cycle 16,059, and the write was answered SLVERR.
+The scoreboard had taken the two operations only in their burst order and,
+because their strobes together cover the line, treated it as a full-line
+write that cannot fail on a refill. At line 0x4825, an I/O read accepted at
+cycle 19,571 returned memory's copy with partial write #1168 merged, as
+refilled after whole-cache Invalidate 12. Its line operation came before
+address Invalidate 13 discarded the line again, which the specification
+allows (Meeting requests). The scoreboard had merged the two Invalidates
+into one window and let that read close it, so a later read of memory's
+copy at cycle 21,034 failed. The scoreboard now follows the two rules
+listed above, and the seed passes in both builds.
+
+The seeds of the three random tests were then run beyond the list, in the
+coverage build `top_all_mix` 1 to 16, `top_random_mix` 1 to 16 and
+`top_io_random` 1 to 12, and in the simulator the seeds that the list does
+not hold (`top_all_mix` and `top_random_mix` 9 to 16, `top_io_random` 5 to
+12). On the release's testbench, seeds 12 and 14 of `top_all_mix` failed
+in the coverage build, and after the first fix seed 3 failed in the
+simulator. Each was traced at the ports to the testbench. In seed 12 two
+partial writes to one line both failed on refill errors, which the
+scoreboard did not allow. In seed 3 a read during an address Invalidate
+showed memory's copy and closed the window before the command discarded
+the line. In seed 14 a tag case injected a double-bit error while core 7's
+Evict of the line still waited for a tracker entry, so the way was retired
+with an L1 copy listed, as the error rules require, and later misses in
+the set got error grants. The tag cases now wait until core 7 has all of
+its request credits back and then one lookup pass. On commit e7ff01f all
+44 seeds passed in the coverage build and all 24 in the simulator. These
+extra seeds are not in `dv/tests.list`.
 
 ### Coverage
 
@@ -413,9 +475,10 @@ the repository.
 ## Release status
 
 This is release 1.0. Every feature of the requirements is built and tested
-at the top level, and every test of the list passes in the simulator. In
-the coverage build `top_all_mix_s7` fails (see the known issues). One bank meets 480 MHz after layout at both corners,
-routed clean and equivalent to its RTL (`make pnr`), and the full design
+at the top level. In the last `make regress`, every test of the list passed
+in the simulator and in the coverage build (see Continuous integration). One
+bank meets 480 MHz after layout at both corners, routed clean and
+equivalent to its RTL (`make pnr`), and the full design
 meets 480 MHz by the layout estimate (`make synth`). The measured results
 above are from runs on this design. These items are not proved or not
 shown:
@@ -441,16 +504,7 @@ shown:
 
 A test that fails is named here with its reason, stays in the suite, and
 is reported by the test runner as a known issue without failing the run.
-No test of the list fails in the simulator. One seed fails in the coverage
-build and passes in the simulator:
-
-- `top_all_mix_s7` in the coverage build: from cycle 16,059 the cores read
-  a value of line 0x4805 that the scoreboard does not expect, an I/O write
-  is answered SLVERR where OKAY is expected, and at cycle 21,034 an I/O read
-  beat matches no value its line held, which is the tenth error and stops
-  the test. This was seen in one run of the seed alone in the coverage
-  build, on the design of commit 7747d59. The same seed passes in the
-  simulator. The cause is not found.
+No test of the list fails in the simulator or in the coverage build.
 
 Other known issues:
 
