@@ -175,7 +175,11 @@ RTL and testbench are those of the design as built. `.ci/run` ran from a
 clean clone with an empty HOME under `taskset -c 0,1`, so that `nproc`, and
 with it `JOBS`, was 2, while `make regress` ran on the other six cores.
 `make regress` ran from another clean clone under `taskset -c 2-7` with
-`JOBS=6`, beside `.ci/run` and a proof run.
+`JOBS=6`, beside `.ci/run` and a proof run. `.ci/run` was then run again
+on all eight cores of the idle machine, on commit 52349d1, which differs
+from e7ff01f only in the README, `dv/test_times.txt` and the formal
+harness's optional checks for `make formal_full` (off in `make formal`).
+The same tests take more CPU time when eight run at once than when two do.
 
 | Run | Result | Time |
 |---|---|---|
@@ -184,6 +188,11 @@ with it `JOBS`, was 2, while `make regress` ran on the other six cores.
 | `test` in it | 93 passed, 0 failed, 2,660 CPU seconds of tests | 22.4 minutes |
 | `mutants` in it | 44 killed, row 46 waived | 1.0 minute |
 | `coverage` in it | 20 passed, lines 99.6%, branches 99.5%, 83 of 83 cover points | 9.9 minutes |
+| `.ci/run` on eight cores, idle machine, commit 52349d1 | passed | 20.4 minutes (1,225 s) |
+| `formal` in it | every proof passed | 6.7 minutes |
+| `test` in it | 93 passed, 0 failed, 4,112 CPU seconds of tests | 8.7 minutes |
+| `mutants` in it | 44 killed, row 46 waived | 0.4 minutes |
+| `coverage` in it | 20 passed, lines 99.6%, branches 99.5%, 83 of 83 cover points | 4.6 minutes |
 | `make regress`, simulator part | 155 run, 155 passed, 0 failed, 0 known issues, 6,587 CPU seconds of tests | 27.2 minutes |
 | `make regress`, coverage part | 155 run, 155 passed, 0 failed, 0 known issues, lines 99.6% (3,605 of 3,620), branches 99.5% (1,037 of 1,042), 83 of 83 cover points | 14.4 minutes |
 
@@ -239,10 +248,10 @@ every read, with these exceptions, which the specification allows:
 - An I/O write answered after the line was seen with memory's copy may
   have been dropped with the line, and a partial write answered SLVERR may
   have failed on any of its lines that had a memory read error. Two such
-  writes to one line may both have failed. The value
-  without such a write stays possible until a read shows which one the line
-  holds, and a write is taken as dropped when an L1 still holds the line at
-  its response, because performing it would have taken that copy back.
+  writes to one line may both have failed. The value without such a write
+  stays possible until a read shows which one the line holds, and a write
+  is taken as dropped when an L1 still holds the line at its response,
+  because performing it would have taken that copy back.
 - A burst that touches a line twice writes it with two partial line
   operations, even when their strobes together cover the line. The two are
   performed in either order, and a refill error can fail one of them alone,
