@@ -394,6 +394,8 @@ Each figure names the make target that measured it.
 | I/O partition at a rate of 16 lines per 1,024 cycles (BURST 4), streaming full-line write misses | within the budget | 16 lines in each window after the first (35 in the first, after an idle spell), against 250 to 256 when unlimited | `make test` (`top_io_write_budget_s1`) |
 | I/O port alone, 256-byte INCR bursts over the four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 on hits and misses, reads and writes of hits together 15.7 each; memory 11.9 and 15.6 bytes per cycle in the miss phases | `make test` (`top_io_throughput`) |
 
+The latency, bandwidth, isolation and fairness rows were measured again by
+`make test` in the eight-core `.ci/run` on commit 52349d1 and are unchanged.
 The memory model behind the measurements has a fixed 60-cycle read latency.
 The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
 cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
