@@ -826,7 +826,9 @@ Task            Method                                    Result
 =============== ========================================= ==========================================
 
 The times were taken at a load average of 20 to 32 on eight cores. The
-bounded check reached its depth of 10 after 21.5 minutes, in a run to a
+three tasks at three to five entries were run again one after another, as
+the first three steps of ``make formal_full`` run them, on the idle machine,
+and passed in 9, 53 and 637 s. The bounded check reached its depth of 10 after 21.5 minutes, in a run to a
 greater depth that was stopped in its eleventh cycle after 42 minutes. It
 removes every other assertion, because it needs no invariant and they make
 each step about five times larger. It is a weak check. One entry is

@@ -571,7 +571,8 @@ Other known issues:
   entries in `make formal`. The four-entry proof (task `n4_prove`,
   k-induction with Boolector) took 259 s of wall time and 184 s of CPU at a
   load average of about 45. With two more invariants, `make formal_full`
-  proves it unbounded at three, four and five entries (9 s, 61 s and 694 s).
+  proves it unbounded at three, four and five entries (9 s, 53 s and 637 s
+  on the idle machine).
   No unbounded proof has closed at six entries or more. At the shipped 32
   entries with two reserved per core, `make formal_full` checks the rule
   only to a depth of 10 cycles after reset (task `n32_bmc`, 21.5 minutes),
