@@ -67,6 +67,7 @@ package gw_pkg;
   localparam int IO_STRB_WIDTH = IO_DATA_WIDTH / 8;
   localparam int IO_MAX_READS = 16;
   localparam int IO_MAX_WRITES = 16;
+  localparam int IO_USER_WIDTH = 4;
 
   // APB
   localparam int APB_ADDR_WIDTH = 12;
@@ -139,9 +140,10 @@ package gw_pkg;
   } rspup_msg_t;
 
   // Forward channel towards a core
-  typedef enum logic {
-    FWD_SNP_SHARED = 1'b0,
-    FWD_SNP_INV = 1'b1
+  typedef enum logic [1:0] {
+    FWD_SNP_SHARED = 2'd0,
+    FWD_SNP_INV = 2'd1,
+    FWD_STASH_HINT = 2'd2
   } fwd_op_e;
 
   typedef struct packed {
@@ -183,7 +185,8 @@ package gw_pkg;
     OP_IO_WRITE_PART = 4'd7,
     OP_MNT_CLEAN = 4'd8,
     OP_MNT_INVAL = 4'd9,
-    OP_MNT_FLUSH = 4'd10
+    OP_MNT_FLUSH = 4'd10,
+    OP_IO_STASH_FULL = 4'd11
   } bank_op_e;
 
   // Admission message. A set and way maintenance operation names its way in
