@@ -18,6 +18,7 @@ interface gw_tb_io_if
   logic                     awlock;
   logic [              3:0] awcache;
   logic [              2:0] awprot;
+  logic [IO_USER_WIDTH-1:0] awuser;
   logic                     wvalid;
   logic                     wready;
   logic [IO_DATA_WIDTH-1:0] wdata;
@@ -126,7 +127,7 @@ interface gw_tb_io_if
   // Master side held until accepted
   a_aw_held :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
-      {awid, awaddr, awlen, awsize, awburst, awlock}
+      {awid, awaddr, awlen, awsize, awburst, awlock, awuser}
   ))
   else begin
     failures++;

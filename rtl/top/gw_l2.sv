@@ -79,6 +79,7 @@ module gw_l2
     input  logic                     i_io_awlock,
     input  logic [              3:0] i_io_awcache,
     input  logic [              2:0] i_io_awprot,
+    input  logic [IO_USER_WIDTH-1:0] i_io_awuser,
     input  logic                     i_io_wvalid,
     output logic                     o_io_wready,
     input  logic [IO_DATA_WIDTH-1:0] i_io_wdata,
