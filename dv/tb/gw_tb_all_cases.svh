@@ -73,6 +73,9 @@
     n["older value written behind full-line writes"] = model.io_old_writebacks;
     n["io writes dropped with their line"] = model.io_lost_writes;
     n["writes answered SLVERR on a refill error"] = model.claims_min;
+    n["stash hints"] = stash.hints_total;
+    n["stash hint reads"] = 0;
+    foreach (l1[c]) n["stash hint reads"] += l1[c].n_hint_reads;
   endfunction
 
   function void all_show(string when);
@@ -101,7 +104,7 @@
     int p, kind;
     bit ok;
     p = $urandom_range(NUM_PARTS - 1);
-    kind = $urandom_range(6);
+    kind = $urandom_range(7);
     case (kind)
       0: begin
         logic [31:0] v;
@@ -133,6 +136,10 @@
       5: begin
         reg_write(R_BW_BURST + 12'(4 * p), 32'($urandom_range(2, 64)), ok);
         all_count("writes of BW_BURST");
+      end
+      7: begin
+        stash_ctrl(NUM_CORES'($urandom));
+        all_count("writes of STASH_CTRL");
       end
       default: begin
         reg_write(R_TRK_TIMEOUT, $urandom_range(1) ? 32'h0 : 32'($urandom_range(300, 3000)), ok);
@@ -409,6 +416,7 @@
     core_part_shadow = '0;
     wait_idle();
     check_first_access();
+    stash_ctrl(NUM_CORES'($urandom));
     foreach (first[i])
       if (!first[i].answered && first[i].write) model.fail($sformatf("all_mix: %s offered from the reset release not answered",
                                                                      first[i].describe()));
@@ -436,6 +444,8 @@
     check_first_access();
     gw_tb_mem::b_delay_max = 160;
     set_irq_enable(32'(1) << IRQ_MNT_DONE);
+    stash_regs_check("all_mix");
+    stash_random_setup("all_mix", 30);
 
     // Lines: the I/O region, shared lines and private lines, all in the
     // traffic sets, so the quiet sets hold only the injected cases
@@ -528,6 +538,9 @@
     minimum["writes of BW_RATE"] = 3;
     minimum["writes of BW_BURST"] = 2;
     minimum["writes of TRK_TIMEOUT"] = 2;
+    minimum["writes of STASH_CTRL"] = 2;
+    minimum["stash hints"] = 10;
+    minimum["stash hint reads"] = 2;
     minimum["single-bit data errors injected"] = 1;
     minimum["single-bit tag errors on quiet lines"] = 1;
     minimum["double-bit tag errors"] = 1;

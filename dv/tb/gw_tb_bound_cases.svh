@@ -171,7 +171,8 @@
         if (l1[0].rspdn_given == 0 && core_waiting(0, b) > most_waiting[b]) most_waiting[b] = core_waiting(0, b);
       for (int c = 0; c < NUM_CORES; c++) begin
         if (cfg.active[c] && l1[c].rspdn_given == 0) credits_held_cycles[c]++;
-        if (core_vif[c].fwd_valid === 1'b1) mon_snp[c][int'(core_vif[c].fwd.l2_txn)] = model.cycle;
+        if (core_vif[c].fwd_valid === 1'b1 && core_vif[c].fwd.op != FWD_STASH_HINT)
+          mon_snp[c][int'(core_vif[c].fwd.l2_txn)] = model.cycle;
 
         // Snoop answers and CompAck, timed at their last beat
         if (core_vif[c].rspup_valid === 1'b1) begin
@@ -387,6 +388,21 @@
     l1[core].hold_rspdn = 0;
   endtask
 
+  // Stash writes beside the traffic. STASH_CTRL is set before the bound
+  // applies, because no register may be written during an entry's life.
+  task automatic bound_stash_setup(string what);
+    stash_regs_check(what);
+    stash_random_setup(what, 50);
+    io_timing(80, 100);
+  endtask
+
+  task automatic bound_stash_feed(pool_t lines);
+    stash_feed_on = 1;
+    fork
+      stash_feed(lines, 60);
+    join_none
+  endtask
+
   // One core's response buffer kept full while the others hit its lines
   task test_bound_rsp_full();
     pool_t pool;
@@ -395,6 +411,7 @@
     what = "bound_rsp_full";
     wait_idle();
     check_first_access();
+    bound_stash_setup(what);
     bound_begin(what);
 
     // Put every line in bank 0, so that core 0 can have more transactions
@@ -404,11 +421,13 @@
     l1[0].store_pct_override = 70;
     $display("tb: %s: core 0 returns rsp down credits only 20 of every 220 cycles, all cores on %0d shared lines of bank 0",
              what, pool.size());
+    bound_stash_feed(pool);
     bound_traffic_on = 1;
     fork
       hold_credits(0, 200, 20);
       begin
         run_pools(pools);
+        stash_feed_on = 0;
         bound_traffic_on = 0;
       end
     join
@@ -449,6 +468,7 @@
     wr(R_WAY_MASK + 12'h8, 32'h0000_0FF0);
     wr(R_WAY_MASK + 12'hC, 32'h0000_F00F);
     set_irq_enable(32'(1) << IRQ_MNT_DONE);
+    bound_stash_setup(what);
     bound_begin(what);
 
     // Build 64 lines per partition over two sets of every bank, twice what
@@ -460,10 +480,12 @@
     writes_before = mem_writes();
     $display("tb: %s: stores on 256 lines in two sets per bank, write responses up to %0d cycles late", what,
              cfg.mem_b_delay_max);
+    bound_stash_feed(mnt_universe);
     bound_traffic_on = 1;
     fork
       begin
         run_pools(pools);
+        stash_feed_on = 0;
         bound_traffic_on = 0;
       end
       begin
@@ -500,6 +522,7 @@
     wr(R_BW_BURST + 12'hC, 32'd4);
     wr(R_BW_RATE + 12'hC, 32'd64);
     for (int p = 0; p < 4; p++) wr(R_MISS_COUNT + 12'(4 * p), 32'h0);
+    bound_stash_setup(what);
     bound_begin(what);
     if (env_stated[T_TOKEN] < 256)
       model.fail($sformatf("%s: stated T_K %0d, but partition 1 gains one token every 256 cycles", what,
@@ -518,12 +541,14 @@
     $display("tb: %s: cores 1 and 2 (partition 1) and 3 (partition 2) stream misses, the others work on 16 lines",
              what);
     t0 = model.cycle;
+    bound_stash_feed(hot);
     bound_traffic_on = 1;
     fork
       begin
         run_pools(pools);
         wait_cycles(20000);
         foreach (l1[c]) l1[c].stream_on = 0;
+        stash_feed_on = 0;
         bound_traffic_on = 0;
       end
     join
@@ -554,6 +579,7 @@
     wr(R_CORE_PART, 32'h0000_0110);
     wr(R_WAY_MASK + 12'h4, 32'h0000_0070);
     set_irq_enable(32'(1) << IRQ_MNT_DONE);
+    bound_stash_setup(what);
     bound_begin(what);
     limit = bound_life(TRK_ENTRIES - 1);
     $display("tb: %s: cores 1 and 2 miss on set %0d of bank %0d, one miss each in flight, in a mask of ways 4 to 6",
@@ -565,6 +591,7 @@
       l1[c].stream_on = 1;
       l1[c].random_on = 1;
     end
+    bound_stash_feed(shared_pool(16));
     wait_cycles(2000);
 
     // Each Flush must complete within 6 L for its wait and L for its own life
@@ -581,6 +608,7 @@
       if (!completed) break;
       wait_cycles($urandom_range(50, 200));
     end
+    stash_feed_on = 0;
     foreach (l1[c]) begin
       l1[c].stream_on = 0;
       l1[c].random_on = 0;

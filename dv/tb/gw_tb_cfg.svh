@@ -23,6 +23,9 @@ class gw_tb_cfg;
   bit split_l1;
   int fetch_pct = 40;
 
+  // Stash hints: chance that a core reads the hinted line when the core rules allow it
+  int hint_read_pct[NUM_CORES] = '{default: 50};
+
   // Memory
   int mem_ready_pct = 80;
   int mem_rd_err_pct = 0;
@@ -50,6 +53,7 @@ class gw_tb_cfg;
     if ($value$plusargs("MAX_CYCLES=%d", v)) max_cycles = longint'(v);
     if ($value$plusargs("MAX_ERRORS=%d", v)) max_errors = v;
     if ($test$plusargs("VERBOSE")) verbose = 1;
+    if ($value$plusargs("HINT_READ_PCT=%d", v)) foreach (hint_read_pct[c]) hint_read_pct[c] = v;
   endfunction
 
   function void show();

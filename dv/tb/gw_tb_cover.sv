@@ -447,12 +447,14 @@ module gw_tb_cover
           end
         end
 
-        // Track snoops
+        // Track snoops, leaving out stash hints, which are not snoops
         if (o_fwd_valid[c]) begin
-          line_addr_t addr;
-          addr = o_fwd[c].addr;
           fwd_credits[c]--;
           if (fwd_credits[c] == 0) hit[H_FWD_CREDITS_USED_UP] = 1'b1;
+        end
+        if (o_fwd_valid[c] && o_fwd[c].op != FWD_STASH_HINT) begin
+          line_addr_t addr;
+          addr = o_fwd[c].addr;
           if (o_fwd[c].op == FWD_SNP_SHARED) begin
             hit[H_FWD_SNP_SHARED] = 1'b1;
             if (io_read_covers(addr)) hit[H_IO_READ_SNOOPS_L1] = 1'b1;

@@ -1,10 +1,12 @@
 // Maintenance and control cases
 
+  localparam logic [APB_ADDR_WIDTH-1:0] R_ID = 12'h000;
   localparam logic [APB_ADDR_WIDTH-1:0] R_IRQ_STATUS = 12'h010;
   localparam logic [APB_ADDR_WIDTH-1:0] R_IRQ_ENABLE = 12'h014;
   localparam logic [APB_ADDR_WIDTH-1:0] R_CORE_PART = 12'h020;
   localparam logic [APB_ADDR_WIDTH-1:0] R_IO_PART = 12'h024;
   localparam logic [APB_ADDR_WIDTH-1:0] R_TRK_TIMEOUT = 12'h028;
+  localparam logic [APB_ADDR_WIDTH-1:0] R_STASH_CTRL = 12'h02C;
   localparam logic [APB_ADDR_WIDTH-1:0] R_WAY_MASK = 12'h100;
   localparam logic [APB_ADDR_WIDTH-1:0] R_SLOT_QUOTA = 12'h120;
   localparam logic [APB_ADDR_WIDTH-1:0] R_BW_RATE = 12'h140;
@@ -21,6 +23,8 @@
   localparam logic [APB_ADDR_WIDTH-1:0] R_MNT_COUNT = 12'h224;
   localparam logic [APB_ADDR_WIDTH-1:0] R_OCCUPANCY = 12'h300;
   localparam logic [APB_ADDR_WIDTH-1:0] R_MISS_COUNT = 12'h320;
+  localparam logic [APB_ADDR_WIDTH-1:0] R_STASH_SENT = 12'h340;
+  localparam logic [APB_ADDR_WIDTH-1:0] R_STASH_DROPPED = 12'h344;
   localparam logic [APB_ADDR_WIDTH-1:0] R_TAG_CORR_COUNT = 12'h400;
   localparam logic [APB_ADDR_WIDTH-1:0] R_DATA_CORR_COUNT = 12'h404;
   localparam logic [APB_ADDR_WIDTH-1:0] R_DATA_CORR_LO = 12'h408;
@@ -32,6 +36,8 @@
   localparam logic [APB_ADDR_WIDTH-1:0] R_TIMEOUT_INFO = 12'h430;
   localparam logic [APB_ADDR_WIDTH-1:0] R_TIMEOUT_LO = 12'h434;
   localparam logic [APB_ADDR_WIDTH-1:0] R_OVERFLOW = 12'h43C;
+
+  localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4757_0002;
 
   localparam int MNT_CLEAN = 1;
   localparam int MNT_INVAL = 2;

@@ -8,6 +8,7 @@ class gw_tb_env;
   gw_tb_apb apb;
   gw_tb_io_scoreboard io_ref;
   gw_tb_io_master io;
+  gw_tb_stash stash;
   bit io_on;
 
   longint cycles_done;
@@ -160,13 +161,27 @@ class gw_tb_env;
       $fatal(1, "TEST FAILED: test %s reaches into the RAM models and is not available at gate level", cfg.test);
 `endif
     model = new(cfg);
+
+    // Creating an object draws on the thread's random state, so restore it
+    // to keep the stimulus of every test as it was before the stash checks
+    begin
+      process self;
+      string state;
+      self = process::self();
+      state = self.get_randstate();
+      stash = new(model);
+      self.set_randstate(state);
+    end
+    model.stash = stash;
     for (int c = 0; c < NUM_CORES; c++) l1[c] = new(cfg, model, c);
     for (int p = 0; p < NUM_MEM_PORTS; p++) mem[p] = new(cfg, model, p);
     apb = new(cfg);
     apb.idle();
 
-    // Keep the I/O master idle unless an I/O case runs
-    io_on = cfg.test.substr(0, 2) == "io_" || cfg.test == "all_mix";
+    // Keep the I/O master idle unless an I/O case runs. The random mix and
+    // the life bound cases send stash writes.
+    io_on = cfg.test.substr(0, 2) == "io_" || cfg.test == "all_mix" || cfg.test == "random_mix"
+      || cfg.test.substr(0, 5) == "bound_";
     if (cfg.test inside {"ctrl_errors", "io_data_error", "tag_held"}) model.strict_errors = 0;
     model.io_track = io_on;
     io_ref = new(model);
@@ -178,7 +193,8 @@ class gw_tb_env;
     reset_dut(10);
     case (cfg.test)
       "smoke", "random_init": test_random(shared_pool(8));
-      "random_mix", "credits_min": test_random(shared_pool(12));
+      "random_mix": test_random_stash(shared_pool(12));
+      "credits_min": test_random(shared_pool(12));
       "dr1_victim_hit": test_victim_hit();
       "dr3_bank_saturate": test_bank_saturate();
       "dr6_busy_set": test_random(set_pool(24, 2, 9));
@@ -229,6 +245,7 @@ class gw_tb_env;
                        || cfg.test == "all_mix"))
         check_reset_outputs();
       else begin
+        stash.apb_sample(apb_vif, model.cycle);
         foreach (l1[c]) if (cfg.active[c]) l1[c].sample();
         foreach (mem[p]) mem[p].sample();
         if (io_on) begin
@@ -324,6 +341,7 @@ class gw_tb_env;
     foreach (l1[c]) l1[c].reset();
     foreach (mem[p]) mem[p].reset();
     model.reset(gw_tb_mem::store);
+    stash.reset(model.cycle);
     if (io != null) begin
       io.reset();
       io_ref.restart();
@@ -421,6 +439,35 @@ class gw_tb_env;
     $display("tb: random traffic on %0d lines", pool.size());
     run_random(pool);
   endtask
+
+  // Random traffic with stash writes of the I/O master to the same lines
+  task test_random_stash(pool_t pool);
+    wait_idle();
+    check_first_access();
+    stash_regs_check(cfg.test);
+    stash_random_setup(cfg.test, 60);
+    io_timing($urandom_range(100, 50), $urandom_range(100, 50));
+    $display("tb: random traffic on %0d lines, with I/O writes and reads of them", pool.size());
+    foreach (l1[c]) begin
+      l1[c].pool = pool;
+      l1[c].ops_done = 0;
+      l1[c].random_on = cfg.active[c];
+    end
+    stash_feed_on = 1;
+    fork
+      stash_feed(pool, 40);
+    join_none
+    do wait_cycles(100);
+    while (!ops_reached(cfg.ops_per_core));
+    stash_feed_on = 0;
+    $display("tb: %0d I/O bursts offered beside the cores", stash_fed);
+    drain();
+  endtask
+
+  function bit ops_reached(int n);
+    foreach (l1[c]) if (cfg.active[c] && l1[c].ops_done < n) return 0;
+    return 1;
+  endfunction
 
   // Random traffic on one full set, then rounds in which several misses to
   // that set and hits on its resident lines leave in the same cycle
@@ -861,6 +908,7 @@ class gw_tb_env;
     foreach (l1[c]) if (cfg.active[c]) l1[c].summary();
     foreach (mem[p]) mem[p].summary();
     if (io_on) io_summary();
+    stash.summary();
     model.summary();
     foreach (results[i]) $display("%s", results[i]);
   endfunction
@@ -876,6 +924,7 @@ class gw_tb_env;
   `include "gw_tb_bound_cases.svh"
 
   task finish();
+    if (stash.used) stash_end_check("end of test");
     if (model.errors == 0) foreach (l1[c]) if (cfg.active[c]) l1[c].final_check();
     if (io_on) io_final_check();
     if (model.errors == 0) model.check_read_errors();

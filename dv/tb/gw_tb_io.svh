@@ -25,6 +25,7 @@ class gw_tb_io_burst;
   bit lock;
   logic [3:0] cache;
   logic [2:0] prot;
+  logic [IO_USER_WIDTH-1:0] user;
   gw_io_data_t data[$];
   gw_io_strb_t strb[$];
 
@@ -45,6 +46,9 @@ class gw_tb_io_burst;
   int ops_done[line_addr_t];
   gw_io_line_strb_t done_mask[line_addr_t];
   logic [7:0] snap[longint unsigned];
+
+  // Cycle of the last W beat of each piece of a line
+  longint piece_end[line_addr_t][$];
 
   function int beat_bytes();
     return 1 << size;
@@ -133,7 +137,7 @@ class gw_tb_io_burst;
     string k;
     k = kind == AXI_BURST_FIXED ? "FIXED" : kind == AXI_BURST_WRAP ? "WRAP" : "INCR";
     return $sformatf(
-        "%s #%0d id %0d addr 0x%0h len %0d size %0d %s%s",
+        "%s #%0d id %0d addr 0x%0h len %0d size %0d %s%s%s",
         write ? "write" : "read",
         serial,
         id,
@@ -141,8 +145,17 @@ class gw_tb_io_burst;
         len,
         size,
         k,
-        lock ? " excl" : ""
+        lock ? " excl" : "",
+        user[IO_USER_WIDTH-1] ? $sformatf(" stash to core %0d", user[IO_USER_WIDTH-2:0]) : ""
     );
+  endfunction
+
+  // Note the end of a piece when beat n is the last of its line in a row
+  function void beat_taken(int n, longint cycle);
+    line_addr_t l;
+    if (is_fixed()) return;
+    l = gw_io_line_of(beat_addr(n));
+    if (n == len || gw_io_line_of(beat_addr(n + 1)) != l) piece_end[l].push_back(cycle);
   endfunction
 endclass
 
@@ -427,6 +440,10 @@ class gw_tb_io_master;
   int unaligned_pct = 30;
   int lock_pct = 5;
   int long_pct = 5;
+
+  // Share of writes that ask for a stash, to a random core or to a fixed one
+  int stash_pct = 0;
+  int stash_target = -1;
   bit hold_ar;
   bit hold_aw;
   bit hold_w;
@@ -499,6 +516,7 @@ class gw_tb_io_master;
     vif.wvalid  <= 1'b0;
     vif.rready  <= 1'b0;
     vif.bready  <= 1'b0;
+    vif.awuser  <= '0;
   endfunction
 
   function void clear_counts();
@@ -554,9 +572,23 @@ class gw_tb_io_master;
     b.lock = lock;
     b.cache = 4'($urandom);
     b.prot = 3'($urandom);
+    b.user = '0;
     if (write) for (int n = 0; n <= len; n++) fill_beat(b, n, strobe_mode);
     b.build();
     return b;
+  endfunction
+
+  // Ask for a stash of a write to a core, or none when core is negative
+  function void stash(gw_tb_io_burst b, int core);
+    b.user = core < 0 ? '0 : {1'b1, 3'(core)};
+  endfunction
+
+  // Pick the stash bit and target of a random write. A plain write carries
+  // random target bits, which the port must ignore.
+  function void random_user(gw_tb_io_burst b);
+    if (!b.write || stash_pct <= 0) return;
+    if ($urandom_range(99) < stash_pct) stash(b, stash_target >= 0 ? stash_target : $urandom_range(NUM_CORES - 1));
+    else b.user = {1'b0, 3'($urandom)};
   endfunction
 
   // Queue a burst; a write that would race an open write of another id is refused
@@ -579,6 +611,7 @@ class gw_tb_io_master;
   endfunction
 
   function gw_tb_io_burst random_burst(bit write);
+    gw_tb_io_burst b;
     int size;
     int len;
     int pick;
@@ -616,9 +649,9 @@ class gw_tb_io_master;
     pick = $urandom_range(9);
     strobe_mode = pick < 6 ? 0 : pick < 9 ? 1 : 2;
     if (strobe_mode == 0 && $urandom_range(99) < stray_pct) strobe_mode = 3;
-    return make(
-        write, random_id(), addr, len, size, kind, strobe_mode, $urandom_range(99) < lock_pct
-    );
+    b = make(write, random_id(), addr, len, size, kind, strobe_mode, $urandom_range(99) < lock_pct);
+    random_user(b);
+    return b;
   endfunction
 
   // Queue a random burst, retrying a few times around open writes
@@ -703,6 +736,7 @@ class gw_tb_io_master;
       if (!b.accepted && !(vif.awvalid === 1'b1 && vif.awready === 1'b1 && aw_q.size() > 0 && aw_q[0] == b))
         fail($sformatf("%s: W beat %0d taken before the burst's AW handshake", b.describe(), w_beat));
       note_transfer(int'(b.beat_end(w_beat) - b.beat_addr(w_beat)) + 1, 1);
+      b.beat_taken(w_beat, ref_model.cycle);
       w_shown = 0;
       w_beat++;
       if (w_beat > b.len) begin
@@ -789,11 +823,13 @@ class gw_tb_io_master;
         vif.awlock <= b.lock;
         vif.awcache <= b.cache;
         vif.awprot <= b.prot;
+        vif.awuser <= b.user;
         aw_shown = 1;
       end else begin
         vif.awvalid <= 1'b0;
         vif.awaddr <= {$urandom, $urandom};
         vif.awid <= 8'($urandom);
+        if (stash_pct > 0) vif.awuser <= IO_USER_WIDTH'($urandom);
       end
     end
 

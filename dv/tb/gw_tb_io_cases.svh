@@ -119,6 +119,125 @@
     return b;
   endfunction
 
+  // Stash targets, shadowed for the random setup
+  logic [NUM_CORES-1:0] stash_ctrl_shadow;
+
+  task automatic stash_ctrl(logic [NUM_CORES-1:0] mask);
+    bit ok;
+    reg_write(R_STASH_CTRL, 32'(mask), ok);
+    stash_ctrl_shadow = mask;
+  endtask
+
+  // An access that must be refused with PSLVERR and read zero
+  task automatic apb_unmapped(logic [APB_ADDR_WIDTH-1:0] addr, bit write);
+    logic [APB_DATA_WIDTH-1:0] rdata;
+    bit ready, slverr;
+    apb.transfer(write, addr, 32'hFFFF_FFFF, rdata, ready, slverr);
+    if (!ready) model.fail($sformatf("APB %s of 0x%03h: no PREADY", write ? "write" : "read", addr));
+    else if (!slverr || (!write && rdata !== '0))
+      model.fail($sformatf("APB %s of unmapped offset 0x%03h answered PSLVERR %0d with data 0x%08h, expected PSLVERR and zero",
+                           write ? "write" : "read", addr, slverr, rdata));
+  endtask
+
+  // Identification, the stash registers at reset, their reserved bits and
+  // the unmapped offsets beside them
+  task automatic stash_regs_check(string what);
+    logic [APB_DATA_WIDTH-1:0] v;
+    rd(R_ID, v);
+    if (v !== ID_VALUE) model.fail($sformatf("%s: ID reads 0x%08h, expected 0x%08h", what, v, ID_VALUE));
+    rd(R_STASH_CTRL, v);
+    if (v !== '0) model.fail($sformatf("%s: STASH_CTRL reads 0x%08h after reset", what, v));
+    rd(R_STASH_SENT, v);
+    if (v !== '0) model.fail($sformatf("%s: STASH_SENT reads 0x%08h after reset", what, v));
+    rd(R_STASH_DROPPED, v);
+    if (v !== '0) model.fail($sformatf("%s: STASH_DROPPED reads 0x%08h after reset", what, v));
+    wr(R_STASH_CTRL, 32'hFFFF_FFFF);
+    rd(R_STASH_CTRL, v);
+    if (v !== 32'h0000_00FF) model.fail($sformatf("%s: STASH_CTRL reads 0x%08h after a write of 0xFFFFFFFF", what, v));
+    wr(R_STASH_CTRL, 32'h0);
+    stash_ctrl_shadow = '0;
+    apb_unmapped(R_STASH_CTRL + 12'h4, 0);
+    apb_unmapped(R_STASH_CTRL + 12'h4, 1);
+    apb_unmapped(R_STASH_DROPPED + 12'h4, 0);
+    apb_unmapped(R_STASH_DROPPED + 12'h4, 1);
+    wr_refused(R_ID, 32'h0, "ID is read-only");
+  endtask
+
+  // Random stash traffic: a share of the I/O writes stash to a random or a
+  // fixed core, STASH_CTRL enables a random set of cores, and each core
+  // reads hinted lines at its own rate
+  task automatic stash_random_setup(string what, int pct);
+    logic [NUM_CORES-1:0] mask;
+    io.stash_pct = pct;
+    io.stash_target = $urandom_range(3) == 0 ? $urandom_range(NUM_CORES - 1) : -1;
+    foreach (cfg.hint_read_pct[c])
+      case ($urandom_range(3))
+        0: cfg.hint_read_pct[c] = 0;
+        1: cfg.hint_read_pct[c] = 100;
+        default: cfg.hint_read_pct[c] = $urandom_range(10, 90);
+      endcase
+    mask = NUM_CORES'($urandom);
+    if (io.stash_target >= 0) mask[io.stash_target] = 1'b1;
+    if (mask == '0) mask[$urandom_range(NUM_CORES - 1)] = 1'b1;
+    stash_ctrl(mask);
+    $display("tb: %s: %0d%% of I/O writes stash to %s, STASH_CTRL 0x%02h, hint read chance per core %p", what, pct,
+             io.stash_target >= 0 ? $sformatf("core %0d", io.stash_target) : "a random core", mask,
+             cfg.hint_read_pct);
+  endtask
+
+  // Whole-line, partial and sparse writes of random lines of a pool, a
+  // share of them stash writes, with line reads among them
+  bit stash_feed_on;
+  longint stash_fed;
+
+  task automatic stash_feed(pool_t lines, int gap);
+    while (stash_feed_on) begin
+      if (io.queued() < io_depth) begin
+        gw_tb_io_burst b;
+        line_addr_t a;
+        logic [GW_IO_LINE_BYTES-1:0] mask;
+        a = lines[$urandom_range(lines.size() - 1)];
+        case ($urandom_range(9))
+          0, 1: b = io_line_read(a, 8'(8'h58 + $urandom_range(3)));
+          2, 3, 4, 5: b = io_line_write(a, '1, 8'(8'h50 + $urandom_range(3)));
+          6, 7: b = io_line_write(a, sparse_mask(), 8'(8'h50 + $urandom_range(3)));
+          default: b = io_line_write(a, word_mask($urandom_range(7)), 8'(8'h50 + $urandom_range(3)));
+        endcase
+        io.random_user(b);
+        if (io.push(b)) stash_fed++;
+      end
+      wait_cycles($urandom_range(1, gap));
+    end
+  endtask
+
+  // Wait until no hint has arrived for a while and every agent is idle,
+  // because a hint can start a read after the rest of the traffic ended
+  task stash_settle();
+    longint seen;
+    do begin
+      seen = stash.hints_total;
+      wait_idle();
+      wait_cycles(200);
+    end while (stash.hints_total != seen || !all_idle());
+  endtask
+
+  // Compare STASH_SENT and STASH_DROPPED with the hints seen
+  task automatic stash_end_check(string what);
+    logic [APB_DATA_WIDTH-1:0] sent, dropped;
+    stash_settle();
+    rd(R_STASH_SENT, sent);
+    rd(R_STASH_DROPPED, dropped);
+    stash.check_counters(what, sent, dropped);
+  endtask
+
+  // Clear both counters and the counts kept beside them, with nothing in flight
+  task automatic stash_clear();
+    stash_settle();
+    wr(R_STASH_SENT, 32'h0);
+    wr(R_STASH_DROPPED, 32'h0);
+    stash.rebase();
+  endtask
+
   // Event status after a step, with the timeout log when an entry timed out
   bit timeout_seen;
   task io_check_status(string what);
@@ -197,6 +316,8 @@
     io.region_base = IO_REGION;
     io.region_pages = 1;
     io_timing($urandom_range(100, 40), $urandom_range(100, 30));
+    stash_regs_check("io_random");
+    stash_random_setup("io_random", 30);
     io.long_pct = 8;
     io.wrap_pct = 20;
     io.wrap_inside_pct = 60;
@@ -227,6 +348,7 @@
     io.region_base = IO_REGION + 'h800;
     io.region_bytes = 256;
     io.long_pct = 0;
+    stash_random_setup("io_random, four lines", 50);
     $display("tb: cores and the I/O master on four lines");
     fork
       run_random(pool);

@@ -98,6 +98,7 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
       end else model.io_write_accepted(l, b.serial, b.mask[l], d, int'(b.id));
     end
     writes_open.push_back(b);
+    if (model.stash != null) model.stash.write_accepted(b);
   endfunction
 
   function bit beat_matches(gw_tb_io_burst b, int n, gw_io_data_t data, line_data_t v);
@@ -240,6 +241,7 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
     if (model.cfg.verbose) model.note($sformatf("io: %s answered", b.describe()));
     foreach (b.lines[i])
       model.io_write_answered(b.lines[i], b.serial, !bad_write.exists(b.lines[i]), failed.exists(b.lines[i]));
+    if (model.stash != null) model.stash.write_answered(b, resp);
     b.answered = 1;
     b.answer_cycle = cycle;
     if (cycle - b.accept_cycle > worst_write) begin

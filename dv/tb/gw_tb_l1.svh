@@ -19,7 +19,24 @@ typedef struct {
   line_data_t data;
   longint accept_cycle;
   bit measure;
+  bit hint;
+  int hint_rec;
 } gw_pend_t;
+
+// One stash hint as the core took it
+typedef struct {
+  line_addr_t addr;
+  longint arrived;
+  bit read;
+  string reason;
+  longint grant_cycle;
+  rspdn_op_e grant_op;
+  bit grant_err;
+} gw_hint_rec_t;
+
+// First access of a core to a line
+localparam int ACCESS_HIT = 1;
+localparam int ACCESS_MISS = 2;
 
 typedef struct {
   rspdn_hdr_t hdr;
@@ -105,6 +122,13 @@ class gw_tb_l1;
   // Rsp down credits and snoop handling kept back by a directed test
   bit hold_rspdn;
   bit hold_fwd;
+  bit hold_fwd_credit;
+
+  // Stash hints taken this cycle, every hint seen, and each core's own use of a line
+  line_addr_t hint_buf[$];
+  gw_hint_rec_t hint_log[$];
+  int line_reqs[line_addr_t];
+  int first_access[line_addr_t];
 
   // Cycle of the last Upgrade sent per line
   longint upgrade_sent[line_addr_t];
@@ -125,6 +149,8 @@ class gw_tb_l1;
   longint n_snp_putm, n_snp_upgrade, n_snp_stale, n_snp_shared_keep, n_error_grants;
   longint n_evict_reload, n_blocked;
   longint n_fetches, n_inner_fills, n_silent_drops;
+  longint n_hints, n_hint_reads, n_hint_drops, n_hint_grants;
+  longint n_hint_held, n_hint_busy, n_hint_full, n_hint_skipped;
 
   function new(gw_tb_cfg cfg, gw_tb_model model, int core);
     this.cfg = cfg;
@@ -150,6 +176,8 @@ class gw_tb_l1;
     foreach (pend[t]) pend[t].kind = PEND_NONE;
     hold_rspdn = 0;
     hold_fwd = 0;
+    hold_fwd_credit = 0;
+    hint_buf.delete();
     line_txn.delete();
     outstanding = 0;
     directed.delete();
@@ -197,7 +225,7 @@ class gw_tb_l1;
   function bit idle();
     return outstanding == 0 && directed.size() == 0 && req_q.size() == 0 && wb_q.size() == 0
       && wb_beat == 0 && rspup_q.size() == 0 && up_beat == 0 && fwd_buf.size() == 0
-      && rspdn_buf.size() == 0 && !dn_beat1;
+      && rspdn_buf.size() == 0 && !dn_beat1 && hint_buf.size() == 0;
   endfunction
 
   function string status();
@@ -271,6 +299,7 @@ class gw_tb_l1;
       pend[t].data = data[idx];
       pend[t].snooped = 0;
       pend[t].measure = 0;
+      pend[t].hint = 0;
       line_txn[a] = t;
       outstanding++;
       m.addr = a;
@@ -306,6 +335,10 @@ class gw_tb_l1;
     pend[t].op_rec = o;
     pend[t].measure = o.measure;
     pend[t].accept_cycle = -1;
+    pend[t].hint = 0;
+    pend[t].hint_rec = -1;
+    if (!line_reqs.exists(a)) line_reqs[a] = 0;
+    line_reqs[a]++;
     line_txn[a] = t;
     outstanding++;
     reserved[idx] = 1;
@@ -553,12 +586,35 @@ class gw_tb_l1;
       model.fail($sformatf("core %0d: second beat of a data response missing", core));
       dn_beat1 = 0;
     end
-    // Forward channel, at most one snoop per line and none inside a grant
-    if (vif.fwd_valid === 1'b1) begin
+    // Forward channel, at most one snoop per line and none inside a grant.
+    // A stash hint is not a snoop, so it is left out of both checks.
+    if (vif.fwd_valid === 1'b1 && vif.fwd.op == FWD_STASH_HINT) begin
+      fwd_msg_t m;
+      m = vif.fwd;
+      if (fwd_given == 0) model.fail($sformatf("core %0d: stash hint sent without a fwd credit", core));
+      else fwd_given--;
+      if (m.l2_txn !== '0)
+        model.fail($sformatf("core %0d: stash hint for line 0x%0h carries l2_txn 0x%0h, expected zero", core,
+                             m.addr, m.l2_txn));
+      if (cfg.log_events) begin
+        tb_event_t e;
+        e.cycle = model.cycle;
+        e.op = int'(m.op);
+        e.addr = m.addr;
+        e.err = 0;
+        fwd_log.push_back(e);
+      end
+      if (cfg.verbose) model.note($sformatf("core %0d: stash hint line 0x%0h", core, m.addr));
+      model.hint_seen(core, m.addr);
+      hint_buf.push_back(m.addr);
+      n_hints++;
+    end else if (vif.fwd_valid === 1'b1) begin
       fwd_msg_t m;
       m = vif.fwd;
       if (fwd_given == 0) model.fail($sformatf("core %0d: snoop sent without a fwd credit", core));
       else fwd_given--;
+      if (m.op != FWD_SNP_SHARED && m.op != FWD_SNP_INV)
+        model.fail($sformatf("core %0d: fwd opcode %0d is not defined", core, m.op));
       if (snoop_open.exists(m.addr))
         model.fail($sformatf("core %0d: second snoop for line 0x%0h before the first was answered",
                              core, m.addr));
@@ -632,6 +688,12 @@ class gw_tb_l1;
     outstanding--;
     idx = p.slot;
     reserved[idx] = 0;
+    if (p.hint && p.hint_rec >= 0) begin
+      hint_log[p.hint_rec].grant_cycle = it.first_beat;
+      hint_log[p.hint_rec].grant_op = op;
+      hint_log[p.hint_rec].grant_err = it.hdr.err;
+      n_hint_grants++;
+    end
     if (p.accept_cycle >= 0) begin
       lat_all_sum += it.first_beat - p.accept_cycle;
       lat_all_count++;
@@ -649,7 +711,7 @@ class gw_tb_l1;
         model.fail($sformatf("core %0d: error grant %s answers %s of line 0x%0h", core, op.name(),
                              p.op.name(), a));
       if (st[idx] != L1_I) set_way(idx, L1_I);
-      ops_done++;
+      if (p.has_op) ops_done++;
       return;
     end
 
@@ -759,8 +821,132 @@ class gw_tb_l1;
     rspup_q.push_back(r);
   endfunction
 
+  function int free_txns();
+    int n;
+    n = 0;
+    foreach (pend[t]) if (pend[t].kind == PEND_NONE) n++;
+    return n;
+  endfunction
+
+  // A stash hint is consumed at once. The core reads the line only when it
+  // holds no copy, has nothing outstanding for the line, and has a request
+  // credit and a transaction id left, and then only by chance.
+  function void handle_hint(line_addr_t a);
+    gw_hint_rec_t r;
+    int victim, base, spare, t;
+    int cand[$];
+    tb_op_t o;
+    r.addr = a;
+    r.arrived = model.cycle;
+    r.read = 0;
+    r.grant_cycle = -1;
+    r.grant_op = RSPDN_DATA_S;
+    r.grant_err = 0;
+    spare = req_credits - req_q.size();
+
+    // Rules of the core
+    if (find_way(a) >= 0 || (cfg.split_l1 && find_way(a, 1) >= 0)) begin
+      r.reason = "held";
+      n_hint_held++;
+    end else if (line_txn.exists(a)) begin
+      r.reason = pend[line_txn[a]].kind == PEND_PUTM ? "PutM awaiting WbAck" : "request outstanding";
+      n_hint_busy++;
+    end else if (spare < 1 || alloc_txn() < 0 || outstanding >= cfg.max_outstanding) begin
+      r.reason = "no credit or transaction id";
+      n_hint_full++;
+    end else if ($urandom_range(99) >= cfg.hint_read_pct[core]) begin
+      r.reason = "dropped by choice";
+      n_hint_skipped++;
+    end else r.reason = "";
+
+    // Room in the data L1, evicting a line when there is a credit or id for it
+    victim = -1;
+    if (r.reason == "") begin
+      if (cfg.split_l1) begin
+        if (spare >= 2 && free_txns() >= 2) victim = split_victim(a, 0);
+      end else begin
+        base = set_base(a);
+        for (int w = 0; w < cfg.l1_ways; w++)
+          if (st[base+w] == L1_I && !reserved[base+w]) victim = base + w;
+        if (victim < 0) begin
+          for (int w = 0; w < cfg.l1_ways; w++) if (!reserved[base+w]) cand.push_back(base + w);
+          if (cand.size() > 0) begin
+            int pick;
+            pick = cand[$urandom_range(cand.size() - 1)];
+            if (st[pick] == L1_M ? free_txns() >= 2 : spare >= 2)
+              if (evict_way(pick)) victim = pick;
+          end
+        end
+      end
+      t = alloc_txn();
+      if (victim < 0 || t < 0) begin
+        r.reason = "no room in the L1";
+        n_hint_full++;
+      end
+    end
+
+    // Read the line, or drop the hint
+    if (r.reason == "") begin
+      o.kind = OP_LOAD;
+      o.addr = a;
+      o.word = 0;
+      o.measure = 0;
+      send_req(REQ_READ_SHARED, a, victim, t, o, PEND_READ);
+      pend[t].has_op = 0;
+      pend[t].hint = 1;
+      pend[t].hint_rec = hint_log.size();
+      r.read = 1;
+      n_hint_reads++;
+    end else n_hint_drops++;
+    if (cfg.verbose)
+      model.note($sformatf("core %0d: stash hint line 0x%0h %s", core, a, r.read ? "read" : {"dropped, ", r.reason}));
+    hint_log.push_back(r);
+  endfunction
+
+  // The first access of the core to the line hit in its L1, its only
+  // request for the line was the read a hint caused, and that read got
+  // DataE without error, at the cycle given
+  function bit hint_measure(line_addr_t a, output longint data_cycle);
+    data_cycle = -1;
+    if (!first_access.exists(a) || first_access[a] != ACCESS_HIT) return 0;
+    if (!line_reqs.exists(a) || line_reqs[a] != 1) return 0;
+    foreach (hint_log[i])
+      if (hint_log[i].addr == a && hint_log[i].read && hint_log[i].grant_cycle >= 0 && !hint_log[i].grant_err
+          && hint_log[i].grant_op == RSPDN_DATA_E)
+        data_cycle = hint_log[i].grant_cycle;
+    return data_cycle >= 0;
+  endfunction
+
+  // Hints seen for a line since a cycle, and how many the core read
+  function int hints_for(line_addr_t a, longint from, output int reads);
+    int n;
+    n = 0;
+    reads = 0;
+    foreach (hint_log[i])
+      if (hint_log[i].addr == a && hint_log[i].arrived >= from) begin
+        n++;
+        if (hint_log[i].read) reads++;
+      end
+    return n;
+  endfunction
+
+  // An operation, noting whether the core's first access to its line hit
+  function bit try_access(tb_op_t o);
+    longint reqs_before;
+    bit done;
+    reqs_before = n_reqs;
+    done = try_op(o);
+    if (done && (o.kind == OP_LOAD || o.kind == OP_STORE || o.kind == OP_FETCH) && !first_access.exists(o.addr))
+      first_access[o.addr] = n_reqs == reqs_before ? ACCESS_HIT : ACCESS_MISS;
+    return done;
+  endfunction
+
   // Work through the receive buffers and start new operations
   function void process();
+    while (hint_buf.size() > 0) begin
+      handle_hint(hint_buf.pop_front());
+      schedule_credit(fwd_ret);
+    end
     if (rspdn_buf.size() > 0 && $urandom_range(99) >= cfg.proc_hold_pct) begin
       handle_rspdn(rspdn_buf.pop_front());
       schedule_credit(rspdn_ret);
@@ -772,7 +958,7 @@ class gw_tb_l1;
 
     // Directed operations go in order
     if (directed.size() > 0) begin
-      if (try_op(directed[0])) void'(directed.pop_front());
+      if (try_access(directed[0])) void'(directed.pop_front());
       else n_blocked++;
     end else if (random_on && stream_on && $urandom_range(99) < cfg.op_pct) begin
       tb_op_t o;
@@ -784,7 +970,7 @@ class gw_tb_l1;
       o.word = $urandom_range(WORDS_PER_LINE - 1);
       o.kind = OP_LOAD;
       o.measure = 0;
-      if (try_op(o)) begin
+      if (try_access(o)) begin
         stream_count++;
         stream_tag++;
       end else n_blocked++;
@@ -797,7 +983,7 @@ class gw_tb_l1;
           OP_STORE : OP_LOAD;
       if (cfg.split_l1 && o.kind == OP_LOAD && $urandom_range(99) < cfg.fetch_pct) o.kind = OP_FETCH;
       o.measure = 0;
-      if (!try_op(o)) n_blocked++;
+      if (!try_access(o)) n_blocked++;
     end
 
     // Random voluntary evictions
@@ -884,7 +1070,7 @@ class gw_tb_l1;
       rspdn_given++;
       vif.rspdn_credit <= 1'b1;
     end else vif.rspdn_credit <= 1'b0;
-    if (fwd_ret.size() > 0 && fwd_ret[0] <= model.cycle
+    if (fwd_ret.size() > 0 && fwd_ret[0] <= model.cycle && !hold_fwd_credit
         && $urandom_range(99) >= cfg.credit_hold_pct) begin
       void'(fwd_ret.pop_front());
       fwd_given++;
@@ -902,6 +1088,10 @@ class gw_tb_l1;
     if (cfg.split_l1)
       $display("core %0d: fetches %0d, misses filled from the other L1 %0d, copies dropped silently %0d",
                core, n_fetches, n_inner_fills, n_silent_drops);
+    if (n_hints > 0)
+      $display("core %0d: stash hints %0d, read %0d (granted %0d), dropped %0d (line held %0d, line busy %0d, no credit, id or room %0d, by choice %0d)",
+               core, n_hints, n_hint_reads, n_hint_grants, n_hint_drops, n_hint_held, n_hint_busy, n_hint_full,
+               n_hint_skipped);
   endfunction
 
   function void final_check();

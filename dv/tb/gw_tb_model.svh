@@ -1,6 +1,7 @@
 // Reference model and scoreboard
 
 typedef class gw_tb_mem;
+typedef class gw_tb_stash;
 
 class gw_tb_model;
   gw_tb_cfg cfg;
@@ -124,8 +125,16 @@ class gw_tb_model;
   // after another kind of change, which needs the line back in the L2.
   longint mem_version[line_addr_t];
 
+  // Stash hint checks, set by the environment
+  gw_tb_stash stash;
+
   function new(gw_tb_cfg cfg);
     this.cfg = cfg;
+  endfunction
+
+  function void hint_seen(int core, line_addr_t a);
+    if (stash != null) stash.hint_seen(core, a);
+    else fail($sformatf("core %0d: stash hint for line 0x%0h with no stash checks set up (testbench error)", core, a));
   endfunction
 
   function void fail(string msg);

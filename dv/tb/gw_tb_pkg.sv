@@ -115,6 +115,7 @@ package gw_tb_pkg;
   `include "gw_tb_l1.svh"
   `include "gw_tb_apb.svh"
   `include "gw_tb_io.svh"
+  `include "gw_tb_stash.svh"
   `include "gw_tb_io_top.svh"
   `include "gw_tb_env.svh"
 
