@@ -12,6 +12,13 @@ module gw_core_egress
     input  fwd_msg_t [NUM_BANKS-1:0]                    i_bank_fwd,
     output logic     [NUM_BANKS-1:0]                    o_bank_fwd_ready,
 
+    // Stash hints from the I/O port and their outcome
+    input  logic       [NUM_BANKS-1:0]                    i_hint_valid,
+    input  logic       [NUM_BANKS-1:0][CORE_ID_WIDTH-1:0] i_hint_core,
+    input  line_addr_t [NUM_BANKS-1:0]                    i_hint_addr,
+    output logic       [NUM_BANKS-1:0]                    o_stash_sent,
+    output logic       [NUM_BANKS-1:0]                    o_stash_dropped,
+
     // Response buffer slot reservation
     output logic       [NUM_BANKS-1:0][     NUM_CORES-1:0] o_rsp_slot_avail,
     output logic       [NUM_BANKS-1:0][RSP_SLOT_WIDTH-1:0] o_rsp_slot_id,
@@ -147,6 +154,8 @@ module gw_core_egress
     logic       [    NUM_CORES-1:0]                       nodata_full;
     logic       [    NUM_CORES-1:0]                       fwd_empty;
     logic       [    NUM_CORES-1:0]                       fwd_full;
+    logic       [    NUM_CORES-1:0]                       hint_here;
+    fwd_msg_t                                             hint_msg;
 
     // A slot is complete when beat 1 is written, always after beat 0. Beat 0
     // is then already in its array and the slot may start in the same cycle,
@@ -207,15 +216,19 @@ module gw_core_egress
 
       assign nodata_ready[b][c] = !nodata_empty[c];
 
-      // Snoops
+      // Snoops and stash hints. A hint for this core takes the queue's
+      // input, so a snoop of the bank for the same core waits a cycle.
+      assign hint_here[c] = i_hint_valid[b] && i_hint_core[b] == core_id_t'(c);
+
       gw_fifo #(
           .WIDTH($bits(fwd_msg_t)),
           .DEPTH(FWD_PER_CORE)
       ) u_fwd (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
-          .i_push (i_bank_fwd_valid[b] && i_bank_fwd_core[b] == core_id_t'(c) && !fwd_full[c]),
-          .i_data (i_bank_fwd[b]),
+          .i_push (!fwd_full[c] && (hint_here[c] ||
+                   (i_bank_fwd_valid[b] && i_bank_fwd_core[b] == core_id_t'(c)))),
+          .i_data (hint_here[c] ? hint_msg : i_bank_fwd[b]),
           .o_full (fwd_full[c]),
           .i_pop  (fwd_start[b][c]),
           .o_data (fwd_head[b][c]),
@@ -228,7 +241,12 @@ module gw_core_egress
 
     // Each core's queue refuses only its own messages
     assign o_nodata_ready[b]   = !nodata_full[i_nodata_core[b]];
-    assign o_bank_fwd_ready[b] = !fwd_full[i_bank_fwd_core[b]];
+    assign o_bank_fwd_ready[b] = !fwd_full[i_bank_fwd_core[b]] && !hint_here[i_bank_fwd_core[b]];
+
+    // Push a hint into a queue with room, else drop it
+    assign hint_msg = '{op: FWD_STASH_HINT, addr: i_hint_addr[b], l2_txn: '0};
+    assign o_stash_sent[b] = i_hint_valid[b] && !fwd_full[i_hint_core[b]];
+    assign o_stash_dropped[b] = i_hint_valid[b] && fwd_full[i_hint_core[b]];
 
     // Beat 0 is read when a message starts, beat 1 the cycle after
     always_comb begin
@@ -419,6 +437,17 @@ module gw_core_egress
     ) && $stable(
         i_bank_fwd[b]
     ));
+
+    // A snoop never enters a queue in the cycle of a hint for the same core
+    a_hint_holds_snoop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hint_valid[b] && i_bank_fwd_valid[b] && i_bank_fwd_core[b] == i_hint_core[b] |->
+        !o_bank_fwd_ready[b]);
+
+    a_hint_outcome :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_stash_sent[b] && o_stash_dropped[b]) &&
+        (o_stash_sent[b] || o_stash_dropped[b]) == i_hint_valid[b]);
 `endif
   end
 

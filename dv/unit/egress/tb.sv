@@ -61,6 +61,11 @@ module tb;
   logic       [NUM_CORES-1:0]                     rspdn_valid;
   rspdn_msg_t [NUM_CORES-1:0]                     rspdn;
   logic       [NUM_CORES-1:0]                     rspdn_credit;
+  logic       [NUM_BANKS-1:0]                     hint_valid;
+  logic       [NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] hint_core;
+  line_addr_t [NUM_BANKS-1:0]                     hint_addr;
+  logic       [NUM_BANKS-1:0]                     stash_sent;
+  logic       [NUM_BANKS-1:0]                     stash_dropped;
 
   // Inputs as the DUT sees them, INPUT_SKEW after the edge that set them
   logic       [NUM_BANKS-1:0]                     dut_bank_fwd_valid;
@@ -81,6 +86,9 @@ module tb;
   rspdn_hdr_t [NUM_BANKS-1:0]                     dut_nodata_hdr;
   logic       [NUM_CORES-1:0]                     dut_fwd_credit;
   logic       [NUM_CORES-1:0]                     dut_rspdn_credit;
+  logic       [NUM_BANKS-1:0]                     dut_hint_valid;
+  logic       [NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] dut_hint_core;
+  line_addr_t [NUM_BANKS-1:0]                     dut_hint_addr;
 
   // Delay every input past the edge, so that a path from an input to a core
   // channel moves the channel between edges, where the edge check sees it
@@ -104,6 +112,9 @@ module tb;
   assign #INPUT_SKEW dut_nodata_hdr = nodata_hdr;
   assign #INPUT_SKEW dut_fwd_credit = fwd_credit;
   assign #INPUT_SKEW dut_rspdn_credit = rspdn_credit;
+  assign #INPUT_SKEW dut_hint_valid = hint_valid;
+  assign #INPUT_SKEW dut_hint_core = hint_core;
+  assign #INPUT_SKEW dut_hint_addr = hint_addr;
 
   gw_core_egress u_dut (
       .i_clk           (clk),
@@ -112,6 +123,11 @@ module tb;
       .i_bank_fwd_core (dut_bank_fwd_core),
       .i_bank_fwd      (dut_bank_fwd),
       .o_bank_fwd_ready(bank_fwd_ready),
+      .i_hint_valid    (dut_hint_valid),
+      .i_hint_core     (dut_hint_core),
+      .i_hint_addr     (dut_hint_addr),
+      .o_stash_sent    (stash_sent),
+      .o_stash_dropped (stash_dropped),
       .o_rsp_slot_avail(rsp_slot_avail),
       .o_rsp_slot_id   (rsp_slot_id),
       .i_rsp_slot_alloc(dut_rsp_slot_alloc),
@@ -149,6 +165,7 @@ module tb;
   int                    pct_fwd;
   int                    pct_consume;
   int                    pct_gap;
+  int                    pct_hint;
   bit    [NUM_CORES-1:0] core_targets;
   bit    [NUM_CORES-1:0] credits_on;
   int                    rspdn_depth  [NUM_CORES];
@@ -158,6 +175,7 @@ module tb;
   int                    dir_alloc    [NUM_BANKS] [            $];
   int                    dir_nodata   [NUM_BANKS] [            $];
   int                    dir_fwd      [NUM_BANKS] [            $];
+  int                    dir_hint     [NUM_BANKS] [            $];
 
   // Expected messages by bank and tracker entry
   item_t                 items        [NUM_BANKS] [      ENTRIES];
@@ -176,6 +194,20 @@ module tb;
   int                    order_log    [        $];
   bit                    order_log_on;
   int                    order_core;
+  fwd_msg_t              fwd_log      [        $];
+  fwd_msg_t              push_log     [        $];
+  bit                    fwd_log_on;
+  int                    fwd_log_core;
+
+  // Snoops and hints each fwd queue holds, oldest first, and the hint counts
+  fwd_msg_t              fwd_queued   [NUM_BANKS] [NUM_CORES] [$];
+  int                    n_hint;
+  int                    n_hint_sent;
+  int                    n_hint_dropped;
+  int                    n_hint_delivered;
+  int                    n_snoop_held;
+  int                    n_pulse_sent;
+  int                    n_pulse_dropped;
 
   task automatic fail(string msg);
     errors++;
@@ -398,6 +430,114 @@ module tb;
     end
   end
 
+  // Stash hints, one cycle each and never held. A directed entry of -1 is
+  // an idle cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hint_valid <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        int c;
+        bit dir;
+        dir = dir_hint[b].size() != 0;
+        c   = dir ? dir_hint[b].pop_front() : pick_target();
+        hint_valid[b] <= 1'b0;
+        if ((dir || $urandom_range(99) < pct_hint) && c >= 0) begin
+          hint_valid[b] <= 1'b1;
+          hint_core[b]  <= CORE_ID_WIDTH'(c);
+          hint_addr[b]  <= line_addr_t'({$urandom(), $urandom()});
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Fwd queue model: every message a queue takes, in order, against what the
+  // cores receive. A message seen on a core channel left its queue at the
+  // previous edge, so the model holds exactly what the queues hold once the
+  // messages seen now are taken off.
+
+  function automatic int queued_count();
+    int n;
+    n = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int c = 0; c < NUM_CORES; c++) n += fwd_queued[b][c].size();
+    end
+    return n;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Take off the messages delivered now
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (fwd_valid[c]) begin
+          int from;
+          from = -1;
+          for (int b = 0; b < NUM_BANKS; b++) begin
+            if (from < 0 && fwd_queued[b][c].size() != 0 && fwd_queued[b][c][0] == fwd[c] &&
+                (fwd[c].op == FWD_STASH_HINT || int'(fwd[c].l2_txn.bank) == b)) begin
+              from = b;
+            end
+          end
+          if (from < 0) begin
+            fail($sformatf("core %0d fwd message op %0d addr %h is not the oldest of its queue",
+                           c, fwd[c].op, fwd[c].addr));
+          end else begin
+            void'(fwd_queued[from][c].pop_front());
+            if (fwd[c].op == FWD_STASH_HINT) n_hint_delivered++;
+          end
+          if (fwd_log_on && c == fwd_log_core) fwd_log.push_back(fwd[c]);
+        end
+      end
+
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        // Hints: pushed when the queue has room, else dropped
+        if (hint_valid[b]) begin
+          int c;
+          bit full;
+          c = int'(hint_core[b]);
+          full = fwd_queued[b][c].size() >= 2;
+          n_hint++;
+          if (stash_sent[b] != !full || stash_dropped[b] != full) begin
+            fail($sformatf("bank %0d hint for core %0d: sent %0b dropped %0b, queue holds %0d",
+                           b, c, stash_sent[b], stash_dropped[b], fwd_queued[b][c].size()));
+          end
+          if (!full) begin
+            fwd_queued[b][c].push_back('{op: FWD_STASH_HINT, addr: hint_addr[b], l2_txn: '0});
+            if (fwd_log_on && c == fwd_log_core) push_log.push_back(fwd_queued[b][c][$]);
+            n_hint_sent++;
+          end else begin
+            n_hint_dropped++;
+          end
+        end else if (stash_sent[b] || stash_dropped[b]) begin
+          fail($sformatf("bank %0d stash pulse without a hint", b));
+        end
+        n_pulse_sent += stash_sent[b];
+        n_pulse_dropped += stash_dropped[b];
+
+        // Snoops: refused by a full queue and in the cycle of a hint for the
+        // same core
+        if (bank_fwd_valid[b]) begin
+          int c;
+          bit same;
+          bit expect_ready;
+          c = int'(bank_fwd_core[b]);
+          same = hint_valid[b] && hint_core[b] == bank_fwd_core[b];
+          expect_ready = fwd_queued[b][c].size() < 2 && !same;
+          if (bank_fwd_ready[b] != expect_ready) begin
+            fail($sformatf("bank %0d snoop for core %0d: ready %0b, expected %0b", b, c,
+                           bank_fwd_ready[b], expect_ready));
+          end
+          if (same && fwd_queued[b][c].size() < 2) n_snoop_held++;
+          if (expect_ready) begin
+            fwd_queued[b][c].push_back(bank_fwd[b]);
+            if (fwd_log_on && c == fwd_log_core) push_log.push_back(bank_fwd[b]);
+          end
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Core models: buffer occupancy, credit return, message checks
 
@@ -477,7 +617,9 @@ module tb;
           e = int'(fwd[c].l2_txn.entry);
           fwd_occ[c]++;
           if (fwd_occ[c] > fwd_depth[c]) fail($sformatf("core %0d got fwd without credit", c));
-          if (!items[b][e].live || items[b][e].kind != KIND_FWD || items[b][e].core != c ||
+          if (fwd[c].op == FWD_STASH_HINT) begin
+            if (fwd[c].l2_txn != '0) fail($sformatf("core %0d hint with l2_txn %h", c, fwd[c].l2_txn));
+          end else if (!items[b][e].live || items[b][e].kind != KIND_FWD || items[b][e].core != c ||
               items[b][e].fwd != fwd[c]) begin
             fail($sformatf("core %0d unexpected snoop (bank %0d entry %0d)", c, b, e));
           end else begin
@@ -603,6 +745,8 @@ module tb;
       dir_alloc[b].delete();
       dir_nodata[b].delete();
       dir_fwd[b].delete();
+      dir_hint[b].delete();
+      for (int c = 0; c < NUM_CORES; c++) fwd_queued[b][c].delete();
     end
     for (int c = 0; c < NUM_CORES; c++) begin
       rspdn_occ[c]   = 0;
@@ -631,17 +775,17 @@ module tb;
     pct_alloc = 0;
     pct_nodata = 0;
     pct_fwd = 0;
+    pct_hint = 0;
     pct_consume = 100;
     credits_on = '1;
     waited = 0;
-    while (live_count(
-        -1
-    ) != 0 && waited < 3000) begin
+    while ((live_count(-1) != 0 || queued_count() != 0) && waited < 3000) begin
       @(posedge clk);
       waited++;
     end
     wait_cycles(10);
     if (live_count(-1) != 0) fail($sformatf("%s: %0d messages undelivered", name, live_count(-1)));
+    if (queued_count() != 0) fail($sformatf("%s: %0d fwd messages still queued", name, queued_count()));
     $display("[%0d] %s: drained in %0d cycles", cycle, name, waited);
   endtask
 
@@ -649,6 +793,32 @@ module tb;
     pct_alloc = 0;
     pct_nodata = 0;
     pct_fwd = 0;
+    pct_hint = 0;
+  endtask
+
+  // Check that core fwd_log_core received the messages taken for it, in the
+  // order taken, with hints where expected
+  task automatic check_fwd_log(string name, bit hints[$]);
+    if (fwd_log.size() != hints.size() || push_log.size() != hints.size()) begin
+      fail($sformatf("%s: core %0d took %0d and got %0d fwd messages, expected %0d", name,
+                     fwd_log_core, push_log.size(), fwd_log.size(), hints.size()));
+      return;
+    end
+    for (int i = 0; i < hints.size(); i++) begin
+      if (fwd_log[i] != push_log[i]) begin
+        fail($sformatf("%s: fwd message %0d out of order", name, i));
+      end
+      if ((fwd_log[i].op == FWD_STASH_HINT) != hints[i]) begin
+        fail($sformatf("%s: fwd message %0d is op %0d", name, i, fwd_log[i].op));
+      end
+    end
+  endtask
+
+  task automatic start_fwd_log(int core);
+    fwd_log.delete();
+    push_log.delete();
+    fwd_log_core = core;
+    fwd_log_on = 1;
   endtask
 
   initial begin
@@ -661,6 +831,14 @@ module tb;
     lat_max = 0;
     lat_ones = 0;
     order_log_on = 0;
+    fwd_log_on = 0;
+    n_hint = 0;
+    n_hint_sent = 0;
+    n_hint_dropped = 0;
+    n_hint_delivered = 0;
+    n_snoop_held = 0;
+    n_pulse_sent = 0;
+    n_pulse_dropped = 0;
     pct_gap = 10;
     pct_consume = 100;
     core_targets = '1;
@@ -758,12 +936,77 @@ module tb;
     credits_on[2] = 1;
     drain("fwd isolation");
 
+    // Hints queue behind the snoops of their bank and core, wait for credits
+    // and are dropped on a full queue, which holds the next snoop
+    $display("[%0d] stash hints: queue, drop and order", cycle);
+    credits_on = 8'hfd;
+    do_reset();
+    begin
+      int  sent_before;
+      int  dropped_before;
+      bit  hints[$];
+      wait_cycles(5);
+      #1;
+      start_fwd_log(1);
+      sent_before = n_pulse_sent;
+      dropped_before = n_pulse_dropped;
+      dir_fwd[0].push_back(1);
+      wait_cycles(4);
+      #1;
+      dir_hint[0].push_back(1);
+      wait_cycles(4);
+      #1;
+      dir_hint[0].push_back(1);
+      dir_fwd[0].push_back(1);
+      wait_cycles(20);
+      if (n_pulse_sent - sent_before != 1 || n_pulse_dropped - dropped_before != 1) begin
+        fail($sformatf("stash queue: %0d sent and %0d dropped, expected 1 and 1",
+                       n_pulse_sent - sent_before, n_pulse_dropped - dropped_before));
+      end
+      if (!bank_fwd_valid[0] || bank_fwd_ready[0]) fail("stash queue: snoop to a full queue not held");
+      if (fwd_log.size() != 0) fail("stash queue: core 1 got fwd messages without credits");
+      #1;
+      dir_hint[0].push_back(5);
+      wait_cycles(4);
+      if (n_pulse_sent - sent_before != 2) fail("stash queue: hint for another core not sent");
+      credits_on[1] = 1;
+      drain("stash queue");
+      hints = '{0, 1, 0};
+      check_fwd_log("stash queue", hints);
+      fwd_log_on = 0;
+    end
+
+    // A snoop in the cycle of a hint for the same core and bank waits a
+    // cycle and follows the hint; one for another core does not wait
+    $display("[%0d] stash hints: snoop in the cycle of a hint", cycle);
+    begin
+      int held_before;
+      bit hints[$];
+      wait_cycles(2);
+      #1;
+      start_fwd_log(4);
+      held_before = n_snoop_held;
+      dir_fwd[2].push_back(4);
+      dir_hint[2].push_back(4);
+      dir_fwd[3].push_back(6);
+      dir_hint[3].push_back(5);
+      wait_cycles(20);
+      if (n_snoop_held - held_before != 1) begin
+        fail($sformatf("snoop with hint: %0d snoops held, expected 1", n_snoop_held - held_before));
+      end
+      drain("snoop with hint");
+      hints = '{1, 0};
+      check_fwd_log("snoop with hint", hints);
+      fwd_log_on = 0;
+    end
+
     // Random traffic with random credit return
     $display("[%0d] random traffic, 8 rsp down and 4 fwd credits", cycle);
     for (int phase = 0; phase < 6; phase++) begin
       pct_alloc = 20 + 15 * (phase % 4);
       pct_nodata = 10 + 10 * (phase % 3);
       pct_fwd = 10 + 10 * (phase % 2);
+      pct_hint = 5 + 10 * (phase % 3);
       pct_consume = 30 + 15 * phase;
       core_targets = (phase == 2) ? 8'h0f : '1;
       wait_cycles(500);
@@ -779,6 +1022,7 @@ module tb;
       pct_alloc = 30 + 10 * phase;
       pct_nodata = 20;
       pct_fwd = 20;
+      pct_hint = 15;
       pct_consume = 20 + 15 * phase;
       wait_cycles(500);
     end
@@ -786,6 +1030,15 @@ module tb;
 
     $display("egress test: %0d data, %0d no-data, %0d snoops delivered", n_data, n_nodata, n_fwd);
     $display("egress test: slot to channel latency %0d to %0d cycles", lat_min, lat_max);
+    $display("egress test: %0d hints, %0d sent, %0d dropped, %0d delivered, %0d snoops held by a hint",
+             n_hint, n_hint_sent, n_hint_dropped, n_hint_delivered, n_snoop_held);
+    if (n_pulse_sent != n_hint_sent || n_pulse_dropped != n_hint_dropped) begin
+      fail($sformatf("stash pulses %0d sent and %0d dropped, model %0d and %0d", n_pulse_sent,
+                     n_pulse_dropped, n_hint_sent, n_hint_dropped));
+    end
+    if (n_hint_delivered < 500 || n_hint_dropped < 100 || n_snoop_held < 20) begin
+      fail("too few hints delivered, dropped or holding a snoop");
+    end
     $display("egress test: core channels changed at %0d clock edges and %0d times between",
              edge_changes, between_changes);
     if (edge_changes < 1000) fail("too few core channel changes seen by the edge check");
