@@ -1,4 +1,4 @@
-// Partition counters
+// Partition and stash counters
 
 module gw_ctrl_counters
   import gw_pkg::*;
@@ -16,12 +16,20 @@ module gw_ctrl_counters
     input logic  [NUM_BANKS-1:0] i_miss,
     input part_t [NUM_BANKS-1:0] i_miss_part,
 
-    // Write to MISS_COUNTp
+    // Stash hints of each bank put into a fwd queue or dropped
+    input logic [NUM_BANKS-1:0] i_stash_sent,
+    input logic [NUM_BANKS-1:0] i_stash_dropped,
+
+    // Writes to MISS_COUNTp, STASH_SENT and STASH_DROPPED
     input logic [NUM_PARTS-1:0] i_miss_clear,
+    input logic                 i_stash_sent_clear,
+    input logic                 i_stash_dropped_clear,
 
     // Register views
     output logic [NUM_PARTS-1:0][APB_DATA_WIDTH-1:0] o_occupancy,
-    output logic [NUM_PARTS-1:0][APB_DATA_WIDTH-1:0] o_miss_count
+    output logic [NUM_PARTS-1:0][APB_DATA_WIDTH-1:0] o_miss_count,
+    output logic [APB_DATA_WIDTH-1:0]                o_stash_sent,
+    output logic [APB_DATA_WIDTH-1:0]                o_stash_dropped
 );
 
   localparam int DATA_WIDTH = APB_DATA_WIDTH;
@@ -89,6 +97,46 @@ module gw_ctrl_counters
     assign o_occupancy[p]  = DATA_WIDTH'(occupancy_r[p]);
     assign o_miss_count[p] = miss_count_r[p];
   end
+
+  // ---------------------------------------------------------------------
+  // Stash hint counters
+
+  logic [NUM_BANKS-1:0] stash_sent_r;
+  logic [NUM_BANKS-1:0] stash_dropped_r;
+  logic [DATA_WIDTH-1:0] stash_sent_count_r;
+  logic [DATA_WIDTH-1:0] stash_dropped_count_r;
+
+  // Add to a saturating counter, clearing it first on a write
+  function automatic logic [DATA_WIDTH-1:0] count_saturate(logic [DATA_WIDTH-1:0] count,
+                                                          logic clear,
+                                                          logic [NUM_BANKS-1:0] events);
+    logic [DATA_WIDTH:0] sum;
+    sum = {1'b0, clear ? '0 : count};
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      sum = sum + (DATA_WIDTH + 1)'(events[b]);
+    end
+    return sum[DATA_WIDTH] ? '1 : sum[DATA_WIDTH-1:0];
+  endfunction
+
+  // Register the outcomes, then count them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stash_sent_r          <= '0;
+      stash_dropped_r       <= '0;
+      stash_sent_count_r    <= '0;
+      stash_dropped_count_r <= '0;
+    end else begin
+      stash_sent_r          <= i_stash_sent;
+      stash_dropped_r       <= i_stash_dropped;
+      stash_sent_count_r    <= count_saturate(stash_sent_count_r, i_stash_sent_clear, stash_sent_r);
+      stash_dropped_count_r <= count_saturate(
+          stash_dropped_count_r, i_stash_dropped_clear, stash_dropped_r
+      );
+    end
+  end
+
+  assign o_stash_sent    = stash_sent_count_r;
+  assign o_stash_dropped = stash_dropped_count_r;
 
   // Assertions
 

@@ -67,6 +67,11 @@ module gw_ctrl_regs
     input logic  [NUM_BANKS-1:0] i_miss,
     input part_t [NUM_BANKS-1:0] i_miss_part,
 
+    // Stashing
+    output logic [NUM_CORES-1:0] o_stash_ctrl,
+    input  logic [NUM_BANKS-1:0] i_stash_sent,
+    input  logic [NUM_BANKS-1:0] i_stash_dropped,
+
     output logic o_irq
 );
 
@@ -84,6 +89,7 @@ module gw_ctrl_regs
   localparam logic [APB_ADDR_WIDTH-1:0] REG_CORE_PART = 12'h020;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_IO_PART = 12'h024;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_TRK_TIMEOUT = 12'h028;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_STASH_CTRL = 12'h02C;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_MNT_CTRL = 12'h200;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_MNT_START_LO = 12'h204;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_MNT_START_HI = 12'h208;
@@ -94,6 +100,8 @@ module gw_ctrl_regs
   localparam logic [APB_ADDR_WIDTH-1:0] REG_MNT_RATE = 12'h21C;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_MNT_STATUS = 12'h220;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_MNT_COUNT = 12'h224;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_STASH_SENT = 12'h340;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_STASH_DROPPED = 12'h344;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_TAG_CORR_COUNT = 12'h400;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_DATA_CORR_COUNT = 12'h404;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_DATA_CORR_LO = 12'h408;
@@ -122,7 +130,7 @@ module gw_ctrl_regs
   localparam logic [BLOCK_WIDTH-1:0] BLK_MISS_COUNT = 7'(12'h320 >> BLOCK_LSB);
 
   // Register values and fields
-  localparam logic [DATA_WIDTH-1:0] ID_VALUE = 32'h4757_0001;
+  localparam logic [DATA_WIDTH-1:0] ID_VALUE = 32'h4757_0002;
   localparam logic [DATA_WIDTH-1:0] CONFIG_VALUE = {8'(NUM_BANKS), 8'(WAYS), 16'(SETS)};
   localparam logic [QUOTA_WIDTH-1:0] QUOTA_MAX = QUOTA_WIDTH'(TRK_POOL_SIZE);
   localparam logic [QUOTA_WIDTH-1:0] QUOTA_RESET = QUOTA_WIDTH'(TRK_POOL_SIZE);
@@ -175,6 +183,7 @@ module gw_ctrl_regs
   logic       [          NUM_PARTS-1:0]                  bw_unlimited_r;
   logic       [          NUM_PARTS-1:0][   BW_WIDTH-1:0] bw_rate_r;
   logic       [          NUM_PARTS-1:0][   BW_WIDTH-1:0] bw_burst_r;
+  logic       [          NUM_CORES-1:0]                  stash_ctrl_r;
 
   logic       [                    1:0]                  mnt_op_r;
   logic       [                    1:0]                  mnt_range_r;
@@ -200,6 +209,8 @@ module gw_ctrl_regs
   logic       [          NUM_PARTS-1:0]                  miss_clear;
   logic       [         DATA_WIDTH-1:0]                  tag_corr_count;
   logic       [         DATA_WIDTH-1:0]                  data_corr_count;
+  logic       [         DATA_WIDTH-1:0]                  stash_sent_count;
+  logic       [         DATA_WIDTH-1:0]                  stash_dropped_count;
   line_addr_t                                            data_corr_addr;
   line_addr_t                                            data_uncorr_addr;
   line_addr_t                                            mem_read_addr;
@@ -280,6 +291,10 @@ module gw_ctrl_regs
         rd_value = DATA_WIDTH'(trk_timeout_r);
         writable = 1'b1;
       end
+      REG_STASH_CTRL: begin
+        rd_value = DATA_WIDTH'(stash_ctrl_r);
+        writable = 1'b1;
+      end
       REG_MNT_CTRL: begin
         rd_value = DATA_WIDTH'({mnt_range_r, 2'b0, mnt_op_r});
         writable = 1'b1;
@@ -321,6 +336,14 @@ module gw_ctrl_regs
       end
       REG_MNT_STATUS: rd_value = DATA_WIDTH'({mnt_done_r, mnt_busy_r});
       REG_MNT_COUNT: rd_value = mnt_count_r;
+      REG_STASH_SENT: begin
+        rd_value = stash_sent_count;
+        writable = 1'b1;
+      end
+      REG_STASH_DROPPED: begin
+        rd_value = stash_dropped_count;
+        writable = 1'b1;
+      end
       REG_TAG_CORR_COUNT: begin
         rd_value = tag_corr_count;
         writable = 1'b1;
@@ -440,6 +463,7 @@ module gw_ctrl_regs
       core_part_r      <= '0;
       io_part_r        <= '0;
       trk_timeout_r    <= '0;
+      stash_ctrl_r     <= '0;
       way_mask_r       <= '1;
       slot_quota_r     <= {NUM_PARTS{QUOTA_RESET}};
       bw_unlimited_r   <= '1;
@@ -464,6 +488,7 @@ module gw_ctrl_regs
         end
         REG_IO_PART: io_part_r <= i_apb_pwdata[PART_WIDTH-1:0];
         REG_TRK_TIMEOUT: trk_timeout_r <= i_apb_pwdata[TIMEOUT_WIDTH-1:0];
+        REG_STASH_CTRL: stash_ctrl_r <= i_apb_pwdata[NUM_CORES-1:0];
         REG_MNT_CTRL: begin
           mnt_op_r    <= i_apb_pwdata[1:0];
           mnt_range_r <= i_apb_pwdata[5:4];
@@ -506,6 +531,7 @@ module gw_ctrl_regs
   assign o_bw_rate      = bw_rate_r;
   assign o_bw_burst     = bw_burst_r;
   assign o_trk_timeout  = trk_timeout_r;
+  assign o_stash_ctrl   = stash_ctrl_r;
 
   // ---------------------------------------------------------------------
   // Maintenance command and status
@@ -594,7 +620,7 @@ module gw_ctrl_regs
   );
 
   // ---------------------------------------------------------------------
-  // Partition counters
+  // Partition and stash counters
 
   // Clear a miss count on its write
   always_comb begin
@@ -606,17 +632,23 @@ module gw_ctrl_regs
   gw_ctrl_counters #(
       .SETS(SETS)
   ) u_counters (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_occ_inc     (i_occ_inc),
-      .i_occ_inc_part(i_occ_inc_part),
-      .i_occ_dec     (i_occ_dec),
-      .i_occ_dec_part(i_occ_dec_part),
-      .i_miss        (i_miss),
-      .i_miss_part   (i_miss_part),
-      .i_miss_clear  (miss_clear),
-      .o_occupancy   (occupancy),
-      .o_miss_count  (miss_count)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_occ_inc            (i_occ_inc),
+      .i_occ_inc_part       (i_occ_inc_part),
+      .i_occ_dec            (i_occ_dec),
+      .i_occ_dec_part       (i_occ_dec_part),
+      .i_miss               (i_miss),
+      .i_miss_part          (i_miss_part),
+      .i_stash_sent         (i_stash_sent),
+      .i_stash_dropped      (i_stash_dropped),
+      .i_miss_clear         (miss_clear),
+      .i_stash_sent_clear   (wr_commit && wr_addr == REG_STASH_SENT),
+      .i_stash_dropped_clear(wr_commit && wr_addr == REG_STASH_DROPPED),
+      .o_occupancy          (occupancy),
+      .o_miss_count         (miss_count),
+      .o_stash_sent         (stash_sent_count),
+      .o_stash_dropped      (stash_dropped_count)
   );
 
   // ---------------------------------------------------------------------

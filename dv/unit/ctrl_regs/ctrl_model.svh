@@ -32,6 +32,7 @@ class ctrl_model;
   logic          bw_unlimited    [NUM_PARTS];
   logic   [15:0] bw_rate         [NUM_PARTS];
   logic   [15:0] bw_burst        [NUM_PARTS];
+  logic   [ 7:0] stash_ctrl;
 
   // Interrupts and logs
   logic   [ 8:0] irq_status;
@@ -61,6 +62,8 @@ class ctrl_model;
   longint        occupancy       [NUM_PARTS];
   word_t         miss            [NUM_PARTS];
   logic   [ 3:0] init_done;
+  word_t         stash_sent;
+  word_t         stash_dropped;
 
   function new(int sets);
     this.sets = sets;
@@ -71,6 +74,7 @@ class ctrl_model;
     foreach (core_part[c]) core_part[c] = '0;
     io_part     = '0;
     trk_timeout = '0;
+    stash_ctrl  = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       way_mask[p]     = 16'hFFFF;
       slot_quota[p]   = 5'd16;
@@ -104,6 +108,8 @@ class ctrl_model;
     count          = '0;
     started        = 1'b0;
     init_done      = '0;
+    stash_sent     = '0;
+    stash_dropped  = '0;
   endfunction
 
   function bit irq();
@@ -157,6 +163,12 @@ class ctrl_model;
     return sum > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : word_t'(sum);
   endfunction
 
+  // Count the stash hints of one cycle, sent and dropped over all banks
+  function void stash_events(int sent, int dropped);
+    stash_sent    = saturate(stash_sent, sent);
+    stash_dropped = saturate(stash_dropped, dropped);
+  endfunction
+
   function void mnt_done();
     busy          = 1'b0;
     done          = 1'b1;
@@ -172,11 +184,12 @@ class ctrl_model;
   function bit mapped(logic [11:0] addr);
     logic [11:0] word;
     word = {addr[11:2], 2'b00};
-    if (word inside {12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028})
+    if (word inside {12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028,
+                     12'h02C})
       return 1;
     if (word >= 12'h100 && word < 12'h180) return 1;
     if (word >= 12'h200 && word <= 12'h224) return 1;
-    if (word >= 12'h300 && word < 12'h340) return 1;
+    if (word >= 12'h300 && word <= 12'h344) return 1;
     if (word >= 12'h400 && word <= 12'h43C) return 1;
     return 0;
   endfunction
@@ -221,6 +234,18 @@ class ctrl_model;
       end
       12'h028: begin
         trk_timeout = data;
+        return 0;
+      end
+      12'h02C: begin
+        stash_ctrl = data[7:0];
+        return 0;
+      end
+      12'h340: begin
+        stash_sent = '0;
+        return 0;
+      end
+      12'h344: begin
+        stash_dropped = '0;
         return 0;
       end
       12'h200: begin
@@ -373,7 +398,7 @@ class ctrl_model;
 
     exp = '0;
     case (addr)
-      12'h000: exp = 32'h4757_0001;
+      12'h000: exp = 32'h4757_0002;
       12'h004: exp = {8'd4, 8'd16, 16'(sets)};
       12'h008: exp = {24'b0, init_done, 3'b0, &init_done};
       12'h010: exp = 32'(irq_status);
@@ -381,6 +406,7 @@ class ctrl_model;
       12'h020: for (int c = 0; c < NUM_CORES; c++) exp[4*c+:3] = core_part[c];
       12'h024: exp = 32'(io_part);
       12'h028: exp = trk_timeout;
+      12'h02C: exp = 32'(stash_ctrl);
       12'h200: exp = {26'b0, mnt_range, 2'b0, mnt_op};
       12'h204: exp = {mnt_start_addr[25:0], 6'b0};
       12'h208: exp = {24'b0, mnt_start_addr[33:26]};
@@ -391,6 +417,8 @@ class ctrl_model;
       12'h21C: exp = {16'b0, interval};
       12'h220: exp = {30'b0, done, busy};
       12'h224: exp = count;
+      12'h340: exp = stash_sent;
+      12'h344: exp = stash_dropped;
       12'h400: exp = tag_corr_count;
       12'h404: exp = data_corr_count;
       12'h43C: exp = 32'(overflow);

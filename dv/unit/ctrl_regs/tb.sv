@@ -40,6 +40,8 @@ module tb;
   part_t      [     NUM_BANKS-1:0]                                      occ_dec_part;
   logic       [     NUM_BANKS-1:0]                                      miss;
   part_t      [     NUM_BANKS-1:0]                                      miss_part;
+  logic       [     NUM_BANKS-1:0]                                      stash_sent;
+  logic       [     NUM_BANKS-1:0]                                      stash_dropped;
 
   // Outputs of each instance
   logic       [          DUTS-1:0][APB_DATA_WIDTH-1:0]                  prdata;
@@ -64,6 +66,7 @@ module tb;
   logic       [          DUTS-1:0][  WAY_ID_WIDTH-1:0]                  mnt_way_last;
   logic       [          DUTS-1:0][     NUM_BANKS-1:0]                  mnt_banks;
   logic       [          DUTS-1:0][              15:0]                  mnt_interval;
+  logic       [          DUTS-1:0][     NUM_CORES-1:0]                  stash_ctrl;
   logic       [          DUTS-1:0]                                      irq;
 
   // One instance at the full size and one small, for the set range check
@@ -117,6 +120,9 @@ module tb;
         .i_occ_dec_part     (occ_dec_part),
         .i_miss             (miss),
         .i_miss_part        (miss_part),
+        .o_stash_ctrl       (stash_ctrl[d]),
+        .i_stash_sent       (stash_sent),
+        .i_stash_dropped    (stash_dropped),
         .o_irq              (irq[d])
     );
   end
@@ -241,7 +247,8 @@ module tb;
           mnt_addr_end[d] == model[d].mnt_end_addr &&
           mnt_set_first[d] == model[d].set_first && mnt_set_last[d] == model[d].set_last &&
           mnt_way_first[d] == model[d].way_first && mnt_way_last[d] == model[d].way_last &&
-          mnt_banks[d] == model[d].banks && mnt_interval[d] == model[d].interval;
+          mnt_banks[d] == model[d].banks && mnt_interval[d] == model[d].interval &&
+          stash_ctrl[d] == model[d].stash_ctrl;
       for (int c = 0; c < NUM_CORES; c++) ok &= core_part[d][c] == model[d].core_part[c];
       for (int p = 0; p < NUM_PARTS; p++) begin
         ok &= way_mask[d][p] == model[d].way_mask[p];
@@ -267,6 +274,8 @@ module tb;
     occ_inc           = '0;
     occ_dec           = '0;
     miss              = '0;
+    stash_sent        = '0;
+    stash_dropped     = '0;
     mnt_issue         = '0;
     mnt_done          = '0;
   endtask
@@ -713,6 +722,179 @@ module tb;
     end
   endtask
 
+  // Drive stash outcomes for some cycles, each bank sent, dropped or idle
+  task automatic stash_burst(int cycles);
+    for (int i = 0; i < cycles; i++) begin
+      int sent;
+      int dropped;
+      @(negedge clk);
+      sent = 0;
+      dropped = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        int outcome;
+        outcome = $urandom_range(0, 3);
+        stash_sent[b] = outcome == 1 || outcome == 3;
+        stash_dropped[b] = outcome == 2;
+        sent += stash_sent[b];
+        dropped += stash_dropped[b];
+      end
+      for (int d = 0; d < DUTS; d++) model[d].stash_events(sent, dropped);
+    end
+    @(negedge clk);
+    idle_inputs();
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic read_stash();
+    reg_read(12'h02C);
+    reg_read(12'h340);
+    reg_read(12'h344);
+  endtask
+
+  // Clear a stash counter by a write whose access cycle carries events of
+  // both kinds; those events are counted after the clear
+  task automatic stash_clear_race(logic [11:0] addr);
+    int sent;
+    int dropped;
+    for (int d = 0; d < DUTS; d++) void'(model[d].write(addr, $urandom, 4'hF));
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = addr;
+    pwdata  = $urandom;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    sent = 0;
+    dropped = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      stash_sent[b] = $urandom_range(0, 3) != 0;
+      stash_dropped[b] = !stash_sent[b];
+      sent += stash_sent[b];
+      dropped += stash_dropped[b];
+    end
+    for (int d = 0; d < DUTS; d++) model[d].stash_events(sent, dropped);
+    @(posedge clk);
+    for (int d = 0; d < DUTS; d++) begin
+      if (pslverr[d] !== 1'b0) begin
+        errors++;
+        $error("ctrl_regs: dut %0d refused the write to %h", d, addr);
+      end
+    end
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    idle_inputs();
+    repeat (3) @(negedge clk);
+    read_stash();
+  endtask
+
+  // STASH_CTRL and its output, the two stash counters with up to four events
+  // a cycle, their clears and saturation
+  task automatic test_stash();
+    logic [7:0] ctrl_prior[DUTS];
+    $display("ctrl_regs: stash control and counters");
+    read_stash();
+
+    // Take STASH_CTRL at the edge that ends the access phase
+    for (int i = 0; i < 20; i++) begin
+      logic [31:0] value;
+      value = (i == 0) ? 32'hFFFF_FF00 : (i == 1) ? 32'hFFFF_FFFF : $urandom;
+      for (int d = 0; d < DUTS; d++) begin
+        ctrl_prior[d] = model[d].stash_ctrl;
+        void'(model[d].write(12'h02C, value, 4'hF));
+      end
+      @(negedge clk);
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'b1;
+      paddr   = 12'h02C;
+      pwdata  = value;
+      pstrb   = 4'hF;
+      @(negedge clk);
+      penable = 1'b1;
+      #4;
+      for (int d = 0; d < DUTS; d++) begin
+        if (stash_ctrl[d] !== ctrl_prior[d]) begin
+          errors++;
+          $error("ctrl_regs: dut %0d STASH_CTRL output changed before the access edge", d);
+        end
+      end
+      @(posedge clk);
+      #1;
+      for (int d = 0; d < DUTS; d++) begin
+        if (stash_ctrl[d] !== model[d].stash_ctrl) begin
+          errors++;
+          $error("ctrl_regs: dut %0d STASH_CTRL output %h after the access edge, expected %h", d,
+                 stash_ctrl[d], model[d].stash_ctrl);
+        end
+      end
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      pwrite  = 1'b0;
+      check_outputs();
+      reg_read(12'h02C);
+    end
+    reg_write(12'h02C, 32'h0000_00A5, 4'h1);
+    reg_read(12'h02C);
+
+    // Four events in one cycle, then random bursts with clears
+    @(negedge clk);
+    stash_sent = '1;
+    for (int d = 0; d < DUTS; d++) model[d].stash_events(NUM_BANKS, 0);
+    @(negedge clk);
+    stash_sent = '0;
+    stash_dropped = '1;
+    for (int d = 0; d < DUTS; d++) model[d].stash_events(0, NUM_BANKS);
+    @(negedge clk);
+    idle_inputs();
+    repeat (3) @(negedge clk);
+    read_stash();
+    for (int i = 0; i < 20; i++) begin
+      stash_burst($urandom_range(1, 300));
+      read_stash();
+      if (i % 5 == 2) reg_write(12'h340, $urandom);
+      if (i % 5 == 4) reg_write(12'h344, $urandom);
+      if (i % 7 == 3) reg_write(12'h340, $urandom, 4'h7);
+    end
+    stash_burst(20);
+    stash_clear_race(12'h340);
+    stash_burst(20);
+    stash_clear_race(12'h344);
+
+    // Saturate from just below the top. Verilator takes a forced register as
+    // driven twice, so this step runs in the event-driven simulator only.
+`ifndef VERILATOR
+    for (int d = 0; d < DUTS; d++) begin
+      model[d].stash_sent    = 32'hFFFF_FFF0;
+      model[d].stash_dropped = 32'hFFFF_FFF8;
+    end
+    @(negedge clk);
+    force g_dut[0].dut.u_counters.stash_sent_count_r = 32'hFFFF_FFF0;
+    force g_dut[0].dut.u_counters.stash_dropped_count_r = 32'hFFFF_FFF8;
+    force g_dut[1].dut.u_counters.stash_sent_count_r = 32'hFFFF_FFF0;
+    force g_dut[1].dut.u_counters.stash_dropped_count_r = 32'hFFFF_FFF8;
+    @(negedge clk);
+    release g_dut[0].dut.u_counters.stash_sent_count_r;
+    release g_dut[0].dut.u_counters.stash_dropped_count_r;
+    release g_dut[1].dut.u_counters.stash_sent_count_r;
+    release g_dut[1].dut.u_counters.stash_dropped_count_r;
+    stash_burst(2);
+    read_stash();
+    stash_burst(30);
+    read_stash();
+    reg_write(12'h344, 32'h0);
+    read_stash();
+    reg_write(12'h340, 32'h0);
+    read_stash();
+`else
+    $display("ctrl_regs: stash counter saturation skipped under Verilator");
+`endif
+  endtask
+
   // Initialization status as banks finish their sweep
   task automatic test_init_status();
     $display("ctrl_regs: initialization status");
@@ -820,6 +1002,7 @@ module tb;
     test_errors();
     test_clear_race();
     test_counters();
+    test_stash();
     test_random_traffic();
     test_reset_mid_traffic();
 
