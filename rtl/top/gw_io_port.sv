@@ -18,6 +18,7 @@ module gw_io_port
     input  logic                     i_io_awlock,
     input  logic [              3:0] i_io_awcache,
     input  logic [              2:0] i_io_awprot,
+    input  logic [IO_USER_WIDTH-1:0] i_io_awuser,
     input  logic                     i_io_wvalid,
     output logic                     o_io_wready,
     input  logic [IO_DATA_WIDTH-1:0] i_io_wdata,
@@ -67,7 +68,13 @@ module gw_io_port
     // Bank line operation done
     input logic    [NUM_BANKS-1:0] i_io_done_valid,
     input trk_id_t [NUM_BANKS-1:0] i_io_done_entry,
-    input logic    [NUM_BANKS-1:0] i_io_done_err
+    input logic    [NUM_BANKS-1:0] i_io_done_err,
+
+    // Stashing
+    input  logic       [NUM_CORES-1:0]                    i_stash_ctrl,
+    output logic       [NUM_BANKS-1:0]                    o_hint_valid,
+    output logic       [NUM_BANKS-1:0][CORE_ID_WIDTH-1:0] o_hint_core,
+    output line_addr_t [NUM_BANKS-1:0]                    o_hint_addr
 );
 
   logic                       accept_en_r;
@@ -78,6 +85,7 @@ module gw_io_port
   logic       [NUM_BANKS-1:0] wr_offer_valid;
   line_addr_t [NUM_BANKS-1:0] wr_offer_addr;
   logic       [NUM_BANKS-1:0] wr_offer_full;
+  logic       [NUM_BANKS-1:0] wr_offer_stash;
   logic       [NUM_BANKS-1:0] wr_grant;
 
   logic       [NUM_BANKS-1:0] held_r;
@@ -138,6 +146,7 @@ module gw_io_port
       .i_io_awlen       (i_io_awlen),
       .i_io_awsize      (i_io_awsize),
       .i_io_awburst     (i_io_awburst),
+      .i_io_awuser      (i_io_awuser),
       .i_io_wvalid      (i_io_wvalid),
       .o_io_wready      (o_io_wready),
       .i_io_wdata       (i_io_wdata),
@@ -147,9 +156,11 @@ module gw_io_port
       .i_io_bready      (i_io_bready),
       .o_io_bid         (o_io_bid),
       .o_io_bresp       (o_io_bresp),
+      .i_stash_ctrl     (i_stash_ctrl),
       .o_offer_valid    (wr_offer_valid),
       .o_offer_addr     (wr_offer_addr),
       .o_offer_full     (wr_offer_full),
+      .o_offer_stash    (wr_offer_stash),
       .i_offer_grant    (wr_grant),
       .i_grant_entry    (i_adm_entry),
       .i_io_wd_req_valid(i_io_wd_req_valid),
@@ -159,7 +170,10 @@ module gw_io_port
       .o_io_wd_strb     (o_io_wd_strb),
       .i_io_done_valid  (i_io_done_valid),
       .i_io_done_entry  (i_io_done_entry),
-      .i_io_done_err    (i_io_done_err)
+      .i_io_done_err    (i_io_done_err),
+      .o_hint_valid     (o_hint_valid),
+      .o_hint_core      (o_hint_core),
+      .o_hint_addr      (o_hint_addr)
   );
 
   // Offer reads and writes to each bank in turn
@@ -178,7 +192,7 @@ module gw_io_port
       if (!pick_write[bank]) begin
         o_adm_io[bank].op = OP_IO_READ;
       end else if (wr_offer_full[bank]) begin
-        o_adm_io[bank].op = OP_IO_WRITE_FULL;
+        o_adm_io[bank].op = wr_offer_stash[bank] ? OP_IO_STASH_FULL : OP_IO_WRITE_FULL;
       end else begin
         o_adm_io[bank].op = OP_IO_WRITE_PART;
       end
@@ -214,7 +228,7 @@ module gw_io_port
                    i_io_awvalid && !o_io_awready |=> i_io_awvalid && $stable(
       {
         i_io_awid, i_io_awaddr, i_io_awlen, i_io_awsize, i_io_awburst, i_io_awlock, i_io_awcache,
-        i_io_awprot
+        i_io_awprot, i_io_awuser
       }
   ))
   else $error("AW payload changed before AWREADY");
@@ -285,6 +299,18 @@ module gw_io_port
     a_entry_one_kind :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      (u_rd.entry_valid_r[bank] & u_wr.entry_valid_r[bank]) == '0);
+
+    a_offer_io_op :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_adm_io_valid[bank] |-> o_adm_io[bank].op inside {
+        OP_IO_READ, OP_IO_WRITE_FULL, OP_IO_WRITE_PART, OP_IO_STASH_FULL
+    });
+
+    a_hint_after_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hint_valid[bank] |-> $past(
+        u_wr.done_write[bank] && !i_io_done_err[bank]
+    ))
+    else $error("bank %0d hint without a done write", bank);
 
   end
 `endif

@@ -8,13 +8,14 @@ module gw_io_wr
     input logic i_accept_en,
 
     // AXI write address
-    input  logic                   i_io_awvalid,
-    output logic                   o_io_awready,
-    input  logic [IO_ID_WIDTH-1:0] i_io_awid,
-    input  pa_t                    i_io_awaddr,
-    input  logic [            7:0] i_io_awlen,
-    input  logic [            2:0] i_io_awsize,
-    input  logic [            1:0] i_io_awburst,
+    input  logic                     i_io_awvalid,
+    output logic                     o_io_awready,
+    input  logic [  IO_ID_WIDTH-1:0] i_io_awid,
+    input  pa_t                      i_io_awaddr,
+    input  logic [              7:0] i_io_awlen,
+    input  logic [              2:0] i_io_awsize,
+    input  logic [              1:0] i_io_awburst,
+    input  logic [IO_USER_WIDTH-1:0] i_io_awuser,
 
     // AXI write data
     input  logic                     i_io_wvalid,
@@ -29,10 +30,14 @@ module gw_io_wr
     output logic [IO_ID_WIDTH-1:0] o_io_bid,
     output logic [            1:0] o_io_bresp,
 
+    // Stash targets enabled
+    input logic [NUM_CORES-1:0] i_stash_ctrl,
+
     // Admission offers
     output logic       [NUM_BANKS-1:0] o_offer_valid,
     output line_addr_t [NUM_BANKS-1:0] o_offer_addr,
     output logic       [NUM_BANKS-1:0] o_offer_full,
+    output logic       [NUM_BANKS-1:0] o_offer_stash,
     input  logic       [NUM_BANKS-1:0] i_offer_grant,
     input  trk_id_t    [NUM_BANKS-1:0] i_grant_entry,
 
@@ -44,7 +49,12 @@ module gw_io_wr
     output beat_strb_t [NUM_BANKS-1:0] o_io_wd_strb,
     input  logic       [NUM_BANKS-1:0] i_io_done_valid,
     input  trk_id_t    [NUM_BANKS-1:0] i_io_done_entry,
-    input  logic       [NUM_BANKS-1:0] i_io_done_err
+    input  logic       [NUM_BANKS-1:0] i_io_done_err,
+
+    // Stash hints
+    output logic       [NUM_BANKS-1:0]                    o_hint_valid,
+    output logic       [NUM_BANKS-1:0][CORE_ID_WIDTH-1:0] o_hint_core,
+    output line_addr_t [NUM_BANKS-1:0]                    o_hint_addr
 );
 
   localparam int BURSTS = IO_MAX_WRITES;
@@ -61,16 +71,24 @@ module gw_io_wr
   typedef logic [BURSTS-1:0] burst_mask_t;
   typedef logic [LINE_BYTES-1:0] line_strb_t;
   typedef logic [LINE_WIDTH-1:0] line_data_t;
+  typedef logic [LINE_ADDR_WIDTH-1:BANK_BITS] line_tag_t;
+
+  typedef struct packed {
+    logic                     stash;
+    logic [CORE_ID_WIDTH-1:0] core;
+  } stash_req_t;
 
   typedef struct packed {
     burst_idx_t burst;
     slot_t      slot;
     logic       full;
+    logic       stash;
     line_addr_t addr;
   } queue_entry_t;
 
   // Burst table, one row per unanswered write
   io_burst_t burst_r[BURSTS];
+  stash_req_t user_r[BURSTS];
   burst_mask_t valid_r;
   burst_mask_t valid_nxt;
   burst_mask_t data_done_r;
@@ -96,6 +114,7 @@ module gw_io_wr
   logic next_valid_r;
   burst_idx_t next_idx_r;
   io_burst_t next_burst_r;
+  stash_req_t next_user_r;
   logic w_pop;
   logic order_full;
   logic [IO_BURST_WIDTH:0] unused_order_count;
@@ -104,6 +123,10 @@ module gw_io_wr
   logic w_valid;
   logic w_active_r;
   io_burst_t w_burst_r;
+  stash_req_t w_user_r;
+  stash_req_t w_user;
+  logic [NUM_CORES-1:0] stash_ctrl_r;
+  logic w_stash;
   burst_idx_t w_head_r;
   pa_t w_addr_r;
   logic [7:0] w_left_r;
@@ -133,6 +156,7 @@ module gw_io_wr
   logic [NUM_BANKS-1:0] queue_empty;
   logic [NUM_BANKS-1:0] queue_full;
   logic [NUM_BANKS-1:0][$clog2(SLOTS+1)-1:0] unused_queue_count;
+  queue_entry_t [NUM_BANKS-1:0] queue_in;
   queue_entry_t [NUM_BANKS-1:0] queue_head;
   logic [NUM_BANKS-1:0][TRK_ENTRIES-1:0] entry_valid_r;
   slot_t entry_slot_r[NUM_BANKS][TRK_ENTRIES];
@@ -143,6 +167,14 @@ module gw_io_wr
   logic [NUM_BANKS-1:0] done_count_r;
   logic [NUM_BANKS-1:0] done_err_r;
   burst_idx_t [NUM_BANKS-1:0] done_burst_r;
+
+  // Stash request and line of each buffer line, and the hints
+  logic [NUM_BANKS-1:0][SLOTS-1:0] slot_stash_r;
+  logic [CORE_ID_WIDTH-1:0] slot_core_r[NUM_BANKS][SLOTS];
+  line_tag_t slot_line_r[NUM_BANKS][SLOTS];
+  logic [NUM_BANKS-1:0] hint_valid_r;
+  logic [NUM_BANKS-1:0][CORE_ID_WIDTH-1:0] hint_core_r;
+  line_tag_t [NUM_BANKS-1:0] hint_line_r;
 
   // Bank data fetch pipeline
   logic [NUM_BANKS-1:0] fetch_valid_r;
@@ -180,6 +212,7 @@ module gw_io_wr
     if (aw_accept) begin
       burst_r[aw_pick] <=
           io_burst_decode(i_io_awid, i_io_awaddr, i_io_awlen, i_io_awsize, i_io_awburst);
+      user_r[aw_pick] <= i_io_awuser;
     end
   end
 
@@ -224,6 +257,7 @@ module gw_io_wr
     if (next_load) begin
       next_idx_r   <= order_head;
       next_burst_r <= burst_r[order_head];
+      next_user_r  <= user_r[order_head];
     end
   end
 
@@ -279,8 +313,23 @@ module gw_io_wr
     if (next_take) begin
       w_burst_r <= next_burst_r;
       w_head_r  <= next_idx_r;
+      w_user_r  <= next_user_r;
     end
   end
+
+  // Decide the stash of the line being closed
+  // The enables are registered where they enter, so the control block's output
+  // delay ends here. A line takes the enables of the cycle before its last beat.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stash_ctrl_r <= '0;
+    end else begin
+      stash_ctrl_r <= i_stash_ctrl;
+    end
+  end
+
+  assign w_user  = w_active_r ? w_user_r : next_user_r;
+  assign w_stash = w_user.stash && stash_ctrl_r[w_user.core];
 
   // Merge the beat into the line
   always_comb begin
@@ -394,6 +443,9 @@ module gw_io_wr
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
 
     assign queue_push[bank] = w_flush && w_bank == bank_t'(bank);
+    assign queue_in[bank] = {
+      w_head, slot_free_pick[bank], &line_strb, w_stash, w_addr[PA_WIDTH-1:LINE_OFFSET_BITS]
+    };
 
     gw_fifo #(
         .WIDTH($bits(queue_entry_t)),
@@ -402,7 +454,7 @@ module gw_io_wr
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_push (queue_push[bank]),
-        .i_data ({w_head, slot_free_pick[bank], &line_strb, w_addr[PA_WIDTH-1:LINE_OFFSET_BITS]}),
+        .i_data (queue_in[bank]),
         .o_full (queue_full[bank]),
         .i_pop  (i_offer_grant[bank]),
         .o_data (queue_head[bank]),
@@ -413,6 +465,7 @@ module gw_io_wr
     assign o_offer_valid[bank] = !queue_empty[bank] && issue_ok_r[queue_head[bank].burst];
     assign o_offer_addr[bank] = queue_head[bank].addr;
     assign o_offer_full[bank] = queue_head[bank].full;
+    assign o_offer_stash[bank] = queue_head[bank].stash;
 
     assign done_write[bank] = i_io_done_valid[bank] && entry_valid_r[bank][i_io_done_entry[bank]];
     assign done_slot[bank] = entry_slot_r[bank][i_io_done_entry[bank]];
@@ -456,6 +509,36 @@ module gw_io_wr
         entry_burst_r[bank][i_grant_entry[bank]] <= queue_head[bank].burst;
       end
     end
+
+    // Keep the stash request and line with the buffer line
+    always_ff @(posedge i_clk) begin
+      if (queue_push[bank]) begin
+        slot_stash_r[bank][slot_free_pick[bank]] <= w_stash;
+        slot_core_r[bank][slot_free_pick[bank]]  <= w_user.core;
+        slot_line_r[bank][slot_free_pick[bank]]  <= w_addr[PA_WIDTH-1:LINE_OFFSET_BITS+BANK_BITS];
+      end
+    end
+
+    // Hint the target core once a stash line operation is done without error
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        hint_valid_r[bank] <= 1'b0;
+      end else begin
+        hint_valid_r[bank] <= done_write[bank] && !i_io_done_err[bank] &&
+            slot_stash_r[bank][done_slot[bank]];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (done_write[bank]) begin
+        hint_core_r[bank] <= slot_core_r[bank][done_slot[bank]];
+        hint_line_r[bank] <= slot_line_r[bank][done_slot[bank]];
+      end
+    end
+
+    assign o_hint_valid[bank] = hint_valid_r[bank];
+    assign o_hint_core[bank]  = hint_core_r[bank];
+    assign o_hint_addr[bank]  = {hint_line_r[bank], bank_t'(bank)};
 
     // Register the fetch, read the slot, then drive the beat
     always_ff @(posedge i_clk) begin
@@ -599,6 +682,11 @@ module gw_io_wr
   // Keep the fetch pipeline at the agreed latency and the beat at two bus beats
   if (IO_WD_LATENCY != 2 || BEAT_WIDTH != 2 * IO_DATA_WIDTH) begin : g_shape_check
     $error("gw_io_wr is built for a two-cycle fetch and two bus beats per bank beat");
+  end
+
+  // Take AWUSER as the stash bit over the target core
+  if (IO_USER_WIDTH != $bits(stash_req_t)) begin : g_user_check
+    $error("gw_io_wr takes AWUSER as one stash bit and a core id");
   end
 
 endmodule
