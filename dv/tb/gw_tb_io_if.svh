@@ -18,6 +18,7 @@ interface gw_tb_io_if
   logic                     awlock;
   logic [              3:0] awcache;
   logic [              2:0] awprot;
+  logic [IO_USER_WIDTH-1:0] awuser = '0;
   logic                     wvalid;
   logic                     wready;
   logic [IO_DATA_WIDTH-1:0] wdata;

@@ -224,6 +224,7 @@ module tb;
     .i_io_awlock   (io_if.awlock),
     .i_io_awcache  (io_if.awcache),
     .i_io_awprot   (io_if.awprot),
+    .i_io_awuser   (io_if.awuser),
     .i_io_wvalid   (io_if.wvalid),
     .o_io_wready   (io_if.wready),
     .i_io_wdata    (io_if.wdata),

@@ -79,6 +79,7 @@ module gw_l2
     input  logic                     i_io_awlock,
     input  logic [              3:0] i_io_awcache,
     input  logic [              2:0] i_io_awprot,
+    input  logic [IO_USER_WIDTH-1:0] i_io_awuser,
     input  logic                     i_io_wvalid,
     output logic                     o_io_wready,
     input  logic [IO_DATA_WIDTH-1:0] i_io_wdata,
@@ -262,6 +263,14 @@ module gw_l2
   logic       [         NUM_BANKS-1:0]                     io_done_valid;
   trk_id_t    [         NUM_BANKS-1:0]                     io_done_entry;
   logic       [         NUM_BANKS-1:0]                     io_done_err;
+
+  // Stashing
+  logic       [         NUM_CORES-1:0]                     stash_ctrl;
+  logic       [         NUM_BANKS-1:0]                     hint_valid;
+  logic       [         NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] hint_core;
+  line_addr_t [         NUM_BANKS-1:0]                     hint_addr;
+  logic       [         NUM_BANKS-1:0]                     stash_sent;
+  logic       [         NUM_BANKS-1:0]                     stash_dropped;
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [         NUM_BANKS-1:0]                     wb_busy;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -412,6 +421,11 @@ module gw_l2
       .i_bank_fwd_core (bank_fwd_core),
       .i_bank_fwd      (bank_fwd),
       .o_bank_fwd_ready(bank_fwd_ready),
+      .i_hint_valid    (hint_valid),
+      .i_hint_core     (hint_core),
+      .i_hint_addr     (hint_addr),
+      .o_stash_sent    (stash_sent),
+      .o_stash_dropped (stash_dropped),
       .o_rsp_slot_avail(rsp_slot_avail),
       .o_rsp_slot_id   (rsp_slot_id),
       .i_rsp_slot_alloc(rsp_slot_alloc),
@@ -515,6 +529,7 @@ module gw_l2
       .i_io_awlock      (i_io_awlock),
       .i_io_awcache     (i_io_awcache),
       .i_io_awprot      (i_io_awprot),
+      .i_io_awuser      (i_io_awuser),
       .i_io_wvalid      (i_io_wvalid),
       .o_io_wready      (o_io_wready),
       .i_io_wdata       (i_io_wdata),
@@ -556,7 +571,11 @@ module gw_l2
       .o_io_wd_strb     (io_wd_strb),
       .i_io_done_valid  (io_done_valid),
       .i_io_done_entry  (io_done_entry),
-      .i_io_done_err    (io_done_err)
+      .i_io_done_err    (io_done_err),
+      .i_stash_ctrl     (stash_ctrl),
+      .o_hint_valid     (hint_valid),
+      .o_hint_core      (hint_core),
+      .o_hint_addr      (hint_addr)
   );
 
   // Control registers
@@ -612,6 +631,9 @@ module gw_l2
       .i_occ_dec_part     (occ_dec_part),
       .i_miss             (miss),
       .i_miss_part        (miss_part),
+      .o_stash_ctrl       (stash_ctrl),
+      .i_stash_sent       (stash_sent),
+      .i_stash_dropped    (stash_dropped),
       .o_irq              (o_irq)
   );
 
