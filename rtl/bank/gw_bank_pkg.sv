@@ -80,6 +80,7 @@ package gw_bank_pkg;
     logic [WB_SLOT_WIDTH-1:0] wb_slot;
     logic [NUM_CORES-1:0] recall_mask;
     logic refill;
+    logic no_fetch;
     logic err_grant;
   } result_t;
 
@@ -88,6 +89,7 @@ package gw_bank_pkg;
     logic uses_way;
     logic claim;
     logic miss;
+    logic no_fetch;
     logic refill_only;
     logic wb_only;
     logic evict;

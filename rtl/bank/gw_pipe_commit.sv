@@ -416,6 +416,7 @@ module gw_pipe_commit
     s5_res.err_grant    = s5_act_r.err_grant;
     s5_res.wb_slot      = i_wb_slot_id;
     s5_res.refill       = s5_act_r.miss || s5_act_r.refill_only;
+    s5_res.no_fetch     = s5_act_r.no_fetch;
     s5_res.vic_addr     = tgt_line;
     if (s5_act_r.miss) begin
       s5_res.vic_valid   = vic_valid;
@@ -651,6 +652,10 @@ module gw_pipe_commit
   a_write_miss_pays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s5_commit && s5_act_r.wb_only |-> s5_op_r.op == OP_IO_WRITE_FULL && o_tok_spend);
+
+  a_no_fetch_stash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && s5_act_r.no_fetch |-> s5_act_r.miss && s5_op_r.op == OP_IO_STASH_FULL);
 
   a_io_no_rsp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

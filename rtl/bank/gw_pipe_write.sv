@@ -222,7 +222,7 @@ module gw_pipe_write
   assign o_res_valid    = i_valid;
   assign o_res          = i_res;
 
-  assign o_rd_valid     = i_commit && i_res.refill;
+  assign o_rd_valid     = i_commit && i_res.refill && !i_res.no_fetch;
   assign o_rd_entry     = i_op.entry;
   assign o_rd_addr      = i_op.addr;
   assign o_rd_part      = i_op.part;
@@ -283,6 +283,10 @@ module gw_pipe_write
   // Assertions
 
 `ifndef SYNTHESIS
+
+  a_stash_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_valid |-> i_op.op != OP_IO_STASH_FULL);
 
   a_write_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

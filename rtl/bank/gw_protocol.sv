@@ -220,6 +220,22 @@ module gw_protocol
             end
           end
 
+          // A full-line stash miss allocates as a partial write miss does,
+          // and its fill pass writes the port's line without a memory read
+          OP_IO_STASH_FULL: begin
+            if (!i_hit && i_set_retired) begin
+              o_act.err_grant = 1'b1;
+            end else if (!i_hit) begin
+              o_act.miss     = 1'b1;
+              o_act.no_fetch = 1'b1;
+              o_act.next     = NX_MISS;
+            end else if (i_sharers != '0) begin
+              o_act = snoop(o_act, i_sharers, FWD_SNP_INV);
+            end else begin
+              o_act = io_write(o_act, DC_IO_WRITE);
+            end
+          end
+
           OP_MNT_CLEAN: begin
             if (owned) begin
               o_act = snoop(o_act, i_sharers, FWD_SNP_SHARED);
@@ -295,7 +311,7 @@ module gw_protocol
             o_act.upd_state.dir = i_owner_kept ? DIR_S : DIR_I;
             o_act.upd_sharers   = i_owner_kept ? i_sharers : '0;
           end
-          OP_IO_WRITE_FULL: begin
+          OP_IO_WRITE_FULL, OP_IO_STASH_FULL: begin
             o_act = io_write(o_act, DC_IO_WRITE);
           end
           OP_IO_WRITE_PART: begin
@@ -342,6 +358,13 @@ module gw_protocol
               o_act         = io_write(o_act, DC_MERGE_LB);
               o_act.install = 1'b1;
             end
+          end
+
+          // Every strobe is set, so the write reads no base and the stale
+          // contents of the victim's way never matter
+          OP_IO_STASH_FULL: begin
+            o_act         = io_write(o_act, DC_IO_WRITE);
+            o_act.install = 1'b1;
           end
 
           default: begin

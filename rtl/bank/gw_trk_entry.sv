@@ -155,6 +155,10 @@ module gw_trk_entry
             NX_MISS, NX_EVICT: begin
               s_nxt.phase  = PH_MISS;
               s_nxt.refill = i_bus.res.refill;
+              // Fill from the port at the end of the eviction, with no beats
+              if (i_bus.res.no_fetch) begin
+                s_nxt.fill_beats = 2'b11;
+              end
             end
             NX_REPLAY: begin
               s_nxt.phase   = PH_READY;
@@ -412,6 +416,10 @@ module gw_trk_entry
   a_fill_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_evt.fill |-> s_cur.valid && s_cur.refill);
+
+  a_stash_no_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_evt.fill |-> s_cur.op != OP_IO_STASH_FULL);
 
   a_relink_first_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_relink |-> s_cur.pass == PASS_REQ);

@@ -283,6 +283,11 @@ module tracker_formal
               (i_res.next inside {NX_MISS, NX_EVICT} && pass_r[i_res.entry] == PASS_REQ));
       assume (!i_res_valid || !(pass_r[i_res.entry] == PASS_REQ && stolen[i_res.entry]) ||
               i_res.kind == RES_RELINK);
+      // Exactly the miss of a full-line stash fills without a memory read
+      assume (!(i_res_valid && i_res.kind == RES_COMMIT && i_res.next == NX_MISS) ||
+              i_res.no_fetch == (u_dut.state[i_res.entry].op == OP_IO_STASH_FULL));
+      assume (!(i_res_valid && i_res.no_fetch) ||
+              (i_res.kind == RES_COMMIT && i_res.next == NX_MISS && i_res.refill));
       assume (!i_done_valid || (int'(i_done_entry) < ENTRIES && dc_count_r[i_done_entry] != '0));
       assume (!i_fill_take || int'(i_fill_entry) < ENTRIES);
       assume (!i_putm_take || int'(i_putm_entry) < ENTRIES);
@@ -399,7 +404,8 @@ module tracker_formal
         assume (i_adm_core[c].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE, OP_EVICT,
                                          OP_PUTM});
       end
-      assume (i_adm_io.op inside {OP_IO_READ, OP_IO_WRITE_FULL, OP_IO_WRITE_PART});
+      assume (i_adm_io.op inside {OP_IO_READ, OP_IO_WRITE_FULL, OP_IO_WRITE_PART,
+                                  OP_IO_STASH_FULL});
       assume (i_adm_maint.op inside {OP_MNT_CLEAN, OP_MNT_INVAL, OP_MNT_FLUSH});
     end
 
@@ -513,7 +519,7 @@ module tracker_formal
                 (i_res.kind == RES_WAIT_SET ||
                  (i_res.kind inside {RES_WAIT_TOKEN, RES_WAIT_WB} && pass_r[e] == PASS_REQ &&
                   u_dut.state[e].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE,
-                                            OP_IO_WRITE_PART}))) begin
+                                            OP_IO_WRITE_PART, OP_IO_STASH_FULL}))) begin
               missed_r[e] <= 1'b1;
             end
           end
@@ -623,9 +629,9 @@ module tracker_formal
 
           // A pass is refused only for a resource that its action uses.
           // Only reads of cores send a response, and only a first pass
-          // misses, refills, evicts or writes back: a miss of a read or a
-          // partial write, a read or full write miss of the I/O port, or an
-          // eviction by a maintenance operation. A PutM and an Evict use
+          // misses, refills, evicts or writes back: a miss of a read, a
+          // partial write or a full-line stash, a read or full write miss of
+          // the I/O port, or an eviction by a maintenance operation. A PutM and an Evict use
           // none of them, and neither does the pass that takes back an
           // error grant or drops the line of an undone partial write.
           assume (i_res.kind != RES_WAIT_RSP ||
@@ -633,14 +639,16 @@ module tracker_formal
           assume (!(i_res.kind inside {RES_WAIT_TOKEN, RES_WAIT_WB}) || pass_r[i_res.entry] == PASS_REQ);
           assume (i_res.kind != RES_WAIT_TOKEN ||
                   u_dut.state[i_res.entry].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE,
-                                                      OP_IO_READ, OP_IO_WRITE_FULL, OP_IO_WRITE_PART});
+                                                      OP_IO_READ, OP_IO_WRITE_FULL, OP_IO_WRITE_PART,
+                                                      OP_IO_STASH_FULL});
           assume (i_res.kind != RES_WAIT_WB ||
                   u_dut.state[i_res.entry].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE,
                                                       OP_IO_WRITE_FULL, OP_IO_WRITE_PART,
-                                                      OP_MNT_CLEAN, OP_MNT_INVAL, OP_MNT_FLUSH});
+                                                      OP_IO_STASH_FULL, OP_MNT_CLEAN, OP_MNT_INVAL,
+                                                      OP_MNT_FLUSH});
           assume (i_res.kind != RES_WAIT_SET || u_dut.state[i_res.entry].by_way ||
                   u_dut.state[i_res.entry].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE,
-                                                      OP_IO_WRITE_PART});
+                                                      OP_IO_WRITE_PART, OP_IO_STASH_FULL});
           assume (pass_r[i_res.entry] != PASS_UNLIST || i_res.kind == RES_COMMIT);
 
           // The pipeline collects the releases of the pass's set from its
@@ -707,9 +715,10 @@ module tracker_formal
         assume (!i_res_valid || ((i_res.snoop_mask | i_res.recall_mask) >> SNOOP_CORES) == '0);
 
         // A miss that waited on its set heads its line, so the line stays out
-        // of the cache until that miss refills it. So does a read of a core
-        // or a partial write whose first pass waited on a token or a
-        // writeback slot, because only its miss is refused for those. Its
+        // of the cache until that miss fills it. So does a read of a core,
+        // a partial write or a full-line stash whose first pass waited on a
+        // token or a writeback slot, because only its miss is refused for
+        // those. Its
         // first pass therefore misses again. It needs no response slot and
         // uses no way, so it is refused only for a token, its set or a
         // writeback slot, it claims a victim when it commits, and its line
