@@ -115,8 +115,9 @@ i_mem_rlast    in        1     Last read beat
 AXI4 I/O slave
 --------------
 
-The I/O slave has 128-bit data and 8-bit ids. AxREGION, AxQOS and user
-signals are absent.
+The I/O slave has 128-bit data and 8-bit ids. AxREGION, AxQOS, ARUSER and
+the W, B and R user signals are absent. AWUSER carries the stash request
+described under the I/O port.
 
 ============== ========= ===== ================================================
 Port           Direction Width Description
@@ -131,6 +132,8 @@ i_io_awburst   in        2     Burst type
 i_io_awlock    in        1     Exclusive access
 i_io_awcache   in        4     Ignored
 i_io_awprot    in        3     Ignored
+i_io_awuser    in        4     Stash request: bit 3 asks for a stash, bits
+                                 [2:0] name the target core
 i_io_wvalid    in        1     Write data valid
 o_io_wready    out       1     Write data ready
 i_io_wdata     in        128   Write data
@@ -200,7 +203,7 @@ rspup_msg_t 266  op           3     [265:263] ``rspup_op_e``
 rspup_msg_t      l2_txn.bank  2     [262:261] bank of the L2 transaction
 rspup_msg_t      l2_txn.entry 5     [260:256] tracker entry of the L2 transaction
 rspup_msg_t      data         256   [255:0] one beat, data messages only
-fwd_msg_t   42   op           1     [41] ``fwd_op_e``
+fwd_msg_t   43   op           2     [42:41] ``fwd_op_e``
 fwd_msg_t        addr         34    [40:7] line address
 fwd_msg_t        l2_txn       7     [6:0] L2 transaction id (bank in [6:5], entry in [4:0])
 rspdn_msg_t 271  hdr.op       3     [270:268] ``rspdn_op_e``
@@ -225,6 +228,7 @@ rsp up   RSPUP_SNP_RESP_DATA_I (SnpRespData_I) 3     yes  core
 rsp up   RSPUP_SNP_RESP_DATA_S (SnpRespData_S) 4     yes  core
 fwd      FWD_SNP_SHARED (SnpShared)            0     no   L2
 fwd      FWD_SNP_INV (SnpInv)                  1     no   L2
+fwd      FWD_STASH_HINT (StashHint)            2     no   L2
 rsp down RSPDN_DATA_S (DataS)                  0     yes  L2
 rsp down RSPDN_DATA_E (DataE)                  1     yes  L2
 rsp down RSPDN_DATA_M (DataM)                  2     yes  L2
@@ -233,7 +237,13 @@ rsp down RSPDN_WB_ACK (WbAck)                  4     no   L2
 ======== ===================================== ===== ==== =======
 
 Opcode values 5 to 7 on rsp up are never valid. The L2 never sends values 5 to
-7 on rsp down.
+7 on rsp down or value 3 on fwd.
+
+SnpShared and SnpInv are snoops. StashHint is not. It tells a core that an
+I/O master has just written the line and named the core as its stash target
+(see the I/O port), so the core may want to fetch it. Its ``l2_txn`` is zero
+and means nothing. It is never answered, and the L2 waits for nothing after
+sending it.
 
 The L2 transaction id ``l2_txn`` names the bank and the tracker entry that
 handle a transaction. A core never interprets it. It copies ``l2_txn`` from a
@@ -331,6 +341,13 @@ detect it.
 13. A SnpInv that finds an Upgrade pending is answered with SnpResp_I. The
     core drops its S copy and must then accept DataM as the grant of its
     Upgrade.
+14. A StashHint is consumed at once and its fwd credit returned, like any fwd
+    message, and the core never waits on it. The core may answer it only by
+    sending ReadShared for the line, and only if neither L1 holds the line,
+    it has no request outstanding for the line and no PutM for it awaiting
+    WbAck, and it holds a request credit and a free core transaction id.
+    Otherwise it drops the hint, and dropping is always allowed. The read is
+    an ordinary request under every rule above.
 
 ======================= ============================== ================
 Core state for the line Answer to SnpShared            Answer to SnpInv
@@ -353,7 +370,9 @@ The L2 in turn guarantees the following to each core.
 * Every request except Evict gets exactly one grant, and every PutM exactly
   one WbAck.
 * At most one snoop for a given line is outstanding at a core. The L2 sends
-  no further snoop for the line until the core has answered.
+  no further snoop for the line until the core has answered. StashHints are
+  not counted, and one can reach a core at any time, also between a grant
+  and its CompAck.
 * No snoop for a line reaches a core between its grant for that line and the
   CompAck it sends for that grant. The line stays busy in the L2 until the
   CompAck arrives.
@@ -471,6 +490,14 @@ Evicts from several sharers of one line     Decided in turn, each removing its s
 A request sent right after the CompAck for  It waits, if it arrives first, until the CompAck
 the same line                               is in. It never sees the earlier transaction
                                             unfinished.
+StashHint for a line whose Evict from the   The hint-caused ReadShared follows the Evict on
+target is still waiting in the L2           the target's request channel, so the Evict is
+                                            decided first and the read finds the target
+                                            removed.
+StashHint for a line whose PutM from the    The target drops the hint (core rule 14).
+target awaits WbAck
+StashHint that arrives after its line was   The hint-caused read is decided like any read
+written or requested again                  and gets the line's value at that time.
 Sources competing for a bank's tracker      Every core keeps two entries in each bank. For the
 entries                                     16 shared entries, a source with an admissible
                                             message is granted before any other source is
@@ -525,8 +552,12 @@ nothing else holds what it needs, and A is at most 31. The four extra terms
 cover newer work that can get ahead of an entry: a reservation holder chosen
 before it waited, a miss that takes its line over as a victim, a set and way
 operation that withholds its way, and the passes that commit while its wait
-is being registered. The bound is argued from these rules and checked in
-simulation. It is not proved.
+is being registered. A stash line operation of
+the I/O port (see the I/O port) makes no more passes than a partial write
+miss, because a full-line stash write miss follows that path without its
+refill, and its StashHint is sent from its done report without a pass of
+its own. The bound is argued from these rules and checked in simulation. It
+is not proved.
 
 A miss of a partition p with a limited budget can wait for every other
 waiting miss of p in all four banks and for the writeback debt of p to be
@@ -680,7 +711,8 @@ A write line operation whose strobes cover all 64 bytes of the line is a
 full-line write. It invalidates every L1 copy with SnpInv and discards any
 data they return. If the line is in the L2 it is overwritten and marked
 dirty with directory I. Otherwise the line goes to memory through the
-writeback buffer and is not allocated. Such a write miss needs a memory token
+writeback buffer and is not allocated, unless it is a stash write (see
+Stashing). Such a write miss needs a memory token
 of the I/O partition, as a read miss does, but reads nothing and is not
 counted as a miss.
 
@@ -705,6 +737,42 @@ depends on the line's state before the write:
 
 In both cases the read of the word logs DATA_UNCORR with the line address.
 A merge over an L1 owner's data or a refill meets no such word.
+
+Stashing
+--------
+
+A write burst can ask for its lines to be stashed in one core's L1. AWUSER
+bit 3 asks for it and AWUSER[2:0] names the target core, both taken with the
+AW handshake. The request applies to a line operation only when the target's
+bit in STASH_CTRL is set as the port queues the line operation for its bank,
+which it does once the beat that ends the line has been accepted. Such a
+line operation is a stash line operation. Any other write, including one
+with AWUSER bit 3 set for a disabled target, is performed exactly as
+described above and sends no hint.
+
+A stash line operation is performed as the write of its kind, with one
+difference. A full-line stash write that misses allocates the line in a way
+of the I/O partition's way mask instead of sending it to memory. A victim
+is chosen, its L1 copies are recalled and dirty data is written back as for
+any miss, and the write spends one memory token of the I/O partition and
+waits for it as a miss does. The line's data is written into the way
+without a memory read, and the line is left dirty with directory I, tagged
+with the I/O partition. It is not counted in MISS_COUNT. A partial stash
+write is performed exactly as a partial write, refill and all.
+
+Once a stash line operation has been performed without error, the bank
+offers a StashHint for its line to the target core. The hint is queued
+behind the snoops that the line's bank has queued for that core and is sent
+under the core's fwd credits. When that queue is full the hint is dropped
+and counted in STASH_DROPPED, otherwise it is counted in STASH_SENT. A line
+operation that is not performed or meets an error sends no hint, while the
+other line operations of its burst still do. The write response never waits
+for a hint.
+
+A hint only invites the core to read the line (core rule 14). The line
+reaches the core through the core's own ReadShared, which usually hits in
+the L2 and gets DataE when no other core holds the line. When the line has
+changed between the hint and the read, the read gets the newer value.
 
 Ordering
 --------
@@ -814,7 +882,7 @@ Register map
 ====== ==================== ====== ============ ===============================
 Offset Name                 Access Reset        Description
 ====== ==================== ====== ============ ===============================
-0x000  ID                   RO     0x47570001   Block identifier and version
+0x000  ID                   RO     0x47570002   Block identifier and version
 0x004  CONFIG               RO     see below    Geometry
 0x008  INIT_STATUS          RO     0x00000000   Initialization sweep status
 0x010  IRQ_STATUS           W1C    0x00000000   Event status
@@ -822,6 +890,7 @@ Offset Name                 Access Reset        Description
 0x020  CORE_PART            RW     0x00000000   Partition of each core
 0x024  IO_PART              RW     0x00000000   Partition of the I/O port
 0x028  TRK_TIMEOUT          RW     0x00000000   Tracker timeout in cycles
+0x02C  STASH_CTRL           RW     0x00000000   Stash targets enabled
 0x100  WAY_MASK0..7         RW     0x0000FFFF   Way mask of partition p at
                                                 0x100 + 4p
 0x120  SLOT_QUOTA0..7       RW     0x00000010   Shared entries per bank of
@@ -844,6 +913,8 @@ Offset Name                 Access Reset        Description
                                                 0x300 + 4p
 0x320  MISS_COUNT0..7       WC     0x00000000   Misses of partition p at
                                                 0x320 + 4p
+0x340  STASH_SENT           WC     0x00000000   StashHints queued for a core
+0x344  STASH_DROPPED        WC     0x00000000   StashHints dropped
 0x400  ERR_TAG_CORR_COUNT   WC     0x00000000   Corrected tag errors
 0x404  ERR_DATA_CORR_COUNT  WC     0x00000000   Corrected data errors
 0x408  ERR_DATA_CORR_LO     RO     0x00000000   Logged address PA[31:6]
@@ -871,7 +942,7 @@ Identification and status
 Register    Field     Bits    Description
 =========== ========= ======= ======================================================
 ID          PART      [31:16] 0x4757
-ID          VERSION   [15:0]  0x0001
+ID          VERSION   [15:0]  0x0002
 CONFIG      SETS      [15:0]  Sets per bank (the ``SETS`` parameter, 512 by default,
                               so the reset value is 0x04100200)
 CONFIG      WAYS      [23:16] Ways per set, 16
@@ -962,6 +1033,23 @@ MISS_COUNTp COUNT     [31:0]    Lines read from memory for requests of partition
                                 wrapping
 =========== ========= ========= =======================================================
 
+Stashing registers
+------------------
+
+============= ========= ========= ====================================================
+Register      Field     Bits      Description
+============= ========= ========= ====================================================
+STASH_CTRL    ENABLE    [7:0]     Bit ``c`` lets core ``c`` be named as a stash target
+STASH_SENT    COUNT     [31:0]    StashHints queued for their target core
+STASH_DROPPED COUNT     [31:0]    StashHints dropped because the queue of their bank
+                                  for the target core was full
+============= ========= ========= ====================================================
+
+STASH_SENT and STASH_DROPPED follow the rules of the correctable error
+counters. They count every hint, up to four in one cycle, saturate at
+0xFFFFFFFF and are cleared by any write, and hints of the cycle of that
+write are counted after the clear.
+
 A line is tagged with the partition of the request that installed it, and
 keeps that tag until it leaves the L2. OCCUPANCYp counts the lines so tagged
 in all four banks. A miss counts once for every line read from memory on
@@ -978,7 +1066,8 @@ Memory bandwidth is regulated per partition by a token bucket that gains RATE
 tokens per 1024 cycles up to BURST tokens. Every refill read spends one
 token of the requester's partition, and a miss waits for a token before it
 claims a victim. A full-line I/O write miss spends one token of the I/O
-partition in the same way and waits for it before it takes a writeback slot.
+partition in the same way and waits for it before it takes a writeback slot,
+and a full-line stash write miss spends one like a miss.
 Tokens a partition would gain while its bucket is full go
 to a shared spare pool, from which partitions with misses waiting draw after
 their own tokens run out. A partition has a miss waiting in a bank from the
@@ -1059,6 +1148,10 @@ TRK_TIMEOUT          Applies to every entry from the third cycle after the
                      the write and the cycle its age reaches the timeout.
                      While its bank reports other errors in that time, the
                      limit is 256 cycles.
+STASH_CTRL           Applies to write line operations that the I/O port queues
+                     from the third cycle after the write. A line operation
+                     queued earlier keeps the value it was queued with, for
+                     both its allocation and its hint.
 IRQ_ENABLE           Applies at once.
 ==================== ===========================================================
 
@@ -1163,8 +1256,8 @@ during the sweep. The data array is not swept. A line's data is undefined
 until the line is filled.
 
 Reset values of the configuration put every core and the I/O port in
-partition 0 with all 16 ways, a slot quota of 16, unlimited memory bandwidth
-and the tracker timeout off.
+partition 0 with all 16 ways, a slot quota of 16, unlimited memory bandwidth,
+the tracker timeout off and stashing disabled for every core.
 
 
 The protocol models
