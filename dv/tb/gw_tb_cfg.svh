@@ -23,7 +23,7 @@ class gw_tb_cfg;
   bit split_l1;
   int fetch_pct = 40;
 
-  // Stash hints: chance that a core reads the hinted line when the core rules allow it
+  // Stash hint reads per core, in percent
   int hint_read_pct[NUM_CORES] = '{default: 50};
 
   // Memory

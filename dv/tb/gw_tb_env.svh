@@ -440,7 +440,7 @@ class gw_tb_env;
     run_random(pool);
   endtask
 
-  // Random traffic with stash writes of the I/O master to the same lines
+  // Random traffic with stash writes
   task test_random_stash(pool_t pool);
     wait_idle();
     check_first_access();
@@ -454,13 +454,17 @@ class gw_tb_env;
       l1[c].random_on = cfg.active[c];
     end
     stash_feed_on = 1;
+    fwd_hold_on = 1;
     fork
-      stash_feed(pool, 40);
+      stash_feed(pool, 20);
+      fwd_credit_holder();
     join_none
     do wait_cycles(100);
     while (!ops_reached(cfg.ops_per_core));
     stash_feed_on = 0;
-    $display("tb: %0d I/O bursts offered beside the cores", stash_fed);
+    fwd_hold_on = 0;
+    $display("tb: %0d I/O bursts offered beside the cores, fwd credits of one core withheld %0d times", stash_fed,
+             fwd_holds);
     drain();
   endtask
 

@@ -150,7 +150,7 @@ class gw_tb_io_burst;
     );
   endfunction
 
-  // Note the end of a piece when beat n is the last of its line in a row
+  // Note the last beat of a piece
   function void beat_taken(int n, longint cycle);
     line_addr_t l;
     if (is_fixed()) return;
@@ -441,7 +441,7 @@ class gw_tb_io_master;
   int lock_pct = 5;
   int long_pct = 5;
 
-  // Share of writes that ask for a stash, to a random core or to a fixed one
+  // Stash share of the writes, and the target or -1 for any core
   int stash_pct = 0;
   int stash_target = -1;
   bit hold_ar;
@@ -578,13 +578,13 @@ class gw_tb_io_master;
     return b;
   endfunction
 
-  // Ask for a stash of a write to a core, or none when core is negative
+  // Mark a write as a stash to a core
   function void stash(gw_tb_io_burst b, int core);
     b.user = core < 0 ? '0 : {1'b1, 3'(core)};
   endfunction
 
-  // Pick the stash bit and target of a random write. A plain write carries
-  // random target bits, which the port must ignore.
+  // Pick AWUSER of a random write. A plain write carries random target
+  // bits, which the port must ignore.
   function void random_user(gw_tb_io_burst b);
     if (!b.write || stash_pct <= 0) return;
     if ($urandom_range(99) < stash_pct) stash(b, stash_target >= 0 ? stash_target : $urandom_range(NUM_CORES - 1));

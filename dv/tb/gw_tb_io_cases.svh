@@ -119,7 +119,7 @@
     return b;
   endfunction
 
-  // Stash targets, shadowed for the random setup
+  // Stash targets
   logic [NUM_CORES-1:0] stash_ctrl_shadow;
 
   task automatic stash_ctrl(logic [NUM_CORES-1:0] mask);
@@ -128,7 +128,7 @@
     stash_ctrl_shadow = mask;
   endtask
 
-  // An access that must be refused with PSLVERR and read zero
+  // Check an unmapped offset
   task automatic apb_unmapped(logic [APB_ADDR_WIDTH-1:0] addr, bit write);
     logic [APB_DATA_WIDTH-1:0] rdata;
     bit ready, slverr;
@@ -139,8 +139,7 @@
                            write ? "write" : "read", addr, slverr, rdata));
   endtask
 
-  // Identification, the stash registers at reset, their reserved bits and
-  // the unmapped offsets beside them
+  // Check the stash registers after reset
   task automatic stash_regs_check(string what);
     logic [APB_DATA_WIDTH-1:0] v;
     rd(R_ID, v);
@@ -163,9 +162,7 @@
     wr_refused(R_ID, 32'h0, "ID is read-only");
   endtask
 
-  // Random stash traffic: a share of the I/O writes stash to a random or a
-  // fixed core, STASH_CTRL enables a random set of cores, and each core
-  // reads hinted lines at its own rate
+  // Set up random stash traffic
   task automatic stash_random_setup(string what, int pct);
     logic [NUM_CORES-1:0] mask;
     io.stash_pct = pct;
@@ -176,7 +173,7 @@
         1: cfg.hint_read_pct[c] = 100;
         default: cfg.hint_read_pct[c] = $urandom_range(10, 90);
       endcase
-    mask = NUM_CORES'($urandom);
+    mask = NUM_CORES'($urandom | $urandom);
     if (io.stash_target >= 0) mask[io.stash_target] = 1'b1;
     if (mask == '0) mask[$urandom_range(NUM_CORES - 1)] = 1'b1;
     stash_ctrl(mask);
@@ -185,8 +182,7 @@
              cfg.hint_read_pct);
   endtask
 
-  // Whole-line, partial and sparse writes of random lines of a pool, a
-  // share of them stash writes, with line reads among them
+  // Feed line writes and reads of a pool
   bit stash_feed_on;
   longint stash_fed;
 
@@ -210,6 +206,33 @@
     end
   endtask
 
+  // Withhold the fwd credits of one enabled target now and then and send it
+  // every stash write meanwhile, so that its fwd queues fill and drop hints
+  bit fwd_hold_on;
+  longint fwd_holds;
+
+  task automatic fwd_credit_holder();
+    while (fwd_hold_on) begin
+      int c, pct, target;
+      int enabled[$];
+      wait_cycles($urandom_range(300, 1500));
+      if (!fwd_hold_on) break;
+      for (int k = 0; k < NUM_CORES; k++) if (stash_ctrl_shadow[k]) enabled.push_back(k);
+      if (enabled.size() == 0) continue;
+      c = enabled[$urandom_range(enabled.size() - 1)];
+      pct = io.stash_pct;
+      target = io.stash_target;
+      io.stash_pct = 100;
+      io.stash_target = c;
+      l1[c].hold_fwd_credit = 1;
+      fwd_holds++;
+      wait_cycles($urandom_range(200, 600));
+      l1[c].hold_fwd_credit = 0;
+      io.stash_pct = pct;
+      io.stash_target = target;
+    end
+  endtask
+
   // Wait until no hint has arrived for a while and every agent is idle,
   // because a hint can start a read after the rest of the traffic ended
   task stash_settle();
@@ -221,7 +244,7 @@
     end while (stash.hints_total != seen || !all_idle());
   endtask
 
-  // Compare STASH_SENT and STASH_DROPPED with the hints seen
+  // Check the stash counters
   task automatic stash_end_check(string what);
     logic [APB_DATA_WIDTH-1:0] sent, dropped;
     stash_settle();
@@ -230,7 +253,7 @@
     stash.check_counters(what, sent, dropped);
   endtask
 
-  // Clear both counters and the counts kept beside them, with nothing in flight
+  // Clear the stash counters
   task automatic stash_clear();
     stash_settle();
     wr(R_STASH_SENT, 32'h0);
@@ -335,10 +358,16 @@
     mem0 = mem_lines();
     cycle0 = model.cycle;
     io_feed_stop = 0;
+    fwd_hold_on = 1;
+    fork
+      fwd_credit_holder();
+    join_none
     fork
       run_random(pool);
       io_feed(io_bursts);
     join
+    fwd_hold_on = 0;
+    $display("tb: fwd credits of one core withheld %0d times", fwd_holds);
     wait_idle();
     io_rate("random mix with the cores", mem0, cycle0);
 

@@ -124,7 +124,7 @@ class gw_tb_l1;
   bit hold_fwd;
   bit hold_fwd_credit;
 
-  // Stash hints taken this cycle, every hint seen, and each core's own use of a line
+  // Stash hints and the core's use of each line
   line_addr_t hint_buf[$];
   gw_hint_rec_t hint_log[$];
   int line_reqs[line_addr_t];
@@ -828,9 +828,7 @@ class gw_tb_l1;
     return n;
   endfunction
 
-  // A stash hint is consumed at once. The core reads the line only when it
-  // holds no copy, has nothing outstanding for the line, and has a request
-  // credit and a transaction id left, and then only by chance.
+  // Consume a stash hint, reading its line by chance where the core rules allow
   function void handle_hint(line_addr_t a);
     gw_hint_rec_t r;
     int victim, base, spare, t;
@@ -844,7 +842,7 @@ class gw_tb_l1;
     r.grant_err = 0;
     spare = req_credits - req_q.size();
 
-    // Rules of the core
+    // Apply the core rules
     if (find_way(a) >= 0 || (cfg.split_l1 && find_way(a, 1) >= 0)) begin
       r.reason = "held";
       n_hint_held++;
@@ -859,7 +857,7 @@ class gw_tb_l1;
       n_hint_skipped++;
     end else r.reason = "";
 
-    // Room in the data L1, evicting a line when there is a credit or id for it
+    // Find room in the data L1
     victim = -1;
     if (r.reason == "") begin
       if (cfg.split_l1) begin
@@ -885,7 +883,7 @@ class gw_tb_l1;
       end
     end
 
-    // Read the line, or drop the hint
+    // Read the line or drop the hint
     if (r.reason == "") begin
       o.kind = OP_LOAD;
       o.addr = a;
@@ -917,7 +915,7 @@ class gw_tb_l1;
     return data_cycle >= 0;
   endfunction
 
-  // Hints seen for a line since a cycle, and how many the core read
+  // Count the hints of a line since a cycle
   function int hints_for(line_addr_t a, longint from, output int reads);
     int n;
     n = 0;
@@ -930,7 +928,7 @@ class gw_tb_l1;
     return n;
   endfunction
 
-  // An operation, noting whether the core's first access to its line hit
+  // Try an operation and note a first access
   function bit try_access(tb_op_t o);
     longint reqs_before;
     bit done;

@@ -125,7 +125,7 @@ class gw_tb_model;
   // after another kind of change, which needs the line back in the L2.
   longint mem_version[line_addr_t];
 
-  // Stash hint checks, set by the environment
+  // Stash hint checks
   gw_tb_stash stash;
 
   function new(gw_tb_cfg cfg);

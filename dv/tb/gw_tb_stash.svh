@@ -13,8 +13,7 @@ class gw_tb_stash;
     logic [NUM_CORES-1:0] value;
   } ctrl_write_t;
 
-  // Line operation of a stash burst, by target core and line, in the order
-  // its line's operations are performed
+  // Stash line operations by target and line
   typedef struct {
     gw_tb_io_burst burst;
     int piece;
@@ -44,7 +43,7 @@ class gw_tb_stash;
     reset(0);
   endfunction
 
-  // Everything in flight is lost and STASH_CTRL, STASH_SENT and STASH_DROPPED read zero
+  // Forget everything at reset
   function void reset(longint cycle);
     ctrl_write_t w;
     ctrl_log.delete();
@@ -55,7 +54,7 @@ class gw_tb_stash;
     rebase();
   endfunction
 
-  // Start the counts again, after both counters were cleared with nothing in flight
+  // Restart the counts
   function void rebase();
     hints_seen = 0;
     foreach (hints_core[c]) hints_core[c] = 0;
@@ -65,7 +64,7 @@ class gw_tb_stash;
     dropped_cleared = 0;
   endfunction
 
-  // STASH_CTRL in force at a cycle, taking writes as applied at once
+  // Find STASH_CTRL at a cycle
   function logic [NUM_CORES-1:0] value_at(longint t);
     logic [NUM_CORES-1:0] v;
     v = ctrl_log[0].value;
@@ -73,8 +72,7 @@ class gw_tb_stash;
     return v;
   endfunction
 
-  // Whether a target was enabled in some, and in every, value that a line
-  // operation queued between two cycles can have taken
+  // Check a target in every value a line operation queued in a window can take
   function void window(int target, longint from, longint to, output bit any, output bit all);
     logic [NUM_CORES-1:0] v;
     v = value_at(from - CTRL_DELAY);
@@ -87,7 +85,7 @@ class gw_tb_stash;
       end
   endfunction
 
-  // Watch the APB port for STASH_CTRL writes and counter clears
+  // Watch STASH_CTRL writes and counter clears
   function void apb_sample(virtual gw_tb_apb_if vif, longint cycle);
     if (vif.psel !== 1'b1 || vif.penable !== 1'b1 || vif.pready !== 1'b1 || vif.pwrite !== 1'b1) return;
     if (vif.pslverr === 1'b1 || vif.pstrb !== 4'hF) return;
@@ -115,13 +113,13 @@ class gw_tb_stash;
     return int'(b.user[IO_USER_WIDTH-2:0]);
   endfunction
 
-  // Cycle of the last W beat of one piece of a line, or -1 before it
+  // Find the last W beat of a piece
   function longint piece_done(gw_tb_io_burst b, line_addr_t a, int piece);
     if (!b.piece_end.exists(a) || b.piece_end[a].size() <= piece) return -1;
     return b.piece_end[a][piece];
   endfunction
 
-  // Each line operation of a stash burst may send one hint to its target
+  // Queue the line operations of a stash burst
   function void write_accepted(gw_tb_io_burst b);
     if (!b.write || !b.user[IO_USER_WIDTH-1]) return;
     used = 1;
@@ -137,9 +135,8 @@ class gw_tb_stash;
       end
   endfunction
 
-  // The write response: a line operation that was performed with its target
-  // enabled must have sent a hint or dropped it. Under SLVERR any of them
-  // may have failed.
+  // Count the hints the line operations owe. Under SLVERR any of them may
+  // have failed, so none is sure.
   function void write_answered(gw_tb_io_burst b, logic [1:0] resp);
     if (!is_stash(b)) return;
     foreach (b.lines[i])
@@ -154,8 +151,8 @@ class gw_tb_stash;
       end
   endfunction
 
-  // A hint must name the target and a line of a stash burst whose data for
-  // the line was all taken before it, with the target enabled
+  // Match a hint to the oldest line operation it can belong to. Hints of one
+  // line to one core leave one queue in order, so older ones are passed.
   function void hint_seen(int core, line_addr_t a);
     int match;
     bit data_in, enabled_once;
@@ -191,8 +188,7 @@ class gw_tb_stash;
                            core, a));
   endfunction
 
-  // STASH_SENT counts exactly the hints the cores received, and together
-  // with STASH_DROPPED every hint of a performed line operation
+  // Compare the counters with the hints
   function void check_counters(string what, logic [31:0] sent, logic [31:0] dropped);
     longint total;
     total = longint'(sent) + longint'(dropped);
