@@ -107,6 +107,16 @@ another feeds fwd, and every message waits for a credit from the core. Snoops
 are queued per bank and per core, so one core's missing credits never hold
 another core's snoops.
 
+StashHints come from the I/O port, at most one per bank per cycle, each
+with its target core and line. A hint enters the fwd queue of its bank for
+its target when that queue has room and is dropped otherwise, and the egress
+pulses one of two outcome signals per bank, which the control block counts
+in STASH_SENT and STASH_DROPPED. In the cycle of a hint the queue's input
+belongs to it, so a snoop of the same bank for the same core waits one
+cycle, as it does for a full queue. From the queue on a hint is sent like a
+snoop, in queue order and under the core's fwd credits. Nothing in the bank
+waits for it.
+
 Credits into the L2 are returned only after every bank has finished its
 initialization sweep.
 
@@ -1273,6 +1283,18 @@ write buffer line. A WRAP burst that starts inside a line and wraps back to
 it writes that line in two line operations. Beats of a FIXED burst are taken
 and dropped.
 
+AWUSER is kept in the burst's table row beside the burst. The port
+registers STASH_CTRL where it enters, and the beat that ends a line reads
+the stash bit and target of its burst's row and the target's enable from
+that register. A line operation whose burst asks for a stash to an enabled
+core is queued with its stash flag, and a full-line one is offered as
+``OP_IO_STASH_FULL``. The flag, the target and the line stay with the write
+buffer line. When the bank reports the line operation done without error,
+the port registers a StashHint for the target in the next cycle and drives
+it to the egress from that register, with the line taken from the buffer
+line. A done report with the error flag drops the hint, so only the line
+operations that were performed send one.
+
 Each burst records the older bursts of the same id that were open when it
 was accepted. Its line operations stay in their queues until each of those
 bursts has all its line operations done, so writes with one id are
@@ -1300,7 +1322,8 @@ Read burst table           16 bursts (``IO_MAX_READS``)
 Write burst table          16 bursts (``IO_MAX_WRITES``)
 Read buffer                8 lines per bank (``IO_RD_LINES``), 16 x 256 flops
 Write buffer               4 lines per bank (``IO_WR_LINES``), data and strobes,
-                           2 x 4 x 288 flops
+                           2 x 4 x 288 flops, and per line the stash flag, the
+                           target and the line address
 Line assembly register     64 bytes and 64 strobes
 R output queue             3 beats
 ========================== ======================================================
@@ -1324,9 +1347,10 @@ finished its sweep.
 Port on the port  Dir  Type             Description
 ================= ==== ================ ====================================================
 o_adm_io_valid    out  logic            Line operation offered to the I/O admission source
-o_adm_io          out  adm_msg_t        Op (``OP_IO_READ``, ``OP_IO_WRITE_FULL`` or
-                                        ``OP_IO_WRITE_PART``) and line address. The
-                                        transaction, ``by_way`` and way fields are zero.
+o_adm_io          out  adm_msg_t        Op (``OP_IO_READ``, ``OP_IO_WRITE_FULL``,
+                                        ``OP_IO_STASH_FULL`` or ``OP_IO_WRITE_PART``) and
+                                        line address. The transaction, ``by_way`` and way
+                                        fields are zero.
 i_adm_io_grant    in   logic            Granted, and a tracker entry allocated in this cycle
 i_adm_entry       in   trk_id_t         Entry allocated with any grant of this cycle
 i_io_rd_valid     in   logic            Read data beat, never refused
@@ -1340,7 +1364,7 @@ i_io_wd_req_beat  in   logic            Beat to fetch
 o_io_wd_data      out  beat_t           Data, exactly ``IO_WD_LATENCY`` (2) cycles after
                                         the fetch
 o_io_wd_strb      out  beat_strb_t      Byte strobes with that data, all ones for
-                                        ``OP_IO_WRITE_FULL``
+                                        ``OP_IO_WRITE_FULL`` and ``OP_IO_STASH_FULL``
 i_io_done_valid   in   logic            Line operation done, never refused
 i_io_done_entry   in   trk_id_t         Entry of the line operation
 i_io_done_err     in   logic            Not performed or met an error (SLVERR)
@@ -1428,6 +1452,13 @@ Partial write       Miss                              Victim from the entry's wa
                                                       recall and refill as for a core miss, then
                                                       ``DC_MERGE_LB`` over the refill, installing
                                                       the line
+Full-line stash     Hit                               As a full-line write hit
+write
+Full-line stash     Miss                              As a partial write miss up to the refill,
+write                                                 which is not sent. The entry takes no
+                                                      beats, and its fill pass sends
+                                                      ``DC_IO_WRITE`` (port to array) and
+                                                      installs the line
 =================== ================================= ==========================================
 
 Every write leaves the line dirty with directory I and no sharers, and a read
@@ -1455,6 +1486,19 @@ occupancy, and the entry's done report carries the error. The merged beats
 are already in the array, but the way is invalid, and the entry held the
 line and the way until then, so no other operation saw them. Memory still
 holds the line's value, because the line was clean.
+
+A full-line stash write miss is a partial write miss without the memory
+read. Its commit marks the result ``no_fetch``, so the write stage sends no
+refill read, and the entry enters the miss phase with both refill beats
+already counted. Its fill pass therefore follows the end of the eviction as
+a refill's would, and sends ``DC_IO_WRITE``, which takes every byte from the
+port and reads no array base, so the stale contents of the victim way are
+never read, corrected or logged. It installs the line dirty with directory
+I and the entry's partition and updates the pseudo-LRU order as the partial
+write fill does. The entry makes the same passes as a partial write miss,
+and it cannot meet a refill error. A stash line operation of any other kind
+is performed by its plain operation, because the port offers it as
+``OP_IO_WRITE_PART``, and the bank knows nothing of its hint.
 
 A full-line write miss keeps its writeback slot in the entry's victim fields,
 naming its own line without holding it as a victim line. It commits the slot
@@ -1579,8 +1623,15 @@ gw_ctrl_regs       APB phases, address decode and read values, the
                    configuration and maintenance registers
 gw_ctrl_errors     Event sort by kind, interrupt status, enable and overflow,
                    the error logs and the correction counts, ``o_irq``
-gw_ctrl_counters   Occupancy and miss counters of each partition
+gw_ctrl_counters   Occupancy and miss counters of each partition, and the
+                   StashHint counters
 ================== ==========================================================
+
+STASH_CTRL goes to the I/O port, which registers it again, so a write
+applies to line operations queued from the third cycle after its access
+phase. The egress's sent and dropped pulses of the four banks are
+registered in ``gw_ctrl_counters`` and added to their counters in the next
+cycle.
 
 ``gw_ctrl_regs`` decodes every write from the address taken in the setup
 phase and passes the two submodules a write strobe for each register they
