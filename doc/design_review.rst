@@ -766,6 +766,90 @@ written from them runs as a top-level test.
      - As for case 4.
      - ``make model``, passing. Bank case ``hit_on_victim``, passing. ``top_model_two_misses_two_apart``, passing.
 
+Review of the plan for stashing
+===============================
+
+The stashing part of *Gromwell-L2 after release 1.0: stashing and way
+locking* was reviewed before any of it was built, by a reviewer who had no
+part in the plan, against the requirements and the released interface
+specification and architecture. All five findings were in the first form of
+the plan, which pushed the written line into the target core's L1 with an
+unasked grant after a snoop and an accept. The plan was changed to send a
+StashHint on fwd that the core may answer with its own ReadShared, which
+removes all five, and stashing is built that way (see the interface
+specification, I/O port, Stashing, and core rule 14). The hint is built by
+the I/O port from the bank's done report, so the stash entry makes no pass
+for it at all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - A 256-byte stash write to core 2 is accepted in all four banks, and
+       the pushed lines reach core 2 in any order. A rsp down message carries
+       no address and no core transaction id for an unasked line, so the
+       core cannot tell which line each one holds.
+     - Critical
+     - No line is pushed. The core fetches a hinted line with its own
+       ReadShared, whose grant carries its transaction id.
+     - ``top_stash_burst`` (a 256-byte INCR stash burst to one core, four
+       hints, every line read by the core and checked in its L1).
+   * - S2
+     - Core T holds X in E and sends Evict(X), which waits in the L2. A
+       stash write's SnpInv crosses it, the stash gives X back to T in E,
+       and then the stale Evict is decided with T listed, so T is removed
+       while it holds E, and a later ReadUnique of another core gets DataM
+       with no snoop to T.
+     - Critical
+     - The line reaches T only through T's own request channel, in order
+       behind its Evict, so the Evict is decided first.
+     - ``top_stash_evict_queued`` (a hint reaching a target whose Evict of
+       the line still waits in the L2, with the directory checked after the
+       hint-caused read).
+   * - S3
+     - T accepts a push while every way of its L1 set holds an M line and
+       its wb credits are spent, so it must send a PutM before it can take
+       the data and stops consuming rsp down. Its reserved entries wait on
+       its response slots and nothing returns a wb credit.
+     - High
+     - A hint may always be dropped and is never waited on. The read it
+       causes is an ordinary request.
+     - ``top_stash_fwd_full`` (hints to a core that withholds its fwd
+       credits, dropped and counted in STASH_DROPPED, snoops delivered once
+       the credits return), and the random tests with L1 agents that read
+       or drop hints at random (``top_random_mix``, ``top_all_mix``,
+       ``top_io_random``).
+   * - S4
+     - A pushed line whose read meets an uncorrectable word goes out with
+       the error flag after the row write has set the directory to X at T.
+       T installs nothing, and its next ReadShared is a request from the
+       listed owner, dropped as a protocol error.
+     - High
+     - No push. An error on the core's read is an ordinary error grant,
+       handled as in release 1.0.
+     - ``top_stash_poison`` (a stash partial write over a dirty line that
+       keeps an uncorrectable word, then the target's read gets the error
+       grant and no protocol error follows).
+   * - S5
+     - A stash partial-write miss uses every pass that the life bound
+       allows, and the push added a refused response slot, the data pass and
+       an error take-back, so the entry outlives L and every entry behind it
+       can exceed its bound.
+     - Medium
+     - The stash entry makes exactly the passes of the plain write of its
+       kind (a full-line stash miss those of a partial write miss without
+       the refill), and the hint is sent by the I/O port from the done
+       report. The specification's progress section states this.
+     - The ``top_bound_*`` tests with stash writes in their I/O traffic,
+       with the life bound checked.
+
+
 Review of the plan for way locking
 ==================================
 
