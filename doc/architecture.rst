@@ -1398,9 +1398,12 @@ its id, its length and the bursts accepted before it, and check that:
   id, the last beat is beat AxLEN + 1, and RLAST ends only a burst whose last
   beat was sent,
 * write data goes to the bursts in address order, with WLAST on beat
-  AxLEN + 1, and
+  AxLEN + 1,
 * every write response answers the oldest open write burst of its id, once,
-  after all its beats are in and its line operations are done.
+  after all its beats are in and its line operations are done, and
+* a StashHint leaves for a bank exactly in the cycle after each done report
+  without error of a stash line operation of that bank, naming its line,
+  and at no other time.
 
 ``make formal`` checks the read side and the write side each on its own, with
 the admission mux of ``gw_io_port`` replaced by the bank rules above. Both
@@ -1411,9 +1414,10 @@ tracker entries per bank, bursts of one to four beats and a 256-byte address
 space, and the write side leaves out data fetches, because no check looks at
 data. The write harness drives WLAST from the checker's beat count and sends
 data only for accepted addresses, so the WLAST part of the data order check
-is tested only in simulation. Cover runs reach four open bursts on each side by cycle 7, the last
+is tested only in simulation. AWUSER and STASH_CTRL are left free. Cover runs reach four open bursts on each side by cycle 7, the last
 beat of a read burst that follows an older burst of its id by cycle 11, and
-a write response that follows an older burst of its id by cycle 9, so the
+a write response that follows an older burst of its id by cycle 9 and a
+StashHint by cycle 8, so the
 order checks are exercised within the bounds. The 16-burst limit itself is reached
 only in simulation.
 
