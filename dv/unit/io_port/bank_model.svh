@@ -63,6 +63,11 @@ class io_bank_model;
     ref_model.fail($sformatf("bank %0d: %s", bank, what));
   endfunction
 
+  // The stash model checks the op, and the reference takes a full-line stash as a full-line write
+  function bank_op_e ref_op(bank_op_e op);
+    return op == OP_IO_STASH_FULL ? OP_IO_WRITE_FULL : op;
+  endfunction
+
   function gw_io_line_t line_data(line_addr_t l);
     if (!mem.exists(l)) mem[l] = ref_model.line_of(l);
     return mem[l];
@@ -115,7 +120,7 @@ class io_bank_model;
       granted++;
       if (state[e] != ENTRY_FREE) fail($sformatf("entry %0d granted while busy", e));
       if (vif.adm.by_way !== 1'b0) fail("admission with by_way set");
-      ref_model.op_admitted(bank, vif.adm.op, vif.adm.addr);
+      ref_model.op_admitted(bank, ref_op(vif.adm.op), vif.adm.addr);
       state[e] = ENTRY_WAIT;
       op[e] = vif.adm.op;
       line[e] = vif.adm.addr;
@@ -141,8 +146,8 @@ class io_bank_model;
         for (int i = 0; i < BEAT_WIDTH / 8; i++)
         if (vif.wd_strb[i] === 1'b1 && $isunknown(vif.wd_data[i*8+:8]))
           fail($sformatf("X on strobed write data of entry %0d", e));
-        if (op[e] == OP_IO_WRITE_FULL && vif.wd_strb !== '1)
-          fail($sformatf("WRITE_FULL entry %0d beat %0d with strobes 0x%0h", e, b, vif.wd_strb));
+        if (ref_op(op[e]) == OP_IO_WRITE_FULL && vif.wd_strb !== '1)
+          fail($sformatf("full-line entry %0d beat %0d with strobes 0x%0h", e, b, vif.wd_strb));
         if (beat_got[e][b] &&
             (buffer[e][b*BEAT_WIDTH+:BEAT_WIDTH] !== vif.wd_data ||
              strobes[e][b*(BEAT_WIDTH/8)+:BEAT_WIDTH/8] !== vif.wd_strb))
@@ -161,7 +166,7 @@ class io_bank_model;
     if (!err[e])
       for (int i = 0; i < GW_IO_LINE_BYTES; i++) if (strobes[e][i]) d[i*8+:8] = buffer[e][i*8+:8];
     mem[line[e]] = d;
-    ref_model.write_performed(bank, op[e], line[e], strobes[e], buffer[e], err[e],
+    ref_model.write_performed(bank, ref_op(op[e]), line[e], strobes[e], buffer[e], err[e],
                               beat_got[e][0] || beat_got[e][1]);
     writes_done++;
   endfunction

@@ -9,5 +9,6 @@ rtl/top/gw_io_port.sv
 dv/formal/io_port/gw_io_rd_check.sv
 dv/formal/io_port/gw_io_wr_check.sv
 dv/unit/io_port/bank_if.sv
+dv/unit/io_port/stash_if.sv
 dv/unit/io_port/tb_pkg.sv
 dv/unit/io_port/tb.sv

@@ -14,6 +14,7 @@ module tb;
   localparam int BANK_LATENCY = 14;
   localparam longint unsigned DIRECTED_BASE = 40'h00_3400_0000;
   localparam longint unsigned ERROR_BASE = 40'h00_5600_0000;
+  localparam longint unsigned STASH_BASE = 40'h00_7800_0000;
 
   logic clk;
   logic rst_n;
@@ -24,6 +25,7 @@ module tb;
 
   gw_tb_io_if io_if (.clk(clk));
   io_bank_if bank_if[NUM_BANKS] (.clk(clk));
+  io_stash_if stash_if (.clk(clk));
 
   // Flattened bank side
   logic       [NUM_BANKS-1:0] adm_io_valid;
@@ -46,6 +48,7 @@ module tb;
 
   assign io_if.rst_n = rst_n;
   assign io_if.sweep_done = init_done;
+  assign stash_if.rst_n = rst_n;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign bank_if[b].rst_n = rst_n;
@@ -82,6 +85,7 @@ module tb;
       .i_io_awlock      (io_if.awlock),
       .i_io_awcache     (io_if.awcache),
       .i_io_awprot      (io_if.awprot),
+      .i_io_awuser      (stash_if.awuser),
       .i_io_wvalid      (io_if.wvalid),
       .o_io_wready      (io_if.wready),
       .i_io_wdata       (io_if.wdata),
@@ -123,12 +127,17 @@ module tb;
       .o_io_wd_strb     (io_wd_strb),
       .i_io_done_valid  (io_done_valid),
       .i_io_done_entry  (io_done_entry),
-      .i_io_done_err    (io_done_err)
+      .i_io_done_err    (io_done_err),
+      .i_stash_ctrl     (stash_if.stash_ctrl),
+      .o_hint_valid     (stash_if.hint_valid),
+      .o_hint_core      (stash_if.hint_core),
+      .o_hint_addr      (stash_if.hint_addr)
   );
 
   gw_tb_io_ref ref_model;
   gw_tb_io_master master;
   io_bank_model banks[NUM_BANKS];
+  io_stash_model stash;
 
   // Step state
   longint cycle;
@@ -164,6 +173,7 @@ module tb;
         init_done <= 1'b0;
         master.reset();
         foreach (banks[b]) banks[b].reset();
+        stash.reset();
         resync();
         if (reset_left == 0) begin
           rst_n <= 1'b1;
@@ -189,10 +199,12 @@ module tb;
             end
           end
         end
+        stash.sample();
         master.sample();
         foreach (banks[b]) banks[b].sample();
         master.drive();
         foreach (banks[b]) banks[b].drive();
+        stash.drive();
         busy_banks = 0;
         foreach (banks[b]) if (banks[b].busy()) busy_banks++;
         if (busy_banks > max_busy_banks) max_busy_banks = busy_banks;
@@ -221,7 +233,10 @@ module tb;
     start = cycle;
     forever begin
       @(negedge clk);
-      if (all_idle()) break;
+      if (all_idle()) begin
+        stash.check_idle(name);
+        break;
+      end
       if (stalled(start)) begin
         ref_model.fail($sformatf(
                        "%s: no progress for %0d cycles (%0d reads and %0d writes outstanding, %0d queued)",
@@ -580,6 +595,85 @@ module tb;
     end_case("errors", start, errors_before);
   endtask
 
+  // Stash writes: full and partial lines, targets enabled and not, done with error, FIXED
+  task automatic case_stash();
+    longint start;
+    int errors_before;
+    longint unsigned base;
+    longint full_before;
+    longint part_before;
+    longint hints_before;
+    longint err_before;
+    longint disabled_before;
+    start = cycle;
+    errors_before = ref_model.errors;
+    begin_case("stash");
+    set_timing(80, 70, 60, 12, 70);
+    base = STASH_BASE;
+    ref_model.bad_write[gw_io_line_of(base+'h140)] = 1;
+    ref_model.bad_write[gw_io_line_of(base+'h300)] = 1;
+    full_before = stash.stash_full_ops;
+    part_before = stash.stash_part_ops;
+    hints_before = stash.hints_seen;
+    err_before = stash.stash_err_dones;
+    disabled_before = stash.disabled_ops;
+
+    // Every write stashes, to the cores of half the targets enabled
+    stash.stash_pct = 100;
+    stash.set_ctrl(8'b1010_0101);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      stash.core_pick = core;
+      push(master.make(1, 8'(8'he0 + core), base + core * 'h40, 3, 4, AXI_BURST_INCR));
+      wait_idle("stash full line");
+    end
+    stash.core_pick = -1;
+    push(master.make(1, 8'he8, base + 'h200, 15, 4, AXI_BURST_INCR));
+    push(master.make(1, 8'he9, base + 'h100, 11, 4, AXI_BURST_INCR, 1));
+    push(master.make(1, 8'he9, base + 'h5c8, 9, 3, AXI_BURST_INCR));
+    push(master.make(1, 8'hea, base + 'h3a0, 15, 2, AXI_BURST_WRAP));
+    push(master.make(1, 8'heb, base + 'h300, 3, 4, AXI_BURST_INCR));
+    push(master.make(1, 8'hec, base + 'h400, 3, 4, AXI_BURST_FIXED));
+    wait_idle("stash mixed");
+
+    // Stash requested with every target disabled, and no stash with every target enabled
+    stash.set_ctrl('0);
+    push(master.make(1, 8'hed, base + 'h440, 7, 4, AXI_BURST_INCR));
+    wait_idle("stash disabled");
+    stash.set_ctrl('1);
+    stash.stash_pct = 0;
+    push(master.make(1, 8'hee, base + 'h4c0, 7, 4, AXI_BURST_INCR));
+    wait_idle("stash not asked");
+
+    // Random writes with the enables changing under traffic
+    stash.stash_pct = 60;
+    stash.ctrl_flip_pct = 3;
+    master.region_base = base + 'h1000;
+    master.region_pages = 1;
+    master.id_count = 4;
+    for (int i = 0; i < 200; i++) void'(master.push_random(1));
+    wait_idle("stash random");
+    master.region_base = 40'h00_0012_0000;
+    stash.ctrl_flip_pct = 0;
+    stash.stash_pct = 30;
+    stash.set_ctrl(8'b0110_1001);
+    ref_model.bad_write.delete();
+
+    push(master.make(0, 8'hef, base, 31, 4, AXI_BURST_INCR));
+    wait_idle("stash readback");
+    if (stash.stash_full_ops == full_before || stash.stash_part_ops == part_before ||
+        stash.hints_seen == hints_before || stash.stash_err_dones == err_before ||
+        stash.disabled_ops == disabled_before)
+      ref_model.fail($sformatf(
+                     "stash: a kind of stash operation was not reached (%0d full, %0d partial, %0d hints, %0d with error, %0d disabled)",
+                     stash.stash_full_ops - full_before,
+                     stash.stash_part_ops - part_before,
+                     stash.hints_seen - hints_before,
+                     stash.stash_err_dones - err_before,
+                     stash.disabled_ops - disabled_before
+                     ));
+    end_case("stash", start, errors_before);
+  endtask
+
   // Random bursts with random timing on every channel
   task automatic case_random(string name, int bursts, bit with_errors, int pages, int ids);
     longint start;
@@ -768,9 +862,17 @@ module tb;
     banks[1] = new(1, bank_if[1], ref_model);
     banks[2] = new(2, bank_if[2], ref_model);
     banks[3] = new(3, bank_if[3], ref_model);
+    stash = new(io_if, stash_if, ref_model, master);
+    stash.bank_vif[0] = bank_if[0];
+    stash.bank_vif[1] = bank_if[1];
+    stash.bank_vif[2] = bank_if[2];
+    stash.bank_vif[3] = bank_if[3];
+    stash_if.stash_ctrl = 8'b0110_1001;
+    stash_if.awuser = '0;
     master.region_base = 40'h00_0012_0000;
     master.reset();
     foreach (banks[b]) banks[b].reset();
+    stash.reset();
     @(negedge clk);
     started = 1;
 
@@ -786,6 +888,7 @@ module tb;
     case_page();
     case_exclusive();
     case_errors();
+    case_stash();
     case_random("random", RANDOM_BURSTS, 1, 2, 6);
     case_random("random_dense", RANDOM_BURSTS / 2, 0, 1, 2);
     case_random("random_ids", RANDOM_BURSTS / 2, 1, 4, 40);
@@ -817,8 +920,9 @@ module tb;
         ref_model.rd_slverr, ref_model.wr_slverr);
     $display("io_port: at most %0d banks busy at once, %0d cycles with two or more",
              max_busy_banks, cycles_multi_bank);
+    stash.summary();
     assertion_failures = io_if.failures + bank_if[0].failures + bank_if[1].failures +
-        bank_if[2].failures + bank_if[3].failures;
+        bank_if[2].failures + bank_if[3].failures + stash_if.failures;
     if (assertion_failures > 0)
       ref_model.fail($sformatf("%0d interface assertions failed", assertion_failures));
     if (ref_model.errors == 0) $display("io_port: TEST PASSED");

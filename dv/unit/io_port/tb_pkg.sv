@@ -5,5 +5,6 @@ package io_tb_pkg;
 
   `include "gw_tb_io.svh"
   `include "bank_model.svh"
+  `include "stash_model.svh"
 
 endpackage
