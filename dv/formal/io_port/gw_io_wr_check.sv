@@ -15,6 +15,16 @@ module gw_io_wr_check
     input logic                   i_io_bready,
     input logic [IO_ID_WIDTH-1:0] o_io_bid,
 
+    input logic       [NUM_BANKS-1:0]                    o_offer_stash,
+    input line_addr_t [NUM_BANKS-1:0]                    o_offer_addr,
+    input logic       [NUM_BANKS-1:0]                    i_offer_grant,
+    input trk_id_t    [NUM_BANKS-1:0]                    i_grant_entry,
+    input logic       [NUM_BANKS-1:0]                    i_io_done_valid,
+    input trk_id_t    [NUM_BANKS-1:0]                    i_io_done_entry,
+    input logic       [NUM_BANKS-1:0]                    i_io_done_err,
+    input logic       [NUM_BANKS-1:0]                    o_hint_valid,
+    input line_addr_t [NUM_BANKS-1:0]                    o_hint_addr,
+
     input logic                      aw_accept,
     input logic [IO_BURST_WIDTH-1:0] aw_pick,
     input logic                      w_accept,
@@ -36,6 +46,13 @@ module gw_io_wr_check
   logic                      w_target_found;
   logic [IO_BURST_WIDTH-1:0] w_target;
   logic                      older_same_id;
+
+  // Write line operations from grant to done, by bank and entry
+  logic       [NUM_BANKS-1:0][TRK_ENTRIES-1:0] op_write_r;
+  logic       [NUM_BANKS-1:0][TRK_ENTRIES-1:0] op_stash_r;
+  line_addr_t                                  op_line_r    [NUM_BANKS][TRK_ENTRIES];
+  logic       [NUM_BANKS-1:0]                  hint_due_r;
+  line_addr_t [NUM_BANKS-1:0]                  hint_line_r;
 
   assign b_handshake = o_io_bvalid && i_io_bready;
 
@@ -118,6 +135,43 @@ module gw_io_wr_check
                    !b_handshake || (open_r[b_burst_r] && data_done_r[b_burst_r] &&
                                     complete[b_burst_r] && o_io_bid == id_r[b_burst_r] &&
                                     !older_same_id));
+
+  // Follow each granted write with the stash flag of its offer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_write_r <= '0;
+      hint_due_r <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        hint_due_r[bank] <= i_io_done_valid[bank] && op_write_r[bank][i_io_done_entry[bank]] &&
+            op_stash_r[bank][i_io_done_entry[bank]] && !i_io_done_err[bank];
+        if (i_io_done_valid[bank]) begin
+          op_write_r[bank][i_io_done_entry[bank]] <= 1'b0;
+        end
+        if (i_offer_grant[bank]) begin
+          op_write_r[bank][i_grant_entry[bank]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      hint_line_r[bank] <= op_line_r[bank][i_io_done_entry[bank]];
+      if (i_offer_grant[bank]) begin
+        op_stash_r[bank][i_grant_entry[bank]] <= o_offer_stash[bank];
+        op_line_r[bank][i_grant_entry[bank]]  <= o_offer_addr[bank];
+      end
+    end
+  end
+
+  // A hint follows exactly each done without error of a stash write, with its line
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_hint
+    a_wr_hint :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_hint_valid[bank] == hint_due_r[bank] &&
+                     (!o_hint_valid[bank] || o_hint_addr[bank] == hint_line_r[bank]));
+  end
 
 endmodule
 

@@ -13,6 +13,8 @@ module io_wr_formal
     input logic [1:0] i_io_awlen,
     input logic [2:0] i_io_awsize,
     input logic [1:0] i_io_awburst,
+    input logic [3:0] i_io_awuser,
+    input logic [7:0] i_stash_ctrl,
     input logic       i_io_wvalid,
     input logic       i_io_wfull,
     input logic       i_io_bready,
@@ -38,6 +40,10 @@ module io_wr_formal
   trk_id_t    [NUM_BANKS-1:0]           done_entry;
   beat_t      [NUM_BANKS-1:0]           wd_data;
   beat_strb_t [NUM_BANKS-1:0]           wd_strb;
+  logic       [NUM_BANKS-1:0]           offer_stash;
+  logic       [NUM_BANKS-1:0]           hint_valid;
+  logic       [NUM_BANKS-1:0][2:0]      hint_core;
+  line_addr_t [NUM_BANKS-1:0]           hint_addr;
 
   logic started_r;
   logic accept_en_r;
@@ -48,6 +54,7 @@ module io_wr_formal
   logic [1:0] awlen_r;
   logic [2:0] awsize_r;
   logic [1:0] awburst_r;
+  logic [3:0] awuser_r;
 
   // Use four tracker entries per bank, four ids and a 256-byte space
   always_comb begin
@@ -73,6 +80,7 @@ module io_wr_formal
       .i_io_awlen       (8'(i_io_awlen)),
       .i_io_awsize      (i_io_awsize),
       .i_io_awburst     (i_io_awburst),
+      .i_io_awuser      (IO_USER_WIDTH'(i_io_awuser)),
       .i_io_wvalid      (i_io_wvalid),
       .o_io_wready      (wready),
       .i_io_wdata       ('0),
@@ -82,9 +90,11 @@ module io_wr_formal
       .i_io_bready      (i_io_bready),
       .o_io_bid         (bid),
       .o_io_bresp       (bresp),
+      .i_stash_ctrl     (NUM_CORES'(i_stash_ctrl)),
       .o_offer_valid    (offer_valid),
       .o_offer_addr     (offer_addr),
       .o_offer_full     (offer_full),
+      .o_offer_stash    (offer_stash),
       .i_offer_grant    (i_offer_grant),
       .i_grant_entry    (grant_entry),
       .i_io_wd_req_valid('0),
@@ -94,7 +104,10 @@ module io_wr_formal
       .o_io_wd_strb     (wd_strb),
       .i_io_done_valid  (i_io_done_valid),
       .i_io_done_entry  (done_entry),
-      .i_io_done_err    (i_io_done_err)
+      .i_io_done_err    (i_io_done_err),
+      .o_hint_valid     (hint_valid),
+      .o_hint_core      (hint_core),
+      .o_hint_addr      (hint_addr)
   );
 
   // Start in reset
@@ -120,6 +133,7 @@ module io_wr_formal
     awlen_r   <= i_io_awlen;
     awsize_r  <= i_io_awsize;
     awburst_r <= i_io_awburst;
+    awuser_r  <= i_io_awuser;
   end
 
   // The master holds what it offers and sends data only for addresses
@@ -132,7 +146,8 @@ module io_wr_formal
       if (accept_en_r) assume (i_accept_en);
       if (aw_hold_r) begin
         assume (i_io_awvalid && i_io_awid == awid_r && i_io_awaddr == awaddr_r &&
-                i_io_awlen == awlen_r && i_io_awsize == awsize_r && i_io_awburst == awburst_r);
+                i_io_awlen == awlen_r && i_io_awsize == awsize_r && i_io_awburst == awburst_r &&
+                i_io_awuser == awuser_r);
       end
       if (w_hold_r) assume (i_io_wvalid);
       if (i_io_wvalid) assume (u_dut.u_check.w_target_found);
@@ -161,5 +176,8 @@ module io_wr_formal
 
   c_wr_four_open :
   cover property (@(posedge i_clk) i_rst_n && u_dut.u_check.outstanding_r == 5'd4);
+
+  c_wr_hint :
+  cover property (@(posedge i_clk) i_rst_n && hint_valid != '0);
 
 endmodule
