@@ -114,7 +114,6 @@ module gw_io_wr
   logic next_valid_r;
   burst_idx_t next_idx_r;
   io_burst_t next_burst_r;
-  stash_req_t next_user_r;
   logic w_pop;
   logic order_full;
   logic [IO_BURST_WIDTH:0] unused_order_count;
@@ -123,7 +122,6 @@ module gw_io_wr
   logic w_valid;
   logic w_active_r;
   io_burst_t w_burst_r;
-  stash_req_t w_user_r;
   stash_req_t w_user;
   logic [NUM_CORES-1:0] stash_ctrl_r;
   logic w_stash;
@@ -257,7 +255,6 @@ module gw_io_wr
     if (next_load) begin
       next_idx_r   <= order_head;
       next_burst_r <= burst_r[order_head];
-      next_user_r  <= user_r[order_head];
     end
   end
 
@@ -313,13 +310,14 @@ module gw_io_wr
     if (next_take) begin
       w_burst_r <= next_burst_r;
       w_head_r  <= next_idx_r;
-      w_user_r  <= next_user_r;
     end
   end
 
   // Decide the stash of the line being closed
   // The enables are registered where they enter, so the control block's output
   // delay ends here. A line takes the enables of the cycle before its last beat.
+  // The request is read from the table row, because staging it with the burst
+  // record would load the enable of that record, which is a critical path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stash_ctrl_r <= '0;
@@ -328,7 +326,7 @@ module gw_io_wr
     end
   end
 
-  assign w_user  = w_active_r ? w_user_r : next_user_r;
+  assign w_user  = user_r[w_head];
   assign w_stash = w_user.stash && stash_ctrl_r[w_user.core];
 
   // Merge the beat into the line
