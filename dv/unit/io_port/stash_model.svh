@@ -1,4 +1,4 @@
-// AWUSER and STASH_CTRL stimulus, and the checks of line operation ops and hints
+// Stash stimulus and checks of the I/O port
 
 typedef struct {
   line_addr_t line;
