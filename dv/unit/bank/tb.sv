@@ -321,6 +321,12 @@ module tb;
   int      io_err_n;
   int      paid_n;
   int      io_tok_wait_n;
+  int      io_set_wait_n;
+  int      stash_miss_n;
+  int      stash_hit_n;
+  int      rd_n;
+  int      wbc_n;
+  int      occ_n      [NUM_PARTS];
   bit      io_last_err;
   line_t   io_last_data;
 
@@ -819,6 +825,10 @@ module tb;
 
       // Memory reads and refills
       if (rd_valid) begin
+        rd_n++;
+        if (io_busy[rd_entry] && io_live[rd_entry].op == OP_IO_STASH_FULL) begin
+          fail($sformatf("stash write of %h read memory", io_live[rd_entry].addr));
+        end
         fill_q.push_back('{cyc + MEM_LATENCY, rd_entry, rd_addr, fill_err_next, mem_value(rd_addr)});
         fill_err_next = 0;
       end
@@ -856,6 +866,7 @@ module tb;
                          wb_commit_addr, wb_commit_paid, io_slot));
         end
         if (wb_commit_paid) paid_n++;
+        if (!wb_commit_drop) wbc_n++;
         if (!wb_commit_drop) begin
           line_t v0;
           if (wbs_beats[wb_commit_slot] < 2) fail("writeback committed before its data");
@@ -872,9 +883,25 @@ module tb;
         end
       end
 
-      // Misses and tokens per partition
+      // Misses, tokens and occupancy per partition
       if (miss) miss_n[miss_part]++;
       if (tok_spend) tok_n[tok_part]++;
+      if (occ_inc) occ_n[occ_inc_part]++;
+      if (occ_dec) occ_n[occ_dec_part]--;
+      if (u_dut.u_pipe.u_commit.s6_valid_r &&
+          u_dut.u_pipe.u_commit.s6_op_r.op == OP_IO_STASH_FULL &&
+          u_dut.u_pipe.u_commit.s6_res_r.kind == gw_bank_pkg::RES_WAIT_SET) begin
+        io_set_wait_n++;
+      end
+
+      // Stash passes that commit their first pass
+      if (u_dut.u_pipe.u_commit.s6_commit_r &&
+          u_dut.u_pipe.u_commit.s6_op_r.op == OP_IO_STASH_FULL &&
+          u_dut.u_pipe.u_commit.s6_op_r.pass == gw_bank_pkg::PASS_REQ &&
+          !u_dut.u_pipe.u_commit.s6_res_r.err_grant) begin
+        if (u_dut.u_pipe.u_commit.s6_res_r.next == gw_bank_pkg::NX_MISS) stash_miss_n++;
+        else stash_hit_n++;
+      end
       if (tok_metered && tok_spend && tok_part == io_part) tok_stock = 0;
       if (u_dut.u_pipe.u_commit.s6_valid_r &&
           u_dut.u_pipe.u_commit.s6_op_r.op == OP_IO_WRITE_FULL &&
@@ -1032,6 +1059,10 @@ module tb;
     return u_dut.u_pipe.u_tag_ram.g_flop.mem[set][way*WAY_TAG_WIDTH+:TAG_WIDTH];
   endfunction
 
+  function automatic part_t dir_part(int set, int way);
+    return u_dut.u_pipe.u_tag_ram.g_flop.mem[set][way*WAY_TAG_WIDTH+TAG_WIDTH+:PART_WIDTH];
+  endfunction
+
   function automatic int find_way(line_addr_t addr);
     int set;
     set = int'(addr[2+:SET_BITS]);
@@ -1173,9 +1204,15 @@ module tb;
     io_err_n        = 0;
     paid_n          = 0;
     io_tok_wait_n   = 0;
+    io_set_wait_n   = 0;
+    stash_miss_n    = 0;
+    stash_hit_n     = 0;
+    rd_n            = 0;
+    wbc_n           = 0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       miss_n[p] = 0;
       tok_n[p]  = 0;
+      occ_n[p]  = 0;
     end
     err_events.delete();
     first_err_cyc.delete();
@@ -1996,6 +2033,240 @@ module tb;
     finish_test();
   endtask
 
+  // Check a line written by a full-line stash: dirty with directory I and no
+  // sharers, and for a miss in a way of the I/O partition, tagged with it
+  task automatic expect_stashed(line_addr_t addr, bit missed, string what);
+    int set;
+    int way;
+    set = int'(addr[2+:SET_BITS]);
+    way = find_way(addr);
+    if (way < 0) begin
+      fail($sformatf("%s: %h not in the bank", what, addr));
+      return;
+    end
+    if (!dir_state(set, way).dirty || dir_state(set, way).dir != DIR_I ||
+        dir_sharers(set, way) != '0) begin
+      fail($sformatf("%s: %h left with dirty %0d, directory %s, sharers %b", what, addr,
+                     dir_state(set, way).dirty, dir_state(set, way).dir.name(),
+                     dir_sharers(set, way)));
+    end
+    if (missed && dir_part(set, way) != io_part) begin
+      fail($sformatf("%s: %h tagged with partition %0d", what, addr, dir_part(set, way)));
+    end
+    if (missed && !way_mask[io_part][way]) begin
+      fail($sformatf("%s: %h in way %0d, outside the I/O way mask", what, addr, way));
+    end
+  endtask
+
+  // Run one full-line stash miss and check its counts: a token of the I/O
+  // partition, no memory read, no miss counted, and the occupancy change
+  task automatic stash_miss(line_addr_t addr, line_t value, int occ_change, string what);
+    int reads;
+    int misses;
+    int tokens;
+    int lines;
+    reads  = rd_n;
+    misses = miss_n[io_part];
+    tokens = tok_n[io_part];
+    lines  = occ_n[io_part];
+    io_op(OP_IO_STASH_FULL, addr, value, '1);
+    wait_idle();
+    expect_io(0, what);
+    if (rd_n != reads) fail($sformatf("%s: %0d memory reads", what, rd_n - reads));
+    if (miss_n[io_part] != misses) fail($sformatf("%s: counted as a miss", what));
+    if (tok_n[io_part] != tokens + 1) begin
+      fail($sformatf("%s: %0d tokens spent, expected 1", what, tok_n[io_part] - tokens));
+    end
+    if (occ_n[io_part] != lines + occ_change) begin
+      fail($sformatf("%s: occupancy changed by %0d, expected %0d", what, occ_n[io_part] - lines,
+                     occ_change));
+    end
+    expect_stashed(addr, 1, what);
+  endtask
+
+  // Read a line from the I/O port and expect a hit with the given data
+  task automatic expect_read_hit(line_addr_t addr, line_t value, string what);
+    int reads;
+    reads = rd_n;
+    io_op(OP_IO_READ, addr, '0, '0);
+    wait_idle();
+    expect_io(0, what);
+    if (rd_n != reads) fail($sformatf("%s: read of %h missed", what, addr));
+    if (io_last_data != value) begin
+      fail($sformatf("%s: read of %h got %h expected %h", what, addr, io_last_data, value));
+    end
+  endtask
+
+  // Full-line stash writes: a hit is a full-line write, a miss allocates a
+  // way of the I/O partition and writes the port's line without reading memory
+  task automatic t_io_stash();
+    line_addr_t a, b, x, y, c0, c1, d, e0, e1, e2, r, z;
+    line_t va, vb, vx, vy, vd, ve, kept;
+    int snoops_before;
+    int holders;
+    int reads;
+    int tokens;
+    int lines;
+    int writebacks;
+    test_name = "io_stash";
+    reset_env();
+    io_part      = 3;
+    way_mask[3]  = 16'h0003;
+    way_mask[0]  = 16'hfffc;
+    core_part[5] = 3;
+
+    // Misses into the two invalid ways of the I/O partition
+    a  = line(1, 400);
+    b  = line(1, 401);
+    va = io_data();
+    vb = io_data();
+    stash_miss(a, va, 1, "stash miss into an invalid way");
+    stash_miss(b, vb, 1, "stash miss into the second invalid way");
+
+    // Dirty victim: the least recent of the two is written back
+    x  = line(1, 402);
+    vx = io_data();
+    writebacks = wbc_n;
+    stash_miss(x, vx, 0, "stash miss evicting a dirty victim");
+    if (find_way(a) >= 0 || find_way(b) < 0) fail("stash miss evicted other than the older fill");
+    if (wbc_n != writebacks + 1 || mem_value(a) != va) fail("dirty victim of a stash miss not written back");
+    expect_read_hit(x, vx, "read after a stash miss");
+    expect_read_hit(b, vb, "read of an older stashed line");
+
+    // Victim held by an L1: core 1 owns b in M and core 0 holds x
+    req(1, REQ_READ_UNIQUE, b);
+    wait_idle();
+    load(0, x);
+    wait_idle();
+    expect_grant(0, RSPDN_DATA_E);
+    y  = line(1, 403);
+    vy = io_data();
+    snoops_before = snoops_seen;
+    writebacks = wbc_n;
+    stash_miss(y, vy, 0, "stash miss evicting a line held by an L1");
+    if (snoops_seen - snoops_before != 1) fail("stash miss sent other than one recall");
+    if (wbc_n != writebacks + 1) fail("victim of a stash miss not written back after its recall");
+    if (find_way(b) < 0) begin
+      expect_state(1, b, L_I);
+      if (mem_value(b) != gold_value(b)) fail("recalled modified data of the victim lost");
+    end else begin
+      expect_state(0, x, L_I);
+      if (mem_value(x) != vx) fail("dirty victim held in E not written back");
+    end
+
+    // Hit with no L1 copy: performed as a full-line write
+    reads  = rd_n;
+    tokens = tok_n[io_part];
+    lines  = occ_n[io_part];
+    snoops_before = snoops_seen;
+    vy = io_data();
+    io_op(OP_IO_STASH_FULL, y, vy, '1);
+    wait_idle();
+    expect_io(0, "stash hit");
+    if (snoops_seen != snoops_before) fail("stash hit with no L1 copy sent a snoop");
+    if (rd_n != reads || tok_n[io_part] != tokens || occ_n[io_part] != lines) begin
+      fail("stash hit read memory, spent a token or changed the occupancy");
+    end
+    expect_stashed(y, 0, "stash hit");
+    expect_read_hit(y, vy, "read after a stash hit");
+
+    // Hit on a line that L1s hold: SnpInv to each, their data dropped
+    load(2, y);
+    load(3, y);
+    wait_idle();
+    holders = 0;
+    for (int c = 2; c < 4; c++) if (state_of(c, y) != L_I) holders++;
+    snoops_before = snoops_seen;
+    vy = io_data();
+    io_op(OP_IO_STASH_FULL, y, vy, '1);
+    wait_idle();
+    expect_io(0, "stash hit on a shared line");
+    if (snoops_seen - snoops_before != holders) begin
+      fail($sformatf("stash hit sent %0d snoops to %0d holders", snoops_seen - snoops_before, holders));
+    end
+    expect_state(2, y, L_I);
+    expect_state(3, y, L_I);
+    expect_stashed(y, 0, "stash hit on a shared line");
+    load(4, y);
+    wait_idle();
+    expect_grant(4, RSPDN_DATA_E);
+
+    // Clean victims whose data holds double-bit errors: nothing is read back,
+    // logged or poisoned when the stash fills the way
+    c0 = line(2, 410);
+    c1 = line(2, 411);
+    load(5, c0);
+    wait_idle();
+    load(5, c1);
+    wait_idle();
+    void'(send_req(5, REQ_EVICT, c0));
+    void'(send_req(5, REQ_EVICT, c1));
+    wait_idle();
+    for (int k = 0; k < 2; k++) begin
+      inject_data_error(k == 0 ? c0 : c1, 0, 1);
+      inject_data_error(k == 0 ? c0 : c1, 1, 2);
+    end
+    no_check[c0] = 1;
+    no_check[c1] = 1;
+    d  = line(2, 412);
+    vd = io_data();
+    writebacks = wbc_n;
+    stash_miss(d, vd, 0, "stash miss evicting a clean victim");
+    if (find_way(c0) >= 0 && find_way(c1) >= 0) fail("stash miss evicted no clean line");
+    if (wbc_n != writebacks) fail("clean victim of a stash miss written back");
+    if (err_events.exists(ERR_DATA_CORR) || err_events.exists(ERR_DATA_UNCORR)) begin
+      fail("stash fill logged a data error of the victim's way");
+    end
+    expect_read_hit(d, vd, "read of a line stashed over a bad way");
+
+    // Every way of the I/O partition claimed: the miss waits on its set
+    e0 = line(3, 420);
+    e1 = line(3, 421);
+    e2 = line(3, 422);
+    stash_miss(e0, io_data(), 1, "stash miss into set 3");
+    stash_miss(e1, io_data(), 1, "second stash miss into set 3");
+    load(0, e0);
+    load(1, e1);
+    wait_idle();
+    fwd_block = 400;
+    load(2, e0);
+    load(3, e1);
+    repeat (40) @(posedge clk);
+    ve = io_data();
+    io_op(OP_IO_STASH_FULL, e2, ve, '1);
+    wait_idle();
+    expect_io(0, "stash miss in a set with every way claimed");
+    $display("[%0d] %s: %0d set waits of the stash miss", cyc, test_name, io_set_wait_n);
+    if (io_set_wait_n == 0) fail("stash miss in a claimed set did not wait on its set");
+    expect_stashed(e2, 1, "stash miss after a set wait");
+    expect_read_hit(e2, ve, "read after a set wait");
+
+    // Retired way in the set: not performed, nothing installed
+    r = line(0, 430);
+    z = line(0, 431);
+    req(1, REQ_READ_UNIQUE, r);
+    wait_idle();
+    no_check[r] = 1;
+    inject_tag_error(r, 2);
+    load(2, line(0, 432));
+    wait_idle();
+    kept   = gold_value(z);
+    reads  = rd_n;
+    tokens = tok_n[io_part];
+    lines  = occ_n[io_part];
+    io_op(OP_IO_STASH_FULL, z, io_data(), '1);
+    wait_idle();
+    expect_io(1, "stash miss in a set with a retired way");
+    if (find_way(z) >= 0) fail("stash miss installed its line in a retired set");
+    if (gold_value(z) != kept || mem_value(z) != kept) fail("failed stash changed the line");
+    if (rd_n != reads || tok_n[io_part] != tokens || occ_n[io_part] != lines) begin
+      fail("failed stash read memory, spent a token or changed the occupancy");
+    end
+    send_putm(1, r);
+    wait_idle();
+    finish_test();
+  endtask
+
   // Full-line write misses wait for memory tokens of the I/O partition
   task automatic t_io_write_tokens();
     line_addr_t addrs[4];
@@ -2398,7 +2669,7 @@ module tb;
   endtask
 
   // Random mix on a few lines
-  task automatic t_random(int seed, int ops, int lines, int io_pct = 0);
+  task automatic t_random(int seed, int ops, int lines, int io_pct = 0, int stash_pct = 0);
     int done;
     int rng;
     test_name = $sformatf("random_%0d", seed);
@@ -2456,6 +2727,8 @@ module tb;
         r = $urandom(rng) % 3;
         strb = {$urandom(rng), $urandom(rng)};
         if (r == 0) io_op(OP_IO_READ, a, '0, '0);
+        else if (r == 1 && stash_pct != 0 && $urandom(rng) % 100 < stash_pct)
+          io_op(OP_IO_STASH_FULL, a, io_data(), '1);
         else if (r == 1) io_op(OP_IO_WRITE_FULL, a, io_data(), '1);
         else io_op(OP_IO_WRITE_PART, a, io_data(), strb);
       end
@@ -2468,6 +2741,11 @@ module tb;
     end
     finish_test();
     if (io_pct != 0 && io_done_n == 0) fail("no I/O line operation ran");
+    if (stash_pct != 0) begin
+      $display("[%0d] %s: %0d stash misses, %0d stash hits", cyc, test_name, stash_miss_n,
+               stash_hit_n);
+      if (stash_miss_n == 0 || stash_hit_n == 0) fail("stash misses or hits not reached");
+    end
   endtask
 
   // ---------------------------------------------------------------------
@@ -2503,6 +2781,7 @@ module tb;
     if (which == "all" || which == "io_write_tokens") t_io_write_tokens();
     if (which == "all" || which == "io_errors") t_io_errors();
     if (which == "all" || which == "io_merge_error") t_io_merge_error();
+    if (which == "all" || which == "io_stash") t_io_stash();
     if (which == "all" || which == "timeout_flood") t_timeout_flood();
     if (which == "all" || which == "set_way_clean") t_set_way_clean();
     if (which == "all" || which == "set_way_tag_error") t_set_way_tag_error();
@@ -2533,6 +2812,12 @@ module tb;
       io_pct_part = 1;
       t_random(8, 3000, 12, 25);
       io_pct_part = 0;
+    end
+    if (which == "io_stash_random") begin
+      io_pct_part = 1;
+      t_random(9, 3000, 12, 25, 50);
+      io_pct_part = 0;
+      t_random(10, 3000, 40, 20, 50);
     end
     if (errors == 0) $display("bank: %s, %0d grants, TEST PASSED", which, grants);
     else $display("FAIL: bank tests (%s), %0d errors", which, errors);

@@ -413,6 +413,7 @@ module tb;
   int n_stolen_pulses;
   int n_fwd;
   int n_snp_by_way;
+  int n_stash_fill;
   int n_snoop_resp;
   int n_commits;
   int n_timeouts;
@@ -795,6 +796,7 @@ module tb;
         r.claim = 1'b1;
         r.way = WAY_ID_WIDTH'(way);
         r.refill = 1'b1;
+        r.no_fetch = e_msg[e].op == OP_IO_STASH_FULL;
         if (victim >= 0) begin
           int kind;
           kind = $urandom_range(3);
@@ -942,6 +944,8 @@ module tb;
       done_q_err.push_back(derr);
     end
 
+    if (pass == PASS_FILL && e_msg[e].op == OP_IO_STASH_FULL) n_stash_fill++;
+
     // Contents follow the fill
     if (pass == PASS_FILL && e_claim[e]) begin
       content[set][e_claim_way[e]] = e_fill_err[e] ? -1 : index;
@@ -970,9 +974,14 @@ module tb;
         e_refill[e] = r.refill;
         e_fill_beats[e] = 0;
         e_fill_err[e] = 1'b0;
-        fill_q_entry.push_back(e);
-        fill_q_due.push_back(cycle + $urandom_range(8, 40));
-        fill_q_err.push_back($urandom_range(99) < 4);
+        // A stash miss reads nothing and fills from the port
+        if (r.no_fetch) begin
+          e_fill_beats[e] = 2;
+        end else begin
+          fill_q_entry.push_back(e);
+          fill_q_due.push_back(cycle + $urandom_range(8, 40));
+          fill_q_err.push_back($urandom_range(99) < 4);
+        end
         if (r.claim) content[set][int'(r.way)] = -1;
         if (r.vic_valid) begin
           int victim;
@@ -1021,7 +1030,8 @@ module tb;
       m.op = pick < 35 ? OP_READ_SHARED : pick < 55 ? OP_READ_UNIQUE : pick < 70 ? OP_UPGRADE :
           pick < 85 ? OP_EVICT : OP_PUTM;
     end else if (s == ADM_SRC_IO) begin
-      m.op = pick < 40 ? OP_IO_READ : pick < 70 ? OP_IO_WRITE_FULL : OP_IO_WRITE_PART;
+      m.op = pick < 35 ? OP_IO_READ : pick < 60 ? OP_IO_WRITE_FULL : pick < 70 ? OP_IO_STASH_FULL :
+          OP_IO_WRITE_PART;
     end else begin
       m.op = pick < 33 ? OP_MNT_CLEAN : pick < 66 ? OP_MNT_INVAL : OP_MNT_FLUSH;
       m.by_way = $urandom_range(1);
@@ -2137,6 +2147,7 @@ module tb;
     if (n_admitted != n_completed)
       fail($sformatf("%0d messages admitted, %0d completed", n_admitted, n_completed));
     if (n_snp_by_way == 0) fail("no set and way entry snooped");
+    if (n_stash_fill == 0) fail("no stash miss filled from the port");
 
     $display("tracker: %0d admitted, %0d completed, %0d issues, %0d commits, %0d snoops, %0d snoop answers",
              n_admitted, n_completed, n_issue, n_commits, n_fwd, n_snoop_resp);
@@ -2150,6 +2161,7 @@ module tb;
     $display("tracker: maintenance done pulses %0d, I/O done reports %0d, token wait high %0d and required %0d partition cycles",
              n_mnt_done, n_io_done, n_tok_wait_cycles, n_tok_wait_held);
     $display("tracker: set and way entries snooping with their way's line %0d", n_snp_by_way);
+    $display("tracker: stash misses filled from the port %0d", n_stash_fill);
     for (int k = 0; k < 3; k++) begin
       string line;
       line = "";
