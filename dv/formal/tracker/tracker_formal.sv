@@ -631,9 +631,10 @@ module tracker_formal
           // Only reads of cores send a response, and only a first pass
           // misses, refills, evicts or writes back: a miss of a read, a
           // partial write or a full-line stash, a read or full write miss of
-          // the I/O port, or an eviction by a maintenance operation. A PutM and an Evict use
-          // none of them, and neither does the pass that takes back an
-          // error grant or drops the line of an undone partial write.
+          // the I/O port, or an eviction by a maintenance operation. A PutM
+          // and an Evict use none of them, and neither does the pass that
+          // takes back an error grant or drops the line of an undone partial
+          // write.
           assume (i_res.kind != RES_WAIT_RSP ||
                   u_dut.state[i_res.entry].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE});
           assume (!(i_res.kind inside {RES_WAIT_TOKEN, RES_WAIT_WB}) || pass_r[i_res.entry] == PASS_REQ);
@@ -718,10 +719,9 @@ module tracker_formal
         // of the cache until that miss fills it. So does a read of a core,
         // a partial write or a full-line stash whose first pass waited on a
         // token or a writeback slot, because only its miss is refused for
-        // those. Its
-        // first pass therefore misses again. It needs no response slot and
-        // uses no way, so it is refused only for a token, its set or a
-        // writeback slot, it claims a victim when it commits, and its line
+        // those. Its first pass therefore misses again. It needs no response
+        // slot and uses no way, so it is refused only for a token, its set or
+        // a writeback slot, it claims a victim when it commits, and its line
         // is never chosen as a victim.
         // Errors are outside the bound, so no retired way turns the miss
         // into an error grant.
