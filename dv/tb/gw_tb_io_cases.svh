@@ -176,6 +176,15 @@
     mask = NUM_CORES'($urandom | $urandom);
     if (io.stash_target >= 0) mask[io.stash_target] = 1'b1;
     if (mask == '0) mask[$urandom_range(NUM_CORES - 1)] = 1'b1;
+
+    // Let a fixed target, or else one enabled core, read some hints
+    if (io.stash_target >= 0) cfg.hint_read_pct[io.stash_target] = $urandom_range(30, 100);
+    else begin
+      int first;
+      first = -1;
+      for (int c = 0; c < NUM_CORES; c++) if (mask[c] && first < 0) first = c;
+      if (cfg.hint_read_pct[first] < 30) cfg.hint_read_pct[first] = $urandom_range(30, 100);
+    end
     stash_ctrl(mask);
     $display("tb: %s: %0d%% of I/O writes stash to %s, STASH_CTRL 0x%02h, hint read chance per core %p", what, pct,
              io.stash_target >= 0 ? $sformatf("core %0d", io.stash_target) : "a random core", mask,
