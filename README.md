@@ -515,7 +515,13 @@ shown:
 
 A test that fails is named here with its reason, stays in the suite, and
 is reported by the test runner as a known issue without failing the run.
-No test of the list fails in the simulator or in the coverage build.
+These fail in the simulator:
+
+- `top_all_mix_s2`: the run ends with two memory write errors, below the
+  test's minimum of three, and every check of the design passes. Its stash
+  writes changed the seed's traffic, and a full-line stash write miss is
+  allocated in the L2 instead of being written to memory, so the run made
+  264 memory writes, each answered with an error at a chance of 3%.
 
 Other known issues:
 
