@@ -208,9 +208,11 @@ when as many tests run as there are cores.
 seeds. The eight cores, each with an instruction and a data L1, work on 60
 shared lines and six private lines each, and the I/O master sends every
 burst kind (INCR, WRAP, FIXED, narrow, unaligned, exclusive) to 44 of the
-shared lines. Alongside run maintenance commands of every operation over
+shared lines. Of its writes, 30% ask for a stash to a random core or to
+one core, and each core reads the hinted lines at its own random rate or
+drops the hints. Alongside run maintenance commands of every operation over
 every kind of range, register writes of the partition map, way masks, slot
-quotas, bandwidth budgets and tracker timeout, memory read and write errors
+quotas, bandwidth budgets, tracker timeout and STASH_CTRL, memory read and write errors
 (2% and 3% of transfers), and random ready, valid and credit backpressure on
 every channel the testbench drives. Between maintenance commands the test
 injects single-bit data errors into lines under traffic and, on lines of
@@ -271,6 +273,22 @@ partial lines, and the total is checked at the end. An I/O write seen
 performed implies that every earlier write of its id is performed too. The
 error accounting is off in `ctrl_errors`, `io_data_error` and `tag_held`,
 whose retired ways give error grants that no memory read error explains.
+
+Every StashHint that reaches a core must name that core and a line of a
+stash write accepted for it, arrive after the last W beat of the line's
+data, and find the core enabled in STASH_CTRL at some cycle between that
+beat and the hint. A STASH_CTRL write is taken as applying from four cycles
+after its access phase, one more than the interface specification states,
+because the testbench samples each port one edge late, and either value is
+accepted until then. At the end of a test that sent stash writes,
+STASH_SENT must equal the hints the cores received, and STASH_SENT plus
+STASH_DROPPED must lie between the stash line operations that had to offer
+a hint (answered OKAY with the target enabled throughout) and those that
+may have (answered SLVERR, or with STASH_CTRL written meanwhile). A
+hint-caused read is checked as any read. `random_mix`, `io_random`,
+`all_mix` and the `top_bound_*` tests send stash writes, and `random_mix`
+and `io_random` withhold one target's fwd credits now and then, so that
+hints are dropped.
 
 A test list line can switch on the tracker's life bound assertion by adding
 the plusarg `+GW_TRK_BOUND` and all eight of the environment's response
