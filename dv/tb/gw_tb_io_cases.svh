@@ -235,7 +235,7 @@
       io.stash_target = c;
       l1[c].hold_fwd_credit = 1;
       fwd_holds++;
-      wait_cycles($urandom_range(200, 600));
+      repeat ($urandom_range(200, 600)) if (fwd_hold_on) next_cycle();
       l1[c].hold_fwd_credit = 0;
       io.stash_pct = pct;
       io.stash_target = target;
@@ -246,11 +246,14 @@
   // because a hint can start a read after the rest of the traffic ended
   task stash_settle();
     longint seen;
+    bit held;
     do begin
       seen = stash.hints_total;
       wait_idle();
       wait_cycles(200);
-    end while (stash.hints_total != seen || !all_idle());
+      held = 0;
+      foreach (l1[c]) if (l1[c].hold_fwd_credit) held = 1;
+    end while (stash.hints_total != seen || !all_idle() || held);
   endtask
 
   // Check the stash counters
