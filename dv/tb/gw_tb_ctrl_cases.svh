@@ -274,6 +274,12 @@
       foreach (mnt_universe[i]) if (mnt_covers(m, mnt_universe[i])) model.open_discard(mnt_universe[i]);
     end
 
+    // Mark the lines a Clean can write while I/O writes change them
+    if (m.op == MNT_CLEAN) begin
+      foreach (model.golden[a]) if (mnt_covers(m, a)) model.clean_open[a] = model.cycle;
+      foreach (mnt_universe[i]) if (mnt_covers(m, mnt_universe[i])) model.clean_open[mnt_universe[i]] = model.cycle;
+    end
+
     mnt_program(m);
     t_start = model.cycle;
     mnt_start_cycle = t_start;
@@ -295,6 +301,7 @@
     t_done = model.cycle;
     mnt_done_cycle = t_done;
     if (m.op == MNT_INVAL) model.close_discards();
+    if (m.op == MNT_CLEAN) model.clean_open.delete();
     if (!completed) begin
       model.fail($sformatf("maintenance %s: no MNT_DONE interrupt within %0d cycles", mnt_name(m),
                            limit - t_start));

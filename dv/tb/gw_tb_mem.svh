@@ -258,13 +258,18 @@ class gw_tb_mem;
       // can already hold I/O writes not yet answered
       if (d === model.value_of(aw.addr)) model.note_mem_version(aw.addr);
       else if (model.io_explain(aw.addr, d) >= 0) model.note_mem_version(aw.addr);
-      else if (!model.io_older_value(aw.addr, d))
+      else if (!model.io_older_value(aw.addr, d) && !model.clean_value(aw.addr, d))
         for (int w = 0; w < WORDS_PER_LINE; w++)
           if (d[w*64+:64] !== model.value_of(aw.addr)[w*64+:64]) begin
             model.fail($sformatf("memory port %0d: write of line 0x%0h word %0d carries 0x%016h (%s), latest is 0x%016h (%s)",
                                  port, aw.addr, w, d[w*64+:64], word_origin(d[w*64+:64]),
                                  model.value_of(aw.addr)[w*64+:64],
                                  word_origin(model.value_of(aw.addr)[w*64+:64])));
+            if (model.history.exists(aw.addr))
+              foreach (model.history[aw.addr][k])
+                if (model.history[aw.addr][k].value === d)
+                  $display("memory port %0d: line 0x%0h was written with the value it held until cycle %0d",
+                           port, aw.addr, model.history[aw.addr][k].ended);
             break;
           end
       b.id = aw.id;

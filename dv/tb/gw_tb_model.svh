@@ -125,6 +125,13 @@ class gw_tb_model;
   // after another kind of change, which needs the line back in the L2.
   longint mem_version[line_addr_t];
 
+  // Start of each running Clean command per line covered. Its writeback can
+  // reach memory after a later change of the line was answered, because the
+  // line stays valid and the order of the two is free (interface
+  // specification, Maintenance and Meeting requests).
+  longint clean_open[line_addr_t];
+  longint clean_old_writebacks;
+
   // Stash hint checks
   gw_tb_stash stash;
 
@@ -544,6 +551,21 @@ class gw_tb_model;
     return 0;
   endfunction
 
+  // A memory write of a value the line held after a running Clean started
+  function bit clean_value(line_addr_t a, line_data_t d);
+    if (!clean_open.exists(a) || !history.exists(a)) return 0;
+    for (int i = history[a].size() - 1; i >= 0; i--) begin
+      if (history[a][i].ended < clean_open[a]) return 0;
+      if (mem_version.exists(a) && history[a][i].serial < mem_version[a]) return 0;
+      if (history[a][i].value === d) begin
+        clean_old_writebacks++;
+        mem_version[a] = history[a][i].serial;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function void note_mem_version(line_addr_t a);
     mem_version[a] = version.exists(a) ? version[a] : 0;
   endfunction
@@ -565,6 +587,7 @@ class gw_tb_model;
     foreach (mem[a]) golden[a] = mem[a];
     io_pending.delete();
     mem_version.delete();
+    clean_open.delete();
     history.delete();
     version.delete();
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -878,7 +901,7 @@ class gw_tb_model;
     $display("model: responses down:%s, error grants %0d, lines written %0d",
              s, error_grants, store_count.num());
     if (io_track)
-      $display("model: I/O write line operations taken into the line values %0d, of them seen leaving the L2 before their response %0d, undecidable observations %0d, memory writes of an older value %0d",
-               io_commits, io_seen_early, io_ambiguous, io_old_writebacks);
+      $display("model: I/O write line operations taken into the line values %0d, of them seen leaving the L2 before their response %0d, undecidable observations %0d, memory writes of an older value %0d, of a value older than the latest by a Clean %0d",
+               io_commits, io_seen_early, io_ambiguous, io_old_writebacks, clean_old_writebacks);
   endfunction
 endclass
