@@ -264,7 +264,11 @@ every read, with these exceptions, which the specification allows:
 
 A memory write must carry the latest value, or an older one only when
 full-line I/O write misses alone replaced it since, and never a value older
-than memory's last write of the line. Every memory read error must be
+than memory's last write of the line. While a Clean covering the line runs,
+it may also carry any value the line held since the Clean started, because
+the Clean leaves the line valid and a later I/O write of it can be answered
+before the Clean's writeback reaches memory (interface specification,
+Maintenance, and Meeting requests). Every memory read error must be
 answered by exactly one error grant or SLVERR of its line, and an error
 grant or SLVERR with no memory read error or data error to answer fails.
 Because a write response does not show which line failed, a write answered
