@@ -3,7 +3,9 @@
 
 draw: picks lines of a unit's files with shuf, half of them control logic,
 and appends one row per line to the table with the first operator of the
-fixed list that applies. Rows are only ever added.
+fixed list that applies. With --since, only lines added after that commit
+are drawn, so that a new feature gets rows of its own. Rows are only ever
+added.
 
 run: applies each row of the table to a copy of the repository, checks that
 the copy still builds, and runs the row's test there, the rows of the longest
@@ -127,14 +129,28 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def added_lines(path, since):
+    """Line numbers of path that were added after commit since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path],
+                          stdout=subprocess.PIPE, check=True).stdout.decode()
+    added = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first = int(match.group(1))
+        count = int(match.group(2)) if match.group(2) is not None else 1
+        added.update(range(first, first + count))
+    return added
+
+
 def cmd_draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     pools = {"control": [], "data": []}
     for path in args.files:
+        added = added_lines(path, args.since) if args.since else None
         for kind, items in eligible(path).items():
             pools[kind] += [item for item in items
-                            if tuple(item.rsplit(":", 1)) not in taken]
+                            if tuple(item.rsplit(":", 1)) not in taken and
+                            (added is None or int(item.rsplit(":", 1)[1]) in added)]
     control = (args.count + 1) // 2
     picks = [("control", item) for item in draw_lines(pools["control"], control, args.seed)]
     data = args.count - len(picks)
@@ -262,6 +278,7 @@ def main():
     draw.add_argument("--test", required=True)
     draw.add_argument("--count", type=int, required=True)
     draw.add_argument("--seed", type=int, default=1)
+    draw.add_argument("--since", help="draw only lines added after this commit")
     draw.add_argument("files", nargs="+")
     run = sub.add_parser("run")
     run.add_argument("--sim", required=True)
