@@ -763,7 +763,9 @@ write is performed exactly as a partial write, refill and all.
 Once a stash line operation has been performed without error, the bank
 offers a StashHint for its line to the target core. The hint is queued
 behind the snoops that the line's bank has queued for that core and is sent
-under the core's fwd credits. When that queue is full the hint is dropped
+under the core's fwd credits. Each bank queues at most two fwd messages
+for each core, snoops and hints together, so a core that withholds its fwd
+credits fills it after two. When that queue is full the hint is dropped
 and counted in STASH_DROPPED, otherwise it is counted in STASH_SENT. A line
 operation that is not performed or meets an error sends no hint, while the
 other line operations of its burst still do. The write response never waits
