@@ -1,10 +1,12 @@
 // Maintenance and control cases
 
+  localparam logic [APB_ADDR_WIDTH-1:0] R_ID = 12'h000;
   localparam logic [APB_ADDR_WIDTH-1:0] R_IRQ_STATUS = 12'h010;
   localparam logic [APB_ADDR_WIDTH-1:0] R_IRQ_ENABLE = 12'h014;
   localparam logic [APB_ADDR_WIDTH-1:0] R_CORE_PART = 12'h020;
   localparam logic [APB_ADDR_WIDTH-1:0] R_IO_PART = 12'h024;
   localparam logic [APB_ADDR_WIDTH-1:0] R_TRK_TIMEOUT = 12'h028;
+  localparam logic [APB_ADDR_WIDTH-1:0] R_STASH_CTRL = 12'h02C;
   localparam logic [APB_ADDR_WIDTH-1:0] R_WAY_MASK = 12'h100;
   localparam logic [APB_ADDR_WIDTH-1:0] R_SLOT_QUOTA = 12'h120;
   localparam logic [APB_ADDR_WIDTH-1:0] R_BW_RATE = 12'h140;
@@ -21,6 +23,8 @@
   localparam logic [APB_ADDR_WIDTH-1:0] R_MNT_COUNT = 12'h224;
   localparam logic [APB_ADDR_WIDTH-1:0] R_OCCUPANCY = 12'h300;
   localparam logic [APB_ADDR_WIDTH-1:0] R_MISS_COUNT = 12'h320;
+  localparam logic [APB_ADDR_WIDTH-1:0] R_STASH_SENT = 12'h340;
+  localparam logic [APB_ADDR_WIDTH-1:0] R_STASH_DROPPED = 12'h344;
   localparam logic [APB_ADDR_WIDTH-1:0] R_TAG_CORR_COUNT = 12'h400;
   localparam logic [APB_ADDR_WIDTH-1:0] R_DATA_CORR_COUNT = 12'h404;
   localparam logic [APB_ADDR_WIDTH-1:0] R_DATA_CORR_LO = 12'h408;
@@ -32,6 +36,8 @@
   localparam logic [APB_ADDR_WIDTH-1:0] R_TIMEOUT_INFO = 12'h430;
   localparam logic [APB_ADDR_WIDTH-1:0] R_TIMEOUT_LO = 12'h434;
   localparam logic [APB_ADDR_WIDTH-1:0] R_OVERFLOW = 12'h43C;
+
+  localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4757_0002;
 
   localparam int MNT_CLEAN = 1;
   localparam int MNT_INVAL = 2;
@@ -268,6 +274,12 @@
       foreach (mnt_universe[i]) if (mnt_covers(m, mnt_universe[i])) model.open_discard(mnt_universe[i]);
     end
 
+    // Mark the lines a Clean can write while I/O writes change them
+    if (m.op == MNT_CLEAN) begin
+      foreach (model.golden[a]) if (mnt_covers(m, a)) model.clean_open[a] = model.cycle;
+      foreach (mnt_universe[i]) if (mnt_covers(m, mnt_universe[i])) model.clean_open[mnt_universe[i]] = model.cycle;
+    end
+
     mnt_program(m);
     t_start = model.cycle;
     mnt_start_cycle = t_start;
@@ -289,6 +301,7 @@
     t_done = model.cycle;
     mnt_done_cycle = t_done;
     if (m.op == MNT_INVAL) model.close_discards();
+    if (m.op == MNT_CLEAN) model.clean_open.delete();
     if (!completed) begin
       model.fail($sformatf("maintenance %s: no MNT_DONE interrupt within %0d cycles", mnt_name(m),
                            limit - t_start));

@@ -119,6 +119,160 @@
     return b;
   endfunction
 
+  // Stash targets
+  logic [NUM_CORES-1:0] stash_ctrl_shadow;
+
+  task automatic stash_ctrl(logic [NUM_CORES-1:0] mask);
+    bit ok;
+    reg_write(R_STASH_CTRL, 32'(mask), ok);
+    stash_ctrl_shadow = mask;
+  endtask
+
+  // Check an unmapped offset
+  task automatic apb_unmapped(logic [APB_ADDR_WIDTH-1:0] addr, bit write);
+    logic [APB_DATA_WIDTH-1:0] rdata;
+    bit ready, slverr;
+    apb.transfer(write, addr, 32'hFFFF_FFFF, rdata, ready, slverr);
+    if (!ready) model.fail($sformatf("APB %s of 0x%03h: no PREADY", write ? "write" : "read", addr));
+    else if (!slverr || (!write && rdata !== '0))
+      model.fail($sformatf("APB %s of unmapped offset 0x%03h answered PSLVERR %0d with data 0x%08h, expected PSLVERR and zero",
+                           write ? "write" : "read", addr, slverr, rdata));
+  endtask
+
+  // Check the stash registers after reset
+  task automatic stash_regs_check(string what);
+    logic [APB_DATA_WIDTH-1:0] v;
+    rd(R_ID, v);
+    if (v !== ID_VALUE) model.fail($sformatf("%s: ID reads 0x%08h, expected 0x%08h", what, v, ID_VALUE));
+    rd(R_STASH_CTRL, v);
+    if (v !== '0) model.fail($sformatf("%s: STASH_CTRL reads 0x%08h after reset", what, v));
+    rd(R_STASH_SENT, v);
+    if (v !== '0) model.fail($sformatf("%s: STASH_SENT reads 0x%08h after reset", what, v));
+    rd(R_STASH_DROPPED, v);
+    if (v !== '0) model.fail($sformatf("%s: STASH_DROPPED reads 0x%08h after reset", what, v));
+    wr(R_STASH_CTRL, 32'hFFFF_FFFF);
+    rd(R_STASH_CTRL, v);
+    if (v !== 32'h0000_00FF) model.fail($sformatf("%s: STASH_CTRL reads 0x%08h after a write of 0xFFFFFFFF", what, v));
+    wr(R_STASH_CTRL, 32'h0);
+    stash_ctrl_shadow = '0;
+    apb_unmapped(R_STASH_CTRL + 12'h4, 0);
+    apb_unmapped(R_STASH_CTRL + 12'h4, 1);
+    apb_unmapped(R_STASH_DROPPED + 12'h4, 0);
+    apb_unmapped(R_STASH_DROPPED + 12'h4, 1);
+    wr_refused(R_ID, 32'h0, "ID is read-only");
+  endtask
+
+  // Set up random stash traffic
+  task automatic stash_random_setup(string what, int pct);
+    logic [NUM_CORES-1:0] mask;
+    io.stash_pct = pct;
+    io.stash_target = $urandom_range(3) == 0 ? $urandom_range(NUM_CORES - 1) : -1;
+    foreach (cfg.hint_read_pct[c])
+      case ($urandom_range(3))
+        0: cfg.hint_read_pct[c] = 0;
+        1: cfg.hint_read_pct[c] = 100;
+        default: cfg.hint_read_pct[c] = $urandom_range(10, 90);
+      endcase
+    mask = NUM_CORES'($urandom | $urandom);
+    if (io.stash_target >= 0) mask[io.stash_target] = 1'b1;
+    if (mask == '0) mask[$urandom_range(NUM_CORES - 1)] = 1'b1;
+
+    // Let a fixed target, or else one enabled core, read some hints
+    if (io.stash_target >= 0) cfg.hint_read_pct[io.stash_target] = $urandom_range(30, 100);
+    else begin
+      int first;
+      first = -1;
+      for (int c = 0; c < NUM_CORES; c++) if (mask[c] && first < 0) first = c;
+      if (cfg.hint_read_pct[first] < 30) cfg.hint_read_pct[first] = $urandom_range(30, 100);
+    end
+    stash_ctrl(mask);
+    $display("tb: %s: %0d%% of I/O writes stash to %s, STASH_CTRL 0x%02h, hint read chance per core %p", what, pct,
+             io.stash_target >= 0 ? $sformatf("core %0d", io.stash_target) : "a random core", mask,
+             cfg.hint_read_pct);
+  endtask
+
+  // Feed line writes and reads of a pool
+  bit stash_feed_on;
+  longint stash_fed;
+
+  task automatic stash_feed(pool_t lines, int gap);
+    while (stash_feed_on) begin
+      if (io.queued() < io_depth) begin
+        gw_tb_io_burst b;
+        line_addr_t a;
+        logic [GW_IO_LINE_BYTES-1:0] mask;
+        a = lines[$urandom_range(lines.size() - 1)];
+        case ($urandom_range(9))
+          0, 1: b = io_line_read(a, 8'(8'h58 + $urandom_range(3)));
+          2, 3, 4, 5: b = io_line_write(a, '1, 8'(8'h50 + $urandom_range(3)));
+          6, 7: b = io_line_write(a, sparse_mask(), 8'(8'h50 + $urandom_range(3)));
+          default: b = io_line_write(a, word_mask($urandom_range(7)), 8'(8'h50 + $urandom_range(3)));
+        endcase
+        io.random_user(b);
+        if (io.push(b)) stash_fed++;
+      end
+      wait_cycles($urandom_range(1, gap));
+    end
+  endtask
+
+  // Withhold the fwd credits of one enabled target now and then and send it
+  // every stash write meanwhile, so that its fwd queues fill and drop hints
+  bit fwd_hold_on;
+  longint fwd_holds;
+
+  task automatic fwd_credit_holder();
+    while (fwd_hold_on) begin
+      int c, pct, target;
+      int enabled[$];
+      wait_cycles($urandom_range(300, 1500));
+      if (!fwd_hold_on) break;
+      for (int k = 0; k < NUM_CORES; k++) if (stash_ctrl_shadow[k]) enabled.push_back(k);
+      if (enabled.size() == 0) continue;
+      c = enabled[$urandom_range(enabled.size() - 1)];
+      pct = io.stash_pct;
+      target = io.stash_target;
+      io.stash_pct = 100;
+      io.stash_target = c;
+      l1[c].hold_fwd_credit = 1;
+      fwd_holds++;
+      repeat ($urandom_range(200, 600)) if (fwd_hold_on) next_cycle();
+      l1[c].hold_fwd_credit = 0;
+      io.stash_pct = pct;
+      io.stash_target = target;
+    end
+  endtask
+
+  // Wait until no hint has arrived for a while and every agent is idle,
+  // because a hint can start a read after the rest of the traffic ended
+  task stash_settle();
+    longint seen;
+    bit held;
+    do begin
+      seen = stash.hints_total;
+      wait_idle();
+      wait_cycles(200);
+      held = 0;
+      foreach (l1[c]) if (l1[c].hold_fwd_credit) held = 1;
+    end while (stash.hints_total != seen || !all_idle() || held);
+  endtask
+
+  // Check the stash counters
+  task automatic stash_end_check(string what);
+    logic [APB_DATA_WIDTH-1:0] sent, dropped;
+    stash_settle();
+    rd(R_STASH_SENT, sent);
+    rd(R_STASH_DROPPED, dropped);
+    stash.check_counters(what, sent, dropped);
+  endtask
+
+  // Clear the stash counters
+  task automatic stash_clear();
+    stash_settle();
+    wr(R_STASH_SENT, 32'h0);
+    wr(R_STASH_DROPPED, 32'h0);
+    stash.rebase();
+  endtask
+
   // Event status after a step, with the timeout log when an entry timed out
   bit timeout_seen;
   task io_check_status(string what);
@@ -197,6 +351,8 @@
     io.region_base = IO_REGION;
     io.region_pages = 1;
     io_timing($urandom_range(100, 40), $urandom_range(100, 30));
+    stash_regs_check("io_random");
+    stash_random_setup("io_random", 30);
     io.long_pct = 8;
     io.wrap_pct = 20;
     io.wrap_inside_pct = 60;
@@ -214,10 +370,16 @@
     mem0 = mem_lines();
     cycle0 = model.cycle;
     io_feed_stop = 0;
+    fwd_hold_on = 1;
+    fork
+      fwd_credit_holder();
+    join_none
     fork
       run_random(pool);
       io_feed(io_bursts);
     join
+    fwd_hold_on = 0;
+    $display("tb: fwd credits of one core withheld %0d times", fwd_holds);
     wait_idle();
     io_rate("random mix with the cores", mem0, cycle0);
 
@@ -227,6 +389,7 @@
     io.region_base = IO_REGION + 'h800;
     io.region_bytes = 256;
     io.long_pct = 0;
+    stash_random_setup("io_random, four lines", 50);
     $display("tb: cores and the I/O master on four lines");
     fork
       run_random(pool);

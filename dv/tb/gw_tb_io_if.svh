@@ -127,7 +127,7 @@ interface gw_tb_io_if
   // Master side held until accepted
   a_aw_held :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
-      {awid, awaddr, awlen, awsize, awburst, awlock}
+      {awid, awaddr, awlen, awsize, awburst, awlock, awuser}
   ))
   else begin
     failures++;
