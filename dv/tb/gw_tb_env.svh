@@ -142,6 +142,7 @@ class gw_tb_env;
         io_preset();
         all_preset();
         bound_preset();
+        stash_preset();
       end
     endcase
   endfunction
@@ -166,7 +167,7 @@ class gw_tb_env;
     apb.idle();
 
     // Keep the I/O master idle unless an I/O case runs
-    io_on = cfg.test.substr(0, 2) == "io_" || cfg.test == "all_mix";
+    io_on = cfg.test.substr(0, 2) == "io_" || cfg.test == "all_mix" || stash_test();
     if (cfg.test inside {"ctrl_errors", "io_data_error", "tag_held"}) model.strict_errors = 0;
     model.io_track = io_on;
     io_ref = new(model);
@@ -209,6 +210,7 @@ class gw_tb_env;
         if (!known) run_io(known);
         if (!known) run_all(known);
         if (!known) run_bound(known);
+        if (!known) run_stash(known);
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
     endcase
@@ -874,6 +876,7 @@ class gw_tb_env;
   `include "gw_tb_plan_cases.svh"
   `include "gw_tb_all_cases.svh"
   `include "gw_tb_bound_cases.svh"
+  `include "gw_tb_stash_cases.svh"
 
   task finish();
     if (model.errors == 0) foreach (l1[c]) if (cfg.active[c]) l1[c].final_check();
