@@ -23,6 +23,7 @@
     cfg.max_cycles = 600000;
     case (cfg.test)
       "stash_putm": cfg.rspdn_depth = 2;
+      "stash_evict_queued": cfg.op_pct = 100;
       "stash_measure": begin
         cfg.mem_jitter = 0;
         cfg.credit_hold_pct = 0;
@@ -55,7 +56,7 @@
 
   // Ask for a stash in a write burst's AWUSER
   function void stash_tag(gw_tb_io_burst b, int target, bit stash = 1);
-    b.awuser = {stash, 3'(target)};
+    b.user = {stash, 3'(target)};
   endfunction
 
   function gw_tb_io_burst stash_line_write(line_addr_t a, logic [GW_IO_LINE_BYTES-1:0] mask, int target,
@@ -68,7 +69,7 @@
 
   // Share of hints a core answers with ReadShared when the core rules allow it
   function void hint_reads(int core, int pct);
-    l1[core].hint_read_pct = pct;
+    cfg.hint_read_pct[core] = pct;
   endfunction
 
   task automatic stash_enable(logic [NUM_CORES-1:0] mask);
@@ -145,7 +146,7 @@
   endfunction
 
   // Hints leave after the line operation is done, which can be after the write response
-  task stash_settle();
+  task stash_quiet();
     wait_idle();
     wait_cycles(40);
     wait_idle();
@@ -205,7 +206,7 @@
     load_line(0, a);
     stash_mark(m);
     io_push(stash_line_write(a, '1, target));
-    stash_settle();
+    stash_quiet();
     expect_hints(what, target, a, m.cycle, 1);
     void'(expect_grant(what, target, a, m.cycle, RSPDN_DATA_E, RSPDN_DATA_E));
     expect_mem(what, 0, a, m.cycle, 0);
@@ -222,7 +223,7 @@
       end
     stash_mark(m);
     io_push(stash_line_write(s, '1, target, 8'h32));
-    stash_settle();
+    stash_quiet();
     for (int c = 1; c <= 3; c++)
       expect_count($sformatf("%s: SnpInv to core %0d for the stash write over its S copy of line 0x%0h", what,
                              c, s), snoop_count(c, s, m.cycle, FWD_SNP_INV), 1);
@@ -275,7 +276,7 @@
     a = fresh_line(set, bank);
     stash_mark(m);
     io_push(stash_line_write(a, '1, target));
-    stash_settle();
+    stash_quiet();
     wait_cycles(200);
     expect_count($sformatf("%s: SnpInv recalling victim 0x%0h from core %0d", what, v, owner),
                  snoop_count(owner, v, m.cycle, FWD_SNP_INV), 1);
@@ -331,7 +332,7 @@
     wait_idle();
     stash_mark(m);
     io_push(stash_line_write(x, sparse_mask(), target));
-    stash_settle();
+    stash_quiet();
     expect_count($sformatf("%s: SnpInv to core %0d holding line 0x%0h in M", what, target, x),
                  snoop_count(target, x, m.cycle, FWD_SNP_INV), 1);
     expect_hints(what, target, x, m.cycle, 1);
@@ -347,7 +348,7 @@
     wait_idle();
     stash_mark(m);
     io_push(stash_line_write(y, sparse_mask(), target, 8'h33));
-    stash_settle();
+    stash_quiet();
     expect_count($sformatf("%s: SnpInv to core %0d holding line 0x%0h in M", what, other, y),
                  snoop_count(other, y, m.cycle, FWD_SNP_INV), 1);
     if (model.state_of(other, y) != L1_I)
@@ -364,7 +365,7 @@
     z = fresh_line(8, 1);
     stash_mark(m);
     io_push(stash_line_write(z, sparse_mask(), target, 8'h34));
-    stash_settle();
+    stash_quiet();
     expect_mem({what, ", partial stash miss refilled once"}, 0, z, m.cycle, 1);
     expect_hints(what, target, z, m.cycle, 1);
     void'(expect_grant(what, target, z, m.cycle, RSPDN_DATA_E, RSPDN_DATA_E));
@@ -384,19 +385,39 @@
     do next_cycle(); while (!l1[core].idle() || !io.idle());
   endtask
 
+  // A store must reach every other holder of the line with SnpInv
+  task automatic stash_store_check(string what, int round, int writer, line_addr_t a);
+    bit held[NUM_CORES];
+    longint t1;
+    foreach (held[c]) held[c] = c != writer && model.state_of(c, a) != L1_I;
+    t1 = model.cycle;
+    op(writer, OP_STORE, a);
+    wait_core_quiet(writer);
+    void'(expect_grant(what, writer, a, t1, RSPDN_DATA_M, RSPDN_DATA_M));
+    foreach (held[c])
+      if (held[c] && snoop_count(c, a, t1, FWD_SNP_INV) != 1)
+        model.fail($sformatf("%s: round %0d, core %0d held line 0x%0h but got %0d SnpInv when core %0d wrote it",
+                             what, round, c, a, snoop_count(c, a, t1, FWD_SNP_INV), writer));
+    op(writer, OP_EVICT, a);
+    wait_core_quiet(writer);
+  endtask
+
   // Hint reaching a target whose Evict of the line waits in the L2. The
   // target's answer to the stash write's SnpInv is held until its Evict has
   // left, so the Evict meets the line busy and waits for the write. The hint
-  // is sent when the write is done, so the hint-caused ReadShared follows the
-  // waiting Evict, which the L2 must take first. When the Evict is decided
-  // is not seen at the ports.
+  // is sent when the write is done, and the hint-caused ReadShared must be
+  // taken after the waiting Evict. In odd rounds another core's read of the
+  // line waits beside them, so the line stays busy a while longer. When the
+  // Evict is decided is not seen at the ports, so the check is the directory
+  // afterwards: a store by a third core must invalidate every holder.
   task test_stash_evict_queued();
     string what;
     pool_t background;
-    int target, reader, bank, hinted, stale0;
+    int target, reader, writer, bank, stale0;
     what = "stash_evict_queued";
     target = 3;
     reader = 0;
+    writer = 1;
     bank = 1;
     stash_case_start();
     stash_enable(8'hFF);
@@ -410,13 +431,14 @@
       l1[c].random_on = 1;
     end
     cfg.ops_per_core = 1 << 30;
-    hinted = 0;
-    for (int round = 0; round < 12; round++) begin
+    for (int round = 0; round < 16; round++) begin
       line_addr_t x;
       stash_mark_t m;
-      longint t_evict, t_hint, t1;
-      tb_event_t g;
+      longint t_evict, t_hint;
+      tb_event_t found[$];
+      bit beside;
       x = fresh_line((3 * round + 2) % cfg.sets, bank);
+      beside = round % 2 == 1;
       op(target, OP_LOAD, x);
       wait_core_quiet(target);
       stale0 = int'(l1[target].n_snp_stale);
@@ -424,42 +446,41 @@
       // Hold snoops at the target, stash the line, and evict it under the held SnpInv
       l1[target].hold_fwd = 1;
       stash_mark(m);
-      io_push(stash_line_write(x, round % 2 == 0 ? '1 : sparse_mask(), target));
+      io_push(stash_line_write(x, round % 4 < 2 ? '1 : sparse_mask(), target));
       wait_until_snooped(what, target, x, m.cycle, FWD_SNP_INV);
       op(target, OP_EVICT, x);
       while (l1[target].directed.size() > 0 || l1[target].req_q.size() > 0) next_cycle();
       t_evict = model.cycle;
+      if (beside) op(reader, OP_LOAD, x);
       wait_cycles(round % 4);
       l1[target].hold_fwd = 0;
       wait_core_quiet(target);
+      wait_core_quiet(reader);
       wait_cycles(40);
       wait_core_quiet(target);
+      wait_core_quiet(reader);
 
       t_hint = first_hint(target, x, m.cycle);
       expect_hints(what, target, x, m.cycle, 1);
       if (int'(l1[target].n_snp_stale) != stale0 + 1)
         model.fail($sformatf("%s: round %0d, the SnpInv of line 0x%0h did not cross the Evict of core %0d", what,
                              round, x, target));
-      g = expect_grant(what, target, x, m.cycle, RSPDN_DATA_E, RSPDN_DATA_E);
-      if (g.cycle >= 0) hinted++;
+      grants_of(target, x, m.cycle, found);
+      if (found.size() != 1 || found[0].err
+          || !(found[0].op == int'(RSPDN_DATA_E) || (beside && found[0].op == int'(RSPDN_DATA_S))))
+        model.fail($sformatf("%s: round %0d, core %0d got %0d grants for line 0x%0h after the hint, first %s, expected one DataE%s",
+                             what, round, target, found.size(), x, found.size() > 0 ? grant_name(found[0].op) : "none",
+                             beside ? " or DataS" : ""));
+      if (beside) void'(expect_grant(what, reader, x, m.cycle, RSPDN_DATA_E, RSPDN_DATA_S));
       stash_expect_counts($sformatf("%s, round %0d", what, round), m, 1, 0);
+      $display("tb: round %0d, Evict of line 0x%0h left at cycle %0d, hint at %0d, %s at %0d%s", round, x, t_evict,
+               t_hint, found.size() > 0 ? grant_name(found[0].op) : "no grant", found.size() > 0 ? found[0].cycle : -1,
+               beside ? $sformatf(", core %0d read the line beside it", reader) : "");
 
-      // The directory must list the target as the owner after its read
-      t1 = model.cycle;
-      op(reader, OP_LOAD, x);
-      wait_core_quiet(reader);
-      void'(expect_grant(what, reader, x, t1, RSPDN_DATA_S, RSPDN_DATA_S));
-      expect_count($sformatf("%s: round %0d, SnpShared to core %0d for line 0x%0h it read after the hint", what,
-                             round, target, x), snoop_count(target, x, t1, FWD_SNP_SHARED), 1);
-      $display("tb: round %0d, Evict of line 0x%0h left at cycle %0d, hint at %0d, DataE at %0d", round, x, t_evict,
-               t_hint, g.cycle);
-      op(target, OP_EVICT, x);
-      op(reader, OP_EVICT, x);
-      wait_core_quiet(target);
-      wait_core_quiet(reader);
+      // The directory must list every holder
+      stash_store_check(what, round, writer, x);
     end
     for (int c = 4; c < NUM_CORES; c++) l1[c].random_on = 0;
-    $display("tb: %0d of 12 hints read after the target's Evict of the line met the stash write", hinted);
     io_case_end(what);
   endtask
 
@@ -479,6 +500,7 @@
       line_addr_t x;
       stash_mark_t m;
       longint t_rel, last, t1;
+      int reads;
       tb_event_t found[$];
       x = fresh_line((5 * round + 1) % cfg.sets, bank);
       op(target, OP_STORE, x);
@@ -535,7 +557,7 @@
         model.fail($sformatf("%s: round %0d, WbAck at cycle %0d before the credits were returned at %0d", what,
                              round, last, t_rel));
       grants_of(target, x, m.cycle, found);
-      if (found.size() != 0)
+      if (found.size() != 0 || l1[target].hints_for(x, m.cycle, reads) != 1 || reads != 0)
         model.fail($sformatf("%s: round %0d, core %0d read line 0x%0h after a hint it had to drop", what, round,
                              target, x));
       stash_expect_counts($sformatf("%s, round %0d", what, round), m, 1, 0);
@@ -576,13 +598,13 @@
     wait_cycles(40);
     for (int i = 0; i < n; i++) lines.push_back(fresh_line((i + 4) % cfg.sets, bank));
 
-    // Keep every fwd message at the target unconsumed
+    // Withhold the target's fwd credits
     credits = l1[target].fwd_given;
     $display("tb: the L2 holds %0d fwd credits of core %0d", credits, target);
     if (credits != cfg.fwd_depth)
       model.fail($sformatf("%s: the L2 holds %0d fwd credits of core %0d at rest, expected %0d", what, credits,
                            target, cfg.fwd_depth));
-    l1[target].hold_fwd = 1;
+    l1[target].hold_fwd_credit = 1;
     stash_mark(m);
     foreach (lines[i]) io_push(stash_line_write(lines[i], '1, target, 8'h35));
     wait_idle_io();
@@ -612,8 +634,8 @@
                            writer, y, target));
 
     // Return the credits: the queued hints and the snoop arrive
-    l1[target].hold_fwd = 0;
-    stash_settle();
+    l1[target].hold_fwd_credit = 0;
+    stash_quiet();
     arrived = 0;
     foreach (lines[i]) arrived += hints_at(target, lines[i], m.cycle);
     if (arrived != sent)
@@ -653,7 +675,7 @@
     stash_occupancy(0, occ0, miss0);
     stash_mark(m);
     io_push(stash_line_write(z, '1, target));
-    stash_settle();
+    stash_quiet();
     wait_cycles(300);
     stash_occupancy(0, occ0_after, miss0_after);
     expect_mem({what, ", full-line miss to a disabled target"}, 1, z, m.cycle, 1);
@@ -672,7 +694,7 @@
     load_line(1, y);
     stash_mark(m);
     io_push(stash_line_write(y, sparse_mask(), target, 8'h36));
-    stash_settle();
+    stash_quiet();
     expect_no_hint(what, y, m.cycle);
     stash_expect_counts({what, ", partial hit"}, m, 0, 0);
 
@@ -681,7 +703,7 @@
     stash_tag(b, named, 0);
     stash_mark(m);
     io_push(b);
-    stash_settle();
+    stash_quiet();
     expect_no_hint(what, y, m.cycle);
     stash_expect_counts({what, ", stash bit clear"}, m, 0, 0);
 
@@ -689,7 +711,7 @@
     stash_enable(8'hFF);
     stash_mark(m);
     io_push(stash_line_write(y, sparse_mask(), target, 8'h38));
-    stash_settle();
+    stash_quiet();
     expect_hints(what, target, y, m.cycle, 1);
     void'(expect_grant(what, target, y, m.cycle, RSPDN_DATA_E, RSPDN_DATA_E));
     stash_expect_counts({what, ", target enabled again"}, m, 1, 0);
@@ -720,7 +742,7 @@
     stash_tag(b, target);
     stash_mark(m);
     io_push(b);
-    stash_settle();
+    stash_quiet();
     expect_no_hint(what, x, m.cycle);
     stash_expect_counts({what, ", FIXED burst"}, m, 0, 0);
     $display("tb: FIXED stash burst answered, no hint");
@@ -734,7 +756,7 @@
     stash_tag(b, target);
     stash_mark(m);
     io_push(b);
-    stash_settle();
+    stash_quiet();
     io_ref.bad_write.delete(z);
     expect_no_hint({what, ", line whose refill failed"}, z, m.cycle);
     expect_hints({what, ", performed line of the failed burst"}, target, n, m.cycle, 1);
@@ -748,7 +770,73 @@
     wait_idle();
     expect_mem({what, ", line left unchanged by the failed write"}, 0, z, t1, 2);
     $display("tb: stash burst over lines 0x%0h and 0x%0h answered SLVERR, hint for the performed line alone", z, n);
+    stash_retired_way(what, target);
     io_case_end(what);
+  endtask
+
+  // Full-line stash miss in a set with a retired way: SLVERR, nothing
+  // installed and no hint, then the same write after a set and way
+  // Invalidate clears the way
+  task stash_retired_way(string what, int target);
+    logic [639:0] before_row;
+    logic [APB_DATA_WIDTH-1:0] v;
+    int changed[$];
+    int bank, set;
+    line_addr_t x, u;
+    stash_mark_t m;
+    bit completed;
+    bank = 3;
+    set = 12;
+    x = fresh_line(set, bank);
+    ram_read(RAM_TAG, bank);
+    before_row = ram_dump[set];
+    op(0, OP_STORE, x);
+    wait_idle();
+    op(0, OP_EVICT, x);
+    wait_idle();
+    ram_read(RAM_TAG, bank);
+    for (int i = 0; i < 640; i++) if (ram_dump[set][i] !== before_row[i]) changed.push_back(i);
+    if (changed.size() < 2) begin
+      model.fail($sformatf("%s: installing a dirty line changed fewer than two bits of its tag row", what));
+      return;
+    end
+    ram_flip(RAM_TAG, bank, set, changed[0], changed[1]);
+    $display("tb: way %0d of set %0d in bank %0d retired by a double-bit tag error on dirty line 0x%0h",
+             changed[0] / 32, set, bank, x);
+
+    // Stash miss in the set
+    u = fresh_line(set, bank);
+    io_ref.bad_write[u] = 1;
+    stash_mark(m);
+    io_push(stash_line_write(u, '1, target, 8'h3E));
+    stash_quiet();
+    wait_cycles(200);
+    expect_no_hint({what, ", full-line miss in a set with a retired way"}, u, m.cycle);
+    expect_mem({what, ", full-line miss in a set with a retired way"}, 1, u, m.cycle, 0);
+    expect_mem({what, ", full-line miss in a set with a retired way"}, 0, u, m.cycle, 0);
+    stash_expect_counts({what, ", retired way"}, m, 0, 0);
+
+    // Clear the way, taking the memory copy of the lost line
+    model.golden[x] = gw_tb_mem::read_line(x);
+    set_irq_enable(32'(1) << IRQ_MNT_DONE);
+    mnt_run(mnt_sw_cmd(MNT_INVAL, set, set, 0, WAYS - 1, 4'(1) << bank), completed);
+    set_irq_enable(32'h0);
+    model.discard_open.delete();
+    io_ref.bad_write.delete(u);
+
+    // The same write now allocates and is hinted
+    stash_mark(m);
+    io_push(stash_line_write(u, '1, target, 8'h3E));
+    stash_quiet();
+    expect_hints({what, ", full-line miss after the way was cleared"}, target, u, m.cycle, 1);
+    expect_mem({what, ", full-line miss after the way was cleared"}, 0, u, m.cycle, 0);
+    stash_expect_counts({what, ", way cleared"}, m, 1, 0);
+    io_push(io_line_read(u));
+    io_push(io_line_read(x));
+    wait_idle();
+    rd(R_IRQ_STATUS, v);
+    wr(R_IRQ_STATUS, v);
+    $display("tb: full-line stash miss in a set with a retired way answered SLVERR with no hint, hinted after a set and way Invalidate");
   endtask
 
   // A 256-byte stash burst over four lines, two in the L2 and two not
@@ -771,7 +859,7 @@
     stash_tag(b, target);
     stash_mark(m);
     io_push(b);
-    stash_settle();
+    stash_quiet();
     foreach (lines[i]) begin
       expect_hints(what, target, lines[i], m.cycle, 1);
       void'(expect_grant(what, target, lines[i], m.cycle, RSPDN_DATA_E, RSPDN_DATA_E));
@@ -819,7 +907,7 @@
     // Stash write into another word: performed, hinted, and the read gets the error
     stash_mark(m);
     io_push(stash_line_write(a, word_mask(other_word), target));
-    stash_settle();
+    stash_quiet();
     expect_hints(what, target, a, m.cycle, 1);
     grants_of(target, a, m.cycle, found);
     if (found.size() != 1)
@@ -886,7 +974,7 @@
       stash_mark(m);
       io_push(first);
       io_push(second);
-      stash_settle();
+      stash_quiet();
       stash_deltas(m, sent, dropped);
       arrived = hints_at(target, a, m.cycle);
       $display("tb: round %0d, two %s stash writes of one id to line 0x%0h (%s): %0d hints, STASH_SENT +%0d, STASH_DROPPED +%0d",
@@ -933,14 +1021,14 @@
         gw_tb_io_burst b;
         stash_mark_t m;
         tb_event_t g;
-        longint reqs, t_hint, gap;
+        longint reqs, t_hint, gap, data_cycle;
         a = fresh_line($urandom_range(cfg.sets - 1), i % NUM_BANKS);
         if (kind == 0) load_line(0, a);
         b = stash_line_write(a, '1, target, 8'(8'h40 + i % 4));
         reqs = l1[target].n_reqs;
         stash_mark(m);
         io_push(b);
-        stash_settle();
+        stash_quiet();
         expect_hints(what, target, a, m.cycle, 1);
         g = expect_grant(what, target, a, m.cycle, RSPDN_DATA_E, RSPDN_DATA_E);
         expect_mem(what, 0, a, m.cycle, 0);
@@ -948,8 +1036,13 @@
           model.fail($sformatf("%s: core %0d sent %0d requests for line 0x%0h, expected the hint-caused read alone",
                                what, target, l1[target].n_reqs - reqs, a));
         expect_l1_hit(what, target, a);
-        if (g.cycle < 0 || !b.answered) continue;
-        gap = g.cycle - b.answer_cycle;
+        if (!l1[target].hint_measure(a, data_cycle)) begin
+          model.fail($sformatf("%s: core %0d's access to line 0x%0h is not an L1 hit after a hint-caused read alone",
+                               what, target, a));
+          continue;
+        end
+        if (data_cycle != g.cycle || !b.answered) continue;
+        gap = data_cycle - b.answer_cycle;
         t_hint = first_hint(target, a, m.cycle);
         samples++;
         sum += gap;
