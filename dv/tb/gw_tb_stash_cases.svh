@@ -298,6 +298,9 @@
     $display("tb: full-line stash miss of line 0x%0h evicted dirty line 0x%0h from core %0d, core %0d read it from the L2",
              a, v, owner, target);
 
+    // The stashed line is dirty: a Flush writes it to memory
+    io_flush_dirty(what, a);
+
     // The victim comes back from memory with the owner's data
     t1 = model.cycle;
     op(5, OP_LOAD, v);
@@ -434,7 +437,7 @@
     for (int round = 0; round < 16; round++) begin
       line_addr_t x;
       stash_mark_t m;
-      longint t_evict, t_hint;
+      longint t_evict, t_release, t_hint;
       tb_event_t found[$];
       bit beside;
       x = fresh_line((3 * round + 2) % cfg.sets, bank);
@@ -453,6 +456,7 @@
       t_evict = model.cycle;
       if (beside) op(reader, OP_LOAD, x);
       wait_cycles(round % 4);
+      t_release = model.cycle;
       l1[target].hold_fwd = 0;
       wait_core_quiet(target);
       wait_core_quiet(reader);
@@ -462,6 +466,9 @@
 
       t_hint = first_hint(target, x, m.cycle);
       expect_hints(what, target, x, m.cycle, 1);
+      if (t_hint >= 0 && t_hint <= t_release)
+        model.fail($sformatf("%s: round %0d, hint for line 0x%0h at cycle %0d, before core %0d could answer the write's SnpInv at %0d",
+                             what, round, x, t_hint, target, t_release));
       if (int'(l1[target].n_snp_stale) != stale0 + 1)
         model.fail($sformatf("%s: round %0d, the SnpInv of line 0x%0h did not cross the Evict of core %0d", what,
                              round, x, target));
@@ -499,7 +506,7 @@
     for (int round = 0; round < 6; round++) begin
       line_addr_t x;
       stash_mark_t m;
-      longint t_rel, last, t1;
+      longint t_rel, t_fwd, last, t1;
       int reads;
       tb_event_t found[$];
       x = fresh_line((5 * round + 1) % cfg.sets, bank);
@@ -525,6 +532,7 @@
       op(target, OP_EVICT, x);
       while (l1[target].directed.size() > 0 || l1[target].wb_q.size() > 0 || l1[target].wb_beat != 0) next_cycle();
       wait_cycles(round % 3);
+      t_fwd = model.cycle;
       l1[target].hold_fwd = 0;
       while (!io.idle()) next_cycle();
       begin
@@ -537,6 +545,9 @@
       end
       wait_cycles(40);
       expect_hints(what, target, x, m.cycle, 1);
+      if (first_hint(target, x, m.cycle) >= 0 && first_hint(target, x, m.cycle) <= t_fwd)
+        model.fail($sformatf("%s: round %0d, hint for line 0x%0h before core %0d could answer the write's SnpInv", what,
+                             round, x, target));
       if (!l1[target].line_txn.exists(x) || l1[target].pend[l1[target].line_txn[x]].kind != PEND_PUTM)
         model.fail($sformatf("%s: round %0d, the PutM of line 0x%0h no longer awaits WbAck when the hint arrived",
                              what, round, x));
@@ -623,6 +634,22 @@
     if (arrived != credits)
       model.fail($sformatf("%s: %0d hints reached core %0d while it held its credits, expected %0d", what, arrived,
                            target, credits));
+
+    // The queue of another bank for the target still has room
+    begin
+      line_addr_t w;
+      stash_mark_t m2;
+      w = fresh_line(3, (bank + 1) % NUM_BANKS);
+      stash_mark(m2);
+      io_push(stash_line_write(w, '1, target, 8'h36));
+      wait_idle_io();
+      wait_cycles(60);
+      stash_expect_counts({what, ", another bank"}, m2, 1, 0);
+      expect_count($sformatf("%s: hints for line 0x%0h of bank %0d delivered with no credit", what, w,
+                             line_bank(w)), hints_at(target, w, m2.cycle), 0);
+      lines.push_back(w);
+      sent++;
+    end
 
     // A store by another core needs a SnpInv of the same bank to the target
     t1 = model.cycle;
@@ -715,6 +742,33 @@
     expect_hints(what, target, y, m.cycle, 1);
     void'(expect_grant(what, target, y, m.cycle, RSPDN_DATA_E, RSPDN_DATA_E));
     stash_expect_counts({what, ", target enabled again"}, m, 1, 0);
+
+    // Clear the target between the AW handshake and the data, so the line
+    // operation is queued after the change
+    io.hold_w = 1;
+    b = stash_line_write(y, '1, target, 8'h39);
+    stash_mark(m);
+    io_push(b);
+    while (!b.accepted) next_cycle();
+    stash_enable(8'hFF & ~(8'(1) << target));
+    io.hold_w = 0;
+    stash_quiet();
+    expect_no_hint({what, ", target cleared before the line operation was queued"}, y, m.cycle);
+    stash_expect_counts({what, ", target cleared before the data"}, m, 0, 0);
+
+    // Clear the target while a queued line operation waits for a snoop answer
+    stash_enable(8'hFF);
+    op(3, OP_STORE, y);
+    wait_idle();
+    l1[3].hold_fwd = 1;
+    stash_mark(m);
+    io_push(stash_line_write(y, sparse_mask(), target, 8'h3A));
+    wait_until_snooped(what, 3, y, m.cycle, FWD_SNP_INV);
+    stash_enable(8'hFF & ~(8'(1) << target));
+    l1[3].hold_fwd = 0;
+    stash_quiet();
+    expect_hints({what, ", target cleared after the line operation was queued"}, target, y, m.cycle, 1);
+    stash_expect_counts({what, ", target cleared after the line operation was queued"}, m, 1, 0);
     io_push(io_line_read(y));
     io_push(io_line_read(z));
     wait_idle();
