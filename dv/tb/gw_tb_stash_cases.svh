@@ -1,9 +1,5 @@
 // Stashing cases
 
-  localparam logic [APB_ADDR_WIDTH-1:0] STASH_CTRL_REG = 12'h02C;
-  localparam logic [APB_ADDR_WIDTH-1:0] STASH_SENT_REG = 12'h340;
-  localparam logic [APB_ADDR_WIDTH-1:0] STASH_DROPPED_REG = 12'h344;
-
   // Cycle and counter values at the start of a step
   typedef struct {
     longint cycle;
@@ -73,7 +69,7 @@
   endfunction
 
   task automatic stash_enable(logic [NUM_CORES-1:0] mask);
-    wr(STASH_CTRL_REG, 32'(mask));
+    wr(R_STASH_CTRL, 32'(mask));
 
     // Give the new value the three cycles it needs to reach queued line operations
     wait_cycles(4);
@@ -81,17 +77,17 @@
 
   task automatic stash_mark(output stash_mark_t m);
     logic [APB_DATA_WIDTH-1:0] v;
-    rd(STASH_SENT_REG, v);
+    rd(R_STASH_SENT, v);
     m.sent = longint'(v);
-    rd(STASH_DROPPED_REG, v);
+    rd(R_STASH_DROPPED, v);
     m.dropped = longint'(v);
     m.cycle = model.cycle;
   endtask
 
   task automatic stash_deltas(stash_mark_t m, output int sent, output int dropped);
     logic [APB_DATA_WIDTH-1:0] s, d;
-    rd(STASH_SENT_REG, s);
-    rd(STASH_DROPPED_REG, d);
+    rd(R_STASH_SENT, s);
+    rd(R_STASH_DROPPED, d);
     sent = int'(longint'(s) - m.sent);
     dropped = int'(longint'(d) - m.dropped);
   endtask
