@@ -308,7 +308,44 @@
     set_partition(owner, 0);
     set_way_mask(1, '1);
     set_way_mask(2, '1);
+    stash_miss_tokens(what, target);
     io_case_end(what);
+  endtask
+
+  // Full-line stash misses wait for memory tokens of the I/O partition:
+  // eight of them at 8 lines per 1024 cycles with a bucket of one
+  task stash_miss_tokens(string what, int target);
+    line_addr_t lines[8];
+    stash_mark_t m;
+    longint occ, misses, occ_after, misses_after, t1, took;
+    wr(R_IO_PART, 32'd3);
+    stash_occupancy(3, occ, misses);
+    wr(R_BW_BURST + 12'hC, 32'd1);
+    wr(R_BW_RATE + 12'hC, 32'd8);
+    stash_mark(m);
+    t1 = model.cycle;
+    foreach (lines[i]) begin
+      lines[i] = fresh_line(8 + i, i % NUM_BANKS);
+      io_push(stash_line_write(lines[i], '1, target, 8'(8'h50 + i % 2)));
+    end
+    wait_idle_io();
+    took = model.cycle - t1;
+    $display("tb: eight full-line stash misses at 8 lines per 1024 cycles with a bucket of one took %0d cycles", took);
+    if (took < 7 * 128 - 20)
+      model.fail($sformatf("%s: eight full-line stash misses at 8 lines per 1024 cycles with a bucket of one took %0d cycles, at least %0d expected",
+                           what, took, 7 * 128 - 20));
+    stash_quiet();
+    foreach (lines[i]) begin
+      expect_hints(what, target, lines[i], m.cycle, 1);
+      expect_mem({what, ", stash miss under a token budget"}, 0, lines[i], m.cycle, 0);
+    end
+    stash_expect_counts({what, ", stash misses under a token budget"}, m, 8, 0);
+    stash_occupancy(3, occ_after, misses_after);
+    expect_count({what, ": lines added to OCCUPANCY3 by eight stash misses"}, int'(occ_after - occ), 8);
+    expect_count({what, ": MISS_COUNT3 change for eight stash misses"}, int'(misses_after - misses), 0);
+    wr(R_BW_RATE + 12'hC, 32'h8000_0000);
+    wr(R_BW_BURST + 12'hC, 32'h40);
+    wr(R_IO_PART, 32'd0);
   endtask
 
   // Partial stash writes over lines in M, at the target and at another core
