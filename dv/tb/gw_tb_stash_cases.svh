@@ -234,6 +234,23 @@
     io_push(io_line_read(s));
     wait_idle();
     $display("tb: full-line stash hit on line 0x%0h shared by cores 1 to 3, hint at core %0d", s, target);
+
+    // Line held in M by another core: its data is dropped
+    a = fresh_line(9, 0);
+    op(5, OP_STORE, a);
+    wait_idle();
+    stash_mark(m);
+    io_push(stash_line_write(a, '1, target, 8'h33));
+    stash_quiet();
+    expect_count($sformatf("%s: SnpInv to core 5 holding line 0x%0h in M", what, a), snoop_count(5, a, m.cycle,
+                                                                                                 FWD_SNP_INV), 1);
+    expect_hints(what, target, a, m.cycle, 1);
+    void'(expect_grant(what, target, a, m.cycle, RSPDN_DATA_E, RSPDN_DATA_E));
+    expect_mem(what, 0, a, m.cycle, 0);
+    stash_expect_counts({what, ", line in M at another core"}, m, 1, 0);
+    io_push(io_line_read(a));
+    wait_idle();
+    $display("tb: full-line stash hit on line 0x%0h held in M by core 5, hint at core %0d", a, target);
     io_case_end(what);
   endtask
 
@@ -961,6 +978,37 @@
     wait_idle();
     $display("tb: 256-byte stash burst from line 0x%0h, four hints, every word read from core %0d's L1", lines[0],
              target);
+
+    // A WRAP burst that starts inside a line touches it twice, as two line
+    // operations that each offer a hint
+    begin
+      int sent, dropped, arrived;
+      lines[0] = fresh_line(14, 0);
+      for (int i = 1; i < 4; i++) lines[i] = lines[0] + line_addr_t'(i);
+      b = io.make(1, 8'h3D, pa_of(lines[0]) + 'h30, 15, 4, AXI_BURST_WRAP);
+      stash_tag(b, target);
+      stash_mark(m);
+      io_push(b);
+      stash_quiet();
+      stash_deltas(m, sent, dropped);
+      arrived = 0;
+      foreach (lines[i]) begin
+        arrived += hints_at(target, lines[i], m.cycle);
+        expect_hints(what, target, lines[i], m.cycle, hints_at(target, lines[i], m.cycle));
+        expect_mem({what, ", WRAP stash burst"}, 0, lines[i], m.cycle, i == 0 ? 1 : 0);
+      end
+      $display("tb: 256-byte WRAP stash burst from inside line 0x%0h: %0d hints, %0d for that line, STASH_SENT +%0d, STASH_DROPPED +%0d",
+               lines[0], arrived, hints_at(target, lines[0], m.cycle), sent, dropped);
+      if (sent + dropped != 5 || arrived != sent)
+        model.fail($sformatf("%s: WRAP burst of five line operations: %0d hints, STASH_SENT +%0d, STASH_DROPPED +%0d",
+                             what, arrived, sent, dropped));
+      for (int i = 1; i < 4; i++)
+        if (hints_at(target, lines[i], m.cycle) != 1)
+          model.fail($sformatf("%s: %0d hints for line 0x%0h of the WRAP burst, expected one", what,
+                               hints_at(target, lines[i], m.cycle), lines[i]));
+      io_push(io.make(0, 8'h3C, pa_of(lines[0]), 15, 4, AXI_BURST_INCR));
+      wait_idle();
+    end
     io_case_end(what);
   endtask
 
