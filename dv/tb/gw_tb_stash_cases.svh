@@ -160,7 +160,7 @@
                            a, core));
   endtask
 
-  // A load of a line the core must hold: a hit in its L1 and no request
+  // Load a line that the core must hold in its L1
   task automatic expect_l1_hit(string what, int core, line_addr_t a, int word = -1);
     longint reqs, hits;
     reqs = l1[core].n_reqs;
@@ -185,7 +185,7 @@
     misses = longint'(v);
   endtask
 
-  // Full-line stash hits: the target reads the written line from the L2
+  // Full-line stash hits, read back by the target
   task test_stash_hit();
     string what;
     line_addr_t a, s;
@@ -197,7 +197,7 @@
     stash_enable(8'hFF);
     hint_reads(target, 100);
 
-    // Line in the L2 with no L1 copy
+    // Stash a line with no L1 copy
     a = fresh_line(3, 1);
     load_line(0, a);
     stash_mark(m);
@@ -210,7 +210,7 @@
     expect_l1_hit(what, target, a);
     $display("tb: full-line stash hit on line 0x%0h, hint at core %0d, read and hit in its L1", a, target);
 
-    // Line shared by two cores and the target
+    // Stash a line shared by three cores
     s = fresh_line(5, 2);
     foreach (l1[c])
       if (c >= 1 && c <= 3) begin
@@ -235,7 +235,7 @@
     wait_idle();
     $display("tb: full-line stash hit on line 0x%0h shared by cores 1 to 3, hint at core %0d", s, target);
 
-    // Line held in M by another core: its data is dropped
+    // Stash over another core's M copy
     a = fresh_line(9, 0);
     op(5, OP_STORE, a);
     wait_idle();
@@ -311,10 +311,10 @@
     $display("tb: full-line stash miss of line 0x%0h evicted dirty line 0x%0h from core %0d, core %0d read it from the L2",
              a, v, owner, target);
 
-    // The stashed line is dirty: a Flush writes it to memory
+    // Flush the stashed line, which is dirty
     io_flush_dirty(what, a);
 
-    // The victim comes back from memory with the owner's data
+    // Load the victim back from memory
     t1 = model.cycle;
     op(5, OP_LOAD, v);
     wait_idle();
@@ -329,8 +329,9 @@
     io_case_end(what);
   endtask
 
-  // Full-line stash misses wait for memory tokens of the I/O partition:
-  // eight of them at 8 lines per 1024 cycles with a bucket of one
+  // Full-line stash misses wait for memory tokens of the I/O partition, so
+  // eight of them take seven refills of a one-line bucket at 8 lines per
+  // 1024 cycles
   task stash_miss_tokens(string what, int target);
     line_addr_t lines[8];
     stash_mark_t m;
@@ -378,7 +379,7 @@
     stash_enable(8'hFF);
     hint_reads(target, 100);
 
-    // Target holds the line in M
+    // Stash over the target's M copy
     x = fresh_line(4, 0);
     op(target, OP_STORE, x);
     op(target, OP_STORE, x);
@@ -395,7 +396,7 @@
     expect_l1_hit(what, target, x);
     $display("tb: partial stash write over line 0x%0h in M at core %0d, merged line read back by it", x, target);
 
-    // Another core holds the line in M
+    // Stash over another core's M copy
     y = fresh_line(6, 3);
     op(other, OP_STORE, y);
     wait_idle();
@@ -414,7 +415,7 @@
     $display("tb: partial stash write over line 0x%0h in M at core %0d, merged line read by core %0d", y, other,
              target);
 
-    // Partial stash miss refills first
+    // Stash a partial miss
     z = fresh_line(8, 1);
     stash_mark(m);
     io_push(stash_line_write(z, sparse_mask(), target, 8'h34));
@@ -462,7 +463,7 @@
   // taken after the waiting Evict. In odd rounds another core's read of the
   // line waits beside them, so the line stays busy a while longer. When the
   // Evict is decided is not seen at the ports, so the check is the directory
-  // afterwards: a store by a third core must invalidate every holder.
+  // afterwards, where a store by a third core must invalidate every holder.
   task test_stash_evict_queued();
     string what;
     pool_t background;
@@ -534,7 +535,7 @@
                t_hint, found.size() > 0 ? grant_name(found[0].op) : "no grant", found.size() > 0 ? found[0].cycle : -1,
                beside ? $sformatf(", core %0d read the line beside it", reader) : "");
 
-      // The directory must list every holder
+      // Check the directory with a store
       stash_store_check(what, round, writer, x);
     end
     for (int c = 4; c < NUM_CORES; c++) l1[c].random_on = 0;
@@ -606,7 +607,7 @@
         model.fail($sformatf("%s: round %0d, core %0d read line 0x%0h while its PutM awaited WbAck", what, round,
                              target, x));
 
-      // Return the credits: WbAck, and still no read of the line
+      // Return the credits and expect WbAck alone
       t_rel = model.cycle;
       l1[target].hold_rspdn = 0;
       wait_idle();
@@ -623,7 +624,7 @@
                              target, x));
       stash_expect_counts($sformatf("%s, round %0d", what, round), m, 1, 0);
 
-      // Another core reads the merged line
+      // Read the merged line from another core
       t1 = model.cycle;
       op(reader, OP_LOAD, x);
       wait_idle();
@@ -685,7 +686,7 @@
       model.fail($sformatf("%s: %0d hints reached core %0d while it held its credits, expected %0d", what, arrived,
                            target, credits));
 
-    // The queue of another bank for the target still has room
+    // Stash to another bank, whose queue has room
     begin
       line_addr_t w;
       stash_mark_t m2;
@@ -701,7 +702,7 @@
       sent++;
     end
 
-    // A store by another core needs a SnpInv of the same bank to the target
+    // Store from another core, which needs a SnpInv to the target
     t1 = model.cycle;
     op(writer, OP_STORE, y);
     wait_cycles(300);
@@ -710,7 +711,7 @@
       model.fail($sformatf("%s: core %0d was granted line 0x%0h before core %0d could take its SnpInv", what,
                            writer, y, target));
 
-    // Return the credits: the queued hints and the snoop arrive
+    // Return the credits
     l1[target].hold_fwd_credit = 0;
     stash_quiet();
     arrived = 0;
@@ -747,7 +748,7 @@
     hint_reads(target, 100);
     hint_reads(named, 100);
 
-    // Full-line miss goes to memory without allocating
+    // Stash a full-line miss to a disabled target
     z = fresh_line(9, 0);
     stash_occupancy(0, occ0, miss0);
     stash_mark(m);
@@ -766,7 +767,7 @@
     wait_idle();
     expect_mem({what, ", load after the write, line not allocated"}, 0, z, t1, 1);
 
-    // Partial write hit to a disabled target
+    // Stash a partial hit to a disabled target
     y = fresh_line(10, 1);
     load_line(1, y);
     stash_mark(m);
@@ -775,7 +776,7 @@
     expect_no_hint(what, y, m.cycle);
     stash_expect_counts({what, ", partial hit"}, m, 0, 0);
 
-    // AWUSER names an enabled core without the stash bit
+    // Name an enabled core without the stash bit
     b = io_line_write(y, '1, 8'h37);
     stash_tag(b, named, 0);
     stash_mark(m);
@@ -784,7 +785,7 @@
     expect_no_hint(what, y, m.cycle);
     stash_expect_counts({what, ", stash bit clear"}, m, 0, 0);
 
-    // Enable the target: the next write is hinted
+    // Enable the target again
     stash_enable(8'hFF);
     stash_mark(m);
     io_push(stash_line_write(y, sparse_mask(), target, 8'h38));
@@ -793,8 +794,8 @@
     void'(expect_grant(what, target, y, m.cycle, RSPDN_DATA_E, RSPDN_DATA_E));
     stash_expect_counts({what, ", target enabled again"}, m, 1, 0);
 
-    // Clear the target between the AW handshake and the data, so the line
-    // operation is queued after the change
+    // Clear the target between the AW handshake and the data. The line
+    // operation is then queued after the change and sends no hint.
     io.hold_w = 1;
     b = stash_line_write(y, '1, target, 8'h39);
     stash_mark(m);
@@ -806,7 +807,8 @@
     expect_no_hint({what, ", target cleared before the line operation was queued"}, y, m.cycle);
     stash_expect_counts({what, ", target cleared before the data"}, m, 0, 0);
 
-    // Clear the target while a queued line operation waits for a snoop answer
+    // Clear the target while a queued line operation waits for a snoop
+    // answer. The operation keeps the value it was queued with.
     stash_enable(8'hFF);
     op(3, OP_STORE, y);
     wait_idle();
@@ -839,7 +841,7 @@
     stash_enable(8'hFF);
     hint_reads(target, 100);
 
-    // FIXED burst
+    // Send a FIXED stash burst
     x = fresh_line(11, 2);
     load_line(0, x);
     b = io.make(1, 8'h39, pa_of(x), 3, 4, AXI_BURST_FIXED);
@@ -851,7 +853,7 @@
     stash_expect_counts({what, ", FIXED burst"}, m, 0, 0);
     $display("tb: FIXED stash burst answered, no hint");
 
-    // Refill error on a partial-write miss beside a line of the burst that is performed
+    // Fail the refill of one line of a stash burst
     z = fresh_line(14, 3);
     n = gw_io_line_of(pa_of(z) + 'h40);
     gw_tb_mem::fail_next_read[z] = 1;
@@ -878,9 +880,9 @@
     io_case_end(what);
   endtask
 
-  // Full-line stash miss in a set with a retired way: SLVERR, nothing
-  // installed and no hint, then the same write after a set and way
-  // Invalidate clears the way
+  // A full-line stash miss in a set with a retired way is answered SLVERR,
+  // installs nothing and sends no hint. Once a set and way Invalidate has
+  // cleared the way, the same write allocates and is hinted.
   task stash_retired_way(string what, int target);
     logic [639:0] before_row;
     logic [APB_DATA_WIDTH-1:0] v;
@@ -908,7 +910,7 @@
     $display("tb: way %0d of set %0d in bank %0d retired by a double-bit tag error on dirty line 0x%0h",
              changed[0] / 32, set, bank, x);
 
-    // Stash miss in the set
+    // Stash a miss in that set
     u = fresh_line(set, bank);
     io_ref.bad_write[u] = 1;
     stash_mark(m);
@@ -928,7 +930,7 @@
     model.discard_open.delete();
     io_ref.bad_write.delete(u);
 
-    // The same write now allocates and is hinted
+    // Stash the same line again
     stash_mark(m);
     io_push(stash_line_write(u, '1, target, 8'h3E));
     stash_quiet();
@@ -971,7 +973,7 @@
     end
     stash_expect_counts(what, m, 4, 0);
 
-    // Every word of every line from the target's L1
+    // Load every word from the target's L1
     foreach (lines[i])
       for (int w = 0; w < WORDS_PER_LINE; w++) expect_l1_hit(what, target, lines[i], w);
     io_push(io.make(0, 8'h3C, pa_of(lines[0]), 15, 4, AXI_BURST_INCR));
@@ -979,8 +981,8 @@
     $display("tb: 256-byte stash burst from line 0x%0h, four hints, every word read from core %0d's L1", lines[0],
              target);
 
-    // A WRAP burst that starts inside a line touches it twice, as two line
-    // operations that each offer a hint
+    // Stash a WRAP burst that starts inside a line. It touches that line
+    // twice, as two line operations that each offer a hint.
     begin
       int sent, dropped, arrived;
       lines[0] = fresh_line(14, 0);
@@ -1027,7 +1029,7 @@
     stash_enable(8'hFF);
     hint_reads(target, 100);
 
-    // Dirty line in the L2 with no L1 copy and a double-bit error in one word
+    // Poison one word of a dirty line
     a = fresh_line(6, 2);
     op(3, OP_STORE, a);
     wait_idle();
@@ -1039,7 +1041,7 @@
     inject_double(a, bad_word / WORDS_PER_BEAT, bad_word % WORDS_PER_BEAT);
     io_ref.bad_read[a] = 1;
 
-    // Stash write into another word: performed, hinted, and the read gets the error
+    // Stash into another word of the line
     stash_mark(m);
     io_push(stash_line_write(a, word_mask(other_word), target));
     stash_quiet();
