@@ -725,7 +725,79 @@
     stash_expect_counts(what, m, sent, dropped);
     foreach (lines[i]) io_push(io_line_read(lines[i]));
     wait_idle();
+    stash_fwd_race(what, target, writer, bank);
     io_case_end(what);
+  endtask
+
+  // A hint and a snoop of one bank for one core race for the last free
+  // entry of its queue while the core withholds its fwd credits. The store
+  // that needs the snoop starts a little later in each round, so the two
+  // meet in about the same cycle somewhere in the sweep. Whichever comes
+  // first takes the entry. The hint that loses is dropped, and the snoop
+  // that loses waits for the credits.
+  task stash_fwd_race(string what, int target, int writer, int bank);
+    int queued, lost;
+    queued = 0;
+    lost = 0;
+    io_timing(100, 100);
+    for (int round = 0; round < 32; round++) begin
+      line_addr_t y, p;
+      pool_t fill;
+      stash_mark_t m;
+      int sent, dropped, arrived, delay;
+      longint t1, t_release;
+      tb_event_t g;
+      delay = round;
+      y = fresh_line(round % cfg.sets, bank);
+      op(target, OP_LOAD, y);
+      wait_idle();
+      wait_cycles(20);
+      if (l1[target].fwd_given != cfg.fwd_depth)
+        model.fail($sformatf("%s: race %0d, the L2 holds %0d fwd credits of core %0d at rest, expected %0d", what,
+                             round, l1[target].fwd_given, target, cfg.fwd_depth));
+
+      // Fill the credits and all but one entry of the queue
+      for (int i = 0; i <= cfg.fwd_depth; i++) fill.push_back(fresh_line((round + i + 1) % cfg.sets, bank));
+      p = fresh_line((round + 9) % cfg.sets, bank);
+      l1[target].hold_fwd_credit = 1;
+      stash_mark(m);
+      foreach (fill[i]) io_push(stash_line_write(fill[i], '1, target, 8'h37));
+      wait_idle_io();
+      wait_cycles(40);
+
+      // Race the hint of one more stash write against the store's SnpInv
+      t1 = model.cycle;
+      io_push(stash_line_write(p, '1, target, 8'h37));
+      wait_cycles(delay);
+      op(writer, OP_STORE, y);
+      wait_idle_io();
+      wait_cycles(200);
+      t_release = model.cycle;
+      l1[target].hold_fwd_credit = 0;
+      stash_quiet();
+      stash_deltas(m, sent, dropped);
+      arrived = hints_at(target, p, m.cycle);
+      foreach (fill[i]) arrived += hints_at(target, fill[i], m.cycle);
+      if (sent + dropped != cfg.fwd_depth + 2 || arrived != sent || sent < cfg.fwd_depth + 1)
+        model.fail($sformatf("%s: race %0d, %0d hints arrived, STASH_SENT +%0d and STASH_DROPPED +%0d for %0d stash line operations",
+                             what, round, arrived, sent, dropped, cfg.fwd_depth + 2));
+      expect_count($sformatf("%s: race %0d, SnpInv to core %0d for line 0x%0h", what, round, target, y),
+                   snoop_count(target, y, t1, FWD_SNP_INV), 1);
+      g = expect_grant(what, writer, y, t1, RSPDN_DATA_M, RSPDN_DATA_M);
+      if (g.cycle >= 0 && g.cycle < t_release)
+        model.fail($sformatf("%s: race %0d, core %0d granted line 0x%0h at cycle %0d while core %0d withheld its credits",
+                             what, round, writer, y, g.cycle, target));
+      if (hints_at(target, p, m.cycle) == 1) queued++;
+      else lost++;
+      $display("tb: race %0d, store %0d cycles after the stash write, the hint %s", round, delay,
+               hints_at(target, p, m.cycle) == 1 ? "took the last entry" : "was dropped");
+      op(writer, OP_EVICT, y);
+      wait_idle();
+    end
+    $display("tb: %0d races of a hint and a snoop for the last queue entry: the hint took it %0d times and was dropped %0d times",
+             queued + lost, queued, lost);
+    if (queued == 0 || lost == 0)
+      model.fail($sformatf("corner not reached: the hint %s the last queue entry in every race", queued == 0 ? "lost" : "took"));
   endtask
 
   task wait_idle_io();
