@@ -1083,6 +1083,37 @@
       io_push(io.make(0, 8'h3C, pa_of(lines[0]), 15, 4, AXI_BURST_INCR));
       wait_idle();
     end
+
+    // Stream 256-byte stash bursts over the four banks to one core
+    begin
+      pool_t streamed;
+      int sent, dropped, arrived;
+      io_timing(100, 100);
+      hint_reads(target, 0);
+      stash_mark(m);
+      for (int i = 0; i < 16; i++) begin
+        line_addr_t first;
+        first = fresh_line(i % cfg.sets, 0);
+        for (int k = 0; k < 4; k++) streamed.push_back(first + line_addr_t'(k));
+        b = io.make(1, 8'(8'h60 + i % 4), pa_of(first), 15, 4, AXI_BURST_INCR);
+        stash_tag(b, target);
+        io_push(b);
+      end
+      stash_quiet();
+      stash_deltas(m, sent, dropped);
+      arrived = 0;
+      foreach (streamed[i]) begin
+        arrived += hints_at(target, streamed[i], m.cycle);
+        expect_hints(what, target, streamed[i], m.cycle, hints_at(target, streamed[i], m.cycle));
+        expect_mem({what, ", streamed full-line stash misses"}, 0, streamed[i], m.cycle, 0);
+      end
+      $display("tb: 16 streamed 256-byte stash bursts to core %0d: %0d hints arrived, STASH_SENT +%0d, STASH_DROPPED +%0d",
+               target, arrived, sent, dropped);
+      if (sent + dropped != streamed.size() || arrived != sent)
+        model.fail($sformatf("%s: %0d hints arrived, STASH_SENT +%0d and STASH_DROPPED +%0d for %0d streamed stash line operations",
+                             what, arrived, sent, dropped, streamed.size()));
+      io_timing(80, 70);
+    end
     io_case_end(what);
   endtask
 
