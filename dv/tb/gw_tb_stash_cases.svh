@@ -807,10 +807,10 @@
   // Stash writes to a disabled target are plain writes
   task test_stash_disabled();
     string what;
-    line_addr_t z, y;
+    line_addr_t z, y, v, w;
     stash_mark_t m;
     gw_tb_io_burst b;
-    longint occ0, miss0, occ0_after, miss0_after, t1;
+    longint occ0, miss0, occ0_after, miss0_after, occ1, miss1, occ1_after, miss1_after, t1;
     int target, named;
     what = "stash_disabled";
     target = 5;
@@ -893,6 +893,43 @@
     stash_quiet();
     expect_hints({what, ", target cleared after the line operation was queued"}, target, y, m.cycle, 1);
     stash_expect_counts({what, ", target cleared after the line operation was queued"}, m, 1, 0);
+
+    // Clear the target while a queued full-line miss waits for the recall
+    // of its victim. The miss still allocates its line and sends its hint.
+    stash_enable(8'hFF);
+    set_partition(3, 2);
+    set_way_mask(2, WAYS'(1) << 6);
+    set_way_mask(1, WAYS'(1) << 6);
+    wr(R_IO_PART, 32'd1);
+    v = fresh_line(11, 3);
+    op(3, OP_STORE, v);
+    wait_idle();
+    w = fresh_line(11, 3);
+    stash_occupancy(1, occ1, miss1);
+    l1[3].hold_fwd = 1;
+    stash_mark(m);
+    io_push(stash_line_write(w, '1, target, 8'h3B));
+    wait_until_snooped(what, 3, v, m.cycle, FWD_SNP_INV);
+    stash_enable(8'hFF & ~(8'(1) << target));
+    l1[3].hold_fwd = 0;
+    stash_quiet();
+    wait_cycles(200);
+    stash_occupancy(1, occ1_after, miss1_after);
+    expect_hints({what, ", target cleared while a queued miss waited"}, target, w, m.cycle, 1);
+    expect_mem({what, ", queued stash miss, line allocated"}, 1, w, m.cycle, 0);
+    expect_mem({what, ", queued stash miss, line allocated"}, 0, w, m.cycle, 0);
+    expect_mem({what, ", dirty victim of the queued stash miss"}, 1, v, m.cycle, 1);
+    expect_count({what, ": lines added to OCCUPANCY1 by the queued stash miss"}, int'(occ1_after - occ1), 1);
+    stash_expect_counts({what, ", target cleared while a queued miss waited"}, m, 1, 0);
+    t1 = model.cycle;
+    op(6, OP_LOAD, w);
+    wait_idle();
+    expect_mem({what, ", load of the line the queued stash miss allocated"}, 0, w, t1, 0);
+    wr(R_IO_PART, 32'd0);
+    set_partition(3, 0);
+    set_way_mask(1, '1);
+    set_way_mask(2, '1);
+    io_push(io_line_read(w));
     io_push(io_line_read(y));
     io_push(io_line_read(z));
     wait_idle();
