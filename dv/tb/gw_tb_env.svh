@@ -143,6 +143,7 @@ class gw_tb_env;
         io_preset();
         all_preset();
         bound_preset();
+        stash_preset();
       end
     endcase
   endfunction
@@ -181,7 +182,7 @@ class gw_tb_env;
     // Keep the I/O master idle unless an I/O case runs. The random mix and
     // the life bound cases send stash writes.
     io_on = cfg.test.substr(0, 2) == "io_" || cfg.test == "all_mix" || cfg.test == "random_mix"
-      || cfg.test.substr(0, 5) == "bound_";
+      || cfg.test.substr(0, 5) == "bound_" || stash_test();
     if (cfg.test inside {"ctrl_errors", "io_data_error", "tag_held"}) model.strict_errors = 0;
     model.io_track = io_on;
     io_ref = new(model);
@@ -225,6 +226,7 @@ class gw_tb_env;
         if (!known) run_io(known);
         if (!known) run_all(known);
         if (!known) run_bound(known);
+        if (!known) run_stash(known);
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
     endcase
@@ -926,6 +928,7 @@ class gw_tb_env;
   `include "gw_tb_plan_cases.svh"
   `include "gw_tb_all_cases.svh"
   `include "gw_tb_bound_cases.svh"
+  `include "gw_tb_stash_cases.svh"
 
   task finish();
     if (stash.used) stash_end_check("end of test");
