@@ -17,7 +17,7 @@
 
 /* Identification */
 #define GW_L2_ID_OFFSET 0x000u
-#define GW_L2_ID_RESET 0x47570001u
+#define GW_L2_ID_RESET 0x47570002u
 #define GW_L2_ID_PART_SHIFT 16u
 #define GW_L2_ID_PART_MASK 0xFFFF0000u
 #define GW_L2_ID_VERSION_SHIFT 0u
@@ -81,6 +81,12 @@
 #define GW_L2_TRK_TIMEOUT_RESET 0x00000000u
 #define GW_L2_TRK_TIMEOUT_CYCLES_SHIFT 0u
 #define GW_L2_TRK_TIMEOUT_CYCLES_MASK 0xFFFFFFFFu
+
+/* Stash targets, bit c enables core c */
+#define GW_L2_STASH_CTRL_OFFSET 0x02Cu
+#define GW_L2_STASH_CTRL_RESET 0x00000000u
+#define GW_L2_STASH_CTRL_ENABLE_SHIFT 0u
+#define GW_L2_STASH_CTRL_ENABLE_MASK 0x000000FFu
 
 /* Way mask per partition, zero refused */
 #define GW_L2_WAY_MASK_OFFSET(part) (0x100u + 4u * (uint32_t)(part))
@@ -176,6 +182,12 @@
 #define GW_L2_MISS_COUNT_RESET 0x00000000u
 #define GW_L2_MISS_COUNT_COUNT_SHIFT 0u
 #define GW_L2_MISS_COUNT_COUNT_MASK 0xFFFFFFFFu
+
+/* StashHint counters, cleared by any write */
+#define GW_L2_STASH_SENT_OFFSET 0x340u
+#define GW_L2_STASH_SENT_RESET 0x00000000u
+#define GW_L2_STASH_DROPPED_OFFSET 0x344u
+#define GW_L2_STASH_DROPPED_RESET 0x00000000u
 
 /* Corrected error counters, cleared by any write */
 #define GW_L2_ERR_TAG_CORR_COUNT_OFFSET 0x400u
