@@ -25,7 +25,7 @@
     cfg.proc_hold_pct = 15;
     cfg.mem_ready_pct = 70;
     cfg.mem_rd_err_pct = 2;
-    cfg.mem_wr_err_pct = 3;
+    cfg.mem_wr_err_pct = 5;
     cfg.mem_b_delay_max = 160;
     cfg.watchdog_cycles = 10000;
     cfg.max_cycles = 900000;

@@ -44,6 +44,7 @@ module gw_tb_cover
     input logic [              2:0] i_io_awsize,
     input logic [              1:0] i_io_awburst,
     input logic                     i_io_awlock,
+    input logic [IO_USER_WIDTH-1:0] i_io_awuser,
     input logic                     i_io_wvalid,
     input logic                     o_io_wready,
     input logic [IO_STRB_WIDTH-1:0] i_io_wstrb,
@@ -80,6 +81,8 @@ module gw_tb_cover
   localparam int L2_TXNS = 1 << L2_TXN_WIDTH;
   // Cycles after an Evict in which a snoop of its line counts as crossing it
   localparam int EVICT_WINDOW = 32;
+  // Cycles after a stash hint in which a ReadShared of its line counts as its read
+  localparam int HINT_WINDOW = 64;
 
   localparam logic [APB_ADDR_WIDTH-1:0] IRQ_STATUS_ADDR = 12'h010;
   localparam logic [APB_ADDR_WIDTH-1:0] CORE_PART_ADDR = 12'h020;
@@ -171,6 +174,10 @@ module gw_tb_cover
     H_APB_FIRST_CYCLE,
     H_CORE_FIRST_CYCLE,
     H_IO_FIRST_CYCLE,
+    H_STASH_WRITE,
+    H_FWD_STASH_HINT,
+    H_STASH_HINT_READ,
+    H_STASH_HINT_REQUEST_OPEN,
     H_COUNT
   } hit_e;
 
@@ -200,6 +207,8 @@ module gw_tb_cover
   fwd_op_e                  fwd_open_op      [NUM_CORES][L2_TXNS];
   line_addr_t               fwd_open_addr    [NUM_CORES][L2_TXNS];
   line_addr_t               evict_addr       [NUM_CORES];
+  line_addr_t               hint_addr        [NUM_CORES];
+  int                       hint_age         [NUM_CORES];
   int                       evict_age        [NUM_CORES];
   int                       req_credits      [NUM_CORES];
   int                       wb_credits       [NUM_CORES];
@@ -329,6 +338,7 @@ module gw_tb_cover
       end
       for (int t = 0; t < L2_TXNS; t++) fwd_open[c][t] = 0;
       evict_age[c]     = EVICT_WINDOW + 1;
+      hint_age[c]      = HINT_WINDOW;
       req_credits[c]   = 0;
       wb_credits[c]    = 0;
       fwd_credits[c]   = 0;
@@ -451,6 +461,21 @@ module gw_tb_cover
         if (o_fwd_valid[c]) begin
           fwd_credits[c]--;
           if (fwd_credits[c] == 0) hit[H_FWD_CREDITS_USED_UP] = 1'b1;
+        end
+
+        // Note a stash hint, and a ReadShared of its line that follows it
+        if (hint_age[c] < HINT_WINDOW) hint_age[c]++;
+        if (i_req_valid[c] && i_req[c].op == REQ_READ_SHARED && hint_age[c] < HINT_WINDOW &&
+            i_req[c].addr == hint_addr[c])
+          hit[H_STASH_HINT_READ] = 1'b1;
+        if (o_fwd_valid[c] && o_fwd[c].op == FWD_STASH_HINT) begin
+          hit[H_FWD_STASH_HINT] = 1'b1;
+          hint_addr[c] = o_fwd[c].addr;
+          hint_age[c] = 0;
+          for (int t = 0; t < TXNS; t++) begin
+            if (req_open[c][t] && req_open_addr[c][t] == o_fwd[c].addr && req_open_op[c][t] != REQ_EVICT)
+              hit[H_STASH_HINT_REQUEST_OPEN] = 1'b1;
+          end
         end
         if (o_fwd_valid[c] && o_fwd[c].op != FWD_STASH_HINT) begin
           line_addr_t addr;
@@ -594,6 +619,7 @@ module gw_tb_cover
         if (i_io_awburst == AXI_BURST_WRAP) hit[H_IO_WRAP] = 1'b1;
         if (i_io_awburst == AXI_BURST_FIXED) hit[H_IO_FIXED] = 1'b1;
         if (i_io_awlock) hit[H_IO_EXCLUSIVE] = 1'b1;
+        if (i_io_awuser[IO_USER_WIDTH-1]) hit[H_STASH_WRITE] = 1'b1;
         if (i_io_awsize < 3'd4) hit[H_IO_NARROW] = 1'b1;
         io_writes.push_back(io_burst(i_io_awid, i_io_awaddr, i_io_awlen, i_io_awsize, i_io_awburst));
       end
@@ -741,5 +767,11 @@ module gw_tb_cover
   c_apb_first_cycle : cover property (@(posedge i_clk) hit_r[H_APB_FIRST_CYCLE]);
   c_core_first_cycle : cover property (@(posedge i_clk) hit_r[H_CORE_FIRST_CYCLE]);
   c_io_first_cycle : cover property (@(posedge i_clk) hit_r[H_IO_FIRST_CYCLE]);
+
+  // Stashing
+  c_stash_write : cover property (@(posedge i_clk) hit_r[H_STASH_WRITE]);
+  c_fwd_stash_hint : cover property (@(posedge i_clk) hit_r[H_FWD_STASH_HINT]);
+  c_stash_hint_read : cover property (@(posedge i_clk) hit_r[H_STASH_HINT_READ]);
+  c_stash_hint_request_open : cover property (@(posedge i_clk) hit_r[H_STASH_HINT_REQUEST_OPEN]);
 
 endmodule

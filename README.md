@@ -213,7 +213,7 @@ one core, and each core reads the hinted lines at its own random rate or
 drops the hints. Alongside run maintenance commands of every operation over
 every kind of range, register writes of the partition map, way masks, slot
 quotas, bandwidth budgets, tracker timeout and STASH_CTRL, memory read and write errors
-(2% and 3% of transfers), and random ready, valid and credit backpressure on
+(2% and 5% of transfers), and random ready, valid and credit backpressure on
 every channel the testbench drives. Between maintenance commands the test
 injects single-bit data errors into lines under traffic and, on lines of
 sets that no traffic reaches, single- and double-bit tag errors and
@@ -537,13 +537,7 @@ shown:
 
 A test that fails is named here with its reason, stays in the suite, and
 is reported by the test runner as a known issue without failing the run.
-These fail in the simulator:
-
-- `top_all_mix_s2`: the run ends with two memory write errors, below the
-  test's minimum of three, and every check of the design passes. Its stash
-  writes changed the seed's traffic, and a full-line stash write miss is
-  allocated in the L2 instead of being written to memory, so the run made
-  264 memory writes, each answered with an error at a chance of 3%.
+No test of the list fails in the simulator or in the coverage build.
 
 Other known issues:
 
