@@ -1,5 +1,9 @@
 -- Gromwell-L2 message model
 
+const
+  -- writebacks of one line queued at once
+  WB_LINE: 2;
+
 type
   Core: scalarset(CORES);
   Line: scalarset(LINES);
@@ -9,9 +13,9 @@ type
 
   ReqOp: enum {REQ_RS, REQ_RU, REQ_UPG, REQ_EVICT};
   RspUpOp: enum {UP_COMPACK, UP_RESP_I, UP_RESP_S, UP_DATA_I, UP_DATA_S};
-  FwdOp: enum {SNP_SHARED, SNP_INV};
+  FwdOp: enum {SNP_SHARED, SNP_INV, STASH_HINT};
   RspDnOp: enum {DN_DATA_S, DN_DATA_E, DN_DATA_M, DN_GRANT_M, DN_WB_ACK};
-  Op: enum {OP_RS, OP_RU, OP_UPG, OP_EVICT, OP_PUTM, OP_IO_RD, OP_IO_WF, OP_IO_WP};
+  Op: enum {OP_RS, OP_RU, OP_UPG, OP_EVICT, OP_PUTM, OP_IO_RD, OP_IO_WF, OP_IO_WP, OP_IO_SF};
 
   ReqMsg: record op: ReqOp; line: Line; end;
   WbMsg: record line: Line; data: Val; end;
@@ -24,6 +28,7 @@ type
   RspUpIdx: 0..RSPUP_DEPTH - 1;
   FwdIdx: 0..FWD_DEPTH - 1;
   RspDnIdx: 0..RSPDN_DEPTH - 1;
+  WbLineIdx: 0..WB_LINE - 1;
 
   Port: record
     req: array [ReqIdx] of ReqMsg;
@@ -64,6 +69,8 @@ type
     src: Src;
     op: Op;
     pool: boolean;
+    stash: boolean;
+    target: Core;
     wdata: Val;
     phase: Phase;
     way: Way;
@@ -85,7 +92,13 @@ type
   Waiter: record op: Op; pool: boolean; wdata: Val; end;
   WaitIdx: 0..CORE_WAIT - 1;
   CoreWait: record q: array [WaitIdx] of Waiter; n: 0..CORE_WAIT; end;
-  WaitQ: record core: array [Core] of CoreWait; io: boolean; io_op: Op; end;
+  WaitQ: record
+    core: array [Core] of CoreWait;
+    io: boolean;
+    io_op: Op;
+    io_stash: boolean;
+    io_target: Core;
+  end;
 
 var
   port: array [Core] of Port;
@@ -99,8 +112,8 @@ var
   core_ops: array [Core] of 0..CORE_OPS;
   io_ops: 0..IO_OPS;
   mem: array [Line] of Val;
-  wb_pend: array [Line] of boolean;
-  wb_data: array [Line] of Val;
+  wb_n: array [Line] of 0..WB_LINE;
+  wb_data: array [Line] of array [WbLineIdx] of Val;
   wback_pend: array [Core] of array [Line] of boolean;
 
 -- Channel helpers
@@ -187,6 +200,14 @@ begin
   undefine port[c].dn[port[c].dn_n];
 end;
 
+-- Writebacks of a line reach memory in the order they were queued
+procedure push_mem_write(l: Line; d: Val);
+begin
+  if wb_n[l] = WB_LINE then error "writeback queue of a line overflows"; end;
+  wb_data[l][wb_n[l]] := d;
+  wb_n[l] := wb_n[l] + 1;
+end;
+
 -- Directory helpers
 
 function present(l: Line): boolean;
@@ -246,7 +267,9 @@ begin
     end;
   end;
   mem[l] := false;
-  if wb_pend[l] then wb_data[l] := false; end;
+  for i: WbLineIdx do
+    if i < wb_n[l] then wb_data[l][i] := false; end;
+  end;
   if !isundefined(act[l].wdata) then act[l].wdata := false; end;
   if !isundefined(act[l].rdata) then act[l].rdata := false; end;
   if !isundefined(act[l].gdata) then act[l].gdata := false; end;
@@ -269,6 +292,7 @@ begin
   act[l].src := src;
   act[l].op := o;
   act[l].pool := pool;
+  act[l].stash := false;
   if has_wdata then act[l].wdata := wdata; end;
   act[l].phase := PH_DECIDE;
   act[l].has_vic := false;
@@ -321,6 +345,8 @@ begin
     if waitq[m].io then error "second I/O waiter"; end;
     waitq[m].io := true;
     waitq[m].io_op := act[m].op;
+    waitq[m].io_stash := act[m].stash;
+    if act[m].stash then waitq[m].io_target := act[m].target; end;
   else
     c := act[m].src.core;
     n := waitq[m].core[c].n;
@@ -340,6 +366,14 @@ begin
   act[m].kind := ACT_IDLE;
 end;
 
+-- The hint is dropped when the fwd queue of its core is full
+procedure offer_hint(c: Core; l: Line);
+begin
+  if port[c].fwd_n < FWD_DEPTH then
+    push_fwd(c, STASH_HINT, l);
+  end;
+end;
+
 procedure free_entry(l: Line);
 begin
   if act[l].pool then
@@ -347,7 +381,10 @@ begin
   else
     resv_used[act[l].src.core] := resv_used[act[l].src.core] - 1;
   end;
-  if act[l].src.io then io_out := io_out - 1; end;
+  if act[l].src.io then
+    io_out := io_out - 1;
+    if act[l].stash then offer_hint(act[l].target, l); end;
+  end;
   release_line(l);
 end;
 
@@ -487,7 +524,7 @@ begin
     if !r.data then error "I/O read returned stale data"; end;
     free_entry(l);
 
-  case OP_IO_WF:
+  case OP_IO_WF, OP_IO_SF:
     if sharer_count(w) != 0 then error "full-line write with L1 copies left"; end;
     stale_all(l);
     r.data := true;
@@ -548,7 +585,7 @@ begin
         if r.sh[o] then e.to_send[o] := true; e.to_recv[o] := true; any := true; end;
       end;
     end;
-  case OP_IO_WF, OP_IO_WP:
+  case OP_IO_WF, OP_IO_WP, OP_IO_SF:
     e.snp := SNP_INV;
     for o: Core do
       if r.sh[o] then e.to_send[o] := true; e.to_recv[o] := true; any := true; end;
@@ -570,7 +607,7 @@ end;
 
 function needs_alloc(o: Op): boolean;
 begin
-  return o = OP_RS | o = OP_RU | o = OP_UPG | o = OP_IO_WP;
+  return o = OP_RS | o = OP_RU | o = OP_UPG | o = OP_IO_WP | o = OP_IO_SF;
 end;
 
 
@@ -620,10 +657,9 @@ begin
         act[l].phase := PH_MEMRD;
         act[l].refill := RF_WAIT;
       case OP_IO_WF:
-        if !wb_pend[l] then
+        if wb_n[l] = 0 then
           stale_all(l);
-          wb_pend[l] := true;
-          wb_data[l] := true;
+          push_mem_write(l, true);
           free_entry(l);
         end;
       else
@@ -641,7 +677,7 @@ begin
 
   -- a read of a line waits while a write of it is in the writeback buffer
   if act[l].kind = ACT_OWN & (act[l].phase = PH_MISS | act[l].phase = PH_MEMRD) then
-    if act[l].refill = RF_WAIT & !wb_pend[l] then
+    if act[l].refill = RF_WAIT & wb_n[l] = 0 then
       act[l].rdata := mem[l];
       act[l].refill := RF_DONE;
       if act[l].phase = PH_MEMRD then
@@ -676,13 +712,10 @@ var o: Line;
 begin
   o := act[m].owner;
   w := act[o].way;
-  if wb_pend[m] then error "second writeback of a line"; end;
   if act[m].vdata_valid then
-    wb_pend[m] := true;
-    wb_data[m] := act[m].vdata;
+    push_mem_write(m, act[m].vdata);
   elsif way[w].dirty then
-    wb_pend[m] := true;
-    wb_data[m] := way[w].data;
+    push_mem_write(m, way[w].data);
   end;
   clear_way(w);
   act[o].has_vic := false;
@@ -716,9 +749,10 @@ begin
     act[l].kind := ACT_IDLE;
     undefine waitq[l];
     waitq[l].io := false;
+    waitq[l].io_stash := false;
     for c: Core do waitq[l].core[c].n := 0; end;
     mem[l] := true;
-    wb_pend[l] := false;
+    wb_n[l] := 0;
     undefine wb_data[l];
   end;
   pool_used := 0;
@@ -742,6 +776,18 @@ end;
 function io_may_request(): boolean;
 begin
   return IO_AGENT & io_out < IO_MAX & pool_used < POOL & (IO_OPS = 0 | io_ops > 0);
+end;
+
+-- Give the I/O operation just queued its stash target
+procedure mark_stash(l: Line; t: Core);
+begin
+  if waitq[l].io then
+    waitq[l].io_stash := true;
+    waitq[l].io_target := t;
+  else
+    act[l].stash := true;
+    act[l].target := t;
+  end;
 end;
 
 procedure io_spend();
@@ -853,7 +899,7 @@ ruleset c: Core do
 
   -- Snoops; a PutM pending is answered from the writeback buffer
   rule "core takes snoop"
-    port[c].fwd_n > 0 & port[c].up_n < RSPUP_DEPTH
+    port[c].fwd_n > 0 & port[c].fwd[0].op != STASH_HINT & port[c].up_n < RSPUP_DEPTH
   ==>
   var m: FwdMsg;
   begin
@@ -904,6 +950,31 @@ ruleset c: Core do
 
 end;
 
+-- Stash hints need no rsp up credit, and dropping one is always allowed
+ruleset c: Core do
+
+  rule "core drops hint"
+    port[c].fwd_n > 0 & port[c].fwd[0].op = STASH_HINT
+  ==>
+  begin
+    pop_fwd(c);
+  end;
+
+  -- A read on a hint is an ordinary ReadShared outside the request budget
+  rule "core reads on hint"
+    port[c].fwd_n > 0 & port[c].fwd[0].op = STASH_HINT
+    & l1[c][port[c].fwd[0].line].st = L1_I & port[c].req_n < REQ_DEPTH
+  ==>
+  var l: Line;
+  begin
+    l := port[c].fwd[0].line;
+    pop_fwd(c);
+    push_req(c, REQ_RS, l);
+    l1[c][l].st := L1_IS;
+  end;
+
+end;
+
 -- I/O agent
 
 ruleset l: Line do
@@ -932,6 +1003,28 @@ ruleset l: Line do
     io_spend();
     enqueue(l, io_src(), OP_IO_WP, true, false, false);
     progress(l);
+  end;
+
+  ruleset t: Core do
+    rule "io stash full write"
+      STASH & io_may_request()
+    ==>
+    begin
+      io_spend();
+      enqueue(l, io_src(), OP_IO_SF, true, false, false);
+      mark_stash(l, t);
+      progress(l);
+    end;
+
+    rule "io stash partial write"
+      STASH & io_may_request()
+    ==>
+    begin
+      io_spend();
+      enqueue(l, io_src(), OP_IO_WP, true, false, false);
+      mark_stash(l, t);
+      progress(l);
+    end;
   end;
 end;
 
@@ -1046,9 +1139,13 @@ ruleset l: Line do
   var o: Op;
   begin
     o := waitq[l].io_op;
+    start_entry(l, io_src(), o, true, false, false);
+    act[l].stash := waitq[l].io_stash;
+    if waitq[l].io_stash then act[l].target := waitq[l].io_target; end;
     waitq[l].io := false;
     undefine waitq[l].io_op;
-    start_entry(l, io_src(), o, true, false, false);
+    waitq[l].io_stash := false;
+    undefine waitq[l].io_target;
     progress(l);
   end;
 
@@ -1058,12 +1155,20 @@ ruleset l: Line do
       act[l].kind = ACT_OWN & act[l].phase = PH_DECIDE & !present(l) & needs_alloc(act[l].op)
       & !way_busy(w)
       & (!way[w].valid | !exists x: Way do !way[x].valid & !way_busy(x) end)
+      & (!way[w].valid | wb_n[way[w].line] < WB_LINE)
     ==>
     var m: Line;
     begin
       act[l].way := w;
       act[l].phase := PH_MISS;
-      act[l].refill := RF_WAIT;
+
+      -- a full-line stash write reads nothing and overwrites the old bits
+      if act[l].op = OP_IO_SF then
+        act[l].refill := RF_DONE;
+        act[l].rdata := false;
+      else
+        act[l].refill := RF_WAIT;
+      end;
       if way[w].valid then
         m := way[w].line;
         if act[m].kind = ACT_OWN & act[m].phase = PH_DECIDE then
@@ -1118,12 +1223,15 @@ ruleset l: Line do
   end;
 
   rule "memory write"
-    wb_pend[l]
+    wb_n[l] > 0
   ==>
   begin
-    mem[l] := wb_data[l];
-    wb_pend[l] := false;
-    undefine wb_data[l];
+    mem[l] := wb_data[l][0];
+    for i: WbLineIdx do
+      if i < wb_n[l] - 1 then wb_data[l][i] := wb_data[l][i + 1]; end;
+    end;
+    wb_n[l] := wb_n[l] - 1;
+    undefine wb_data[l][wb_n[l]];
     progress(l);
   end;
 
@@ -1133,7 +1241,7 @@ end;
 function quiescent(): boolean;
 begin
   return io_out = 0 & pool_used = 0
-    & forall l: Line do !wb_pend[l] end
+    & forall l: Line do wb_n[l] = 0 end
     & forall c: Core do
         resv_used[c] = 0 & port[c].req_n = 0
         & port[c].wb_n = 0 & port[c].up_n = 0 & port[c].fwd_n = 0 & port[c].dn_n = 0
@@ -1184,6 +1292,26 @@ invariant "directory state matches the sharer vector"
       ((way[w].dir = DIR_I -> sharer_count(w) = 0)
        & (way[w].dir = DIR_S -> sharer_count(w) >= 1)
        & (way[w].dir = DIR_X -> sharer_count(w) = 1))
+  end;
+
+-- A snoop is answered when the L1 agent takes it; hints are not counted
+function snoops_out(c: Core; l: Line): 0..FWD_DEPTH;
+var n: 0..FWD_DEPTH;
+begin
+  n := 0;
+  for i: FwdIdx do
+    if i < port[c].fwd_n then
+      if port[c].fwd[i].line = l & port[c].fwd[i].op != STASH_HINT then n := n + 1; end;
+    end;
+  end;
+  return n;
+end;
+
+invariant "at most one snoop of a line outstanding at a core"
+  forall c: Core do
+    forall l: Line do
+      snoops_out(c, l) <= 1
+    end
   end;
 
 invariant "every L1 copy holds the latest value"

@@ -55,6 +55,7 @@ check pipe_drain gw_pipe.m || failed=1
 check msg_line gw_msg.m || failed=1
 check msg_recall gw_msg.m || failed=1
 check msg_pool gw_msg.m || failed=1
+check msg_stash gw_msg.m || failed=1
 
 if [ "$failed" -ne 0 ]; then
   echo "model: FAIL"

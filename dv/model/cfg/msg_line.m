@@ -17,3 +17,4 @@ const
   IO_AGENT: true;
   CORE_OPS: 0;
   IO_OPS: 0;
+  STASH: false;

@@ -17,3 +17,4 @@ const
   IO_AGENT: true;
   CORE_OPS: 1;
   IO_OPS: 1;
+  STASH: false;

@@ -17,3 +17,4 @@ const
   IO_AGENT: false;
   CORE_OPS: 2;
   IO_OPS: 0;
+  STASH: false;
