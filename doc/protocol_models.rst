@@ -42,11 +42,43 @@ snoops as the core rules require. This includes a snoop that finds a PutM
 pending and a SnpInv that finds an Upgrade pending. A message that the
 receiving state does not expect is an error.
 
+The I/O agent can also send stash writes, full-line and partial, each to a
+target core. A stash write is performed as the plain write of its size,
+except that a full-line stash write that misses takes a victim like any
+miss and then writes its line into the way without a memory read. The line
+is left dirty with directory I. Once the write is done, the bank offers a
+StashHint for the line to the target's fwd channel and drops it if the
+channel is full. The L1 agent takes a hint at once, without an rsp up
+credit, and either drops it or sends ReadShared. It may send the read only
+when it holds the line in I with no request or PutM outstanding and has a
+request credit. Nothing waits for a hint, and the tracker expects no answer
+to it. A read on a hint is not counted against the agent's request budget.
+STASH_CTRL is not modelled, because a stash write to a core that is not
+enabled is a plain write.
+
+Snoops and hints share the fwd channel of depth 2. The channel stands for
+both the bank's egress FIFO for the core, which is 2 deep in the RTL, and
+the core's buffer at its minimum of 2, so a hint is dropped exactly when
+two messages are queued for its core. A deeper core buffer drains the egress
+FIFO sooner, so the RTL can keep a hint that the model drops. This loses
+no behaviour in a configuration without a request budget, because the L1
+agent may drop any hint and can send the same ReadShared without one. With
+a budget, the model does not try the read on such a hint. A bank has at
+most one snoop per line outstanding at a core, so in configurations of one
+or two lines a snoop waits for fwd room only behind a hint.
+
 Data is reduced to one bit per copy that says whether the copy holds the
-latest value of its line. A store by the owner, an I/O full-line write and
-an I/O partial write mark every other copy stale, in the L1s, the way,
-memory, the writeback buffer and every message in flight. A partial write
-is an error if the line it merges into is stale.
+latest value of its line. A store by the owner and every I/O write mark
+every other copy stale, in the L1s, the way, memory, the writeback buffer
+and every message in flight. A partial write is an error if the line it
+merges into is stale.
+
+A refill waits until no writeback of its line is queued. A full-line stash
+miss reads nothing, so it can put its line into the L2 while an older
+writeback of the line is still queued, and the line can then be evicted
+again. The model therefore queues up to two writebacks per line and writes
+them to memory in order. A miss does not choose as its victim a line that
+already has two writebacks queued.
 
 The model checks these properties:
 
@@ -54,6 +86,8 @@ The model checks these properties:
 - the sharer vector lists every L1 copy, and an E or M copy has the
   directory in X;
 - the directory state matches its sharer count;
+- at most one snoop for a line is outstanding at a core, and hints are not
+  counted (the L1 agent answers a snoop when it takes it);
 - every L1 copy, every data grant and every I/O read return the latest
   value;
 - exactly one grant per request, because a second or unrequested grant is
@@ -176,7 +210,8 @@ Results
 -------
 
 The figures below come from one run of ``make model`` on a shared machine,
-which took about eleven minutes with compilation. Run time depends on load.
+which took about twelve and a half minutes with compilation. Run time
+depends on load.
 
 .. list-table::
    :header-rows: 1
@@ -189,28 +224,34 @@ which took about eleven minutes with compilation. Run time depends on load.
    * - ``pipe_bank``
      - one set, 2 ways, 3 lines, 3 entries, resource waits and issue pauses
      - 119,930
-     - 88 s
+     - 84 s
      - pass
    * - ``pipe_drain``
      - one set, 2 ways, 3 lines, 3 entries, drain check
      - 83,719
-     - 150 s
+     - 134 s
      - pass
    * - ``msg_line``
      - 3 L1 agents, I/O agent, 1 line, no request limit
      - 656,491
-     - 61 s
+     - 60 s
      - pass
    * - ``msg_recall``
      - 2 L1 agents, 2 lines in a one-way set, 2 requests per agent
      - 714,905
-     - 57 s
+     - 51 s
      - pass
    * - ``msg_pool``
      - 3 L1 agents, I/O agent, 2 lines in a one-way set, 1 request per
        agent, a pool of 1 entry
      - 354,556
-     - 49 s
+     - 47 s
+     - pass
+   * - ``msg_stash``
+     - 2 L1 agents, I/O agent with stash writes, 2 lines in a one-way set,
+       1 request per agent
+     - 110,385
+     - 7 s
      - pass
 
 The full message configuration, with three L1 agents, the I/O agent, two
@@ -220,6 +261,16 @@ three runs above. ``msg_line`` checks every race on one line with all
 agents and no limit. ``msg_recall`` and ``msg_pool`` check recalls,
 dirty victims, the writeback ordering of a line and the chains of both
 lines of a miss. They are bounded by a request count per agent.
+
+Stash writes are enabled only in ``msg_stash``. With them, ``msg_line``
+had more than 4.8 million states after six minutes, and ``msg_pool``
+explored about 3.3 million states and after four minutes still had more
+than three million of them to check for liveness. ``msg_stash`` is ``msg_pool`` with two L1 agents. It
+reaches a full-line stash write that hits and snoops a sharer, a full-line
+stash miss into an invalid way, with a recall and with a dirty victim, a
+stash fill while a writeback of its line is queued, a partial stash miss,
+a read on a hint and a snoop queued behind a hint. A copy of the model
+with an error statement on each of these paths fails in ``msg_stash``.
 
 Decisions the RTL must follow
 -----------------------------
@@ -295,6 +346,11 @@ What the models leave out
   choice of issue pause.
 - I/O burst splitting and AXI ordering per id. The I/O agent has one
   operation outstanding.
+- In the message model, STASH_CTRL, stash writes that end with an error
+  (they send no hint), the STASH_SENT and STASH_DROPPED counters, and a
+  core fwd buffer deeper than two. Core transaction ids are left out too,
+  because an agent has at most one request or PutM outstanding per line,
+  far fewer than the 16 ids of a core.
 - In the pipeline model, an eviction that ends with the result that
   registers its victim. Every eviction ends with its own snoop-end pass,
   at least six cycles after the registration, so a registration is never
@@ -311,4 +367,10 @@ What the models leave out
   chains longer than three entries.
 - In ``pipe_bank``, the drain check, and in ``pipe_drain``, resource waits
   and issue pauses. No configuration has both within the time limit.
-- In the message model, the full configuration described under Results.
+- In the message model, the full configuration described under Results,
+  and stash writes in ``msg_line`` and ``msg_pool``.
+- In ``msg_stash``, a dropped hint and a second writeback of one line.
+  Each needs more work than the configuration allows: a second hint, or a
+  line that is written back, filled by the stash write and evicted again.
+  A second I/O operation reaches both, but takes the configuration past
+  the time limit.
