@@ -1267,8 +1267,9 @@ The protocol models
 
 The protocol was model-checked before the bank was written. The message model
 was checked in three reduced configurations (one line, a recall between two
-agents, and a pool of one entry), and the pipeline model covers one set of one
-bank cycle by cycle. What they check, what had to be decided and what they
+agents, and a pool of one entry), and a fourth with stash writes and hints
+was added with stashing. The pipeline model covers one set of one bank
+cycle by cycle. What they check, what had to be decided and what they
 leave out are described in the document *Gromwell-L2 protocol models*. Every
 decision recorded there is part of this specification, except that a PutM
 entry frees after its data is written to the array rather than at its
