@@ -4,8 +4,9 @@ Gromwell-L2 is a 2 MiB, 16-way, four-bank inclusive L2 cache shared by eight
 cores, written in SystemVerilog. It keeps a MESI directory in its tags, holds
 up to 32 transactions per bank, isolates eight partitions by ways, tracker
 entries and memory bandwidth, reaches memory through two AXI4 masters, gives
-I/O masters coherent access through an AXI4 slave, and cleans, invalidates
-and flushes lines on command alongside traffic.
+I/O masters coherent access through an AXI4 slave, can stash the lines an
+I/O master writes into a chosen core's L1, and cleans, invalidates and
+flushes lines on command alongside traffic.
 The top module is `gw_l2`.
 
 ```
@@ -42,13 +43,20 @@ The top module is `gw_l2`.
   run in all four banks at once. Reads snoop lines modified in an L1, full-line
   writes invalidate, partial writes merge in the bank's data path, and write
   order per id is kept.
+- Stashing of I/O writes. A write burst names a target core in AWUSER, and
+  each line it writes is offered to that core as a StashHint on fwd, which
+  the core may answer with an ordinary ReadShared. A full-line stash write
+  that misses is allocated in the L2 without a memory read, so that read
+  hits. Hints are never waited for and are dropped when the bank's queue for
+  the core is full. STASH_CTRL enables targets, and STASH_SENT and
+  STASH_DROPPED count the hints.
 - A maintenance engine for Clean, Invalidate and Flush over an address range,
   a set and way range or the whole cache, one line operation per programmed
   interval in several banks at once, completing only after the memory writes
   it depends on are answered.
 - APB registers for the partition map, way masks, slot quotas, bandwidth
-  budgets and tracker timeout, with occupancy and miss counters, error logs
-  and an interrupt.
+  budgets, tracker timeout and stash targets, with occupancy, miss and stash
+  counters, error logs and an interrupt.
 
 ## Layout
 
@@ -406,12 +414,13 @@ Each figure names the make target that measured it.
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) |
 | Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make test` (`top_fairness`) |
-| Clock of the full design (`SETS=512`, 1,073,121 cells) at the slow corner | 480 MHz, no negative slack | worst slack +60 ps by the layout estimate, met, on a path from the tracker's allocation register `alloc_r` into the order of the response slot holders; -1,053 ps with an ideal clock and wide nets unbuffered, on a path from the data array's `merge_copy_r` into a data macro's write data (units in the table below) | `make synth` |
-| One bank (`SETS=64`, 143,715 standard cells and 26 macros) after layout, slow corner setup | no negative slack | +55.9 ps, met, on the path from the admission valid port `i_adm_maint_valid` through the arbiter to the output `o_adm_entry[1]` (see the known issues) | `make pnr` |
-| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +41.9, +420.1 and +9.2 ps | `make pnr` |
+| Clock of the full design (`SETS=512`, 1,074,433 cells) at the slow corner | 480 MHz, no negative slack | worst slack +40.0 ps by the layout estimate, met, on a path of 48 cells from the egress's response cut register `cut_core_r` into `rspdn_data_r`; -977.1 ps with an ideal clock and wide nets unbuffered, on a path from the data array's `merge_copy_r` into a data macro's write data (units in the table below) | `make synth` |
+| One bank (`SETS=64`, 145,355 standard cells and 26 macros) after layout, slow corner setup | no negative slack | +4.07 ps, met, on the path from the rsp up input port `i_rspup[256]` into the data array's line buffer write register `lb_wr_data_r` (see the known issues) | `make pnr` |
+| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +41.5, +423.5 and +8.4 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met (no unrouted net, no router DRC violation, no open or dead end) | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
-| Synthesized full design (`SETS=512`, 1,073,121 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (run in 29 s), `io_random` on seed 1 passed (run in 106 s) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`) |
+| Synthesized full design (`SETS=512`, 1,074,433 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (run in 16 s), `io_random` on seed 1 passed (run in 58 s, with the testbench before stash writes were added to it) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`) |
+| A stashed line at its target core, full-line stash write hit | none stated | 15 cycles from the write response (B handshake) to the first DataE beat at the target core, for each of 8 lines (the full-line miss gives the same). The core's first access to each line is an L1 hit, and its only request for the line is the hint-caused ReadShared | `make test` (`top_stash_measure`) |
 | Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.6% of lines (3,605 of 3,620), 99.5% of branches (1,037 of 1,042), 83 of 83 cover points, 3 line exclusions with reasons; the 20 tests kept all passed | `make coverage` |
 | I/O partition at a rate of 16 lines per 1,024 cycles (BURST 4), streaming full-line write misses | within the budget | 16 lines in each window after the first (35 in the first, after an idle spell), against 250 to 256 when unlimited | `make test` (`top_io_write_budget_s1`) |
 | I/O port alone, 256-byte INCR bursts over the four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 on hits and misses, reads and writes of hits together 15.7 each; memory 11.9 and 15.6 bytes per cycle in the miss phases | `make test` (`top_io_throughput`) |
@@ -560,26 +569,34 @@ Other known issues:
 - An I/O read miss installs nothing, as specified, so I/O reads of one
   uncached line each read memory in turn, one behind the other.
 - The full design meets 480 MHz in synthesis only by the layout estimate
-  (+60 ps). With an ideal clock and unbuffered wide nets it misses by
-  1,053 ps. The worst paths are wide nets that synthesis leaves to layout
+  (+40.0 ps, +60 ps before stashing). With an ideal clock and unbuffered
+  wide nets it misses by 977 ps. The worst paths are wide nets that synthesis leaves to layout
   to buffer: the data array's merge copy register `merge_copy_r` drives the
   write data of its macros with 2.24 ns in one inverter driving 64 pins,
   and the tracker's issue register drives 52 pins through one inverter
   (1.71 ns) on its way back to itself and into the lookup pipeline's
-  `s2_rel_r` (-328 and -428 ps). By the layout estimate the worst path
-  starts at the tracker's allocation register `alloc_r`, which drives the
-  new-state select of its entry's 213 bits.
+  `s2_rel_r` (-328 and -429 ps). By the layout estimate the worst path
+  now runs in the egress, from the response cut register `cut_core_r` into
+  `rspdn_data_r` (48 cells), logic that stashing did not change. Before stashing
+  it started at the tracker's allocation register `alloc_r`.
 - One bank after layout (`make pnr`) meets 480 MHz at both corners with
   the least margin on paths from the bank's ports. The ports carry an input
   budget of 625 ps and a minimum input delay of 5% of the period, while the
   clock reaches the registers several hundred ps after the edge, so every
   short path from a port needs hold buffers, and where the port's net also
   starts a long path, those buffers lie on it. 17,349 of the 143,715 cells
-  are hold buffers. Earlier runs missed slow-corner setup by 28.5 to 69 ps
+  were hold buffers before stashing, and the run with stashing inserted
+  17,934 (9,023 at clock tree synthesis and 8,911 after global routing) in
+  145,355 cells. Earlier runs missed slow-corner setup by 28.5 to 69 ps
   on such paths into the tracker's age matrix and entry state, the line
   buffer's write data and `o_wb_slot_alloc`, and those paths were changed
-  (first review, finding 11). All 20 worst setup paths at the slow corner
-  now start at ports: the admission valids through the arbiter to
+  (first review, finding 11). With stashing, all 20 worst setup paths at
+  the slow corner run from the rsp up ports `i_rspup` and `i_rspup_core`
+  into the line buffer's write data registers `lb_wr_data_r` (+4.07 to
+  +28.8 ps), paths whose logic stashing did not change. The margin of +4.07 ps
+  is far below the spread seen between runs, so a run with no change to
+  the design could miss. Before stashing, the 20 worst setup paths at the
+  slow corner started at ports: the admission valids through the arbiter to
   `o_adm_entry` (+55.9 ps, with 236 ps in seven hold buffers at the port),
   `i_rspup` to `o_wbd_slot`, `o_wbd_valid` and `o_rspup_ready` (+69.1 ps
   and more), and `i_rspup` through the rsp up match into the line buffer's
@@ -587,8 +604,7 @@ Other known issues:
   them in front of the register for the data bit's own short path). A run
   of the same changes before the commit stage's registered claims were
   merged gave +51.4 ps, and two runs before the changes, with no timing
-  change between them, gave -47 and -28.5 ps, so the least margin is about
-  twice the spread seen between runs.
+  change between them, gave -47 and -28.5 ps.
 - The tracker's one-owner-per-line proof is unbounded at two, three and four
   entries in `make formal`. The four-entry proof (task `n4_prove`,
   k-induction with Boolector) took 259 s of wall time and 184 s of CPU at a
