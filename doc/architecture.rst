@@ -104,18 +104,23 @@ from the commit stage, only selects between two offers that the egress
 prepares with and without it. Slots drain out of order by destination. For
 each core, one round-robin arbiter over the four banks feeds rsp down and
 another feeds fwd, and every message waits for a credit from the core. Snoops
-are queued per bank and per core, so one core's missing credits never hold
-another core's snoops.
+are queued per bank and per core, two for each core, so a core that is slow
+to return credits holds no other core's snoops while its queues have room.
+A bank has one snoop output register, though, so a third snoop of a bank
+for a core whose queue in that bank is full holds the bank's later snoops
+for every core until that core returns a credit, which it must do within
+T_F.
 
 StashHints come from the I/O port, at most one per bank per cycle, each
-with its target core and line. A hint enters the fwd queue of its bank for
-its target when that queue has room and is dropped otherwise, and the egress
-pulses one of two outcome signals per bank, which the control block counts
-in STASH_SENT and STASH_DROPPED. In the cycle of a hint the queue's input
-belongs to it, so a snoop of the same bank for the same core waits one
-cycle, as it does for a full queue. From the queue on a hint is sent like a
-snoop, in queue order and under the core's fwd credits. Nothing in the bank
-waits for it.
+with its target core and line. They never enter the snoop queues, so the
+snoop path is that of a design without stashing. Each bank has a hint slot
+for each core (valid and line). A hint fills its slot when the slot is
+empty and is dropped otherwise, and the egress pulses one of two outcome
+signals per bank, which the control block counts in STASH_SENT and
+STASH_DROPPED. A core's fwd arbiter picks among the banks' snoop queues
+round-robin as before, and only when no bank has a snoop for the core does
+it pick among their hint slots, round-robin too. A hint then leaves under
+the core's fwd credits like a snoop. Nothing in the bank waits for it.
 
 Credits into the L2 are returned only after every bank has finished its
 initialization sweep.

@@ -777,7 +777,9 @@ the plan, which pushed the written line into the target core's L1 with an
 unasked grant after a snoop and an accept. The plan was changed to send a
 StashHint on fwd that the core may answer with its own ReadShared, which
 removes all five, and stashing is built that way (see the interface
-specification, I/O port, Stashing, and core rule 14). The hint is built by
+specification, I/O port, Stashing, and core rule 14). A second reviewer
+then read the RTL of stashing as first built against the specification
+and found S6. The hint is built by
 the I/O port from the bank's done report, so the stash entry makes no pass
 for it at all.
 
@@ -848,6 +850,20 @@ for it at all.
        report. The specification's progress section states this.
      - The ``top_bound_*`` tests with stash writes in their I/O traffic,
        with the life bound checked.
+   * - S6
+     - Found in a review of stashing as first built. Hints entered the
+       bank's fwd queue for their core, which holds two messages. Two hints
+       to a core that withholds its fwd credits filled it, the next snoop
+       of that bank for the core waited in the bank's single snoop output
+       register, and every later snoop of the bank, for any core, waited
+       behind it. A store of core 4 whose SnpInv was for core 5 waited
+       until core 6 returned its credits.
+     - High
+     - Hints never enter the snoop queues. Each bank keeps a one-entry hint
+       slot per core beside them, drops a hint that finds the slot taken,
+       and sends a core's hints only while no bank has a snoop for it.
+     - ``top_stash_fwd_other_core`` (the case above, with core 5's SnpInv
+       required within a bound while core 6 withholds its credits).
 
 
 Review of the plan for way locking

@@ -523,7 +523,8 @@ the entry was allocated.
 Symbol Longest time
 ====== ======================================================================
 T_S    A snoop on fwd to the last beat of its answer on rsp up
-T_F    A snoop on fwd to the credit pulse that returns its fwd credit
+T_F    A message on fwd (a snoop or a StashHint) to the credit pulse that
+       returns its fwd credit
 T_A    The last beat of a grant on rsp down to its CompAck on rsp up
 T_R    The AR handshake of a refill to its last R beat
 T_W    The last W beat of a writeback to its B handshake
@@ -744,9 +745,10 @@ Stashing
 A write burst can ask for its lines to be stashed in one core's L1. AWUSER
 bit 3 asks for it and AWUSER[2:0] names the target core, both taken with the
 AW handshake. The request applies to a line operation only when the target's
-bit in STASH_CTRL is set as the port queues the line operation for its bank,
-which it does once the beat that ends the line has been accepted. Such a
-line operation is a stash line operation. Any other write, including one
+bit is set in the value of STASH_CTRL that the port takes for the line
+operation as it queues it for its bank, once the beat that ends the line
+has been accepted (see Writes under traffic for when a write of STASH_CTRL
+reaches that value). Such a line operation is a stash line operation. Any other write, including one
 with AWUSER bit 3 set for a disabled target, is performed exactly as
 described above and sends no hint.
 
@@ -760,16 +762,18 @@ without a memory read, and the line is left dirty with directory I, tagged
 with the I/O partition. It is not counted in MISS_COUNT. A partial stash
 write is performed exactly as a partial write, refill and all.
 
-Once a stash line operation has been performed without error, the bank
-offers a StashHint for its line to the target core. The hint is queued
-behind the snoops that the line's bank has queued for that core and is sent
-under the core's fwd credits. Each bank queues at most two fwd messages
-for each core, snoops and hints together, so a core that withholds its fwd
-credits fills it after two. When that queue is full the hint is dropped
-and counted in STASH_DROPPED, otherwise it is counted in STASH_SENT. A line
-operation that is not performed or meets an error sends no hint, while the
-other line operations of its burst still do. The write response never waits
-for a hint.
+Once a stash line operation has been performed, the L2 offers a StashHint
+for its line to the target core. Each bank holds at most one hint for each
+core, beside its snoops and apart from them, so hints never take the place
+of a snoop. A hint that finds its bank's hint for that core still unsent is
+dropped and counted in STASH_DROPPED, otherwise it is counted in
+STASH_SENT. The L2 sends a core's hints only while no snoop for that core
+waits in any bank, and each uses one fwd credit. A line operation whose
+done report carries the error flag (one that was not performed, or a
+partial write that met a refill error) sends no hint, while the other line
+operations of its burst still do. A partial stash write over a dirty line
+that keeps an uncorrectable word is performed and answered OKAY, so it
+sends one. The write response never waits for a hint.
 
 A hint only invites the core to read the line (core rule 14). The line
 reaches the core through the core's own ReadShared, which usually hits in
