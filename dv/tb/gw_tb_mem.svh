@@ -35,6 +35,9 @@ class gw_tb_mem;
   // Lines whose next read is answered with an error, set by directed tests
   static bit fail_next_read[line_addr_t];
 
+  // Lines whose write responses are held back, set by directed tests
+  static bit hold_b[line_addr_t];
+
   // Lines answered with an error, and the cycle of each write response
   line_addr_t read_error_lines[$];
   line_addr_t write_error_lines[$];
@@ -57,6 +60,9 @@ class gw_tb_mem;
   // Read and write addresses seen, kept when log_events is set
   tb_event_t ar_log[$];
   tb_event_t aw_log[$];
+
+  // Writes in the order their data completed, kept when log_events is set
+  gw_mem_b_t w_log[$];
 
   // R channel state
   bit r_busy;
@@ -280,6 +286,12 @@ class gw_tb_mem;
           b_delay_max > cfg.mem_b_delay_max ? b_delay_max : cfg.mem_b_delay_max, 1));
       b.err = $urandom_range(99) < cfg.mem_wr_err_pct;
       bs.push_back(b);
+      if (cfg.log_events) begin
+        gw_mem_b_t w;
+        w = b;
+        w.due = model.cycle;
+        w_log.push_back(w);
+      end
       writes_done++;
       model.note_mem_write(aw.addr, d !== read_line(aw.addr));
       if (cfg.verbose) model.note($sformatf("mem%0d write line 0x%0h", port, aw.addr));
@@ -363,7 +375,8 @@ class gw_tb_mem;
       bit [(1 << MEM_ID_WIDTH)-1:0] id_seen;
       id_seen = '0;
       foreach (bs[i]) begin
-        if (!id_seen[bs[i].id] && bs[i].due <= model.cycle) pick.push_back(i);
+        if (!id_seen[bs[i].id] && bs[i].due <= model.cycle && !hold_b.exists(bs[i].addr))
+          pick.push_back(i);
         id_seen[bs[i].id] = 1'b1;
       end
       if (pick.size() > 0) begin
