@@ -46,6 +46,7 @@
       "stash_poison": test_stash_poison();
       "stash_same_id": test_stash_same_id();
       "stash_measure": test_stash_measure();
+      "stash_wb_order": test_stash_wb_order();
       default: known = 0;
     endcase
   endtask
@@ -1336,4 +1337,213 @@
                  real'(hint_sum) / samples);
     end
     io_case_end(what);
+  endtask
+
+  // Memory writes of a line since a cycle, in the order their data completed
+  function int logged_writes(line_addr_t a, longint from, ref line_data_t seen[$]);
+    seen.delete();
+    foreach (mem[p])
+      foreach (mem[p].w_log[i])
+        if (mem[p].w_log[i].due >= from && mem[p].w_log[i].addr == a) seen.push_back(mem[p].w_log[i].data);
+    return seen.size();
+  endfunction
+
+  function bit write_open(line_addr_t a);
+    foreach (mem[p]) if (mem[p].writes_open.exists(a)) return 1;
+    return 0;
+  endfunction
+
+  task automatic wait_logged_writes(string what, line_addr_t a, longint from, int n, int limit, output bit ok);
+    line_data_t seen[$];
+    int waited;
+    waited = 0;
+    while (logged_writes(a, from, seen) < n && waited < limit) begin
+      next_cycle();
+      waited++;
+    end
+    ok = waited < limit;
+    if (!ok)
+      model.fail($sformatf("%s: %0d memory writes of line 0x%0h within %0d cycles, expected %0d", what,
+                           logged_writes(a, from, seen), a, limit, n));
+  endtask
+
+  // Two writebacks of one line buffered behind a held write response. A plain
+  // full-line write miss of the line goes to memory, whose response is held.
+  // A full-line stash write of the line then allocates it without a read, and
+  // the line is evicted by a miss to its only way (even rounds) or flushed
+  // (odd rounds). The second writeback must wait for the first response, so
+  // memory sees the plain value and then the stashed value.
+  task test_stash_wb_order();
+    string what;
+    int target, evictor, set, way;
+    what = "stash_wb_order";
+    target = 6;
+    evictor = 1;
+    set = 11;
+    way = 2;
+    stash_case_start();
+    stash_enable(8'hFF);
+
+    // Give the I/O partition and the evicting core one way of the set
+    wr(R_IO_PART, 32'd1);
+    set_partition(evictor, 2);
+    set_way_mask(1, WAYS'(1) << way);
+    set_way_mask(2, WAYS'(1) << way);
+    for (int round = 0; round < 8; round++) stash_wb_round(what, round, target, evictor, set, round % 4 < 2 ? 3 : 0);
+
+    // Restore the partitions
+    set_way_mask(1, '1);
+    set_way_mask(2, '1);
+    set_partition(evictor, 0);
+    wr(R_IO_PART, 32'd0);
+    io_case_end(what);
+  endtask
+
+  task automatic stash_wb_round(string what, int round, int target, int evictor, int set, int bank);
+    line_addr_t x, y;
+    gw_tb_io_burst plain, stash;
+    line_data_t plain_value, stash_value;
+    line_data_t seen[$];
+    longint t0, t_release, t_second, t_read, mnt_done;
+    int held, waited;
+    bit flush, ok, mnt_finished;
+    flush = round % 2 == 1;
+    held = 60 + 90 * round;
+    x = fresh_line(set, bank);
+    y = fresh_line(set, bank);
+
+    // Send the plain write to memory and hold its response. In every third
+    // round the stash write follows at once with the same id.
+    gw_tb_mem::hold_b[x] = 1;
+    t0 = model.cycle;
+    plain = io_line_write(x, '1, 8'h4A);
+    io_push(plain);
+    stash = null;
+    if (round % 3 == 2) begin
+      stash = stash_line_write(x, '1, target, 8'h4A);
+      io_push(stash);
+    end
+    wait_logged_writes(what, x, t0, 1, 2000, ok);
+    if (!ok) begin
+      gw_tb_mem::hold_b.delete(x);
+      wait_idle();
+      return;
+    end
+    plain_value = model.value_of(x);
+    if (stash != null && stash.answered)
+      model.fail($sformatf("%s: round %0d, stash write of line 0x%0h answered before the memory write of the plain write (testbench error)",
+                           what, round, x));
+
+    // Stash the line once the plain write is answered, with another id.
+    // The master refuses a write of an open write's line under another id,
+    // so the id stays if the plain write waits for its memory response.
+    if (stash == null) begin
+      waited = 0;
+      while (!plain.answered && waited < 1000) begin
+        next_cycle();
+        waited++;
+      end
+      stash = stash_line_write(x, '1, target, plain.answered ? 8'h4B : 8'h4A);
+      io_push(stash);
+    end
+    waited = 0;
+    while (!stash.answered && waited < 2000) begin
+      next_cycle();
+      waited++;
+    end
+    if (!stash.answered) begin
+      model.fail($sformatf("%s: round %0d, stash write of line 0x%0h not answered within 2000 cycles while the memory response of the plain write is held",
+                           what, round, x));
+      gw_tb_mem::hold_b.delete(x);
+      wait_idle();
+      return;
+    end
+    stash_value = model.value_of(x);
+    if (stash_value === plain_value)
+      model.fail($sformatf("%s: round %0d, stash and plain writes of line 0x%0h carry one value (testbench error)",
+                           what, round, x));
+    expect_mem($sformatf("%s: round %0d, stash miss", what, round), 0, x, t0, 0);
+
+    // Evict the line by a miss to its way, or flush it
+    mnt_finished = 0;
+    mnt_done = -1;
+    if (!flush) begin
+      op(evictor, OP_LOAD, y);
+      waited = 0;
+      while (!l1[evictor].idle() && waited < 2000) begin
+        next_cycle();
+        waited++;
+      end
+      if (!l1[evictor].idle())
+        model.fail($sformatf("%s: round %0d, load of line 0x%0h evicting line 0x%0h not done within 2000 cycles",
+                             what, round, y, x));
+    end else begin
+      set_irq_enable(32'(1) << IRQ_MNT_DONE);
+      fork
+        begin
+          bit completed;
+          mnt_run(mnt_addr_cmd(MNT_FLUSH, x, x), completed);
+          mnt_done = model.cycle;
+          mnt_finished = 1;
+        end
+      join_none
+
+      // Count the hold from the start of the command
+      wait (mnt_start_cycle >= t0);
+    end
+    wait_cycles(held);
+
+    // Check that the second writeback waits for the held response
+    if (logged_writes(x, t0, seen) != 1)
+      model.fail($sformatf("%s: round %0d, %0d memory writes of line 0x%0h while the first is unanswered, expected 1",
+                           what, round, seen.size(), x));
+    if (flush && mnt_finished)
+      model.fail($sformatf("%s: round %0d, Flush of line 0x%0h done at cycle %0d while its first writeback is unanswered",
+                           what, round, x, mnt_done));
+    t_release = model.cycle;
+    gw_tb_mem::hold_b.delete(x);
+    wait_logged_writes(what, x, t0, 2, 2000, ok);
+    t_second = model.cycle;
+    waited = 0;
+    while (write_open(x) && waited < 2000) begin
+      next_cycle();
+      waited++;
+    end
+    if (flush) wait (mnt_finished);
+    if (flush) set_irq_enable(32'h0);
+    wait_idle();
+
+    // Check the two writes and their order
+    void'(logged_writes(x, t0, seen));
+    $display("tb: [%0d] round %0d, line 0x%0h %s, write ids 0x%0h and 0x%0h, response held %0d cycles, %0d memory writes, the second %0d cycles after the release",
+             model.cycle, round, x, flush ? "flushed" : "evicted", plain.id, stash.id, t_release - t0, seen.size(),
+             t_second - t_release);
+    if (seen.size() != 2)
+      model.fail($sformatf("%s: round %0d, %0d memory writes of line 0x%0h, expected 2", what, round,
+                           seen.size(), x));
+    else begin
+      if (seen[0] !== plain_value)
+        model.fail($sformatf("%s: round %0d, first memory write of line 0x%0h does not carry the plain write",
+                             what, round, x));
+      if (seen[1] !== stash_value)
+        model.fail($sformatf("%s: round %0d, second memory write of line 0x%0h does not carry the stash write",
+                             what, round, x));
+    end
+    if (gw_tb_mem::read_line(x) !== stash_value)
+      model.fail($sformatf("%s: round %0d, memory ends with %s value of line 0x%0h, expected the stash write",
+                           what, round, gw_tb_mem::read_line(x) === plain_value ? "the plain write's" : "another", x));
+    if (!plain.answered)
+      model.fail($sformatf("%s: round %0d, plain write of line 0x%0h not answered", what, round, x));
+    expect_hints(what, target, x, t0, 1);
+
+    // Read the line back from memory
+    t_read = model.cycle;
+    io_push(io_line_read(x, 8'h4C));
+    wait_idle();
+    expect_mem($sformatf("%s: round %0d, read after the writebacks", what, round), 0, x, t_read, 1);
+    op(0, OP_LOAD, x);
+    wait_idle();
+    op(0, OP_EVICT, x);
+    if (!flush) op(evictor, OP_EVICT, y);
+    wait_idle();
   endtask
