@@ -40,6 +40,7 @@
       "stash_evict_queued": test_stash_evict_queued();
       "stash_putm": test_stash_putm();
       "stash_fwd_full": test_stash_fwd_full();
+      "stash_fwd_other_core": test_stash_fwd_other_core();
       "stash_disabled": test_stash_disabled();
       "stash_slverr": test_stash_slverr();
       "stash_burst": test_stash_burst();
@@ -726,6 +727,76 @@
     foreach (lines[i]) io_push(io_line_read(lines[i]));
     wait_idle();
     stash_fwd_race(what, target, writer, bank);
+    io_case_end(what);
+  endtask
+
+  // Snoop of a bank for another core while the target's queue in that bank
+  // is full of hints and a snoop for the target waits at the bank's output.
+  // The snoops of each bank are queued per core, so the other core's SnpInv
+  // is expected without waiting for the target's credits.
+  task test_stash_fwd_other_core();
+    string what;
+    pool_t lines;
+    line_addr_t y, z;
+    stash_mark_t m;
+    int target, writer, owner, other_writer, bank, sent, dropped, n;
+    longint t1, t2, t_release;
+    tb_event_t g;
+    what = "stash_fwd_other_core";
+    target = 6;
+    writer = 3;
+    owner = 5;
+    other_writer = 4;
+    bank = 1;
+    n = cfg.fwd_depth + 4;
+    stash_case_start();
+    stash_enable(8'hFF);
+
+    // Give the target one line and another core a second line of the bank
+    y = fresh_line(2, bank);
+    z = fresh_line(3, bank);
+    op(target, OP_LOAD, y);
+    op(owner, OP_LOAD, z);
+    wait_idle();
+    wait_cycles(40);
+    for (int i = 0; i < n; i++) lines.push_back(fresh_line((i + 5) % cfg.sets, bank));
+
+    // Fill the target's credits and its queue in the bank with hints
+    l1[target].hold_fwd_credit = 1;
+    stash_mark(m);
+    foreach (lines[i]) io_push(stash_line_write(lines[i], '1, target, 8'h38));
+    wait_idle_io();
+    wait_cycles(100);
+    stash_deltas(m, sent, dropped);
+    $display("tb: %0d stash writes to bank %0d with core %0d holding its fwd credits: STASH_SENT +%0d, STASH_DROPPED +%0d",
+             n, bank, target, sent, dropped);
+
+    // A store that needs a SnpInv to the target, which cannot enter the full queue
+    t1 = model.cycle;
+    op(writer, OP_STORE, y);
+    wait_cycles(60);
+
+    // A store that needs a SnpInv to another core of the same bank
+    t2 = model.cycle;
+    op(other_writer, OP_STORE, z);
+    wait_cycles(400);
+    t_release = model.cycle;
+    $display("tb: %0d cycles after the second store, core %0d has %0d SnpInv for line 0x%0h",
+             t_release - t2, owner, snoop_count(owner, z, t2, FWD_SNP_INV), z);
+    if (snoop_count(owner, z, t2, FWD_SNP_INV) != 1)
+      model.fail($sformatf("%s: core %0d got no SnpInv for line 0x%0h of bank %0d in %0d cycles while core %0d withheld its fwd credits",
+                           what, owner, z, bank, t_release - t2, target));
+
+    // Return the credits and let everything finish
+    l1[target].hold_fwd_credit = 0;
+    stash_quiet();
+    g = expect_grant(what, other_writer, z, t2, RSPDN_DATA_M, RSPDN_DATA_M);
+    if (g.cycle >= t_release)
+      model.fail($sformatf("%s: core %0d granted line 0x%0h at cycle %0d, only after core %0d returned its fwd credits at cycle %0d",
+                           what, other_writer, z, g.cycle, target, t_release));
+    void'(expect_grant(what, writer, y, t1, RSPDN_DATA_M, RSPDN_DATA_M));
+    foreach (lines[i]) io_push(io_line_read(lines[i]));
+    wait_idle();
     io_case_end(what);
   endtask
 

@@ -546,7 +546,11 @@ shown:
 
 A test that fails is named here with its reason, stays in the suite, and
 is reported by the test runner as a known issue without failing the run.
-No test of the list fails in the simulator or in the coverage build.
+
+- `top_stash_fwd_other_core`: a bank holds one snoop at its fwd output, so
+  while a core withholds its fwd credits and its queue in the bank is full
+  (two StashHints suffice), a snoop for that core stops every later snoop of
+  the bank, also those for other cores, until the credits return.
 
 Other known issues:
 
