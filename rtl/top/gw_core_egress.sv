@@ -62,6 +62,7 @@ module gw_core_egress
 
   typedef logic [CORE_ID_WIDTH-1:0] core_id_t;
   typedef logic [RSP_SLOT_WIDTH-1:0] slot_t;
+  typedef logic [LINE_ADDR_WIDTH-1:BANK_ID_WIDTH] line_tag_t;
 
   // Round robin over cores, starting after the last one served
   function automatic logic [NUM_CORES-1:0] rr_core(logic [NUM_CORES-1:0] req, core_id_t last);
@@ -109,6 +110,9 @@ module gw_core_egress
   logic       [NUM_BANKS-1:0][NUM_CORES-1:0] fwd_ready;
   fwd_msg_t   [NUM_BANKS-1:0][NUM_CORES-1:0] fwd_head;
   logic       [NUM_BANKS-1:0][NUM_CORES-1:0] fwd_start;
+  logic       [NUM_BANKS-1:0][NUM_CORES-1:0] hint_ready;
+  line_addr_t [NUM_BANKS-1:0][NUM_CORES-1:0] hint_head;
+  logic       [NUM_BANKS-1:0][NUM_CORES-1:0] hint_start;
   beat_t      [NUM_BANKS-1:0]                beat0_read;
   beat_t      [NUM_BANKS-1:0]                beat1_read;
 
@@ -154,8 +158,9 @@ module gw_core_egress
     logic       [    NUM_CORES-1:0]                       nodata_full;
     logic       [    NUM_CORES-1:0]                       fwd_empty;
     logic       [    NUM_CORES-1:0]                       fwd_full;
-    logic       [    NUM_CORES-1:0]                       hint_here;
-    fwd_msg_t                                             hint_msg;
+    logic       [    NUM_CORES-1:0]                       hint_fill;
+    logic       [    NUM_CORES-1:0]                       hint_valid_r;
+    line_tag_t                                            hint_tag_r    [NUM_CORES];
 
     // A slot is complete when beat 1 is written, always after beat 0. Beat 0
     // is then already in its array and the slot may start in the same cycle,
@@ -216,19 +221,15 @@ module gw_core_egress
 
       assign nodata_ready[b][c] = !nodata_empty[c];
 
-      // Snoops and stash hints. A hint for this core takes the queue's
-      // input, so a snoop of the bank for the same core waits a cycle.
-      assign hint_here[c] = i_hint_valid[b] && i_hint_core[b] == core_id_t'(c);
-
+      // Snoops
       gw_fifo #(
           .WIDTH($bits(fwd_msg_t)),
           .DEPTH(FWD_PER_CORE)
       ) u_fwd (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
-          .i_push (!fwd_full[c] && (hint_here[c] ||
-                   (i_bank_fwd_valid[b] && i_bank_fwd_core[b] == core_id_t'(c)))),
-          .i_data (hint_here[c] ? hint_msg : i_bank_fwd[b]),
+          .i_push (i_bank_fwd_valid[b] && i_bank_fwd_core[b] == core_id_t'(c) && !fwd_full[c]),
+          .i_data (i_bank_fwd[b]),
           .o_full (fwd_full[c]),
           .i_pop  (fwd_start[b][c]),
           .o_data (fwd_head[b][c]),
@@ -237,16 +238,37 @@ module gw_core_egress
       );
 
       assign fwd_ready[b][c] = !fwd_empty[c];
+
+      // Stash hint slot. The bank bits of its line are the bank's own.
+      assign hint_fill[c] = i_hint_valid[b] && i_hint_core[b] == core_id_t'(c) && !hint_valid_r[c];
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          hint_valid_r[c] <= 1'b0;
+        end else if (hint_fill[c]) begin
+          hint_valid_r[c] <= 1'b1;
+        end else if (hint_start[b][c]) begin
+          hint_valid_r[c] <= 1'b0;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (hint_fill[c]) begin
+          hint_tag_r[c] <= i_hint_addr[b][LINE_ADDR_WIDTH-1:BANK_ID_WIDTH];
+        end
+      end
+
+      assign hint_ready[b][c] = hint_valid_r[c];
+      assign hint_head[b][c]  = {hint_tag_r[c], BANK_ID_WIDTH'(b)};
     end
 
     // Each core's queue refuses only its own messages
     assign o_nodata_ready[b]   = !nodata_full[i_nodata_core[b]];
-    assign o_bank_fwd_ready[b] = !fwd_full[i_bank_fwd_core[b]] && !hint_here[i_bank_fwd_core[b]];
+    assign o_bank_fwd_ready[b] = !fwd_full[i_bank_fwd_core[b]];
 
-    // Push a hint into a queue with room, else drop it
-    assign hint_msg = '{op: FWD_STASH_HINT, addr: i_hint_addr[b], l2_txn: '0};
-    assign o_stash_sent[b] = i_hint_valid[b] && !fwd_full[i_hint_core[b]];
-    assign o_stash_dropped[b] = i_hint_valid[b] && fwd_full[i_hint_core[b]];
+    // Take a hint into an empty slot, else drop it
+    assign o_stash_sent[b] = i_hint_valid[b] && !hint_valid_r[i_hint_core[b]];
+    assign o_stash_dropped[b] = i_hint_valid[b] && hint_valid_r[i_hint_core[b]];
 
     // Beat 0 is read when a message starts, beat 1 the cycle after
     always_comb begin
@@ -438,11 +460,10 @@ module gw_core_egress
         i_bank_fwd[b]
     ));
 
-    // A snoop never enters a queue in the cycle of a hint for the same core
-    a_hint_holds_snoop :
+    // A hint names a line of its own bank, whose bank bits the slot drops
+    a_hint_bank :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_hint_valid[b] && i_bank_fwd_valid[b] && i_bank_fwd_core[b] == i_hint_core[b] |->
-        !o_bank_fwd_ready[b]);
+      i_hint_valid[b] |-> i_hint_addr[b][BANK_ID_WIDTH-1:0] == BANK_ID_WIDTH'(b));
 
     a_hint_outcome :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -461,9 +482,12 @@ module gw_core_egress
   logic       [NUM_CORES-1:0]                    second_beat_r;
   logic       [NUM_CORES-1:0][BANK_ID_WIDTH-1:0] rspdn_last_r;
   logic       [NUM_CORES-1:0][BANK_ID_WIDTH-1:0] fwd_last_r;
+  logic       [NUM_CORES-1:0][BANK_ID_WIDTH-1:0] hint_last_r;
   logic       [NUM_CORES-1:0][    NUM_BANKS-1:0] prefer_nodata_r;
   logic       [NUM_CORES-1:0][    NUM_BANKS-1:0] rspdn_pick;
   logic       [NUM_CORES-1:0][    NUM_BANKS-1:0] fwd_pick;
+  logic       [NUM_CORES-1:0][    NUM_BANKS-1:0] hint_pick;
+  logic       [NUM_CORES-1:0]                    snoop_queued;
   logic       [NUM_CORES-1:0][    NUM_BANKS-1:0] want_data;
   logic       [NUM_CORES-1:0]                    can_start;
   logic       [NUM_CORES-1:0]                    start_data;
@@ -521,22 +545,43 @@ module gw_core_egress
     end
   end
 
-  // Snoops: one per cycle per core while the core has a credit
+  // Fwd messages: one per cycle per core while the core has a credit. A
+  // hint leaves only when no bank has a snoop queued for the core, so hints
+  // can wait behind steady snoops and later hints for their slot are dropped.
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       logic [NUM_BANKS-1:0] any;
+      logic [NUM_BANKS-1:0] hints;
+      logic [NUM_BANKS-1:0] snoop_grant;
+      logic [NUM_BANKS-1:0] hint_grant;
+      fwd_msg_t             snoop_msg;
+      line_addr_t           hint_addr;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        any[b] = fwd_ready[b][c];
+        any[b]   = fwd_ready[b][c];
+        hints[b] = hint_ready[b][c];
       end
-      fwd_pick[c]  = fwd_credits_r[c] != '0 ? rr_bank(any, fwd_last_r[c]) : '0;
-      start_fwd[c] = |fwd_pick[c];
-      fwd_next[c]  = '0;
+      snoop_queued[c] = |any;
+      snoop_grant     = rr_bank(any, fwd_last_r[c]);
+      hint_grant      = rr_bank(hints, hint_last_r[c]);
+      fwd_pick[c]     = fwd_credits_r[c] != '0 ? snoop_grant : '0;
+      hint_pick[c]    = fwd_credits_r[c] != '0 && !snoop_queued[c] ? hint_grant : '0;
+      start_fwd[c]    = |fwd_pick[c] || |hint_pick[c];
+
+      // Select both heads ahead of the late choice between them
+      snoop_msg = '0;
+      hint_addr = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        fwd_start[b][c] = fwd_pick[c][b];
-        if (fwd_pick[c][b]) begin
-          fwd_next[c] = fwd_head[b][c];
+        fwd_start[b][c]  = fwd_pick[c][b];
+        hint_start[b][c] = hint_pick[c][b];
+        if (snoop_grant[b]) begin
+          snoop_msg = fwd_head[b][c];
+        end
+        if (hint_grant[b]) begin
+          hint_addr = hint_head[b][c];
         end
       end
+      fwd_next[c] = snoop_queued[c] ? snoop_msg :
+          '{op: FWD_STASH_HINT, addr: hint_addr, l2_txn: '0};
     end
   end
 
@@ -547,6 +592,7 @@ module gw_core_egress
       second_beat_r   <= '0;
       rspdn_last_r    <= '0;
       fwd_last_r      <= '0;
+      hint_last_r     <= '0;
       prefer_nodata_r <= '0;
       data_last_r     <= '0;
       second_bank_r   <= '0;
@@ -571,6 +617,9 @@ module gw_core_egress
         for (int b = 0; b < NUM_BANKS; b++) begin
           if (fwd_pick[c][b]) begin
             fwd_last_r[c] <= BANK_ID_WIDTH'(b);
+          end
+          if (hint_pick[c][b]) begin
+            hint_last_r[c] <= BANK_ID_WIDTH'(b);
           end
         end
       end
@@ -636,6 +685,11 @@ module gw_core_egress
     a_fwd_credit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       start_fwd[c] |-> fwd_credits_r[c] != '0);
+
+    // Snoops go ahead of hints
+    a_snoop_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |hint_pick[c] |-> !snoop_queued[c] && fwd_pick[c] == '0);
 
     // Credit counters never wrap
     a_rspdn_credit_range :

@@ -199,13 +199,18 @@ module tb;
   bit                    fwd_log_on;
   int                    fwd_log_core;
 
-  // Snoops and hints each fwd queue holds, oldest first, and the hint counts
+  // Snoops each fwd queue holds, oldest first, the hint in each slot, and
+  // the hint counts
   fwd_msg_t              fwd_queued   [NUM_BANKS] [NUM_CORES] [$];
+  bit                    slot_full    [NUM_BANKS] [NUM_CORES];
+  fwd_msg_t              slot_hint    [NUM_BANKS] [NUM_CORES];
+  bit                    snoop_waiting[NUM_CORES];
   int                    n_hint;
   int                    n_hint_sent;
   int                    n_hint_dropped;
   int                    n_hint_delivered;
-  int                    n_snoop_held;
+  int                    n_hint_waited;
+  int                    n_snoop_beside_hint;
   int                    n_pulse_sent;
   int                    n_pulse_dropped;
 
@@ -445,23 +450,26 @@ module tb;
         if ((dir || $urandom_range(99) < pct_hint) && c >= 0) begin
           hint_valid[b] <= 1'b1;
           hint_core[b]  <= CORE_ID_WIDTH'(c);
-          hint_addr[b]  <= line_addr_t'({$urandom(), $urandom()});
+          hint_addr[b]  <= {LINE_ADDR_WIDTH'({$urandom(), $urandom()}) >> BANK_ID_WIDTH,
+                            BANK_ID_WIDTH'(b)};
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------
-  // Fwd queue model: every message a queue takes, in order, against what the
-  // cores receive. A message seen on a core channel left its queue at the
-  // previous edge, so the model holds exactly what the queues hold once the
-  // messages seen now are taken off.
+  // Fwd queue model: every snoop a queue takes, in order, and every hint a
+  // slot takes, against what the cores receive. A message seen on a core
+  // channel left its queue or slot at the previous edge, so the model holds
+  // exactly what the queues and slots hold once the messages seen now are
+  // taken off. The egress chose that message from what the model held at the
+  // previous edge, kept in snoop_waiting.
 
   function automatic int queued_count();
     int n;
     n = 0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int c = 0; c < NUM_CORES; c++) n += fwd_queued[b][c].size();
+      for (int c = 0; c < NUM_CORES; c++) n += fwd_queued[b][c].size() + slot_full[b][c];
     end
     return n;
   endfunction
@@ -475,36 +483,62 @@ module tb;
           from = -1;
           for (int b = 0; b < NUM_BANKS; b++) begin
             if (from < 0 && fwd_queued[b][c].size() != 0 && fwd_queued[b][c][0] == fwd[c] &&
-                (fwd[c].op == FWD_STASH_HINT || int'(fwd[c].l2_txn.bank) == b)) begin
+                int'(fwd[c].l2_txn.bank) == b) begin
               from = b;
             end
           end
-          if (from < 0) begin
+          if (fwd[c].op == FWD_STASH_HINT) begin
+            // A hint comes from the slot of its line's bank, and only when
+            // no bank had a snoop queued for the core
+            from = int'(fwd[c].addr[BANK_ID_WIDTH-1:0]);
+            if (!slot_full[from][c] || slot_hint[from][c] != fwd[c]) begin
+              fail($sformatf("core %0d hint for addr %h is not the one in the slot of bank %0d",
+                             c, fwd[c].addr, from));
+            end else begin
+              slot_full[from][c] = 0;
+              n_hint_delivered++;
+            end
+            if (snoop_waiting[c]) begin
+              fail($sformatf("core %0d got a hint while a snoop for it was queued", c));
+            end
+          end else if (from < 0) begin
             fail($sformatf("core %0d fwd message op %0d addr %h is not the oldest of its queue",
                            c, fwd[c].op, fwd[c].addr));
           end else begin
             void'(fwd_queued[from][c].pop_front());
-            if (fwd[c].op == FWD_STASH_HINT) n_hint_delivered++;
           end
           if (fwd_log_on && c == fwd_log_core) fwd_log.push_back(fwd[c]);
         end
       end
 
+      // Note what the egress chooses from now
+      for (int c = 0; c < NUM_CORES; c++) begin
+        bit hint_held;
+        snoop_waiting[c] = 0;
+        hint_held = 0;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (fwd_queued[b][c].size() != 0) snoop_waiting[c] = 1;
+          if (slot_full[b][c]) hint_held = 1;
+        end
+        if (snoop_waiting[c] && hint_held) n_hint_waited++;
+      end
+
       for (int b = 0; b < NUM_BANKS; b++) begin
-        // Hints: pushed when the queue has room, else dropped
+        // Hints: taken by an empty slot, else dropped
         if (hint_valid[b]) begin
           int c;
           bit full;
           c = int'(hint_core[b]);
-          full = fwd_queued[b][c].size() >= 2;
+          full = slot_full[b][c];
           n_hint++;
           if (stash_sent[b] != !full || stash_dropped[b] != full) begin
-            fail($sformatf("bank %0d hint for core %0d: sent %0b dropped %0b, queue holds %0d",
-                           b, c, stash_sent[b], stash_dropped[b], fwd_queued[b][c].size()));
+            fail($sformatf("bank %0d hint for core %0d: sent %0b dropped %0b, slot full %0b",
+                           b, c, stash_sent[b], stash_dropped[b], full));
           end
           if (!full) begin
-            fwd_queued[b][c].push_back('{op: FWD_STASH_HINT, addr: hint_addr[b], l2_txn: '0});
-            if (fwd_log_on && c == fwd_log_core) push_log.push_back(fwd_queued[b][c][$]);
+            slot_full[b][c] = 1;
+            slot_hint[b][c] = '{op: FWD_STASH_HINT, addr: hint_addr[b], l2_txn: '0};
+            if (fwd_log_on && c == fwd_log_core) push_log.push_back(slot_hint[b][c]);
             n_hint_sent++;
           end else begin
             n_hint_dropped++;
@@ -515,20 +549,19 @@ module tb;
         n_pulse_sent += stash_sent[b];
         n_pulse_dropped += stash_dropped[b];
 
-        // Snoops: refused by a full queue and in the cycle of a hint for the
-        // same core
+        // Snoops: refused only by a full queue, also in the cycle of a hint
         if (bank_fwd_valid[b]) begin
           int c;
           bit same;
           bit expect_ready;
           c = int'(bank_fwd_core[b]);
           same = hint_valid[b] && hint_core[b] == bank_fwd_core[b];
-          expect_ready = fwd_queued[b][c].size() < 2 && !same;
+          expect_ready = fwd_queued[b][c].size() < 2;
           if (bank_fwd_ready[b] != expect_ready) begin
             fail($sformatf("bank %0d snoop for core %0d: ready %0b, expected %0b", b, c,
                            bank_fwd_ready[b], expect_ready));
           end
-          if (same && fwd_queued[b][c].size() < 2) n_snoop_held++;
+          if (same && expect_ready) n_snoop_beside_hint++;
           if (expect_ready) begin
             fwd_queued[b][c].push_back(bank_fwd[b]);
             if (fwd_log_on && c == fwd_log_core) push_log.push_back(bank_fwd[b]);
@@ -746,9 +779,13 @@ module tb;
       dir_nodata[b].delete();
       dir_fwd[b].delete();
       dir_hint[b].delete();
-      for (int c = 0; c < NUM_CORES; c++) fwd_queued[b][c].delete();
+      for (int c = 0; c < NUM_CORES; c++) begin
+        fwd_queued[b][c].delete();
+        slot_full[b][c] = 0;
+      end
     end
     for (int c = 0; c < NUM_CORES; c++) begin
+      snoop_waiting[c] = 0;
       rspdn_occ[c]   = 0;
       fwd_occ[c]     = 0;
       second_beat[c] = 0;
@@ -796,21 +833,37 @@ module tb;
     pct_hint = 0;
   endtask
 
-  // Check that core fwd_log_core received the messages taken for it, in the
-  // order taken, with hints where expected
+  // Check that core fwd_log_core received the messages taken for it, the
+  // snoops of each bank in the order taken and each hint once, with hints
+  // where expected
   task automatic check_fwd_log(string name, bit hints[$]);
+    fwd_msg_t got_snoops[NUM_BANKS][$];
+    fwd_msg_t took_snoops[NUM_BANKS][$];
+    fwd_msg_t took_hints[$];
     if (fwd_log.size() != hints.size() || push_log.size() != hints.size()) begin
       fail($sformatf("%s: core %0d took %0d and got %0d fwd messages, expected %0d", name,
                      fwd_log_core, push_log.size(), fwd_log.size(), hints.size()));
       return;
     end
+    foreach (push_log[i]) begin
+      if (push_log[i].op == FWD_STASH_HINT) took_hints.push_back(push_log[i]);
+      else took_snoops[push_log[i].l2_txn.bank].push_back(push_log[i]);
+    end
     for (int i = 0; i < hints.size(); i++) begin
-      if (fwd_log[i] != push_log[i]) begin
-        fail($sformatf("%s: fwd message %0d out of order", name, i));
-      end
       if ((fwd_log[i].op == FWD_STASH_HINT) != hints[i]) begin
         fail($sformatf("%s: fwd message %0d is op %0d", name, i, fwd_log[i].op));
       end
+      if (fwd_log[i].op != FWD_STASH_HINT) begin
+        got_snoops[fwd_log[i].l2_txn.bank].push_back(fwd_log[i]);
+      end else begin
+        int found[$];
+        found = took_hints.find_first_index(h) with (h == fwd_log[i]);
+        if (found.size() == 0) fail($sformatf("%s: fwd message %0d is a hint not taken", name, i));
+        else took_hints.delete(found[0]);
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (got_snoops[b] != took_snoops[b]) fail($sformatf("%s: snoops of bank %0d out of order", name, b));
     end
   endtask
 
@@ -836,7 +889,8 @@ module tb;
     n_hint_sent = 0;
     n_hint_dropped = 0;
     n_hint_delivered = 0;
-    n_snoop_held = 0;
+    n_snoop_beside_hint = 0;
+    n_hint_waited = 0;
     n_pulse_sent = 0;
     n_pulse_dropped = 0;
     pct_gap = 10;
@@ -936,9 +990,10 @@ module tb;
     credits_on[2] = 1;
     drain("fwd isolation");
 
-    // Hints queue behind the snoops of their bank and core, wait for credits
-    // and are dropped on a full queue, which holds the next snoop
-    $display("[%0d] stash hints: queue, drop and order", cycle);
+    // A hint waits in its slot behind the snoops of every bank for its core,
+    // is dropped on a full slot, and never holds a snoop. A snoop is refused
+    // only by a full queue of snoops.
+    $display("[%0d] stash hints: slot, drop and order", cycle);
     credits_on = 8'hfd;
     do_reset();
     begin
@@ -958,47 +1013,103 @@ module tb;
       #1;
       dir_hint[0].push_back(1);
       dir_fwd[0].push_back(1);
+      wait_cycles(4);
+      #1;
+      dir_fwd[0].push_back(1);
       wait_cycles(20);
       if (n_pulse_sent - sent_before != 1 || n_pulse_dropped - dropped_before != 1) begin
-        fail($sformatf("stash queue: %0d sent and %0d dropped, expected 1 and 1",
+        fail($sformatf("stash slot: %0d sent and %0d dropped, expected 1 and 1",
                        n_pulse_sent - sent_before, n_pulse_dropped - dropped_before));
       end
-      if (!bank_fwd_valid[0] || bank_fwd_ready[0]) fail("stash queue: snoop to a full queue not held");
-      if (fwd_log.size() != 0) fail("stash queue: core 1 got fwd messages without credits");
+      if (!bank_fwd_valid[0] || bank_fwd_ready[0]) fail("stash slot: snoop to a full queue not held");
+      if (fwd_log.size() != 0) fail("stash slot: core 1 got fwd messages without credits");
       #1;
       dir_hint[0].push_back(5);
+      dir_hint[2].push_back(1);
       wait_cycles(4);
-      if (n_pulse_sent - sent_before != 2) fail("stash queue: hint for another core not sent");
+      if (n_pulse_sent - sent_before != 3) fail("stash slot: hint for another core or bank not sent");
       credits_on[1] = 1;
-      drain("stash queue");
-      hints = '{0, 1, 0};
-      check_fwd_log("stash queue", hints);
+      drain("stash slot");
+      hints = '{0, 0, 0, 1, 1};
+      check_fwd_log("stash slot", hints);
       fwd_log_on = 0;
     end
 
-    // A snoop in the cycle of a hint for the same core and bank waits a
-    // cycle and follows the hint; one for another core does not wait
+    // A snoop in the cycle of a hint for the same core and bank is taken at
+    // once, and leaves ahead of hints that came before it
     $display("[%0d] stash hints: snoop in the cycle of a hint", cycle);
+    credits_on = 8'hef;
+    do_reset();
     begin
-      int held_before;
+      int beside_before;
       bit hints[$];
-      wait_cycles(2);
+      wait_cycles(5);
       #1;
       start_fwd_log(4);
-      held_before = n_snoop_held;
+      beside_before = n_snoop_beside_hint;
+      dir_hint[0].push_back(4);
+      dir_hint[1].push_back(4);
+      wait_cycles(4);
+      #1;
       dir_fwd[2].push_back(4);
       dir_hint[2].push_back(4);
       dir_fwd[3].push_back(6);
       dir_hint[3].push_back(5);
+      wait_cycles(4);
+      #1;
+      dir_fwd[1].push_back(4);
       wait_cycles(20);
-      if (n_snoop_held - held_before != 1) begin
-        fail($sformatf("snoop with hint: %0d snoops held, expected 1", n_snoop_held - held_before));
+      if (n_snoop_beside_hint - beside_before != 1) begin
+        fail($sformatf("snoop with hint: %0d snoops taken beside a hint, expected 1",
+                       n_snoop_beside_hint - beside_before));
       end
+      credits_on[4] = 1;
       drain("snoop with hint");
-      hints = '{1, 0};
+      hints = '{0, 0, 1, 1, 1};
       check_fwd_log("snoop with hint", hints);
       fwd_log_on = 0;
     end
+
+    // Each hint takes one fwd credit: with two credits, two of four slots
+    // empty and take the next hints, while the other two drop theirs
+    $display("[%0d] stash hints: one credit each", cycle);
+    credits_on = '1;
+    pct_consume = 0;
+    fwd_depth[2] = 2;
+    do_reset();
+    begin
+      int  sent_before;
+      int  dropped_before;
+      int  held;
+      bit  hints[$];
+      wait_cycles(5);
+      #1;
+      start_fwd_log(2);
+      sent_before = n_pulse_sent;
+      dropped_before = n_pulse_dropped;
+      for (int b = 0; b < NUM_BANKS; b++) dir_hint[b].push_back(2);
+      wait_cycles(20);
+      held = 0;
+      for (int b = 0; b < NUM_BANKS; b++) held += slot_full[b][2];
+      if (fwd_log.size() != 2 || held != 2) begin
+        fail($sformatf("one credit each: core 2 got %0d hints on 2 credits, %0d left in slots",
+                       fwd_log.size(), held));
+      end
+      #1;
+      for (int b = 0; b < NUM_BANKS; b++) dir_hint[b].push_back(2);
+      wait_cycles(20);
+      if (n_pulse_sent - sent_before != 6 || n_pulse_dropped - dropped_before != 2) begin
+        fail($sformatf("one credit each: %0d sent and %0d dropped, expected 6 and 2",
+                       n_pulse_sent - sent_before, n_pulse_dropped - dropped_before));
+      end
+      pct_consume = 100;
+      drain("one credit each");
+      hints = '{1, 1, 1, 1, 1, 1};
+      check_fwd_log("one credit each", hints);
+      fwd_log_on = 0;
+    end
+    fwd_depth[2] = 4;
+    do_reset();
 
     // Random traffic with random credit return
     $display("[%0d] random traffic, 8 rsp down and 4 fwd credits", cycle);
@@ -1030,14 +1141,16 @@ module tb;
 
     $display("egress test: %0d data, %0d no-data, %0d snoops delivered", n_data, n_nodata, n_fwd);
     $display("egress test: slot to channel latency %0d to %0d cycles", lat_min, lat_max);
-    $display("egress test: %0d hints, %0d sent, %0d dropped, %0d delivered, %0d snoops held by a hint",
-             n_hint, n_hint_sent, n_hint_dropped, n_hint_delivered, n_snoop_held);
+    $display("egress test: %0d hints, %0d sent, %0d dropped, %0d delivered, %0d snoops taken beside a hint",
+             n_hint, n_hint_sent, n_hint_dropped, n_hint_delivered, n_snoop_beside_hint);
+    $display("egress test: %0d cycles with a core's hint waiting behind its snoops", n_hint_waited);
     if (n_pulse_sent != n_hint_sent || n_pulse_dropped != n_hint_dropped) begin
       fail($sformatf("stash pulses %0d sent and %0d dropped, model %0d and %0d", n_pulse_sent,
                      n_pulse_dropped, n_hint_sent, n_hint_dropped));
     end
-    if (n_hint_delivered < 500 || n_hint_dropped < 100 || n_snoop_held < 20) begin
-      fail("too few hints delivered, dropped or holding a snoop");
+    if (n_hint_delivered < 500 || n_hint_dropped < 100 || n_snoop_beside_hint < 20 ||
+        n_hint_waited < 20) begin
+      fail("too few hints delivered, dropped, beside a snoop or behind one");
     end
     $display("egress test: core channels changed at %0d clock edges and %0d times between",
              edge_changes, between_changes);
