@@ -639,7 +639,7 @@
   endtask
 
   // Hints dropped while the target keeps its fwd credits, and a snoop of
-  // the same bank and core waiting behind them
+  // the same bank and core waiting for the credits
   task test_stash_fwd_full();
     string what;
     pool_t lines;
@@ -680,14 +680,16 @@
     if (sent + dropped != n)
       model.fail($sformatf("%s: STASH_SENT +%0d and STASH_DROPPED +%0d for %0d stash line operations", what, sent,
                            dropped, n));
-    if (sent != credits + 2)
-      model.fail($sformatf("%s: STASH_SENT +%0d, expected %0d, the hints delivered under credit and two queued",
-                           what, sent, credits + 2));
+    // One hint per credit reaches the core, one more waits in the bank's
+    // one-entry hint slot for the core, and the rest find the slot taken
+    if (sent != credits + 1)
+      model.fail($sformatf("%s: STASH_SENT +%0d, expected %0d, the hints delivered under credit and one in the slot",
+                           what, sent, credits + 1));
     if (arrived != credits)
       model.fail($sformatf("%s: %0d hints reached core %0d while it held its credits, expected %0d", what, arrived,
                            target, credits));
 
-    // Stash to another bank, whose queue has room
+    // Stash to another bank, whose hint slot for the core is empty
     begin
       line_addr_t w;
       stash_mark_t m2;
@@ -730,8 +732,8 @@
     io_case_end(what);
   endtask
 
-  // Snoop of a bank for another core while the target's queue in that bank
-  // is full of hints and a snoop for the target waits at the bank's output.
+  // Snoop of a bank for another core while the target withholds its fwd
+  // credits, its hint slot in that bank is taken and a snoop for it waits.
   // The snoops of each bank are queued per core, so the other core's SnpInv
   // is expected without waiting for the target's credits.
   task test_stash_fwd_other_core();
@@ -761,7 +763,7 @@
     wait_cycles(40);
     for (int i = 0; i < n; i++) lines.push_back(fresh_line((i + 5) % cfg.sets, bank));
 
-    // Fill the target's credits and its queue in the bank with hints
+    // Fill the target's credits and its hint slot in the bank
     l1[target].hold_fwd_credit = 1;
     stash_mark(m);
     foreach (lines[i]) io_push(stash_line_write(lines[i], '1, target, 8'h38));
@@ -771,7 +773,7 @@
     $display("tb: %0d stash writes to bank %0d with core %0d holding its fwd credits: STASH_SENT +%0d, STASH_DROPPED +%0d",
              n, bank, target, sent, dropped);
 
-    // A store that needs a SnpInv to the target, which cannot enter the full queue
+    // A store that needs a SnpInv to the target, which waits for the credits
     t1 = model.cycle;
     op(writer, OP_STORE, y);
     wait_cycles(60);
@@ -800,12 +802,12 @@
     io_case_end(what);
   endtask
 
-  // A hint and a snoop of one bank for one core race for the last free
-  // entry of its queue while the core withholds its fwd credits. The store
-  // that needs the snoop starts a little later in each round, so the two
-  // meet in about the same cycle somewhere in the sweep. Whichever comes
-  // first takes the entry. The hint that loses is dropped, and the snoop
-  // that loses waits for the credits.
+  // A hint and a snoop of one bank for one core meet while the core
+  // withholds its fwd credits and the bank's hint slot for the core is
+  // taken. The store that needs the snoop starts a little later in each
+  // round, so the two meet in about the same cycle somewhere in the sweep.
+  // Hints never enter the snoop queue, so the hint is dropped in every
+  // round whatever its timing, and the snoop waits only for the credits.
   task stash_fwd_race(string what, int target, int writer, int bank);
     int queued, lost;
     queued = 0;
@@ -827,7 +829,7 @@
         model.fail($sformatf("%s: race %0d, the L2 holds %0d fwd credits of core %0d at rest, expected %0d", what,
                              round, l1[target].fwd_given, target, cfg.fwd_depth));
 
-      // Fill the credits and all but one entry of the queue
+      // Fill the credits and the hint slot
       for (int i = 0; i <= cfg.fwd_depth; i++) fill.push_back(fresh_line((round + i + 1) % cfg.sets, bank));
       p = fresh_line((round + 9) % cfg.sets, bank);
       l1[target].hold_fwd_credit = 1;
@@ -836,7 +838,7 @@
       wait_idle_io();
       wait_cycles(40);
 
-      // Race the hint of one more stash write against the store's SnpInv
+      // Meet the hint of one more stash write with the store's SnpInv
       t1 = model.cycle;
       io_push(stash_line_write(p, '1, target, 8'h37));
       wait_cycles(delay);
@@ -849,7 +851,7 @@
       stash_deltas(m, sent, dropped);
       arrived = hints_at(target, p, m.cycle);
       foreach (fill[i]) arrived += hints_at(target, fill[i], m.cycle);
-      if (sent + dropped != cfg.fwd_depth + 2 || arrived != sent || sent < cfg.fwd_depth + 1)
+      if (sent != cfg.fwd_depth + 1 || dropped != 1 || arrived != sent)
         model.fail($sformatf("%s: race %0d, %0d hints arrived, STASH_SENT +%0d and STASH_DROPPED +%0d for %0d stash line operations",
                              what, round, arrived, sent, dropped, cfg.fwd_depth + 2));
       expect_count($sformatf("%s: race %0d, SnpInv to core %0d for line 0x%0h", what, round, target, y),
@@ -861,14 +863,14 @@
       if (hints_at(target, p, m.cycle) == 1) queued++;
       else lost++;
       $display("tb: race %0d, store %0d cycles after the stash write, the hint %s", round, delay,
-               hints_at(target, p, m.cycle) == 1 ? "took the last entry" : "was dropped");
+               hints_at(target, p, m.cycle) == 1 ? "took the slot" : "was dropped");
       op(writer, OP_EVICT, y);
       wait_idle();
     end
-    $display("tb: %0d races of a hint and a snoop for the last queue entry: the hint took it %0d times and was dropped %0d times",
+    $display("tb: %0d races of a hint for a taken slot and a snoop: the hint took the slot %0d times and was dropped %0d times",
              queued + lost, queued, lost);
-    if (queued == 0 || lost == 0)
-      model.fail($sformatf("corner not reached: the hint %s the last queue entry in every race", queued == 0 ? "lost" : "took"));
+    if (queued != 0)
+      model.fail($sformatf("%s: a hint was sent from a taken slot in %0d of %0d races", what, queued, queued + lost));
   endtask
 
   task wait_idle_io();

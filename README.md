@@ -47,9 +47,10 @@ The top module is `gw_l2`.
   each line it writes is offered to that core as a StashHint on fwd, which
   the core may answer with an ordinary ReadShared. A full-line stash write
   that misses is allocated in the L2 without a memory read, so that read
-  hits. Hints are never waited for and are dropped when the bank's queue for
-  the core is full. STASH_CTRL enables targets, and STASH_SENT and
-  STASH_DROPPED count the hints.
+  hits. Hints are never waited for. Each bank holds one hint per core, sent
+  only when no snoop for that core is queued, and drops a hint that finds
+  it taken. STASH_CTRL enables targets, and STASH_SENT and STASH_DROPPED
+  count the hints.
 - A maintenance engine for Clean, Invalidate and Flush over an address range,
   a set and way range or the whole cache, one line operation per programmed
   interval in several banks at once, completing only after the memory writes
@@ -546,11 +547,7 @@ shown:
 
 A test that fails is named here with its reason, stays in the suite, and
 is reported by the test runner as a known issue without failing the run.
-
-- `top_stash_fwd_other_core`: a bank holds one snoop at its fwd output, so
-  while a core withholds its fwd credits and its queue in the bank is full
-  (two StashHints suffice), a snoop for that core stops every later snoop of
-  the bank, also those for other cores, until the credits return.
+No test of the list fails in the simulator or in the coverage build.
 
 Other known issues:
 
