@@ -100,6 +100,9 @@ type
     io_target: Core;
   end;
 
+  -- a bank holds one hint per core beside its snoop queue
+  HintSlot: record valid: boolean; line: Line; end;
+
 var
   port: array [Core] of Port;
   l1: array [Core] of array [Line] of L1Line;
@@ -115,6 +118,7 @@ var
   wb_n: array [Line] of 0..WB_LINE;
   wb_data: array [Line] of array [WbLineIdx] of Val;
   wback_pend: array [Core] of array [Line] of boolean;
+  hint_slot: array [Core] of HintSlot;
 
 -- Channel helpers
 
@@ -366,11 +370,12 @@ begin
   act[m].kind := ACT_IDLE;
 end;
 
--- The hint is dropped when the fwd queue of its core is full
+-- The hint is dropped when the hint slot of its core is taken
 procedure offer_hint(c: Core; l: Line);
 begin
-  if port[c].fwd_n < FWD_DEPTH then
-    push_fwd(c, STASH_HINT, l);
+  if !hint_slot[c].valid then
+    hint_slot[c].valid := true;
+    hint_slot[c].line := l;
   end;
 end;
 
@@ -739,6 +744,8 @@ begin
     end;
     resv_used[c] := 0;
     for l: Line do wback_pend[c][l] := false; end;
+    hint_slot[c].valid := false;
+    undefine hint_slot[c].line;
   end;
   for w: Way do
     undefine way[w];
@@ -1237,6 +1244,26 @@ ruleset l: Line do
 
 end;
 
+-- Egress
+
+-- A snoop waiting for a fwd credit stands for one queued in the egress
+function snoop_waiting(c: Core): boolean;
+begin
+  return exists l: Line do act[l].kind != ACT_IDLE & act[l].to_send[c] end;
+end;
+
+-- A hint leaves under a fwd credit once no snoop for its core is queued
+ruleset c: Core do
+  rule "send hint"
+    hint_slot[c].valid & port[c].fwd_n < FWD_DEPTH & !snoop_waiting(c)
+  ==>
+  begin
+    push_fwd(c, STASH_HINT, hint_slot[c].line);
+    hint_slot[c].valid := false;
+    undefine hint_slot[c].line;
+  end;
+end;
+
 -- Nothing in flight: no request waiting, no message queued, no entry held
 function quiescent(): boolean;
 begin
@@ -1245,6 +1272,7 @@ begin
     & forall c: Core do
         resv_used[c] = 0 & port[c].req_n = 0
         & port[c].wb_n = 0 & port[c].up_n = 0 & port[c].fwd_n = 0 & port[c].dn_n = 0
+        & !hint_slot[c].valid
         & forall l: Line do
             !wback_pend[c][l]
             & l1[c][l].st != L1_IS & l1[c][l].st != L1_IM & l1[c][l].st != L1_SM
