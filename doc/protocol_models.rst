@@ -47,25 +47,34 @@ target core. A stash write is performed as the plain write of its size,
 except that a full-line stash write that misses takes a victim like any
 miss and then writes its line into the way without a memory read. The line
 is left dirty with directory I. Once the write is done, the bank offers a
-StashHint for the line to the target's fwd channel and drops it if the
-channel is full. The L1 agent takes a hint at once, without an rsp up
-credit, and either drops it or sends ReadShared. It may send the read only
-when it holds the line in I with no request or PutM outstanding and has a
-request credit. Nothing waits for a hint, and the tracker expects no answer
-to it. A read on a hint is not counted against the agent's request budget.
+StashHint for the line to its hint slot for the target core. The hint fills
+the slot when it is empty and is dropped when it is taken. The L1 agent
+takes a hint at once, without an rsp up credit, and either drops it or
+sends ReadShared. It may send the read only when it holds the line in I
+with no request or PutM outstanding and has a request credit. Nothing waits
+for a hint, and the tracker expects no answer to it. A read on a hint is not counted against the agent's request budget.
 STASH_CTRL is not modelled, because a stash write to a core that is not
 enabled is a plain write.
 
-Snoops and hints share the fwd channel of depth 2. The channel stands for
-both the bank's egress FIFO for the core, which is 2 deep in the RTL, and
-the core's buffer at its minimum of 2, so a hint is dropped exactly when
-two messages are queued for its core. A deeper core buffer drains the egress
-FIFO sooner, so the RTL can keep a hint that the model drops. This loses
-no behaviour in a configuration without a request budget, because the L1
-agent may drop any hint and can send the same ReadShared without one. With
-a budget, the model does not try the read on such a hint. A bank has at
-most one snoop per line outstanding at a core, so in configurations of one
-or two lines a snoop waits for fwd room only behind a hint.
+A bank keeps one hint slot for each core beside its snoop queue for that
+core, and the model, with one bank, keeps one slot per core. The fwd
+channel stands for the core's buffer at its minimum of 2, and its free
+places are the core's fwd credits, which snoops and hints share. A snoop
+that finds no credit waits in the tracker, which stands for the bank's
+snoop queue. That queue is 2 deep in the RTL and never fills in the model,
+because a bank has at most one snoop per line outstanding at a core and no
+configuration has more than two lines. A hint leaves its slot under a
+credit only when no snoop for its core is waiting. A snoop that is decided
+while a hint waits in the slot is therefore sent first, and one that is
+decided after the hint has left is queued behind it in the core. With two
+lines, a snoop waits for a credit only while a hint holds one.
+
+The slot empties only as fast as the core returns credits, and a hint may
+stay in it for any time. A deeper core buffer empties it sooner, so the RTL
+can keep a hint that the model drops. This loses no behaviour in a
+configuration without a request budget, because the L1 agent may drop any
+hint and can send the same ReadShared without one. With a budget, the model
+does not try the read on such a hint.
 
 Data is reduced to one bit per copy that says whether the copy holds the
 latest value of its line. A store by the owner and every I/O write mark
@@ -93,8 +102,8 @@ The model checks these properties:
 - exactly one grant per request, because a second or unrequested grant is
   an unexpected message;
 - from every reachable state, a state with no request outstanding, no
-  message queued and no tracker entry held can be reached, and no state
-  with work in flight has no enabled rule.
+  message or hint queued and no tracker entry held can be reached, and no
+  state with work in flight has no enabled rule.
 
 Pipeline model
 --------------
@@ -210,8 +219,8 @@ Results
 -------
 
 The figures below come from one run of ``make model`` on a shared machine,
-which took about twelve and a half minutes with compilation. Run time
-depends on load.
+which took about twelve minutes with compilation. Run time depends on
+load.
 
 .. list-table::
    :header-rows: 1
@@ -224,34 +233,34 @@ depends on load.
    * - ``pipe_bank``
      - one set, 2 ways, 3 lines, 3 entries, resource waits and issue pauses
      - 119,930
-     - 84 s
+     - 107 s
      - pass
    * - ``pipe_drain``
      - one set, 2 ways, 3 lines, 3 entries, drain check
      - 83,719
-     - 134 s
+     - 148 s
      - pass
    * - ``msg_line``
      - 3 L1 agents, I/O agent, 1 line, no request limit
      - 656,491
-     - 60 s
+     - 54 s
      - pass
    * - ``msg_recall``
      - 2 L1 agents, 2 lines in a one-way set, 2 requests per agent
      - 714,905
-     - 51 s
+     - 55 s
      - pass
    * - ``msg_pool``
      - 3 L1 agents, I/O agent, 2 lines in a one-way set, 1 request per
        agent, a pool of 1 entry
      - 354,556
-     - 47 s
+     - 45 s
      - pass
    * - ``msg_stash``
      - 2 L1 agents, I/O agent with stash writes, 2 lines in a one-way set,
        1 request per agent
-     - 110,385
-     - 7 s
+     - 119,246
+     - 8 s
      - pass
 
 The full message configuration, with three L1 agents, the I/O agent, two
@@ -269,8 +278,9 @@ than three million of them to check for liveness. ``msg_stash`` is ``msg_pool`` 
 reaches a full-line stash write that hits and snoops a sharer, a full-line
 stash miss into an invalid way, with a recall and with a dirty victim, a
 stash fill while a writeback of its line is queued, a partial stash miss,
-a read on a hint and a snoop queued behind a hint. A copy of the model
-with an error statement on each of these paths fails in ``msg_stash``.
+a read on a hint, a snoop queued behind a hint and a snoop sent while a
+hint waits in its slot. A copy of the model with an error statement or an
+invariant on each of these paths fails in ``msg_stash``.
 
 Decisions the RTL must follow
 -----------------------------
@@ -369,8 +379,11 @@ What the models leave out
   and issue pauses. No configuration has both within the time limit.
 - In the message model, the full configuration described under Results,
   and stash writes in ``msg_line`` and ``msg_pool``.
-- In ``msg_stash``, a dropped hint and a second writeback of one line.
-  Each needs more work than the configuration allows: a second hint, or a
-  line that is written back, filled by the stash write and evicted again.
-  A second I/O operation reaches both, but takes the configuration past
-  the time limit.
+- In ``msg_stash``, a dropped hint, a hint that waits in its slot for a
+  fwd credit (and so a hint held back by a snoop that waits for one), and
+  a second writeback of one line. Each needs more work than the
+  configuration allows: a second hint, a core with two fwd messages queued
+  when a hint is offered, or a line that is written back, filled by the
+  stash write and evicted again. With two requests per agent,
+  ``msg_stash`` explored more than ten million states in five minutes
+  without reaching a hint that waits for a credit.
