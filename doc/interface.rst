@@ -919,7 +919,7 @@ Offset Name                 Access Reset        Description
                                                 0x300 + 4p
 0x320  MISS_COUNT0..7       WC     0x00000000   Misses of partition p at
                                                 0x320 + 4p
-0x340  STASH_SENT           WC     0x00000000   StashHints queued for a core
+0x340  STASH_SENT           WC     0x00000000   StashHints taken for a core
 0x344  STASH_DROPPED        WC     0x00000000   StashHints dropped
 0x400  ERR_TAG_CORR_COUNT   WC     0x00000000   Corrected tag errors
 0x404  ERR_DATA_CORR_COUNT  WC     0x00000000   Corrected data errors
@@ -1046,9 +1046,9 @@ Stashing registers
 Register      Field     Bits      Description
 ============= ========= ========= ====================================================
 STASH_CTRL    ENABLE    [7:0]     Bit ``c`` lets core ``c`` be named as a stash target
-STASH_SENT    COUNT     [31:0]    StashHints queued for their target core
-STASH_DROPPED COUNT     [31:0]    StashHints dropped because the queue of their bank
-                                  for the target core was full
+STASH_SENT    COUNT     [31:0]    StashHints taken for their target core
+STASH_DROPPED COUNT     [31:0]    StashHints dropped because their bank still held
+                                  an unsent hint for the target core
 ============= ========= ========= ====================================================
 
 STASH_SENT and STASH_DROPPED follow the rules of the correctable error
