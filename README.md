@@ -517,8 +517,10 @@ the repository.
 
 ## Release status
 
-This is release 1.0. Every feature of the requirements is built and tested
-at the top level. In the last `make regress`, every test of the list passed
+This is release 1.0 with stashing of I/O writes, the first piece of the
+requirements' later work. Every feature of the requirements is built and
+tested at the top level, and so is stashing. Way locking, the next piece,
+is not built (its plan's review is in the design review). In the last `make regress`, every test of the list passed
 in the simulator and in the coverage build (see Continuous integration). One
 bank meets 480 MHz after layout at both corners, routed clean and
 equivalent to its RTL (`make pnr`), and the full design
@@ -536,8 +538,12 @@ shown:
 - One owner per line is proved unbounded at two to five tracker entries,
   not at six or more. At the shipped 32 entries it is checked only to a
   depth of 10 cycles after reset (`make formal_full`).
+- Stashing's message model (`make model`, configuration `msg_stash`)
+  reaches every stash write path, a hint-caused read and a snoop behind a
+  hint, but not a dropped hint or a hint held back by a waiting snoop (see
+  *Gromwell-L2 protocol models*). Those are shown only in simulation.
 - With an ideal clock and unbuffered wide nets the full design misses by
-  1,053 ps, on wide nets that synthesis leaves to layout to buffer (see the
+  977 ps, on wide nets that synthesis leaves to layout to buffer (see the
   unit table). The worst path starting in the lookup pipeline is -180 ps,
   against -157 ps from the commit result register `s6_res_r` before the set
   reservation's change, so the commit stage is not shown to be as short as
@@ -550,6 +556,31 @@ is reported by the test runner as a known issue without failing the run.
 No test of the list fails in the simulator or in the coverage build.
 
 Other known issues:
+
+- A StashHint waits in its bank's hint slot while any bank has a snoop
+  queued for its core, so under a steady flow of snoops to a core its hints
+  can wait without limit, and later hints of that bank for the core are
+  dropped. Hints are advisory, so this costs only the stash.
+- The testbench takes a write of STASH_CTRL as applying from the fourth
+  cycle after its access phase, one more than the interface specification
+  states, because it samples each port one edge late, and accepts either
+  value until then.
+- The case of a hint that reaches a target whose Evict of the line still
+  waits in the L2 (`top_stash_evict_queued`) cannot see at the ports when
+  the L2 decides the Evict. It holds the target's answer to the stash
+  write's SnpInv so that the Evict meets the line busy, and checks the
+  directory afterwards through a store of a third core, which must snoop
+  every holder.
+- Four hint outcomes in one cycle, which STASH_SENT and STASH_DROPPED add
+  up, are not reached at the top level, because the I/O port ends at most
+  one line every four cycles. The control block's unit test (`ctrl_regs`)
+  counts four outcomes in one cycle.
+- In the random tests a hint never finds its target still holding the
+  line, because the stash write takes every L1 copy back first. The core's
+  rule for that case (drop the hint) is checked by the L1 agents only.
+- The I/O port's formal write checker compares a hint's line with its line
+  operation but not its target core, which the unit test and the
+  top-level hint checks compare.
 
 - `make formal` has wall-clock limits (300 s in
   `dv/formal/tracker/tracker.sby`, 900 s on its four-entry proof, and 600 s
