@@ -415,12 +415,12 @@ Each figure names the make target that measured it.
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) |
 | Fairness, random misses from eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make test` (`top_fairness`) |
-| Clock of the full design (`SETS=512`, 1,074,433 cells) at the slow corner | 480 MHz, no negative slack | worst slack +40.0 ps by the layout estimate, met, on a path of 48 cells from the egress's response cut register `cut_core_r` into `rspdn_data_r`; -977.1 ps with an ideal clock and wide nets unbuffered, on a path from the data array's `merge_copy_r` into a data macro's write data (units in the table below) | `make synth` |
+| Clock of the full design (`SETS=512`, 1,076,282 cells) at the slow corner | 480 MHz, no negative slack | worst slack +41.0 ps by the layout estimate, met, on a path of 28 cells from the tracker's allocation register `alloc_r` into the issue register `issue_r`; -985.8 ps with an ideal clock and wide nets unbuffered, on a path from the data array's `merge_copy_r` into a data macro's write data (units in the table below) | `make synth` |
 | One bank (`SETS=64`, 145,355 standard cells and 26 macros) after layout, slow corner setup | no negative slack | +4.07 ps, met, on the path from the rsp up input port `i_rspup[256]` into the data array's line buffer write register `lb_wr_data_r` (see the known issues) | `make pnr` |
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +41.5, +423.5 and +8.4 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met (no unrouted net, no router DRC violation, no open or dead end) | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
-| Synthesized full design (`SETS=512`, 1,074,433 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (run in 16 s), `io_random` on seed 1 passed (run in 58 s, with the testbench before stash writes were added to it) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`) |
+| Synthesized full design (`SETS=512`, 1,076,282 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (run in 16 s), `io_random` on seed 1 passed (run in 58 s, with the testbench before stash writes were added to it) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`) |
 | A stashed line at its target core, full-line stash write hit | none stated | 15 cycles from the write response (B handshake) to the first DataE beat at the target core, for each of 8 lines (the full-line miss gives the same). The core's first access to each line is an L1 hit, and its only request for the line is the hint-caused ReadShared | `make test` (`top_stash_measure`) |
 | Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.6% of lines (3,605 of 3,620), 99.5% of branches (1,037 of 1,042), 83 of 83 cover points, 3 line exclusions with reasons; the 20 tests kept all passed | `make coverage` |
 | I/O partition at a rate of 16 lines per 1,024 cycles (BURST 4), streaming full-line write misses | within the budget | 16 lines in each window after the first (35 in the first, after an idle spell), against 250 to 256 when unlimited | `make test` (`top_io_write_budget_s1`) |
@@ -443,32 +443,32 @@ The table below gives the worst slack by unit from the same `make synth`
 run, with an ideal clock and wide nets unbuffered. A path between two units
 counts for both. Synthesis met its aim on the full design, so no unit was
 built alone and no unit has a layout estimate of its own. By the layout
-estimate the worst path (+60 ps, 34 cells) lies in the tracker, from the
+estimate the worst path (+41.0 ps, 28 cells) lies in the tracker, from the
 allocation register `alloc_r`, which selects the new state of an entry's
-213 bits in the cycle after admission, through the reservation pick into
-the order of the response slot holders (`rsp_before_r`). With an ideal
+213 bits in the cycle after admission, into the issue register `issue_r`.
+Before stashing it ran from `alloc_r` into the order of the response slot
+holders (`rsp_before_r`, +60 ps, 34 cells). With an ideal
 clock the worst paths are wide nets that synthesis leaves to layout to
 buffer: the data array's merge copy register driving the write data of the
 macros, and the tracker's issue register driving 52 pins through one
 inverter. No path from the commit result register `s6_res_r` is the worst
-path of any unit. The worst path starting in the lookup pipeline (-180 ps,
-44 cells) runs from the commit stage's busy ways `s5_busy_r` through the
-commit decision back into `s6_res_r`. The run before the set reservation's
+path of any unit. The worst path starting in the lookup pipeline was
+-180 ps before stashing and is -236 ps with it. The run before the set reservation's
 change gave -422 ps on the whole design by the ideal clock and +5 ps by the
 layout estimate, and the run after it -645 and +62 ps.
 
 | Unit | Paths ending in it (ps) | Paths starting in it (ps) | Worst path ending in it |
 |---|---|---|---|
-| Data array | -1,053 | -1,053 | `merge_copy_r` to a data macro's write data, 2.24 ns of it in one inverter driving 64 pins |
-| Lookup pipeline | -428 | -180 | the tracker's `issue_r` to `s2_rel_r`, 1.71 ns of it in one inverter driving 53 pins |
-| Tracker | -328 | -428 | the issue pick's `issue_r` back to itself, 1.71 ns of it in one inverter driving 52 pins |
-| I/O port | -319 | -319 | read side `r_burst_r` to `r_next_burst_r`, 25 cells |
-| Egress | -225 | -225 | a response cut register `cut_core_r` to `rspdn_data_r`, 54 cells |
-| Bandwidth regulator | -150 | -150 | `over_r` to `level_r`, 36 cells |
-| Memory interface | -78 | -78 | a refill read queue's `rd_ptr_r` to its `empty_r`, 30 cells |
-| Maintenance engine | +41 | +446 | the I/O port's write queue `rd_ptr_r` to `valid_r`, 29 cells |
-| Control block | +27 | +27 | error log's `evt_r` to `data_corr_count_r`, 29 cells |
-| Core ingress | +20 | +52 | the I/O port's write queue `rd_ptr_r` to a PutM job queue's `mem`, 23 cells |
+| Data array | -986 | -986 | `merge_copy_r` to a data macro's write data, 2.24 ns of it in one inverter driving 64 pins |
+| Lookup pipeline | -429 | -236 | the tracker's `issue_r` to `s2_rel_r`, 1.71 ns of it in one inverter driving 53 pins |
+| Tracker | -290 | -429 | the issue pick's `issue_r` back to itself, 1.71 ns of it in one inverter driving 52 pins |
+| I/O port | -261 | -261 | read side `split_active_r` to `split_line_r` |
+| Egress | -225 | -225 | a response cut register `cut_valid_r` to `rspdn_data_r` |
+| Memory interface | -217 | -217 | a refill read queue's `rd_ptr_r` to another bank's queue's `empty_r` |
+| Bandwidth regulator | -161 | -161 | `over_r` to `level_r` |
+| Core ingress | -97 | -43 | the I/O port's write queue `rd_ptr_r` to a PutM job queue's `mem` |
+| Maintenance engine | +23 | +344 | the I/O port's write queue `rd_ptr_r` to `valid_r` |
+| Control block | +55 | +55 | the occupancy counters' `occ_inc_part_r` to `miss_count_r` |
 
 By the RTL, the paths from `s6_res_r` ran through the write stage's
 commit and claim flags, which were decoded from it, into the busy ways and
@@ -543,7 +543,7 @@ shown:
   hint, but not a dropped hint or a hint held back by a waiting snoop (see
   *Gromwell-L2 protocol models*). Those are shown only in simulation.
 - With an ideal clock and unbuffered wide nets the full design misses by
-  977 ps, on wide nets that synthesis leaves to layout to buffer (see the
+  986 ps, on wide nets that synthesis leaves to layout to buffer (see the
   unit table). The worst path starting in the lookup pipeline is -180 ps,
   against -157 ps from the commit result register `s6_res_r` before the set
   reservation's change, so the commit stage is not shown to be as short as
@@ -601,16 +601,19 @@ Other known issues:
 - An I/O read miss installs nothing, as specified, so I/O reads of one
   uncached line each read memory in turn, one behind the other.
 - The full design meets 480 MHz in synthesis only by the layout estimate
-  (+40.0 ps, +60 ps before stashing). With an ideal clock and unbuffered
-  wide nets it misses by 977 ps. The worst paths are wide nets that synthesis leaves to layout
-  to buffer: the data array's merge copy register `merge_copy_r` drives the
-  write data of its macros with 2.24 ns in one inverter driving 64 pins,
-  and the tracker's issue register drives 52 pins through one inverter
-  (1.71 ns) on its way back to itself and into the lookup pipeline's
-  `s2_rel_r` (-328 and -429 ps). By the layout estimate the worst path
-  now runs in the egress, from the response cut register `cut_core_r` into
-  `rspdn_data_r` (48 cells), logic that stashing did not change. Before stashing
-  it started at the tracker's allocation register `alloc_r`.
+  (+41.0 ps, +60 ps before stashing). With an ideal clock and unbuffered
+  wide nets it misses by 986 ps. The worst paths are wide nets that
+  synthesis leaves to layout to buffer: the data array's merge copy
+  register `merge_copy_r` drives the write data of its macros with 2.24 ns
+  in one inverter driving 64 pins, and the tracker's issue register drives
+  52 pins through one inverter (1.71 ns) on its way back to itself and into
+  the lookup pipeline's `s2_rel_r` (-290 and -429 ps). By the layout
+  estimate the worst path starts at the tracker's allocation register
+  `alloc_r`, which drives the new-state select of its entry's 213 bits. A
+  run of the design with hints in the egress's snoop queues, before the
+  hint slots, gave +40.0 ps with its worst path in the egress (`cut_core_r`
+  into `rspdn_data_r`), so the margin moves by more than either change
+  explains.
 - One bank after layout (`make pnr`) meets 480 MHz at both corners with
   the least margin on paths from the bank's ports. The ports carry an input
   budget of 625 ps and a minimum input delay of 5% of the period, while the
