@@ -120,7 +120,7 @@ and fails on a name that the rule keeps in the CI list. A line added to
 `dv/tests.list` runs in `make ci` unless its name is added to
 `dv/regress_only.txt`, and no line is ever taken out of `dv/tests.list`.
 
-Of the 155 lines of `dv/tests.list`, the CI list holds 93. These 62 seeds
+Of the 170 lines of `dv/tests.list`, the CI list holds 108. These 62 seeds
 run only in `make regress`:
 
 | Test | Seeds in `make ci` | Seeds only in `make regress` |
@@ -420,7 +420,7 @@ Each figure names the make target that measured it.
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +41.5, +423.5 and +8.4 ps | `make pnr` |
 | One bank after layout, routing | every net routed, no DRC | met (no unrouted net, no router DRC violation, no open or dead end) | `make pnr` |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
-| Synthesized full design (`SETS=512`, 1,076,282 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (run in 16 s), `io_random` on seed 1 passed (run in 58 s, with the testbench before stash writes were added to it) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`) |
+| Synthesized full design (`SETS=512`, 1,076,282 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (run in 21 s), `io_random` on seed 1 passed (run in 74 s, with stash writes), `stash_burst` passed (run in 24 s) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`, `GLS_TEST=stash_burst`) |
 | A stashed line at its target core, full-line stash write hit | none stated | 15 cycles from the write response (B handshake) to the first DataE beat at the target core, for each of 8 lines (the full-line miss gives the same). The core's first access to each line is an L1 hit, and its only request for the line is the hint-caused ReadShared | `make test` (`top_stash_measure`) |
 | Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.6% of lines (3,605 of 3,620), 99.5% of branches (1,037 of 1,042), 83 of 83 cover points, 3 line exclusions with reasons; the 20 tests kept all passed | `make coverage` |
 | I/O partition at a rate of 16 lines per 1,024 cycles (BURST 4), streaming full-line write misses | within the budget | 16 lines in each window after the first (35 in the first, after an idle spell), against 250 to 256 when unlimited | `make test` (`top_io_write_budget_s1`) |
