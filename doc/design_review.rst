@@ -801,7 +801,7 @@ for it at all.
      - No line is pushed. The core fetches a hinted line with its own
        ReadShared, whose grant carries its transaction id.
      - ``top_stash_burst`` (a 256-byte INCR stash burst to one core, four
-       hints, every line read by the core and checked in its L1).
+       hints, every line read by the core and checked in its L1), passing.
    * - S2
      - Core T holds X in E and sends Evict(X), which waits in the L2. A
        stash write's SnpInv crosses it, the stash gives X back to T in E,
@@ -813,7 +813,7 @@ for it at all.
        behind its Evict, so the Evict is decided first.
      - ``top_stash_evict_queued`` (a hint reaching a target whose Evict of
        the line still waits in the L2, with the directory checked after the
-       hint-caused read).
+       hint-caused read), passing.
    * - S3
      - T accepts a push while every way of its L1 set holds an M line and
        its wb credits are spent, so it must send a PutM before it can take
@@ -826,7 +826,7 @@ for it at all.
        credits, dropped and counted in STASH_DROPPED, snoops delivered once
        the credits return), and the random tests with L1 agents that read
        or drop hints at random (``top_random_mix``, ``top_all_mix``,
-       ``top_io_random``).
+       ``top_io_random``), passing.
    * - S4
      - A pushed line whose read meets an uncorrectable word goes out with
        the error flag after the row write has set the directory to X at T.
@@ -837,7 +837,7 @@ for it at all.
        handled as in release 1.0.
      - ``top_stash_poison`` (a stash partial write over a dirty line that
        keeps an uncorrectable word, then the target's read gets the error
-       grant and no protocol error follows).
+       grant and no protocol error follows), passing.
    * - S5
      - A stash partial-write miss uses every pass that the life bound
        allows, and the push added a refused response slot, the data pass and
@@ -849,7 +849,7 @@ for it at all.
        the refill), and the hint is sent by the I/O port from the done
        report. The specification's progress section states this.
      - The ``top_bound_*`` tests with stash writes in their I/O traffic,
-       with the life bound checked.
+       with the life bound checked, passing.
    * - S6
      - Found in a review of stashing as first built. Hints entered the
        bank's fwd queue for their core, which holds two messages. Two hints
@@ -863,7 +863,9 @@ for it at all.
        slot per core beside them, drops a hint that finds the slot taken,
        and sends a core's hints only while no bank has a snoop for it.
      - ``top_stash_fwd_other_core`` (the case above, with core 5's SnpInv
-       required within a bound while core 6 withholds its credits).
+       required within a bound while core 6 withholds its credits), failing
+       on the design as first built and passing on the design with hint
+       slots.
 
 
 Review of the plan for way locking
