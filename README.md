@@ -348,6 +348,18 @@ its request credits back and then one lookup pass. On commit e7ff01f all
 44 seeds passed in the coverage build and all 24 in the simulator. These
 extra seeds are not in `dv/tests.list`.
 
+With stash writes in their traffic, further seeds were run beyond the list
+in the simulator on the design as built: `top_random_mix` 9 to 14,
+`top_io_random` 5 to 10, `top_all_mix` 9 to 12 and seed 3 of each
+`top_bound_*` test, 20 runs, all passed (761 CPU seconds). On the design
+before the hint slots, the same seeds with seed 4 of each bound test (24
+runs) had passed, and so had `top_random_mix` 1 to 8, `top_all_mix` 1 to
+12, `top_io_random` 1 to 4 and the bound tests in the coverage build,
+except `top_all_mix` seed 9, which ended with one memory write error
+against the test's minimum of three while the combined test injected them
+at 3%. The combined test now injects 5%, and its seeds 1 to 8 passed at
+that rate.
+
 ### Coverage
 
 `make coverage` builds every testbench of `dv/tests.list` in Verilator with
