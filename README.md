@@ -179,35 +179,31 @@ testbench is built. `TESTS` names another test list for `make test`,
 `make regress` and `make coverage`, for example a few lines copied from
 `dv/tests.list`.
 
-The figures below were measured on this machine on commit e7ff01f, whose
-RTL and testbench are those of the design as built. `.ci/run` ran from a
-clean clone with an empty HOME under `taskset -c 0,1`, so that `nproc`, and
-with it `JOBS`, was 2, while `make regress` ran on the other six cores.
-`make regress` ran from another clean clone under `taskset -c 2-7` with
-`JOBS=6`, beside `.ci/run` and a proof run. `.ci/run` was then run again
-on all eight cores of the idle machine, on commit 52349d1, which differs
-from e7ff01f only in the README, `dv/test_times.txt` and the formal
-harness's optional checks for `make formal_full` (off in `make formal`).
-The same tests take more CPU time when eight run at once than when two do.
+The figures below were measured on this machine on the design as built.
+`make regress` ran from a clean clone of commit efb331c under
+`taskset -c 2-7` with `JOBS=6`, with layout, synthesis and gate-level runs
+on the other two cores. `.ci/run` then ran from a clean clone of commit
+5a09aff with an empty HOME under `taskset -c 0,1`, so that `nproc`, and
+with it `JOBS`, was 2, while the other six cores were idle except for two
+minutes of 20 extra random seeds. The two commits differ only in the
+README, the documents, the message model, `dv/coverage_skip.txt` and
+`dv/test_times.txt`, which were written again from that regress run. The
+previous two-core figure (41.5 minutes, before stashing) was measured with
+`make regress` running on the other six cores, which shared the machine's
+memory bandwidth, so the two are not comparable.
 
 | Run | Result | Time |
 |---|---|---|
-| `.ci/run` on two cores | passed | 41.5 minutes (2,489 s) |
-| `formal` in it, with `lint` and `elab` beside | every proof passed | 8.1 minutes |
-| `test` in it | 93 passed, 0 failed, 2,660 CPU seconds of tests | 22.4 minutes |
-| `mutants` in it | 44 killed, row 46 waived | 1.0 minute |
-| `coverage` in it | 20 passed, lines 99.6%, branches 99.5%, 83 of 83 cover points | 9.9 minutes |
-| `.ci/run` on eight cores, idle machine, commit 52349d1 | passed | 20.4 minutes (1,225 s) |
-| `formal` in it | every proof passed | 6.7 minutes |
-| `test` in it | 93 passed, 0 failed, 4,112 CPU seconds of tests | 8.7 minutes |
-| `mutants` in it | 44 killed, row 46 waived | 0.4 minutes |
-| `coverage` in it | 20 passed, lines 99.6%, branches 99.5%, 83 of 83 cover points | 4.6 minutes |
-| `make regress`, simulator part | 155 run, 155 passed, 0 failed, 0 known issues, 6,587 CPU seconds of tests | 27.2 minutes |
-| `make regress`, coverage part | 155 run, 155 passed, 0 failed, 0 known issues, lines 99.6% (3,605 of 3,620), branches 99.5% (1,037 of 1,042), 83 of 83 cover points | 14.4 minutes |
+| `.ci/run` on two cores | passed | 27.4 minutes (1,642 s) |
+| `formal` in it, with `lint` and `elab` beside, and the package install | every proof passed | 4.8 minutes |
+| `test` in it | 108 passed, 0 failed, 1,790 CPU seconds of tests | 15.0 minutes |
+| `mutants` in it | 52 killed, row 46 waived | 0.7 minutes |
+| `coverage` in it | 18 passed, lines 99.6%, branches 99.4%, 87 of 87 cover points | 6.9 minutes |
+| `make regress`, simulator part | 170 run, 170 passed, 0 failed, 0 known issues, 4,684 CPU seconds of tests | 13.1 minutes |
+| `make regress`, coverage part | 170 run, 170 passed, 0 failed, 0 known issues, lines 99.6% (3,698 of 3,714), branches 99.4% (1,064 of 1,070), 87 of 87 cover points | 8.9 minutes |
 
-All 155 tests in the coverage build and the 20 that `make coverage` keeps
-hit the same 3,605 lines, 1,037 branches and 83 cover points, so the skip
-list still holds on the design as built. Each test now runs on one simulator
+All 170 tests in the coverage build and the 18 that `make coverage` keeps
+hit the same 3,698 lines, 1,064 branches and 87 cover points. Each test now runs on one simulator
 thread (see `tools/README.rst`), which took less CPU time than two threads
 when as many tests run as there are cores.
 
@@ -375,13 +371,11 @@ that list from a run of every test, such as the second part of
 first drops whole file lists, so that their testbenches are not built, and
 then single tests, the costliest first, as long as every line, branch and
 cover point hit by all the tests keeps a test that hits it. A failing test
-still runs but gives no data. On the test list of 155 tests, on the design
-before the bank's port path and commit stage changes, all the tests
-together and the 20 kept (16 passing, four then failing) hit the same
-3,565 of 3,582 lines, 1,022 of 1,028 branches and 83 of 83 cover points,
-with the same uncovered lines and branches. The list was not written again
-on the design as built, where the 20 kept tests all pass and hit the
-figures of the measured results. A change of the design
+still runs but gives no data. The list was written again from the
+regress run of the design with stashing, on the test list of 170 tests,
+and keeps 18 tests, which hit the same 3,698 of 3,714 lines, 1,064 of
+1,070 branches and 87 of 87 cover points as all the tests together (see
+Continuous integration). A change of the design
 or the tests can move a point to a test that is skipped. A lost cover point
 fails `make coverage`, but lost lines and branches only lower its figures,
 so you write the list again from a run of every test after such changes.
@@ -434,12 +428,13 @@ Each figure names the make target that measured it.
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` |
 | Synthesized full design (`SETS=512`, 1,076,282 cells) from unknown values | passes one top-level test, control outputs known after reset | `smoke` passed (run in 21 s), `io_random` on seed 1 passed (run in 74 s, with stash writes), `stash_burst` passed (run in 24 s) | `make gls` (`GLS_TEST=smoke`, `GLS_TEST=io_random`, `GLS_TEST=stash_burst`) |
 | A stashed line at its target core, full-line stash write hit | none stated | 15 cycles from the write response (B handshake) to the first DataE beat at the target core, for each of 8 lines (the full-line miss gives the same). The core's first access to each line is an L1 hit, and its only request for the line is the hint-caused ReadShared | `make test` (`top_stash_measure`) |
-| Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.6% of lines (3,605 of 3,620), 99.5% of branches (1,037 of 1,042), 83 of 83 cover points, 3 line exclusions with reasons; the 20 tests kept all passed | `make coverage` |
+| Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.6% of lines (3,698 of 3,714), 99.4% of branches (1,064 of 1,070), 87 of 87 cover points, 3 line exclusions with reasons; the 18 tests kept all passed | `make coverage` |
 | I/O partition at a rate of 16 lines per 1,024 cycles (BURST 4), streaming full-line write misses | within the budget | 16 lines in each window after the first (35 in the first, after an idle spell), against 250 to 256 when unlimited | `make test` (`top_io_write_budget_s1`) |
 | I/O port alone, 256-byte INCR bursts over the four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 on hits and misses, reads and writes of hits together 15.7 each; memory 11.9 and 15.6 bytes per cycle in the miss phases | `make test` (`top_io_throughput`) |
 
 The latency, bandwidth, isolation and fairness rows were measured again by
-`make test` in the eight-core `.ci/run` on commit 52349d1 and are unchanged.
+`make test` in the two-core `.ci/run` on commit 5a09aff, on the design with
+stashing, and are unchanged.
 The memory model behind the measurements has a fixed 60-cycle read latency.
 The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
 cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
