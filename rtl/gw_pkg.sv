@@ -186,7 +186,8 @@ package gw_pkg;
     OP_MNT_CLEAN = 4'd8,
     OP_MNT_INVAL = 4'd9,
     OP_MNT_FLUSH = 4'd10,
-    OP_IO_STASH_FULL = 4'd11
+    OP_IO_STASH_FULL = 4'd11,
+    OP_MNT_LOAD = 4'd12
   } bank_op_e;
 
   // Admission message. A set and way maintenance operation names its way in
@@ -227,7 +228,8 @@ package gw_pkg;
     DC_IO_WRITE = 4'd9,
     DC_IO_WB = 4'd10,
     DC_MERGE = 4'd11,
-    DC_MERGE_LB = 4'd12
+    DC_MERGE_LB = 4'd12,
+    DC_COPY = 4'd13
   } data_cmd_e;
 
   typedef struct packed {
@@ -235,6 +237,7 @@ package gw_pkg;
     trk_id_t entry;
     logic [MAX_SET_BITS-1:0] set;
     logic [WAY_ID_WIDTH-1:0] way;
+    logic [WAY_ID_WIDTH-1:0] src_way;
     logic rsp_en;
     logic [RSP_SLOT_WIDTH-1:0] rsp_slot;
     logic [WB_SLOT_WIDTH-1:0] wb_slot;

@@ -19,6 +19,8 @@ module gw_bank
     input way_mask_t [NUM_PARTS-1:0]                  i_way_mask,
     input logic      [NUM_PARTS-1:0][QUOTA_WIDTH-1:0] i_slot_quota,
     input logic      [         31:0]                  i_trk_timeout,
+    input way_mask_t                                  i_way_lock,
+    input part_t                                      i_mnt_part,
 
     // Memory tokens, one stock per partition
     input  logic  [NUM_PARTS-1:0] i_tok_avail,
@@ -143,8 +145,12 @@ module gw_bank
 
     // Partitions with a miss waiting for a memory token
     output logic [NUM_PARTS-1:0] o_tok_wait,
-    // A maintenance line operation has ended
-    output logic                 o_mnt_done
+    // A maintenance line operation has ended, and a Load ended without its
+    // line in a locked way
+    output logic                 o_mnt_done,
+    output logic                 o_mnt_short,
+    // A Load displaced a line from a locked way
+    output logic                 o_lock_replaced
 );
 
   // Configuration registers
@@ -153,6 +159,8 @@ module gw_bank
   way_mask_t [NUM_PARTS-1:0]                  way_mask_r;
   logic      [NUM_PARTS-1:0][QUOTA_WIDTH-1:0] slot_quota_r;
   logic      [         31:0]                  trk_timeout_r;
+  way_mask_t                                  way_lock_r;
+  part_t                                      mnt_part_r;
 
   // Register the configuration on entry to keep the port delay off the
   // tracker's timeout and quota logic. A write reaches admission a cycle later.
@@ -163,14 +171,22 @@ module gw_bank
       way_mask_r    <= '1;
       slot_quota_r  <= {NUM_PARTS{QUOTA_WIDTH'(TRK_POOL_SIZE)}};
       trk_timeout_r <= '0;
+      way_lock_r    <= '0;
+      mnt_part_r    <= '0;
     end else begin
       core_part_r   <= i_core_part;
       io_part_r     <= i_io_part;
       way_mask_r    <= i_way_mask;
       slot_quota_r  <= i_slot_quota;
       trk_timeout_r <= i_trk_timeout;
+      way_lock_r    <= i_way_lock;
+      mnt_part_r    <= i_mnt_part;
     end
   end
+
+  // Way locking, not yet connected
+  assign o_mnt_short     = 1'b0;
+  assign o_lock_replaced = 1'b0;
 
   // Pipeline and tracker interface
   logic                           issue_valid;

@@ -243,6 +243,14 @@ module gw_l2
   adm_msg_t                                                adm_maint;
   logic       [         NUM_BANKS-1:0]                     adm_maint_grant;
   logic       [         NUM_BANKS-1:0]                     mnt_line_done;
+  logic       [         NUM_BANKS-1:0]                     mnt_line_short;
+  logic       [         NUM_BANKS-1:0]                     lock_replaced;
+  way_mask_t                                               way_lock;
+  part_t                                                   mnt_part;
+
+  // Way locking, not yet connected
+  assign way_lock = '0;
+  assign mnt_part = '0;
   logic       [         NUM_BANKS-1:0]                     wb_resp_valid;
   logic       [         NUM_BANKS-1:0][ WB_SLOT_WIDTH-1:0] wb_resp_slot;
   logic       [         NUM_BANKS-1:0][     NUM_PARTS-1:0] tok_wait;
@@ -289,6 +297,8 @@ module gw_l2
         .i_way_mask       (way_mask),
         .i_slot_quota     (slot_quota),
         .i_trk_timeout    (trk_timeout),
+        .i_way_lock       (way_lock),
+        .i_mnt_part       (mnt_part),
         .i_tok_avail      (tok_avail[b]),
         .o_tok_spend      (tok_spend[b]),
         .o_tok_part       (tok_part[b]),
@@ -377,7 +387,9 @@ module gw_l2
         .o_miss           (miss[b]),
         .o_miss_part      (miss_part[b]),
         .o_tok_wait       (tok_wait[b]),
-        .o_mnt_done       (mnt_line_done[b])
+        .o_mnt_done       (mnt_line_done[b]),
+        .o_mnt_short      (mnt_line_short[b]),
+        .o_lock_replaced  (lock_replaced[b])
     );
   end
 
