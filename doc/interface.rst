@@ -486,6 +486,22 @@ Way mask written with lines in flight       A miss chooses its victim under the 
                                             at its victim choice, so a miss admitted before
                                             the write can use the new mask. Lines outside
                                             the new mask stay valid and keep hitting.
+WAY_LOCK written with misses or Loads in    Each victim choice uses the WAY_LOCK current at
+flight                                      that choice. A line in a way that becomes locked
+                                            stays, and a line in a way that becomes unlocked
+                                            stays and can be a victim.
+Load and a core request, PutM, Evict, I/O   Serialized like two requests. The order is free.
+access or stash write on one line           A PutM decided after the move writes the locked
+                                            way, and the data seen is the same in either
+                                            order.
+Load whose line becomes the victim of       The order is free. Either the Load moves the line
+another line's miss                         first and the miss takes another way, or the miss
+                                            evicts the line and the Load then reads it from
+                                            memory into the locked way.
+Load and a miss in one set                  The miss never takes a locked way, and the two
+                                            never choose the same way.
+Loads of more lines of one set than the     Each later Load displaces an earlier loaded line,
+locked ways of the partition's mask         counted in LOCK_REPLACED.
 Evicts from several sharers of one line     Decided in turn, each removing its sender.
 A request sent right after the CompAck for  It waits, if it arrives first, until the CompAck
 the same line                               is in. It never sees the earlier transaction
@@ -553,7 +569,10 @@ nothing else holds what it needs, and A is at most 31. The four extra terms
 cover newer work that can get ahead of an entry: a reservation holder chosen
 before it waited, a miss that takes its line over as a victim, a set and way
 operation that withholds its way, and the passes that commit while its wait
-is being registered. A stash line operation of
+is being registered. A Load line operation makes at most seven: a pass
+refused for its set, a pass woken and stolen, a refusal for a writeback
+slot, the displacement of a valid locked line, a replay refused a token, the
+replay that moves or reads its line, and the fill. A stash line operation of
 the I/O port (see the I/O port) makes no more passes than a partial write
 miss, because a full-line stash write miss follows that path without its
 refill, and its StashHint is sent from its done report without a pass of
@@ -821,6 +840,8 @@ Invalidate   Every L1 copy is recalled with SnpInv, and the line is discarded
              without being written back, including modified L1 data.
 Flush        Every L1 copy is recalled with SnpInv, dirty data (from the L1 or
              the L2) is written to memory, and the line is invalidated.
+Load         The line is placed in a locked way of partition MNT_CTRL.PART
+             (see way locking). Address range only.
 ============ ==================================================================
 
 ============ ==================================================================
@@ -846,7 +867,7 @@ MNT_STATUS.BUSY is set while a command runs and MNT_COUNT counts its line
 operations as the banks take them.
 
 A command completes when every one of its line operations has ended and, for
-Clean and Flush, when every writeback that was buffered at the moment its
+Clean, Flush and Load, when every writeback that was buffered at the moment its
 last line operation ended has received its write response or was dropped
 unwritten. A writeback counts as buffered from the cycle its bank decides
 the eviction. Those writebacks include every memory write the command caused
@@ -864,6 +885,78 @@ command acts way by way, so it does the same. An Invalidate or Flush whose
 own lookup finds a double-bit tag error on a way that is dirty or has an L1
 copy retires the way like any other operation and leaves it retired, and a
 second one clears it.
+
+
+Way locking
+===========
+
+WAY_LOCK names ways that hold lines for real-time partitions. The same ways
+are locked in every set of every bank. A miss never places its line in a
+locked way, so a line there stays in the L2 until maintenance or a later
+Load removes it. A miss of partition p, an I/O partial-write miss and a
+full-line stash write that allocates all choose their victim among the ways
+of WAY_MASKp that are not locked. A line in a locked way is otherwise an
+ordinary line. It hits for every partition and agent, is snooped, written
+by PutM, I/O writes and stash writes, and is dropped by an Evict from the
+directory as usual. Its L1 copies are recalled only when maintenance or a
+Load displaces it.
+
+You fill locked ways with the Load operation over an address range. Each
+line operation of a Load looks its line up in its bank and acts as follows.
+
+====================== ==========================================================
+Line found             Effect
+====================== ==========================================================
+In a locked way        Nothing changes. The line keeps its partition tag.
+In a way that is not   The line moves to a locked way of the same set. Its tag,
+locked                 L2 state, directory state and sharers move with it, and
+                       its data is copied inside the bank. L1 copies stay valid,
+                       no snoop is sent and memory sees no transfer of the line.
+                       The old way becomes invalid.
+Absent                 The line is read from memory into a locked way, clean
+                       with no L1 copy. The read spends a memory token of
+                       partition PART and waits for one like a miss.
+====================== ==========================================================
+
+The locked way is chosen among the ways of WAY_MASK[PART] that are locked,
+leaving out retired ways and ways that a transaction holds or withholds. An
+invalid way is taken first, and otherwise the pseudo-LRU order decides. A
+valid line in the chosen way is displaced first, exactly as a miss evicts
+its victim. Its L1 copies are recalled, it is written to memory if it is
+dirty in the L2 or modified in an L1, and LOCK_REPLACED counts it. When
+every candidate way is held, the Load waits on its set like a miss. A line
+that a Load moves or reads is tagged with partition PART, so OCCUPANCY of
+its old partition falls by one and OCCUPANCY[PART] rises by one. MISS_COUNT
+does not count the memory reads of a Load.
+
+A Load line operation ends without placing its line, which stays where it
+was, and sets MNT_STATUS.LOAD_SHORT in these cases:
+
+* the set has no locked way of WAY_MASK[PART] that is not retired;
+* the line is absent and the set holds a retired way, where a miss would
+  get an error grant;
+* the memory read of an absent line fails. MEM_READ is logged with the
+  line's address as for any refill, and the locked way is left invalid
+  after any displacement that already took place.
+
+LOAD_SHORT therefore means that some line of the range was not in a locked
+way when its line operation ended. A word that a move reads with a single-bit
+error is corrected in the copy and counted and logged as a corrected data
+error. A word read with a double-bit error stays uncorrectable in the locked
+way, as a partial write keeps it, and the move logs DATA_UNCORR with the
+line's address.
+
+A Load line operation is admitted with partition PART and counts against
+SLOT_QUOTA[PART] in each bank like a core request of that partition. The
+maintenance engine may always hold one shared entry in each bank, so a quota
+of zero slows a Load and never stops it. Clean, Invalidate and Flush are
+admitted outside the quotas as before.
+
+Clean, Invalidate and Flush act on locked ways as on any other, by address,
+by set and way and over the whole cache, so a whole-cache Flush before
+power-down empties the locked ways too. A way emptied this way stays locked,
+and only a Load fills it again. Clearing a WAY_LOCK bit unlocks the way. Its
+line stays and becomes an ordinary victim.
 
 
 Registers
@@ -888,7 +981,7 @@ Register map
 ====== ==================== ====== ============ ===============================
 Offset Name                 Access Reset        Description
 ====== ==================== ====== ============ ===============================
-0x000  ID                   RO     0x47570002   Block identifier and version
+0x000  ID                   RO     0x47570003   Block identifier and version
 0x004  CONFIG               RO     see below    Geometry
 0x008  INIT_STATUS          RO     0x00000000   Initialization sweep status
 0x010  IRQ_STATUS           W1C    0x00000000   Event status
@@ -897,6 +990,7 @@ Offset Name                 Access Reset        Description
 0x024  IO_PART              RW     0x00000000   Partition of the I/O port
 0x028  TRK_TIMEOUT          RW     0x00000000   Tracker timeout in cycles
 0x02C  STASH_CTRL           RW     0x00000000   Stash targets enabled
+0x030  WAY_LOCK             RW     0x00000000   Locked ways
 0x100  WAY_MASK0..7         RW     0x0000FFFF   Way mask of partition p at
                                                 0x100 + 4p
 0x120  SLOT_QUOTA0..7       RW     0x00000010   Shared entries per bank of
@@ -921,6 +1015,7 @@ Offset Name                 Access Reset        Description
                                                 0x320 + 4p
 0x340  STASH_SENT           WC     0x00000000   StashHints taken for a core
 0x344  STASH_DROPPED        WC     0x00000000   StashHints dropped
+0x348  LOCK_REPLACED        WC     0x00000000   Lines displaced from locked ways
 0x400  ERR_TAG_CORR_COUNT   WC     0x00000000   Corrected tag errors
 0x404  ERR_DATA_CORR_COUNT  WC     0x00000000   Corrected data errors
 0x408  ERR_DATA_CORR_LO     RO     0x00000000   Logged address PA[31:6]
@@ -948,7 +1043,7 @@ Identification and status
 Register    Field     Bits    Description
 =========== ========= ======= ======================================================
 ID          PART      [31:16] 0x4757
-ID          VERSION   [15:0]  0x0002
+ID          VERSION   [15:0]  0x0003
 CONFIG      SETS      [15:0]  Sets per bank (the ``SETS`` parameter, 512 by default,
                               so the reset value is 0x04100200)
 CONFIG      WAYS      [23:16] Ways per set, 16
@@ -1026,8 +1121,12 @@ CORE_PART   COREc     [4c+2:4c] Partition of core ``c`` (bit 4c+3 reserved)
 IO_PART     PART      [2:0]     Partition of the I/O port
 TRK_TIMEOUT CYCLES    [31:0]    Age in cycles at which a tracker entry is logged as
                                 timed out, 0 for off
-WAY_MASKp   MASK      [15:0]    Ways in which a miss of partition p may place its line.
-                                A write of zero is refused.
+WAY_MASKp   MASK      [15:0]    Ways in which a miss of partition p may place its line,
+                                less the locked ways. A write of zero, or of ways that
+                                are all locked, is refused.
+WAY_LOCK    LOCK      [15:0]    Locked ways, the same in every set and bank. A write
+                                that leaves any partition's WAY_MASK without a way
+                                that is not locked is refused.
 SLOT_QUOTAp QUOTA     [4:0]     Shared tracker entries that partition p may hold in
                                 each bank, 0 to 16. A write above 16 is refused.
 BW_RATEp    RATE      [15:0]    Token rate in lines per 1024 cycles
@@ -1051,8 +1150,9 @@ STASH_DROPPED COUNT     [31:0]    StashHints dropped because their bank still he
                                   an unsent hint for the target core
 ============= ========= ========= ====================================================
 
-STASH_SENT and STASH_DROPPED follow the rules of the correctable error
-counters. They count every hint, up to four in one cycle, saturate at
+LOCK_REPLACED (COUNT, bits [31:0]) counts the lines that Loads displace from
+locked ways. It and the two stash counters follow the rules of the correctable error
+counters. They count every event, up to four in one cycle, saturate at
 0xFFFFFFFF and are cleared by any write, and hints of the cycle of that
 write are counted after the clear.
 
@@ -1095,8 +1195,9 @@ Maintenance registers
 ================= ======== ======= ====================================================
 Register          Field    Bits    Description
 ================= ======== ======= ====================================================
-MNT_CTRL          OP       [1:0]   1 Clean, 2 Invalidate, 3 Flush
+MNT_CTRL          OP       [2:0]   1 Clean, 2 Invalidate, 3 Flush, 4 Load
 MNT_CTRL          RANGE    [5:4]   0 address, 1 set and way, 2 whole cache
+MNT_CTRL          PART     [10:8]  Partition of a Load
 MNT_CTRL          START    [31]    W1S. Starts the command in OP and RANGE.
 MNT_ADDR_START_LO ADDR     [31:6]  PA[31:6] of the first line
 MNT_ADDR_START_HI ADDR     [7:0]   PA[39:32] of the first line
@@ -1110,25 +1211,27 @@ MNT_WAY_RANGE     BANKS    [19:16] Bank mask, bit 16 + b selects bank b
 MNT_RATE          INTERVAL [15:0]  Minimum cycles between line operations (0 acts as 1)
 MNT_STATUS        BUSY     [0]     A command is running
 MNT_STATUS        DONE     [1]     The last command has completed. Cleared by START.
+MNT_STATUS        LOAD_SHORT [2]   A Load line operation ended without placing its line
+                                   in a locked way. Cleared by START.
 MNT_COUNT         COUNT    [31:0]  Line operations issued by the running or last
                                    command. Cleared by START.
 ================= ======== ======= ====================================================
 
 A write to MNT_CTRL with START set is refused while BUSY is set, when OP is
-zero or RANGE is 3, when an address range ends before it starts, and when a
+zero or above 4, when OP is Load and RANGE is not address, when RANGE is 3, when an address range ends before it starts, and when a
 set and way range has LAST below FIRST, a set at or above ``SETS`` or no bank
-selected. A write with START clear only updates OP and RANGE. Writes to the
+selected. A write with START clear only updates OP, RANGE and PART. Writes to the
 range registers and MNT_CTRL are refused while BUSY is set. MNT_RATE can be
 written at any time and applies from the next line operation.
 
 Writes under traffic
 --------------------
 
-A write to CORE_PART, IO_PART, WAY_MASKp, SLOT_QUOTAp or TRK_TIMEOUT takes
+A write to CORE_PART, IO_PART, WAY_MASKp, WAY_LOCK, SLOT_QUOTAp or TRK_TIMEOUT takes
 effect for work admitted to a bank from the third cycle after the access
 phase of the write. Work already admitted keeps the values it was admitted
-with, except that a miss chooses its victim under the way mask current at its
-victim choice and a new TRK_TIMEOUT applies to every live entry. The table
+with, except that a miss or Load chooses its victim under the way mask and
+WAY_LOCK current at its victim choice and a new TRK_TIMEOUT applies to every live entry. The table
 gives the effect of each register.
 
 ==================== ===========================================================
@@ -1140,6 +1243,11 @@ CORE_PART, IO_PART   Transactions already admitted keep their partition for
 WAY_MASKp            Applies to every victim choice from the third cycle
                      after the write, also for a miss admitted before it.
                      Lines outside the new mask stay valid.
+WAY_LOCK             Applies to every victim choice from the third cycle
+                     after the write, also for a miss or Load admitted
+                     before it. Lines in newly locked ways stay and are no
+                     longer victims of misses. Lines in newly unlocked ways
+                     stay and become ordinary victims.
 SLOT_QUOTAp          Applies to admissions from the third cycle after the
                      write. Entries already held above a lowered quota are
                      kept until they are freed.
