@@ -375,4 +375,12 @@ package gw_pkg;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Add to a saturating event counter, clearing it first on a write
+  function automatic logic [APB_DATA_WIDTH-1:0] count_saturate(
+      logic [APB_DATA_WIDTH-1:0] count, logic clear, logic [APB_DATA_WIDTH-1:0] add);
+    logic [APB_DATA_WIDTH:0] sum;
+    sum = {1'b0, clear ? '0 : count} + {1'b0, add};
+    return sum[APB_DATA_WIDTH] ? '1 : sum[APB_DATA_WIDTH-1:0];
+  endfunction
+
 endpackage

@@ -106,16 +106,14 @@ module gw_ctrl_counters
   logic [DATA_WIDTH-1:0] stash_sent_count_r;
   logic [DATA_WIDTH-1:0] stash_dropped_count_r;
 
-  // Add to a saturating counter, clearing it first on a write
-  function automatic logic [DATA_WIDTH-1:0] count_saturate(logic [DATA_WIDTH-1:0] count,
-                                                          logic clear,
-                                                          logic [NUM_BANKS-1:0] events);
-    logic [DATA_WIDTH:0] sum;
-    sum = {1'b0, clear ? '0 : count};
+  // Number of banks reporting an event
+  function automatic logic [DATA_WIDTH-1:0] bank_events(logic [NUM_BANKS-1:0] events);
+    logic [DATA_WIDTH-1:0] count;
+    count = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      sum = sum + (DATA_WIDTH + 1)'(events[b]);
+      count = count + DATA_WIDTH'(events[b]);
     end
-    return sum[DATA_WIDTH] ? '1 : sum[DATA_WIDTH-1:0];
+    return count;
   endfunction
 
   // Register the outcomes, then count them
@@ -128,9 +126,11 @@ module gw_ctrl_counters
     end else begin
       stash_sent_r          <= i_stash_sent;
       stash_dropped_r       <= i_stash_dropped;
-      stash_sent_count_r    <= count_saturate(stash_sent_count_r, i_stash_sent_clear, stash_sent_r);
+      stash_sent_count_r    <= count_saturate(
+          stash_sent_count_r, i_stash_sent_clear, bank_events(stash_sent_r)
+      );
       stash_dropped_count_r <= count_saturate(
-          stash_dropped_count_r, i_stash_dropped_clear, stash_dropped_r
+          stash_dropped_count_r, i_stash_dropped_clear, bank_events(stash_dropped_r)
       );
     end
   end

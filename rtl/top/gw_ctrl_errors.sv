@@ -214,24 +214,17 @@ module gw_ctrl_errors
     end
   end
 
-  // Add to a saturating counter, clearing it first on a write
-  function automatic word_t count_saturate(word_t count, logic clear,
-                                           logic [EVT_COUNT_WIDTH-1:0] add);
-    logic [DATA_WIDTH:0] sum;
-    sum = {1'b0, clear ? '0 : count} + (DATA_WIDTH + 1)'(add);
-    return sum[DATA_WIDTH] ? '1 : sum[DATA_WIDTH-1:0];
-  endfunction
-
+  // Count the corrected errors
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_corr_count_r  <= '0;
       data_corr_count_r <= '0;
     end else begin
       tag_corr_count_r <= count_saturate(
-          tag_corr_count_r, i_tag_corr_clear, kind_count[ST_TAG_CORR]
+          tag_corr_count_r, i_tag_corr_clear, DATA_WIDTH'(kind_count[ST_TAG_CORR])
       );
       data_corr_count_r <= count_saturate(
-          data_corr_count_r, i_data_corr_clear, kind_count[ST_DATA_CORR]
+          data_corr_count_r, i_data_corr_clear, DATA_WIDTH'(kind_count[ST_DATA_CORR])
       );
     end
   end
