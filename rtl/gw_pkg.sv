@@ -173,6 +173,9 @@ package gw_pkg;
     beat_t data;
   } rspdn_msg_t;
 
+  // Width of MNT_CTRL.OP
+  localparam int MNT_OP_WIDTH = 3;
+
   // Operations that enter a bank through admission
   typedef enum logic [3:0] {
     OP_READ_SHARED = 4'd0,

@@ -20,16 +20,21 @@ module gw_ctrl_counters
     input logic [NUM_BANKS-1:0] i_stash_sent,
     input logic [NUM_BANKS-1:0] i_stash_dropped,
 
-    // Writes to MISS_COUNTp, STASH_SENT and STASH_DROPPED
+    // Lines displaced from a locked way by a Load in each bank
+    input logic [NUM_BANKS-1:0] i_lock_replaced,
+
+    // Writes to MISS_COUNTp, STASH_SENT, STASH_DROPPED and LOCK_REPLACED
     input logic [NUM_PARTS-1:0] i_miss_clear,
     input logic                 i_stash_sent_clear,
     input logic                 i_stash_dropped_clear,
+    input logic                 i_lock_replaced_clear,
 
     // Register views
     output logic [NUM_PARTS-1:0][APB_DATA_WIDTH-1:0] o_occupancy,
     output logic [NUM_PARTS-1:0][APB_DATA_WIDTH-1:0] o_miss_count,
     output logic [APB_DATA_WIDTH-1:0]                o_stash_sent,
-    output logic [APB_DATA_WIDTH-1:0]                o_stash_dropped
+    output logic [APB_DATA_WIDTH-1:0]                o_stash_dropped,
+    output logic [APB_DATA_WIDTH-1:0]                o_lock_replaced
 );
 
   localparam int DATA_WIDTH = APB_DATA_WIDTH;
@@ -99,12 +104,14 @@ module gw_ctrl_counters
   end
 
   // ---------------------------------------------------------------------
-  // Stash hint counters
+  // Stash hint and lock replacement counters
 
   logic [NUM_BANKS-1:0] stash_sent_r;
   logic [NUM_BANKS-1:0] stash_dropped_r;
+  logic [NUM_BANKS-1:0] lock_replaced_r;
   logic [DATA_WIDTH-1:0] stash_sent_count_r;
   logic [DATA_WIDTH-1:0] stash_dropped_count_r;
+  logic [DATA_WIDTH-1:0] lock_replaced_count_r;
 
   // Number of banks reporting an event
   function automatic logic [DATA_WIDTH-1:0] bank_events(logic [NUM_BANKS-1:0] events);
@@ -121,22 +128,29 @@ module gw_ctrl_counters
     if (!i_rst_n) begin
       stash_sent_r          <= '0;
       stash_dropped_r       <= '0;
+      lock_replaced_r       <= '0;
       stash_sent_count_r    <= '0;
       stash_dropped_count_r <= '0;
+      lock_replaced_count_r <= '0;
     end else begin
       stash_sent_r          <= i_stash_sent;
       stash_dropped_r       <= i_stash_dropped;
+      lock_replaced_r       <= i_lock_replaced;
       stash_sent_count_r    <= count_saturate(
           stash_sent_count_r, i_stash_sent_clear, bank_events(stash_sent_r)
       );
       stash_dropped_count_r <= count_saturate(
           stash_dropped_count_r, i_stash_dropped_clear, bank_events(stash_dropped_r)
       );
+      lock_replaced_count_r <= count_saturate(
+          lock_replaced_count_r, i_lock_replaced_clear, bank_events(lock_replaced_r)
+      );
     end
   end
 
   assign o_stash_sent    = stash_sent_count_r;
   assign o_stash_dropped = stash_dropped_count_r;
+  assign o_lock_replaced = lock_replaced_count_r;
 
   // Assertions
 

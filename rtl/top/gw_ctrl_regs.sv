@@ -35,11 +35,13 @@ module gw_ctrl_regs
     output logic      [    NUM_PARTS-1:0][   BW_WIDTH-1:0] o_bw_rate,
     output logic      [    NUM_PARTS-1:0][   BW_WIDTH-1:0] o_bw_burst,
     output logic      [TIMEOUT_WIDTH-1:0]                  o_trk_timeout,
+    output way_mask_t                                      o_way_lock,
 
     // Maintenance command
     output logic                                o_mnt_start,
-    output logic       [                   1:0] o_mnt_op,
+    output logic       [      MNT_OP_WIDTH-1:0] o_mnt_op,
     output logic       [                   1:0] o_mnt_range,
+    output part_t                               o_mnt_part,
     output line_addr_t                          o_mnt_addr_start,
     output line_addr_t                          o_mnt_addr_end,
     output logic       [      MAX_SET_BITS-1:0] o_mnt_set_first,
@@ -50,6 +52,7 @@ module gw_ctrl_regs
     output logic       [MNT_INTERVAL_WIDTH-1:0] o_mnt_interval,
     input  logic                                i_mnt_issue,
     input  logic                                i_mnt_done,
+    input  logic                                i_mnt_short,
 
     // Error events
     input logic     [NUM_BANKS-1:0] i_bank_err_valid,
@@ -72,6 +75,9 @@ module gw_ctrl_regs
     input  logic [NUM_BANKS-1:0] i_stash_sent,
     input  logic [NUM_BANKS-1:0] i_stash_dropped,
 
+    // Lines displaced from a locked way
+    input logic [NUM_BANKS-1:0] i_lock_replaced,
+
     output logic o_irq
 );
 
@@ -90,6 +96,7 @@ module gw_ctrl_regs
   localparam logic [APB_ADDR_WIDTH-1:0] REG_IO_PART = 12'h024;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_TRK_TIMEOUT = 12'h028;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_STASH_CTRL = 12'h02C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_WAY_LOCK = 12'h030;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_MNT_CTRL = 12'h200;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_MNT_START_LO = 12'h204;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_MNT_START_HI = 12'h208;
@@ -102,6 +109,7 @@ module gw_ctrl_regs
   localparam logic [APB_ADDR_WIDTH-1:0] REG_MNT_COUNT = 12'h224;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_STASH_SENT = 12'h340;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_STASH_DROPPED = 12'h344;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_LOCK_REPLACED = 12'h348;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_TAG_CORR_COUNT = 12'h400;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_DATA_CORR_COUNT = 12'h404;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_DATA_CORR_LO = 12'h408;
@@ -130,13 +138,16 @@ module gw_ctrl_regs
   localparam logic [BLOCK_WIDTH-1:0] BLK_MISS_COUNT = 7'(12'h320 >> BLOCK_LSB);
 
   // Register values and fields
-  localparam logic [DATA_WIDTH-1:0] ID_VALUE = 32'h4757_0002;
+  localparam logic [DATA_WIDTH-1:0] ID_VALUE = 32'h4757_0003;
   localparam logic [DATA_WIDTH-1:0] CONFIG_VALUE = {8'(NUM_BANKS), 8'(WAYS), 16'(SETS)};
   localparam logic [QUOTA_WIDTH-1:0] QUOTA_MAX = QUOTA_WIDTH'(TRK_POOL_SIZE);
   localparam logic [QUOTA_WIDTH-1:0] QUOTA_RESET = QUOTA_WIDTH'(TRK_POOL_SIZE);
   localparam logic [BW_WIDTH-1:0] BURST_RESET = BW_WIDTH'(64);
   localparam int RATE_UNLIMITED_BIT = 31;
   localparam int MNT_START_BIT = 31;
+  localparam int MNT_PART_LSB = 8;
+  localparam logic [MNT_OP_WIDTH-1:0] MNT_OP_NONE = MNT_OP_WIDTH'(0);
+  localparam logic [MNT_OP_WIDTH-1:0] MNT_OP_LOAD = MNT_OP_WIDTH'(4);
   localparam logic [1:0] MNT_RANGE_ADDRESS = 2'd0;
   localparam logic [1:0] MNT_RANGE_SET_WAY = 2'd1;
   localparam logic [1:0] MNT_RANGE_INVALID = 2'd3;
@@ -184,9 +195,11 @@ module gw_ctrl_regs
   logic       [          NUM_PARTS-1:0][   BW_WIDTH-1:0] bw_rate_r;
   logic       [          NUM_PARTS-1:0][   BW_WIDTH-1:0] bw_burst_r;
   logic       [          NUM_CORES-1:0]                  stash_ctrl_r;
+  way_mask_t                                             way_lock_r;
 
-  logic       [                    1:0]                  mnt_op_r;
+  logic       [           MNT_OP_WIDTH-1:0]              mnt_op_r;
   logic       [                    1:0]                  mnt_range_r;
+  part_t                                                 mnt_part_r;
   line_addr_t                                            mnt_addr_start_r;
   line_addr_t                                            mnt_addr_end_r;
   set_t                                                  mnt_set_first_r;
@@ -197,6 +210,7 @@ module gw_ctrl_regs
   logic       [ MNT_INTERVAL_WIDTH-1:0]                  mnt_interval_r;
   logic                                                  mnt_busy_r;
   logic                                                  mnt_done_r;
+  logic                                                  mnt_short_r;
   logic                                                  mnt_start_r;
   logic       [         DATA_WIDTH-1:0]                  mnt_count_r;
 
@@ -211,6 +225,7 @@ module gw_ctrl_regs
   logic       [         DATA_WIDTH-1:0]                  data_corr_count;
   logic       [         DATA_WIDTH-1:0]                  stash_sent_count;
   logic       [         DATA_WIDTH-1:0]                  stash_dropped_count;
+  logic       [         DATA_WIDTH-1:0]                  lock_replaced_count;
   line_addr_t                                            data_corr_addr;
   line_addr_t                                            data_uncorr_addr;
   line_addr_t                                            mem_read_addr;
@@ -240,14 +255,19 @@ module gw_ctrl_regs
   logic  writable;
   logic  refused;
   logic  mnt_start_bad;
+  logic  lock_starves;
+  logic  mask_all_locked;
 
   // Check a command before START is accepted
   always_comb begin
-    logic [1:0] op;
-    logic [1:0] range;
-    op            = i_apb_pwdata[1:0];
+    logic [MNT_OP_WIDTH-1:0] op;
+    logic [             1:0] range;
+    op            = i_apb_pwdata[MNT_OP_WIDTH-1:0];
     range         = i_apb_pwdata[5:4];
-    mnt_start_bad = op == 2'd0 || range == MNT_RANGE_INVALID;
+    mnt_start_bad = op == MNT_OP_NONE || op > MNT_OP_LOAD || range == MNT_RANGE_INVALID;
+    if (op == MNT_OP_LOAD && range != MNT_RANGE_ADDRESS) begin
+      mnt_start_bad = 1'b1;
+    end
     if (range == MNT_RANGE_ADDRESS && mnt_addr_end_r < mnt_addr_start_r) begin
       mnt_start_bad = 1'b1;
     end
@@ -257,6 +277,18 @@ module gw_ctrl_regs
         mnt_start_bad = 1'b1;
       end
     end
+  end
+
+  // Refuse a lock that leaves a partition without an unlocked way, used or
+  // not, and a way mask with no unlocked way
+  always_comb begin
+    lock_starves = 1'b0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if ((way_mask_r[p] & ~i_apb_pwdata[WAYS-1:0]) == '0) begin
+        lock_starves = 1'b1;
+      end
+    end
+    mask_all_locked = (i_apb_pwdata[WAYS-1:0] & ~way_lock_r) == '0;
   end
 
   // Read value, map and write rules of the addressed register
@@ -295,8 +327,13 @@ module gw_ctrl_regs
         rd_value = DATA_WIDTH'(stash_ctrl_r);
         writable = 1'b1;
       end
+      REG_WAY_LOCK: begin
+        rd_value = DATA_WIDTH'(way_lock_r);
+        writable = 1'b1;
+        refused  = lock_starves;
+      end
       REG_MNT_CTRL: begin
-        rd_value = DATA_WIDTH'({mnt_range_r, 2'b0, mnt_op_r});
+        rd_value = DATA_WIDTH'({mnt_part_r, 2'b0, mnt_range_r, 1'b0, mnt_op_r});
         writable = 1'b1;
         refused  = mnt_busy_r || (i_apb_pwdata[MNT_START_BIT] && mnt_start_bad);
       end
@@ -334,7 +371,7 @@ module gw_ctrl_regs
         rd_value = DATA_WIDTH'(mnt_interval_r);
         writable = 1'b1;
       end
-      REG_MNT_STATUS: rd_value = DATA_WIDTH'({mnt_done_r, mnt_busy_r});
+      REG_MNT_STATUS: rd_value = DATA_WIDTH'({mnt_short_r, mnt_done_r, mnt_busy_r});
       REG_MNT_COUNT: rd_value = mnt_count_r;
       REG_STASH_SENT: begin
         rd_value = stash_sent_count;
@@ -342,6 +379,10 @@ module gw_ctrl_regs
       end
       REG_STASH_DROPPED: begin
         rd_value = stash_dropped_count;
+        writable = 1'b1;
+      end
+      REG_LOCK_REPLACED: begin
+        rd_value = lock_replaced_count;
         writable = 1'b1;
       end
       REG_TAG_CORR_COUNT: begin
@@ -373,7 +414,7 @@ module gw_ctrl_regs
           BLK_WAY_MASK: begin
             rd_value = DATA_WIDTH'(way_mask_r[index]);
             writable = 1'b1;
-            refused  = i_apb_pwdata[WAYS-1:0] == '0;
+            refused  = mask_all_locked;
           end
           BLK_SLOT_QUOTA: begin
             rd_value = DATA_WIDTH'(slot_quota_r[index]);
@@ -464,6 +505,7 @@ module gw_ctrl_regs
       io_part_r        <= '0;
       trk_timeout_r    <= '0;
       stash_ctrl_r     <= '0;
+      way_lock_r       <= '0;
       way_mask_r       <= '1;
       slot_quota_r     <= {NUM_PARTS{QUOTA_RESET}};
       bw_unlimited_r   <= '1;
@@ -471,6 +513,7 @@ module gw_ctrl_regs
       bw_burst_r       <= {NUM_PARTS{BURST_RESET}};
       mnt_op_r         <= '0;
       mnt_range_r      <= '0;
+      mnt_part_r       <= '0;
       mnt_addr_start_r <= '0;
       mnt_addr_end_r   <= '0;
       mnt_set_first_r  <= '0;
@@ -489,9 +532,11 @@ module gw_ctrl_regs
         REG_IO_PART: io_part_r <= i_apb_pwdata[PART_WIDTH-1:0];
         REG_TRK_TIMEOUT: trk_timeout_r <= i_apb_pwdata[TIMEOUT_WIDTH-1:0];
         REG_STASH_CTRL: stash_ctrl_r <= i_apb_pwdata[NUM_CORES-1:0];
+        REG_WAY_LOCK: way_lock_r <= i_apb_pwdata[WAYS-1:0];
         REG_MNT_CTRL: begin
-          mnt_op_r    <= i_apb_pwdata[1:0];
+          mnt_op_r    <= i_apb_pwdata[MNT_OP_WIDTH-1:0];
           mnt_range_r <= i_apb_pwdata[5:4];
+          mnt_part_r  <= i_apb_pwdata[MNT_PART_LSB+:PART_WIDTH];
         end
         REG_MNT_START_LO: mnt_addr_start_r[25:0] <= i_apb_pwdata[31:6];
         REG_MNT_START_HI: mnt_addr_start_r[LINE_ADDR_WIDTH-1:26] <= i_apb_pwdata[ADDR_HI_WIDTH-1:0];
@@ -532,6 +577,7 @@ module gw_ctrl_regs
   assign o_bw_burst     = bw_burst_r;
   assign o_trk_timeout  = trk_timeout_r;
   assign o_stash_ctrl   = stash_ctrl_r;
+  assign o_way_lock     = way_lock_r;
 
   // ---------------------------------------------------------------------
   // Maintenance command and status
@@ -553,6 +599,7 @@ module gw_ctrl_regs
       mnt_start_r <= 1'b0;
       mnt_busy_r  <= 1'b0;
       mnt_done_r  <= 1'b0;
+      mnt_short_r <= 1'b0;
       mnt_count_r <= '0;
     end else begin
       mnt_start_r <= wr_start;
@@ -564,12 +611,23 @@ module gw_ctrl_regs
         mnt_busy_r <= 1'b0;
         mnt_done_r <= 1'b1;
       end
+
+      // Let an accepted START clear LOAD_SHORT ahead of a short report in
+      // the same cycle. Such a report could only belong to the previous
+      // command, which has already completed because START is refused while
+      // BUSY, so the two never meet (a_short_while_busy).
+      if (wr_start) begin
+        mnt_short_r <= 1'b0;
+      end else if (i_mnt_short) begin
+        mnt_short_r <= 1'b1;
+      end
     end
   end
 
   assign o_mnt_start      = mnt_start_r;
   assign o_mnt_op         = mnt_op_r;
   assign o_mnt_range      = mnt_range_r;
+  assign o_mnt_part       = mnt_part_r;
   assign o_mnt_addr_start = mnt_addr_start_r;
   assign o_mnt_addr_end   = mnt_addr_end_r;
   assign o_mnt_set_first  = mnt_set_first_r;
@@ -642,13 +700,16 @@ module gw_ctrl_regs
       .i_miss_part          (i_miss_part),
       .i_stash_sent         (i_stash_sent),
       .i_stash_dropped      (i_stash_dropped),
+      .i_lock_replaced      (i_lock_replaced),
       .i_miss_clear         (miss_clear),
       .i_stash_sent_clear   (wr_commit && wr_addr == REG_STASH_SENT),
       .i_stash_dropped_clear(wr_commit && wr_addr == REG_STASH_DROPPED),
+      .i_lock_replaced_clear(wr_commit && wr_addr == REG_LOCK_REPLACED),
       .o_occupancy          (occupancy),
       .o_miss_count         (miss_count),
       .o_stash_sent         (stash_sent_count),
-      .o_stash_dropped      (stash_dropped_count)
+      .o_stash_dropped      (stash_dropped_count),
+      .o_lock_replaced      (lock_replaced_count)
   );
 
   // ---------------------------------------------------------------------
@@ -688,6 +749,10 @@ module gw_ctrl_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mnt_issue |-> mnt_busy_r)
   else $error("maintenance line operation with no command running");
 
+  a_short_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mnt_short |-> mnt_busy_r && !wr_start)
+  else $error("Load short report with no command running");
+
   a_start_accepted_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_start |-> !mnt_busy_r)
   else $error("maintenance command started while busy");
@@ -696,6 +761,10 @@ module gw_ctrl_regs
     a_way_mask_nonzero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) way_mask_r[p] != '0)
     else $error("way mask of partition %0d is zero", p);
+
+    a_way_unlocked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (way_mask_r[p] & ~way_lock_r) != '0)
+    else $error("every way of partition %0d is locked", p);
 
     a_rate_nonzero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
