@@ -11,7 +11,7 @@ module gw_maint
 
     // Command from the control registers, held while it runs
     input  logic                                i_start,
-    input  logic       [                   1:0] i_op,
+    input  logic       [      MNT_OP_WIDTH-1:0] i_op,
     input  logic       [                   1:0] i_range,
     input  line_addr_t                          i_addr_start,
     input  line_addr_t                          i_addr_end,
@@ -23,12 +23,14 @@ module gw_maint
     input  logic       [MNT_INTERVAL_WIDTH-1:0] i_interval,
     output logic                                o_issue,
     output logic                                o_done,
+    output logic                                o_short,
 
     // Maintenance source of each bank's admission arbiter
     output logic     [NUM_BANKS-1:0] o_adm_valid,
     output adm_msg_t                 o_adm,
     input  logic     [NUM_BANKS-1:0] i_adm_grant,
     input  logic     [NUM_BANKS-1:0] i_line_done,
+    input  logic     [NUM_BANKS-1:0] i_line_short,
 
     // Writeback slot events of each bank
     input logic [NUM_BANKS-1:0]                    i_wb_slot_alloc,
@@ -48,8 +50,9 @@ module gw_maint
 
   localparam logic [1:0] RANGE_ADDRESS = 2'd0;
   localparam logic [1:0] RANGE_WHOLE = 2'd2;
-  localparam logic [1:0] CMD_CLEAN = 2'd1;
-  localparam logic [1:0] CMD_INVAL = 2'd2;
+  localparam logic [MNT_OP_WIDTH-1:0] CMD_CLEAN = MNT_OP_WIDTH'(1);
+  localparam logic [MNT_OP_WIDTH-1:0] CMD_INVAL = MNT_OP_WIDTH'(2);
+  localparam logic [MNT_OP_WIDTH-1:0] CMD_FLUSH = MNT_OP_WIDTH'(3);
 
   typedef enum logic [1:0] {
     ST_IDLE = 2'd0,
@@ -124,6 +127,7 @@ module gw_maint
   logic       [        OPEN_WIDTH-1:0]         open_r;
   logic                                        issue_r;
   logic                                        done_r;
+  logic                                        short_r;
   slots_t                                      slot_open_r;
   slots_t                                      slot_wait_r;
 
@@ -244,7 +248,8 @@ module gw_maint
       unique case (i_op)
         CMD_CLEAN: op_r <= OP_MNT_CLEAN;
         CMD_INVAL: op_r <= OP_MNT_INVAL;
-        default:   op_r <= OP_MNT_FLUSH;
+        CMD_FLUSH: op_r <= OP_MNT_FLUSH;
+        default:   op_r <= OP_MNT_LOAD;
       endcase
       by_way_r   <= i_range != RANGE_ADDRESS;
       writes_r   <= i_op != CMD_INVAL;
@@ -305,6 +310,19 @@ module gw_maint
       open_r <= open_r + OPEN_WIDTH'(grant) - OPEN_WIDTH'(done_count);
     end
   end
+
+  // Pass on the short Loads of every bank. A short report comes with its line
+  // operation's done, so it reaches the control block before the command's
+  // completion, which follows the last done by two cycles or more.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      short_r <= 1'b0;
+    end else begin
+      short_r <= i_line_short != '0;
+    end
+  end
+
+  assign o_short = short_r;
 
   // ---------------------------------------------------------------------
   // Writeback slots awaiting their write response
@@ -386,6 +404,19 @@ module gw_maint
   a_start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE)
   else $error("maintenance command started while one runs");
+
+  a_short_with_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_line_short & ~i_line_done) == '0)
+  else $error("short report without its line operation's done");
+
+  a_short_from_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_line_short != '0 |-> op_r == OP_MNT_LOAD && state_r != ST_IDLE)
+  else $error("short report outside a Load");
+
+  a_short_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) short_r |-> !done_r)
+  else $error("short report at the command's completion");
 
   a_slot_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_set & slot_open_r) == '0)
