@@ -229,8 +229,10 @@ module gw_l2
   logic                                                    mnt_start;
   logic                                                    mnt_issue;
   logic                                                    mnt_done;
-  logic       [                   1:0]                     mnt_op;
+  logic       [      MNT_OP_WIDTH-1:0]                     mnt_op;
   logic       [                   1:0]                     mnt_range;
+  part_t                                                   mnt_part;
+  logic                                                    mnt_short;
   line_addr_t                                              mnt_addr_start;
   line_addr_t                                              mnt_addr_end;
   logic       [      MAX_SET_BITS-1:0]                     mnt_set_first;
@@ -246,11 +248,6 @@ module gw_l2
   logic       [         NUM_BANKS-1:0]                     mnt_line_short;
   logic       [         NUM_BANKS-1:0]                     lock_replaced;
   way_mask_t                                               way_lock;
-  part_t                                                   mnt_part;
-
-  // Way locking, not yet connected
-  assign way_lock = '0;
-  assign mnt_part = '0;
   logic       [         NUM_BANKS-1:0]                     wb_resp_valid;
   logic       [         NUM_BANKS-1:0][ WB_SLOT_WIDTH-1:0] wb_resp_slot;
   logic       [         NUM_BANKS-1:0][     NUM_PARTS-1:0] tok_wait;
@@ -618,9 +615,11 @@ module gw_l2
       .o_bw_rate          (bw_rate),
       .o_bw_burst         (bw_burst),
       .o_trk_timeout      (trk_timeout),
+      .o_way_lock         (way_lock),
       .o_mnt_start        (mnt_start),
       .o_mnt_op           (mnt_op),
       .o_mnt_range        (mnt_range),
+      .o_mnt_part         (mnt_part),
       .o_mnt_addr_start   (mnt_addr_start),
       .o_mnt_addr_end     (mnt_addr_end),
       .o_mnt_set_first    (mnt_set_first),
@@ -631,6 +630,7 @@ module gw_l2
       .o_mnt_interval     (mnt_interval),
       .i_mnt_issue        (mnt_issue),
       .i_mnt_done         (mnt_done),
+      .i_mnt_short        (mnt_short),
       .i_bank_err_valid   (bank_err_valid),
       .i_bank_err         (bank_err),
       .i_mem_err_valid    (mem_err_valid),
@@ -646,6 +646,7 @@ module gw_l2
       .o_stash_ctrl       (stash_ctrl),
       .i_stash_sent       (stash_sent),
       .i_stash_dropped    (stash_dropped),
+      .i_lock_replaced    (lock_replaced),
       .o_irq              (o_irq)
   );
 
@@ -685,10 +686,12 @@ module gw_l2
       .i_interval       (mnt_interval),
       .o_issue          (mnt_issue),
       .o_done           (mnt_done),
+      .o_short          (mnt_short),
       .o_adm_valid      (adm_maint_valid),
       .o_adm            (adm_maint),
       .i_adm_grant      (adm_maint_grant),
       .i_line_done      (mnt_line_done),
+      .i_line_short     (mnt_line_short),
       .i_wb_slot_alloc  (wb_slot_alloc),
       .i_wb_slot_id     (wb_slot_id),
       .i_wb_commit_valid(wb_commit_valid),
