@@ -33,6 +33,7 @@ class ctrl_model;
   logic   [15:0] bw_rate         [NUM_PARTS];
   logic   [15:0] bw_burst        [NUM_PARTS];
   logic   [ 7:0] stash_ctrl;
+  logic   [15:0] way_lock;
 
   // Interrupts and logs
   logic   [ 8:0] irq_status;
@@ -43,8 +44,9 @@ class ctrl_model;
   event_t        log_cand        [        8] [$];
 
   // Maintenance
-  logic   [ 1:0] mnt_op;
+  logic   [ 2:0] mnt_op;
   logic   [ 1:0] mnt_range;
+  logic   [ 2:0] mnt_part;
   line_t         mnt_start_addr;
   line_t         mnt_end_addr;
   logic   [ 8:0] set_first;
@@ -55,6 +57,7 @@ class ctrl_model;
   logic   [15:0] interval;
   logic          busy;
   logic          done;
+  logic          load_short;
   word_t         count;
   bit            started;
 
@@ -64,6 +67,7 @@ class ctrl_model;
   logic   [ 3:0] init_done;
   word_t         stash_sent;
   word_t         stash_dropped;
+  word_t         lock_replaced;
 
   function new(int sets);
     this.sets = sets;
@@ -75,6 +79,7 @@ class ctrl_model;
     io_part     = '0;
     trk_timeout = '0;
     stash_ctrl  = '0;
+    way_lock    = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       way_mask[p]     = 16'hFFFF;
       slot_quota[p]   = 5'd16;
@@ -95,6 +100,7 @@ class ctrl_model;
     end
     mnt_op         = '0;
     mnt_range      = '0;
+    mnt_part       = '0;
     mnt_start_addr = '0;
     mnt_end_addr   = '0;
     set_first      = '0;
@@ -105,11 +111,13 @@ class ctrl_model;
     interval       = 16'd1;
     busy           = 1'b0;
     done           = 1'b0;
+    load_short     = 1'b0;
     count          = '0;
     started        = 1'b0;
     init_done      = '0;
     stash_sent     = '0;
     stash_dropped  = '0;
+    lock_replaced  = '0;
   endfunction
 
   function bit irq();
@@ -169,6 +177,18 @@ class ctrl_model;
     stash_dropped = saturate(stash_dropped, dropped);
   endfunction
 
+  // Count the lines displaced from locked ways in one cycle
+  function void lock_events(int replaced);
+    lock_replaced = saturate(lock_replaced, replaced);
+  endfunction
+
+  // A lock write is refused when any partition, used or not, would have no
+  // unlocked way left
+  function bit lock_starves(logic [15:0] lock);
+    for (int p = 0; p < NUM_PARTS; p++) if ((way_mask[p] & ~lock) == 0) return 1;
+    return 0;
+  endfunction
+
   function void mnt_done();
     busy          = 1'b0;
     done          = 1'b1;
@@ -185,21 +205,22 @@ class ctrl_model;
     logic [11:0] word;
     word = {addr[11:2], 2'b00};
     if (word inside {12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028,
-                     12'h02C})
+                     12'h02C, 12'h030})
       return 1;
     if (word >= 12'h100 && word < 12'h180) return 1;
     if (word >= 12'h200 && word <= 12'h224) return 1;
-    if (word >= 12'h300 && word <= 12'h344) return 1;
+    if (word >= 12'h300 && word <= 12'h348) return 1;
     if (word >= 12'h400 && word <= 12'h43C) return 1;
     return 0;
   endfunction
 
   function bit start_refused(word_t data);
-    logic [1:0] op;
+    logic [2:0] op;
     logic [1:0] range;
-    op    = data[1:0];
+    op    = data[2:0];
     range = data[5:4];
-    if (op == 0 || range == 3) return 1;
+    if (op == 0 || op > 4 || range == 3) return 1;
+    if (op == 4 && range != 0) return 1;
     if (range == 0 && mnt_end_addr < mnt_start_addr) return 1;
     if (range == 1) begin
       if (set_last < set_first || way_last < way_first) return 1;
@@ -240,6 +261,15 @@ class ctrl_model;
         stash_ctrl = data[7:0];
         return 0;
       end
+      12'h030: begin
+        if (lock_starves(data[15:0])) return 1;
+        way_lock = data[15:0];
+        return 0;
+      end
+      12'h348: begin
+        lock_replaced = '0;
+        return 0;
+      end
       12'h340: begin
         stash_sent = '0;
         return 0;
@@ -251,11 +281,13 @@ class ctrl_model;
       12'h200: begin
         if (busy) return 1;
         if (data[31] && start_refused(data)) return 1;
-        mnt_op    = data[1:0];
+        mnt_op    = data[2:0];
         mnt_range = data[5:4];
+        mnt_part  = data[10:8];
         if (data[31]) begin
-          busy    = 1'b1;
-          done    = 1'b0;
+          busy       = 1'b1;
+          done       = 1'b0;
+          load_short = 1'b0;
           count   = '0;
           started = 1'b1;
         end
@@ -297,7 +329,7 @@ class ctrl_model;
     if (addr >= 12'h408) return 1;
     p = part_index(addr, 12'h100);
     if (p >= 0) begin
-      if (data[15:0] == 0) return 1;
+      if ((data[15:0] & ~way_lock) == 0) return 1;
       way_mask[p] = data[15:0];
       return 0;
     end
@@ -398,7 +430,7 @@ class ctrl_model;
 
     exp = '0;
     case (addr)
-      12'h000: exp = 32'h4757_0002;
+      12'h000: exp = 32'h4757_0003;
       12'h004: exp = {8'd4, 8'd16, 16'(sets)};
       12'h008: exp = {24'b0, init_done, 3'b0, &init_done};
       12'h010: exp = 32'(irq_status);
@@ -407,7 +439,8 @@ class ctrl_model;
       12'h024: exp = 32'(io_part);
       12'h028: exp = trk_timeout;
       12'h02C: exp = 32'(stash_ctrl);
-      12'h200: exp = {26'b0, mnt_range, 2'b0, mnt_op};
+      12'h030: exp = 32'(way_lock);
+      12'h200: exp = {21'b0, mnt_part, 2'b0, mnt_range, 1'b0, mnt_op};
       12'h204: exp = {mnt_start_addr[25:0], 6'b0};
       12'h208: exp = {24'b0, mnt_start_addr[33:26]};
       12'h20C: exp = {mnt_end_addr[25:0], 6'b0};
@@ -415,10 +448,11 @@ class ctrl_model;
       12'h214: exp = {7'b0, set_last, 7'b0, set_first};
       12'h218: exp = {12'b0, banks, 4'b0, way_last, 4'b0, way_first};
       12'h21C: exp = {16'b0, interval};
-      12'h220: exp = {30'b0, done, busy};
+      12'h220: exp = {29'b0, load_short, done, busy};
       12'h224: exp = count;
       12'h340: exp = stash_sent;
       12'h344: exp = stash_dropped;
+      12'h348: exp = lock_replaced;
       12'h400: exp = tag_corr_count;
       12'h404: exp = data_corr_count;
       12'h43C: exp = 32'(overflow);

@@ -28,6 +28,7 @@ module tb;
   logic       [     NUM_BANKS-1:0]                                      init_done;
   logic       [          DUTS-1:0]                                      mnt_issue;
   logic       [          DUTS-1:0]                                      mnt_done;
+  logic       [          DUTS-1:0]                                      mnt_short;
   logic       [     NUM_BANKS-1:0]                                      bank_err_valid;
   err_evt_t   [     NUM_BANKS-1:0]                                      bank_err;
   logic                                                                 mem_err_valid;
@@ -42,6 +43,7 @@ module tb;
   part_t      [     NUM_BANKS-1:0]                                      miss_part;
   logic       [     NUM_BANKS-1:0]                                      stash_sent;
   logic       [     NUM_BANKS-1:0]                                      stash_dropped;
+  logic       [     NUM_BANKS-1:0]                                      lock_replaced;
 
   // Outputs of each instance
   logic       [          DUTS-1:0][APB_DATA_WIDTH-1:0]                  prdata;
@@ -55,9 +57,11 @@ module tb;
   logic       [          DUTS-1:0][     NUM_PARTS-1:0][           15:0] bw_rate;
   logic       [          DUTS-1:0][     NUM_PARTS-1:0][           15:0] bw_burst;
   logic       [          DUTS-1:0][              31:0]                  trk_timeout;
+  way_mask_t  [          DUTS-1:0]                                      way_lock;
   logic       [          DUTS-1:0]                                      mnt_start;
-  logic       [          DUTS-1:0][               1:0]                  mnt_op;
+  logic       [          DUTS-1:0][               2:0]                  mnt_op;
   logic       [          DUTS-1:0][               1:0]                  mnt_range;
+  part_t      [          DUTS-1:0]                                      mnt_part;
   line_addr_t [          DUTS-1:0]                                      mnt_addr_start;
   line_addr_t [          DUTS-1:0]                                      mnt_addr_end;
   logic       [          DUTS-1:0][  MAX_SET_BITS-1:0]                  mnt_set_first;
@@ -95,9 +99,11 @@ module tb;
         .o_bw_rate          (bw_rate[d]),
         .o_bw_burst         (bw_burst[d]),
         .o_trk_timeout      (trk_timeout[d]),
+        .o_way_lock         (way_lock[d]),
         .o_mnt_start        (mnt_start[d]),
         .o_mnt_op           (mnt_op[d]),
         .o_mnt_range        (mnt_range[d]),
+        .o_mnt_part         (mnt_part[d]),
         .o_mnt_addr_start   (mnt_addr_start[d]),
         .o_mnt_addr_end     (mnt_addr_end[d]),
         .o_mnt_set_first    (mnt_set_first[d]),
@@ -108,6 +114,7 @@ module tb;
         .o_mnt_interval     (mnt_interval[d]),
         .i_mnt_issue        (mnt_issue[d]),
         .i_mnt_done         (mnt_done[d]),
+        .i_mnt_short        (mnt_short[d]),
         .i_bank_err_valid   (bank_err_valid),
         .i_bank_err         (bank_err),
         .i_mem_err_valid    (mem_err_valid),
@@ -123,6 +130,7 @@ module tb;
         .o_stash_ctrl       (stash_ctrl[d]),
         .i_stash_sent       (stash_sent),
         .i_stash_dropped    (stash_dropped),
+        .i_lock_replaced    (lock_replaced),
         .o_irq              (irq[d])
     );
   end
@@ -243,6 +251,7 @@ module tb;
       bit ok;
       ok = io_part[d] == model[d].io_part && trk_timeout[d] == model[d].trk_timeout &&
           mnt_op[d] == model[d].mnt_op && mnt_range[d] == model[d].mnt_range &&
+          mnt_part[d] == model[d].mnt_part && way_lock[d] == model[d].way_lock &&
           mnt_addr_start[d] == model[d].mnt_start_addr &&
           mnt_addr_end[d] == model[d].mnt_end_addr &&
           mnt_set_first[d] == model[d].set_first && mnt_set_last[d] == model[d].set_last &&
@@ -276,8 +285,10 @@ module tb;
     miss              = '0;
     stash_sent        = '0;
     stash_dropped     = '0;
+    lock_replaced     = '0;
     mnt_issue         = '0;
     mnt_done          = '0;
+    mnt_short         = '0;
   endtask
 
   function automatic event_t random_event();
@@ -461,15 +472,20 @@ module tb;
     check_start_pulses(active);
     issued = $urandom_range(0, 12);
     for (int i = 0; i < issued; i++) begin
+      bit short_line;
+      short_line = $urandom_range(0, 5) == 0;
       @(negedge clk);
       for (int d = 0; d < DUTS; d++) begin
         if (active[d]) begin
           mnt_issue[d] = 1'b1;
+          mnt_short[d] = short_line;
           model[d].count++;
+          if (short_line) model[d].load_short = 1'b1;
         end
       end
       @(negedge clk);
       mnt_issue = '0;
+      mnt_short = '0;
     end
 
     // Writes while busy
@@ -557,6 +573,20 @@ module tb;
     // Whole cache
     reg_write(12'h200, 32'h8000_0023);
     maybe_finish();
+
+    // Load by address only, and the operations beyond it
+    reg_write(12'h200, 32'h8000_0714);
+    reg_write(12'h200, 32'h8000_0324);
+    reg_write(12'h200, 32'h8000_0034);
+    for (int op = 5; op < 8; op++) reg_write(12'h200, 32'h8000_0000 | 32'(op));
+    reg_write(12'h200, 32'h0000_0517);
+    reg_read(12'h200);
+    reg_write(12'h200, 32'h0000_0014);
+    reg_read(12'h200);
+    reg_write(12'h200, 32'h8000_0604);
+    reg_read(12'h200);
+    maybe_finish();
+    reg_read(12'h200);
     reg_write(12'h010, 32'h100);
     read_all();
   endtask
@@ -895,6 +925,275 @@ module tb;
 `endif
   endtask
 
+  // Write WAY_LOCK and check its output on both sides of the edge that ends
+  // the access phase
+  task automatic lock_at_edge(logic [31:0] value);
+    logic [11:0] addr;
+    string       what;
+    way_mask_t prior  [DUTS];
+    bit        exp_err[DUTS];
+    addr = 12'h030;
+    what = "WAY_LOCK";
+    for (int d = 0; d < DUTS; d++) begin
+      prior[d]   = model[d].way_lock;
+      exp_err[d] = model[d].write(addr, value, 4'hF);
+    end
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = addr;
+    pwdata  = value;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    #4;
+    for (int d = 0; d < DUTS; d++) begin
+      if (way_lock[d] !== prior[d]) begin
+        errors++;
+        $error("ctrl_regs: dut %0d %s output changed before the access edge", d, what);
+      end
+    end
+    @(posedge clk);
+    for (int d = 0; d < DUTS; d++) begin
+      if (pslverr[d] !== exp_err[d]) begin
+        errors++;
+        $error("ctrl_regs: dut %0d write %h to %s: PSLVERR %b, expected %b", d, value, what,
+               pslverr[d], exp_err[d]);
+      end
+    end
+    #1;
+    for (int d = 0; d < DUTS; d++) begin
+      if (way_lock[d] !== model[d].way_lock) begin
+        errors++;
+        $error("ctrl_regs: dut %0d %s output %h after the access edge, expected %h", d, what,
+               way_lock[d], model[d].way_lock);
+      end
+    end
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    check_outputs();
+  endtask
+
+  function automatic logic [15:0] random_ways();
+    case ($urandom_range(0, 3))
+      0: return 16'h1 << $urandom_range(0, 15);
+      1: return ~(16'h1 << $urandom_range(0, 15));
+      default: return 16'($urandom);
+    endcase
+  endfunction
+
+  // WAY_LOCK against the way masks of all eight partitions
+  task automatic test_way_lock();
+    $display("ctrl_regs: WAY_LOCK and the way masks");
+    reg_read(12'h030);
+
+    // Every mask is 0xFFFF after reset, so a full lock starves them all
+    reg_write(12'h030, 32'h0000_FFFF);
+    reg_write(12'h030, 32'hFFFF_7FFF);
+    reg_read(12'h030);
+    lock_at_edge(32'h0000_00FF);
+    lock_at_edge(32'h0000_0000);
+    lock_at_edge(32'h0000_8001);
+
+    // Each partition alone blocks a lock over its own mask
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      reg_write(12'h030, 32'h0);
+      reg_write(12'h100 + 12'(4 * p), 32'h0000_0003 << (2 * p));
+      reg_write(12'h030, 32'h0000_0003 << (2 * p));
+      reg_read(12'h030);
+      reg_write(12'h030, 32'h0000_0001 << (2 * p));
+      reg_read(12'h030);
+      reg_write(12'h030, ~(32'h0000_0001 << (2 * p)));
+      reg_read(12'h030);
+
+      // A new mask must keep one unlocked way
+      reg_write(12'h100 + 12'(4 * p), 32'h0000_0001 << (2 * p));
+      reg_write(12'h100 + 12'(4 * p), 32'h0000_0000);
+      reg_write(12'h100 + 12'(4 * p), 32'h0000_0003 << (2 * p));
+      reg_read(12'h100 + 12'(4 * p));
+      reg_write(12'h100 + 12'(4 * p), 32'h0000_FFFF);
+      reg_write(12'h030, 32'h0);
+    end
+
+    // All locked but one way, and masks around it
+    reg_write(12'h030, 32'h0000_7FFF);
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      reg_write(12'h100 + 12'(4 * p), 32'h0000_7FFF);
+      reg_write(12'h100 + 12'(4 * p), 32'h0000_8000 | (32'h1 << p));
+      reg_read(12'h100 + 12'(4 * p));
+    end
+    reg_write(12'h030, 32'h0000_FFFF);
+    reg_write(12'h030, 32'h0000_0000);
+
+    // Random locks and masks
+    for (int i = 0; i < 600; i++) begin
+      if ($urandom_range(0, 2) == 0) begin
+        reg_write(12'h100 + 12'(4 * $urandom_range(0, 7)), 32'(random_ways()));
+      end else begin
+        reg_write(12'h030, {16'($urandom), random_ways()});
+      end
+      if (i % 8 == 0) reg_read(12'h030);
+      if (i % 100 == 99) $display("ctrl_regs:   %0d lock and mask writes", i + 1);
+    end
+    read_all();
+    reg_write(12'h030, 32'h0);
+    for (int p = 0; p < NUM_PARTS; p++) reg_write(12'h100 + 12'(4 * p), 32'h0000_FFFF);
+  endtask
+
+  // LOAD_SHORT from the short reports, kept past completion and cleared by
+  // the next accepted START only
+  task automatic test_load_short();
+    $display("ctrl_regs: Load commands and LOAD_SHORT");
+    reg_write(12'h204, 32'h0000_0000);
+    reg_write(12'h208, 32'h0000_0000);
+    reg_write(12'h20C, 32'h0000_4000);
+    reg_write(12'h210, 32'h0000_0000);
+    for (int i = 0; i < 12; i++) begin
+      reg_write(12'h200, 32'h8000_0004 | (32'(i % 8) << 8));
+      finish_command();
+      reg_read(12'h220);
+      reg_read(12'h200);
+
+      // Refused starts leave the flag as it was
+      reg_write(12'h200, 32'h8000_0014);
+      reg_write(12'h200, 32'h8000_0005);
+      reg_read(12'h220);
+      if (i % 3 == 0) begin
+        reg_write(12'h200, 32'h8000_0001);
+        reg_read(12'h220);
+        finish_command();
+        reg_read(12'h220);
+      end
+    end
+
+    // One short line, then a START
+    reg_write(12'h200, 32'h8000_0204);
+    repeat (2) @(negedge clk);
+    check_start_pulses('{1, 1});
+    for (int d = 0; d < DUTS; d++) model[d].started = 1'b0;
+    @(negedge clk);
+    mnt_issue = '1;
+    mnt_short = '1;
+    for (int d = 0; d < DUTS; d++) begin
+      model[d].count++;
+      model[d].load_short = 1'b1;
+    end
+    @(negedge clk);
+    mnt_issue = '0;
+    mnt_short = '0;
+    reg_read(12'h220);
+    @(negedge clk);
+    mnt_done = '1;
+    for (int d = 0; d < DUTS; d++) model[d].mnt_done();
+    model_changed();
+    @(negedge clk);
+    mnt_done = '0;
+    reg_read(12'h220);
+    reg_write(12'h200, 32'h8000_0404);
+    reg_read(12'h220);
+    finish_command();
+    reg_write(12'h010, 32'h100);
+    reg_read(12'h220);
+  endtask
+
+  // Drive lock replacements for some cycles
+  task automatic lock_burst(int cycles);
+    for (int i = 0; i < cycles; i++) begin
+      int replaced;
+      @(negedge clk);
+      replaced = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        lock_replaced[b] = $urandom_range(0, 2) != 0;
+        replaced += lock_replaced[b];
+      end
+      for (int d = 0; d < DUTS; d++) model[d].lock_events(replaced);
+    end
+    @(negedge clk);
+    idle_inputs();
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Clear LOCK_REPLACED by a write whose access cycle carries four events,
+  // which are counted after the clear
+  task automatic lock_clear_race();
+    for (int d = 0; d < DUTS; d++) void'(model[d].write(12'h348, $urandom, 4'hF));
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 12'h348;
+    pwdata  = $urandom;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable       = 1'b1;
+    lock_replaced = '1;
+    for (int d = 0; d < DUTS; d++) model[d].lock_events(NUM_BANKS);
+    @(posedge clk);
+    for (int d = 0; d < DUTS; d++) begin
+      if (pslverr[d] !== 1'b0) begin
+        errors++;
+        $error("ctrl_regs: dut %0d refused the write to LOCK_REPLACED", d);
+      end
+    end
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    idle_inputs();
+    repeat (3) @(negedge clk);
+    reg_read(12'h348);
+  endtask
+
+  // LOCK_REPLACED with four events a cycle, clears and saturation
+  task automatic test_lock_replaced();
+    $display("ctrl_regs: LOCK_REPLACED");
+    reg_read(12'h348);
+    @(negedge clk);
+    lock_replaced = '1;
+    for (int d = 0; d < DUTS; d++) model[d].lock_events(NUM_BANKS);
+    @(negedge clk);
+    idle_inputs();
+    repeat (3) @(negedge clk);
+    reg_read(12'h348);
+    for (int i = 0; i < 10; i++) begin
+      lock_burst($urandom_range(1, 200));
+      reg_read(12'h348);
+      if (i % 3 == 1) reg_write(12'h348, $urandom);
+      if (i % 4 == 2) reg_write(12'h348, $urandom, 4'h3);
+    end
+    lock_clear_race();
+    lock_burst(10);
+    lock_clear_race();
+
+    // Saturate from just below the top. Verilator takes a forced register as
+    // driven twice, so this step runs in the event-driven simulator only.
+`ifndef VERILATOR
+    for (int d = 0; d < DUTS; d++) model[d].lock_replaced = 32'hFFFF_FFF9;
+    @(negedge clk);
+    force g_dut[0].dut.u_counters.lock_replaced_count_r = 32'hFFFF_FFF9;
+    force g_dut[1].dut.u_counters.lock_replaced_count_r = 32'hFFFF_FFF9;
+    @(negedge clk);
+    release g_dut[0].dut.u_counters.lock_replaced_count_r;
+    release g_dut[1].dut.u_counters.lock_replaced_count_r;
+    @(negedge clk);
+    lock_replaced = '1;
+    for (int d = 0; d < DUTS; d++) model[d].lock_events(NUM_BANKS);
+    @(negedge clk);
+    idle_inputs();
+    repeat (3) @(negedge clk);
+    reg_read(12'h348);
+    lock_burst(20);
+    reg_read(12'h348);
+    lock_clear_race();
+    reg_read(12'h348);
+`else
+    $display("ctrl_regs: LOCK_REPLACED saturation skipped under Verilator");
+`endif
+  endtask
+
   // Initialization status as banks finish their sweep
   task automatic test_init_status();
     $display("ctrl_regs: initialization status");
@@ -1003,6 +1302,9 @@ module tb;
     test_clear_race();
     test_counters();
     test_stash();
+    test_way_lock();
+    test_load_short();
+    test_lock_replaced();
     test_random_traffic();
     test_reset_mid_traffic();
 
