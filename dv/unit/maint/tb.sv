@@ -35,7 +35,7 @@ module tb;
   logic                                                   clk;
   logic                                                   rst_n;
   logic                                                   start;
-  logic       [                   1:0]                    op;
+  logic       [      MNT_OP_WIDTH-1:0]                    op;
   logic       [                   1:0]                    range;
   line_addr_t                                             addr_start;
   line_addr_t                                             addr_end;
@@ -47,10 +47,12 @@ module tb;
   logic       [MNT_INTERVAL_WIDTH-1:0]                    interval;
   logic                                                   issue;
   logic                                                   done;
+  logic                                                   short_out;
   logic       [         NUM_BANKS-1:0]                    adm_valid;
   adm_msg_t                                               adm;
   logic       [         NUM_BANKS-1:0]                    adm_grant;
   logic       [         NUM_BANKS-1:0]                    line_done;
+  logic       [         NUM_BANKS-1:0]                    line_short;
   logic       [         NUM_BANKS-1:0]                    wb_slot_alloc;
   logic       [         NUM_BANKS-1:0][WB_SLOT_WIDTH-1:0] wb_slot_id;
   logic       [         NUM_BANKS-1:0]                    wb_commit_valid;
@@ -78,10 +80,12 @@ module tb;
       .i_interval       (interval),
       .o_issue          (issue),
       .o_done           (done),
+      .o_short          (short_out),
       .o_adm_valid      (adm_valid),
       .o_adm            (adm),
       .i_adm_grant      (adm_grant),
       .i_line_done      (line_done),
+      .i_line_short     (line_short),
       .i_wb_slot_alloc  (wb_slot_alloc),
       .i_wb_slot_id     (wb_slot_id),
       .i_wb_commit_valid(wb_commit_valid),
@@ -121,6 +125,7 @@ module tb;
   int wb_percent;
   int traffic_percent;
   int resp_delay_max;
+  int short_percent;
 
   // Line operations of the command, in the order the engine must send them
   line_op_t expected[$];
@@ -142,6 +147,10 @@ module tb;
   int       ops_in_flight;
   longint   due_cycle;
   bit       cmd_writes;
+  bit       cmd_load;
+  int       shorts_sent;
+  int       lines_short;
+  int       shorts_seen;
   bit       cmd_running;
   longint   done_seen;
 
@@ -169,6 +178,7 @@ module tb;
     if (!rst_n) begin
       adm_grant       <= '0;
       line_done       <= '0;
+      line_short      <= '0;
       wb_slot_alloc   <= '0;
       wb_commit_valid <= '0;
       wb_commit_drop  <= '0;
@@ -190,6 +200,7 @@ module tb;
     end else begin
       logic [NUM_BANKS-1:0] grant_nxt;
       logic [NUM_BANKS-1:0] done_nxt;
+      logic [NUM_BANKS-1:0] short_nxt;
       logic [NUM_BANKS-1:0] alloc_nxt;
       logic [NUM_BANKS-1:0] commit_nxt;
       logic [NUM_BANKS-1:0] drop_nxt;
@@ -199,6 +210,7 @@ module tb;
       logic [NUM_BANKS-1:0][WB_SLOT_WIDTH-1:0] resp_id;
       grant_nxt  = '0;
       done_nxt   = '0;
+      short_nxt  = '0;
       alloc_nxt  = '0;
       commit_nxt = '0;
       drop_nxt   = '0;
@@ -229,6 +241,10 @@ module tb;
         if (op_end[b].size() > 0 && op_end[b][0] <= cycle) begin
           void'(op_end[b].pop_front());
           done_nxt[b] = 1'b1;
+          if (cmd_load && $urandom_range(99) < short_percent) begin
+            short_nxt[b] = 1'b1;
+            lines_short++;
+          end
           ops_in_flight--;
           if (ops_in_flight == 0 && granted == expected.size() && cmd_running) begin
             // Slots still open are owed
@@ -290,6 +306,8 @@ module tb;
 
       adm_grant       <= grant_nxt;
       line_done       <= done_nxt;
+      line_short      <= short_nxt;
+      if (short_nxt != '0) shorts_sent++;
       wb_slot_alloc   <= alloc_nxt;
       wb_slot_id      <= alloc_id;
       wb_commit_valid <= commit_nxt;
@@ -330,9 +348,18 @@ module tb;
     last_grant = cycle;
   endfunction
 
-  // Check completion against the completion rule
+  // Check completion against the completion rule, and that the short reports
+  // of each cycle were passed on as one, before completion
   always @(posedge clk) begin
+    if (rst_n && short_out) begin
+      if (!cmd_running) fail("short report with no command running");
+      shorts_seen++;
+    end
     if (rst_n && done) begin
+      if (shorts_seen != shorts_sent) begin
+        fail($sformatf("done after %0d short reports, the banks sent %0d", shorts_seen,
+                       shorts_sent));
+      end
       if (!cmd_running) fail("MNT done without a command");
       else if (due_cycle < 0) fail("done before the last line operation ended");
       else if (owed_any()) fail("done while a writeback open at the last line end awaits its response");
@@ -353,7 +380,12 @@ module tb;
   // Commands
 
   function automatic bank_op_e op_of(int code);
-    return code == 1 ? OP_MNT_CLEAN : code == 2 ? OP_MNT_INVAL : OP_MNT_FLUSH;
+    case (code)
+      1: return OP_MNT_CLEAN;
+      2: return OP_MNT_INVAL;
+      3: return OP_MNT_FLUSH;
+      default: return OP_MNT_LOAD;
+    endcase
   endfunction
 
   function automatic line_addr_t way_addr(int set, int bank);
@@ -422,13 +454,17 @@ module tb;
     due_cycle = -1;
     done_seen = -1;
     cmd_writes = c.op != 2;
+    cmd_load = c.op == 4;
+    shorts_sent = 0;
+    shorts_seen = 0;
+    lines_short = 0;
     cur_interval = c.interval == 0 ? 1 : c.interval;
     for (int b = 0; b < NUM_BANKS; b++)
       for (int s = 0; s < WB_BUF_LINES; s++) begin
         slot_owed[b][s] = 0;
         slot_may[b][s]  = 0;
       end
-    op = 2'(c.op);
+    op = MNT_OP_WIDTH'(c.op);
     range = 2'(c.range);
     addr_start = c.first;
     addr_end = c.last;
@@ -451,8 +487,11 @@ module tb;
       fail($sformatf("%s: %0d line operations granted, expected %0d", what, granted, expected.size()));
     if (issues != expected.size())
       fail($sformatf("%s: %0d issue pulses, expected %0d", what, issues, expected.size()));
-    $display("maint: [%0d] %s: %0d line operations, done after %0d cycles", cycle, what,
-             expected.size(), done_seen - t0);
+    if (shorts_seen != shorts_sent)
+      fail($sformatf("%s: %0d short reports passed on, expected %0d", what, shorts_seen,
+                     shorts_sent));
+    $display("maint: [%0d] %s: %0d line operations, %0d short, done after %0d cycles", cycle,
+             what, expected.size(), lines_short, done_seen - t0);
   endtask
 
   function automatic cmd_t addr_cmd(int code, line_addr_t first, int lines, int gap);
@@ -494,6 +533,7 @@ module tb;
     wb_percent = 50;
     traffic_percent = 0;
     resp_delay_max = 20;
+    short_percent = 0;
     op = '0;
     range = '0;
     addr_start = '0;
@@ -529,6 +569,14 @@ module tb;
     c.range = 2;
     run_cmd(c, "Flush of the whole cache");
 
+    $display("maint: Load over address ranges");
+    short_percent = 30;
+    run_cmd(addr_cmd(4, 34'h0_0000_0300, 1, 0), "Load of one line");
+    run_cmd(addr_cmd(4, 34'h0_0000_0401, 45, 0), "Load of 45 lines, interval 0");
+    run_cmd(addr_cmd(4, 34'h3_FFFF_FFF8, 8, 3), "Load of the top 8 lines, interval 3");
+    short_percent = 100;
+    run_cmd(addr_cmd(4, 34'h0_0000_0500, 12, 1), "Load of 12 lines, each short");
+
     $display("maint: slow grants, long write responses and other traffic");
     grant_percent = 20;
     traffic_percent = 15;
@@ -540,6 +588,8 @@ module tb;
     c = addr_cmd(2, '0, 1, 0);
     c.range = 2;
     run_cmd(c, "Invalidate of the whole cache under traffic");
+    short_percent = 25;
+    run_cmd(addr_cmd(4, 34'h0_0000_2000, 60, 1), "Load of 60 lines under traffic");
 
     $display("maint: random commands");
     for (int i = 0; i < 30; i++) begin
@@ -547,8 +597,9 @@ module tb;
       traffic_percent = $urandom_range(30);
       resp_delay_max = $urandom_range(400, 1);
       wb_percent = $urandom_range(100);
+      short_percent = $urandom_range(50);
       if ($urandom_range(1)) begin
-        c = addr_cmd($urandom_range(3, 1), line_addr_t'({$urandom, $urandom}) >> 1,
+        c = addr_cmd($urandom_range(4, 1), line_addr_t'({$urandom, $urandom}) >> 1,
                      $urandom_range(50, 1), $urandom_range(4));
       end else begin
         int sf, wf;
@@ -577,6 +628,7 @@ module tb;
     repeat (2) @(posedge clk);
     if (adm_valid != '0 || done) fail("engine active after reset");
     run_cmd(addr_cmd(1, 34'h0_0000_0040, 8, 0), "Clean after reset");
+    run_cmd(addr_cmd(4, 34'h0_0000_0080, 8, 0), "Load after reset");
 
     if (errors == 0) $display("maint: TEST PASSED");
     else $fatal(1, "maint: TEST FAILED: %0d errors", errors);
