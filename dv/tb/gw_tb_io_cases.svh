@@ -155,10 +155,10 @@
     if (v !== 32'h0000_00FF) model.fail($sformatf("%s: STASH_CTRL reads 0x%08h after a write of 0xFFFFFFFF", what, v));
     wr(R_STASH_CTRL, 32'h0);
     stash_ctrl_shadow = '0;
-    apb_unmapped(R_STASH_CTRL + 12'h4, 0);
-    apb_unmapped(R_STASH_CTRL + 12'h4, 1);
-    apb_unmapped(R_STASH_DROPPED + 12'h4, 0);
-    apb_unmapped(R_STASH_DROPPED + 12'h4, 1);
+    apb_unmapped(R_STASH_CTRL + 12'h8, 0);
+    apb_unmapped(R_STASH_CTRL + 12'h8, 1);
+    apb_unmapped(R_STASH_DROPPED + 12'h8, 0);
+    apb_unmapped(R_STASH_DROPPED + 12'h8, 1);
     wr_refused(R_ID, 32'h0, "ID is read-only");
   endtask
 
