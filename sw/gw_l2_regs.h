@@ -17,7 +17,7 @@
 
 /* Identification */
 #define GW_L2_ID_OFFSET 0x000u
-#define GW_L2_ID_RESET 0x47570002u
+#define GW_L2_ID_RESET 0x47570003u
 #define GW_L2_ID_PART_SHIFT 16u
 #define GW_L2_ID_PART_MASK 0xFFFF0000u
 #define GW_L2_ID_VERSION_SHIFT 0u
@@ -88,7 +88,14 @@
 #define GW_L2_STASH_CTRL_ENABLE_SHIFT 0u
 #define GW_L2_STASH_CTRL_ENABLE_MASK 0x000000FFu
 
-/* Way mask per partition, zero refused */
+/* Locked ways, bit w locks way w in every set; a write that leaves a
+   partition's way mask without an unlocked way is refused */
+#define GW_L2_WAY_LOCK_OFFSET 0x030u
+#define GW_L2_WAY_LOCK_RESET 0x00000000u
+#define GW_L2_WAY_LOCK_LOCK_SHIFT 0u
+#define GW_L2_WAY_LOCK_LOCK_MASK 0x0000FFFFu
+
+/* Way mask per partition, refused without an unlocked way */
 #define GW_L2_WAY_MASK_OFFSET(part) (0x100u + 4u * (uint32_t)(part))
 #define GW_L2_WAY_MASK_RESET 0x0000FFFFu
 #define GW_L2_WAY_MASK_MASK_SHIFT 0u
@@ -119,14 +126,17 @@
 #define GW_L2_MNT_CTRL_OFFSET 0x200u
 #define GW_L2_MNT_CTRL_RESET 0x00000000u
 #define GW_L2_MNT_CTRL_OP_SHIFT 0u
-#define GW_L2_MNT_CTRL_OP_MASK 0x00000003u
+#define GW_L2_MNT_CTRL_OP_MASK 0x00000007u
 #define GW_L2_MNT_CTRL_RANGE_SHIFT 4u
 #define GW_L2_MNT_CTRL_RANGE_MASK 0x00000030u
+#define GW_L2_MNT_CTRL_PART_SHIFT 8u
+#define GW_L2_MNT_CTRL_PART_MASK 0x00000700u
 #define GW_L2_MNT_CTRL_START_SHIFT 31u
 #define GW_L2_MNT_CTRL_START_MASK 0x80000000u
 #define GW_L2_MNT_OP_CLEAN 1u
 #define GW_L2_MNT_OP_INVALIDATE 2u
 #define GW_L2_MNT_OP_FLUSH 3u
+#define GW_L2_MNT_OP_LOAD 4u
 #define GW_L2_MNT_RANGE_ADDRESS 0u
 #define GW_L2_MNT_RANGE_SET_WAY 1u
 #define GW_L2_MNT_RANGE_WHOLE_CACHE 2u
@@ -168,6 +178,8 @@
 #define GW_L2_MNT_STATUS_BUSY_MASK 0x00000001u
 #define GW_L2_MNT_STATUS_DONE_SHIFT 1u
 #define GW_L2_MNT_STATUS_DONE_MASK 0x00000002u
+#define GW_L2_MNT_STATUS_LOAD_SHORT_SHIFT 2u
+#define GW_L2_MNT_STATUS_LOAD_SHORT_MASK 0x00000004u
 #define GW_L2_MNT_COUNT_OFFSET 0x224u
 #define GW_L2_MNT_COUNT_RESET 0x00000000u
 #define GW_L2_MNT_COUNT_COUNT_SHIFT 0u
@@ -188,6 +200,10 @@
 #define GW_L2_STASH_SENT_RESET 0x00000000u
 #define GW_L2_STASH_DROPPED_OFFSET 0x344u
 #define GW_L2_STASH_DROPPED_RESET 0x00000000u
+
+/* Lines displaced from a locked way by a Load, cleared by any write */
+#define GW_L2_LOCK_REPLACED_OFFSET 0x348u
+#define GW_L2_LOCK_REPLACED_RESET 0x00000000u
 
 /* Corrected error counters, cleared by any write */
 #define GW_L2_ERR_TAG_CORR_COUNT_OFFSET 0x400u
