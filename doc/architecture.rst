@@ -1611,6 +1611,17 @@ the cost of also waiting for unrelated ones, and later traffic cannot delay
 it. An Invalidate completes when its last operation ends. Status and the
 completion interrupt are raised only then.
 
+A Load walks an address range like the other operations and offers each line
+to its bank with the bank operation ``OP_MNT_LOAD``. The bank finds MNT_CTRL.PART
+on its own port, registered like the way mask, and admits the line operation
+in that partition. Because a Load can displace a line from a locked way and
+write it back, it completes by the rule of Clean and Flush. A bank that ends
+a Load without its line in a locked way raises its short signal with the
+line operation's done. The engine registers the OR of the four banks and
+passes it to the control block, so two short lines in one cycle arrive as
+one report. The report therefore reaches the control block at least a cycle
+before the command completes.
+
 Control block
 =============
 
@@ -1632,15 +1643,30 @@ gw_ctrl_regs       APB phases, address decode and read values, the
                    configuration and maintenance registers
 gw_ctrl_errors     Event sort by kind, interrupt status, enable and overflow,
                    the error logs and the correction counts, ``o_irq``
-gw_ctrl_counters   Occupancy and miss counters of each partition, and the
-                   StashHint counters
+gw_ctrl_counters   Occupancy and miss counters of each partition, the
+                   StashHint counters and LOCK_REPLACED
 ================== ==========================================================
 
 STASH_CTRL goes to the I/O port, which registers it again, so a write
 applies to line operations queued from the third cycle after its access
 phase. The egress's sent and dropped pulses of the four banks are
 registered in ``gw_ctrl_counters`` and added to their counters in the next
-cycle.
+cycle. The lock replacement pulses of the banks take the same path into
+LOCK_REPLACED. Every event counter, including the correction counts of
+``gw_ctrl_errors``, adds its events with the one saturating function
+``count_saturate`` of ``gw_pkg``.
+
+WAY_LOCK leaves the control block from its register, like the way masks,
+and each bank registers it again, so a write applies to every victim choice
+from the third cycle after its access phase. The refusals of WAY_LOCK and
+WAY_MASK writes are decided in the setup phase from the registers and the
+write data. A WAY_LOCK write is compared with the masks of all eight
+partitions at once, and a WAY_MASK write with the current lock.
+
+LOAD_SHORT is set by a short report and cleared by an accepted START. If the
+two fell in one cycle, the START would win. They cannot meet, because a
+report only arrives while a command runs and START is refused while BUSY,
+and an assertion in ``gw_ctrl_regs`` checks this.
 
 ``gw_ctrl_regs`` decodes every write from the address taken in the setup
 phase and passes the two submodules a write strobe for each register they
