@@ -197,7 +197,7 @@ module gw_ctrl_regs
   logic       [          NUM_CORES-1:0]                  stash_ctrl_r;
   way_mask_t                                             way_lock_r;
 
-  logic       [           MNT_OP_WIDTH-1:0]              mnt_op_r;
+  logic       [       MNT_OP_WIDTH-1:0]                  mnt_op_r;
   logic       [                    1:0]                  mnt_range_r;
   part_t                                                 mnt_part_r;
   line_addr_t                                            mnt_addr_start_r;
