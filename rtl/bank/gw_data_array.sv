@@ -93,7 +93,11 @@ module gw_data_array
   localparam int SELECT_COPIES = TILES * WORDS_PER_BEAT;
   localparam int WORD_WIDTH = BEAT_WIDTH / WORDS_PER_BEAT;
 
+  // Stages a copy's target is still to be written from
+  localparam int COPY_STAGES = 4;
+
   typedef logic [ROW_BITS-1:0] row_t;
+  typedef logic [ROW_BITS-2:0] line_t;
   typedef logic [TILE_BITS-1:0] tile_t;
   typedef logic [BEAT_CHECK_WIDTH-1:0] check_t;
 
@@ -111,9 +115,11 @@ module gw_data_array
     logic clean_base;
     logic from_port;
     logic late_write;
+    logic copy;
     logic [RSP_SLOT_WIDTH-1:0] rsp_slot;
     logic [WB_SLOT_WIDTH-1:0] wb_slot;
     row_t row;
+    row_t wr_row;
     line_addr_t addr;
   } beat_ctl_t;
 
@@ -190,6 +196,13 @@ module gw_data_array
   logic      head_writes_array;
   logic      head_late_write;
   row_t      head_row;
+  row_t      head_wr_row;
+  logic      head_copy;
+  logic      head_hold;
+  line_t     head_rd_line;
+  line_t     head_wr_line;
+  logic      [COPY_STAGES-1:0] copy_valid;
+  line_t     copy_line[COPY_STAGES];
   logic      issue;
   logic      stage_pop;
   beat_t     stage_data;
@@ -223,12 +236,18 @@ module gw_data_array
       .o_head_late_write  (head_late_write),
       .o_issue            (issue),
       .i_rewrite          (rewrite_nxt),
+      .i_head_hold        (head_hold),
       .o_stage_pop        (stage_pop),
       .o_stage_data       (stage_data),
       .o_stage_check      (stage_check)
   );
 
-  assign head_row = {head_cmd.set[SET_BITS-1:0], head_cmd.way, head_beat};
+  // Read a copy from its source way and write it to its own way
+  assign head_copy = head_cmd.kind == DC_COPY;
+  assign head_row = {
+    head_cmd.set[SET_BITS-1:0], head_copy ? head_cmd.src_way : head_cmd.way, head_beat
+  };
+  assign head_wr_row = {head_cmd.set[SET_BITS-1:0], head_cmd.way, head_beat};
 
   // Data macros
 
@@ -383,12 +402,14 @@ module gw_data_array
     issue_ctl.to_io = head_cmd.kind == DC_READ_IO || head_cmd.kind == DC_LB_IO ||
         head_cmd.kind == DC_WRITE_IO;
     issue_ctl.io_err = issue_ctl.to_io && head_cmd.io_err;
-    issue_ctl.clean_base = head_cmd.clean_base;
-    issue_ctl.from_port = head_cmd.kind == DC_IO_WB || head_late_write;
+    issue_ctl.clean_base = head_cmd.clean_base && !head_copy;
+    issue_ctl.from_port = head_cmd.kind == DC_IO_WB || (head_late_write && !head_copy);
     issue_ctl.late_write = head_late_write;
+    issue_ctl.copy = head_copy;
     issue_ctl.rsp_slot = head_cmd.rsp_slot;
     issue_ctl.wb_slot = head_cmd.wb_slot;
     issue_ctl.row = head_row;
+    issue_ctl.wr_row = head_wr_row;
     issue_ctl.addr = head_cmd.addr;
   end
 
@@ -469,11 +490,13 @@ module gw_data_array
   assign o_io_wd_req_entry = mac_ctl_r.entry;
   assign o_io_wd_req_beat  = mac_ctl_r.beat;
 
-  // Register the port beat as it arrives
+  // Register the port beat as it arrives, and no strobe for a copy
   always_ff @(posedge i_clk) begin
     if (cor_valid_r && cor_ctl_r.from_port) begin
       wd_data_r <= i_io_wd_data;
       wd_strb_r <= i_io_wd_strb;
+    end else if (cor_valid_r && cor_ctl_r.copy) begin
+      wd_strb_r <= '0;
     end
   end
 
@@ -547,7 +570,41 @@ module gw_data_array
   end
 
   always_ff @(posedge i_clk) begin
-    rewrite_row_r <= merge_write_nxt ? out_ctl_r.row : cor_ctl_r.row;
+    rewrite_row_r <= merge_write_nxt ? out_ctl_r.wr_row : cor_ctl_r.row;
+  end
+
+  // Hold a command behind a copy to its line
+  // A copy writes its target two cycles after its read, so a command issued
+  // in the idle gap behind it would read the old target, or write a row that
+  // the copy then overwrites. The check is made at beat 0 only, because the
+  // copy in flight may be the head's own beat 0.
+  assign copy_valid = {
+    mac_valid_r && mac_ctl_r.copy,
+    sel_valid_r && sel_ctl_r.copy,
+    cor_valid_r && cor_ctl_r.copy,
+    out_valid_r && out_ctl_r.copy
+  };
+  assign copy_line = '{
+    mac_ctl_r.wr_row[ROW_BITS-1:1],
+    sel_ctl_r.wr_row[ROW_BITS-1:1],
+    cor_ctl_r.wr_row[ROW_BITS-1:1],
+    out_ctl_r.wr_row[ROW_BITS-1:1]
+  };
+
+  assign head_rd_line = head_row[ROW_BITS-1:1];
+  assign head_wr_line = head_wr_row[ROW_BITS-1:1];
+
+  always_comb begin
+    head_hold = 1'b0;
+    for (int stage = 0; stage < COPY_STAGES; stage++) begin
+      if (copy_valid[stage] && (copy_line[stage] == head_rd_line ||
+                                copy_line[stage] == head_wr_line)) begin
+        head_hold = 1'b1;
+      end
+    end
+    if (head_beat || !(head_reads_array || head_writes_array || head_late_write)) begin
+      head_hold = 1'b0;
+    end
   end
 
   // Output stage
@@ -686,7 +743,7 @@ module gw_data_array
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    rewrite_r == (scrub_write || merge_write) &&
                    (!scrub_write || rewrite_row_r == out_ctl_r.row) &&
-                   (!merge_write || rewrite_row_r == wr_ctl_r.row));
+                   (!merge_write || rewrite_row_r == wr_ctl_r.wr_row));
 
   a_one_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_done && wr_done));
@@ -703,15 +760,49 @@ module gw_data_array
 
   // A read or write of a row whose merged beat is still to be written would
   // see or be overwritten by stale data. The tracker keeps every other
-  // command of the line behind the merge's completion.
+  // command of the line behind the merge's completion, and the head hold
+  // keeps it behind a copy.
   a_no_access_behind_merge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    issue && (head_reads_array || head_writes_array || head_late_write) |->
-                   !((mac_valid_r && mac_ctl_r.late_write && mac_ctl_r.row == head_row) ||
-                     (sel_valid_r && sel_ctl_r.late_write && sel_ctl_r.row == head_row) ||
-                     (cor_valid_r && cor_ctl_r.late_write && cor_ctl_r.row == head_row) ||
-                     (out_valid_r && out_ctl_r.late_write && out_ctl_r.row == head_row)))
+                   !((mac_valid_r && mac_ctl_r.late_write &&
+                      (mac_ctl_r.wr_row == head_row || mac_ctl_r.wr_row == head_wr_row)) ||
+                     (sel_valid_r && sel_ctl_r.late_write &&
+                      (sel_ctl_r.wr_row == head_row || sel_ctl_r.wr_row == head_wr_row)) ||
+                     (cor_valid_r && cor_ctl_r.late_write &&
+                      (cor_ctl_r.wr_row == head_row || cor_ctl_r.wr_row == head_wr_row)) ||
+                     (out_valid_r && out_ctl_r.late_write &&
+                      (out_ctl_r.wr_row == head_row || out_ctl_r.wr_row == head_wr_row))))
   else $error("data command issued to a row with a merged beat not yet written");
+
+  a_copy_ways_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_cmd_valid && i_cmd.kind == DC_COPY |-> i_cmd.src_way != i_cmd.way)
+  else $error("copy with one way as its source and target");
+
+  // Write each copied beat to the target five cycles after its source read
+  a_copy_write_follows_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   issue && head_copy |->
+                   ##5 merge_write && wr_ctl_r.copy && rewrite_row_r == $past(head_wr_row, 5))
+  else $error("copied beat not written to its target behind its read");
+
+  a_copy_keeps_base :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   out_valid_r && out_ctl_r.copy |-> wd_strb_r == '0 && !out_ctl_r.from_port)
+  else $error("copy merged a byte from the port");
+
+  a_copy_no_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (out_valid_r && out_ctl_r.copy |->
+                    !o_rsp_wr_valid && !o_wbd_valid && !o_io_rd_valid) and
+                   (mac_valid_r && mac_ctl_r.copy |-> !o_io_wd_req_valid))
+  else $error("copy sent a beat to a slot or fetched port data");
+
+  a_copy_done_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_done_valid && o_done_kind == DC_COPY |-> wr_done && !o_done_err)
+  else $error("copy completed outside its last write or with an error");
 
   a_set_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> 32'(i_cmd.set) < SETS);

@@ -29,8 +29,9 @@ module gw_data_queue
     output logic      o_head_late_write,
     output logic      o_issue,
 
-    // Array rewrite in the next cycle
+    // Array rewrite in the next cycle, and a head to hold behind a copy
     input logic i_rewrite,
+    input logic i_head_hold,
 
     // Staged line buffer beat, taken by an issued beat
     output logic                         o_stage_pop,
@@ -51,7 +52,7 @@ module gw_data_queue
 
   // Kinds that write the array from the merge stage rather than at issue
   function automatic logic writes_late(data_cmd_e kind);
-    return kind == DC_IO_WRITE || kind == DC_MERGE || kind == DC_MERGE_LB;
+    return kind == DC_IO_WRITE || kind == DC_MERGE || kind == DC_MERGE_LB || kind == DC_COPY;
   endfunction
 
   function automatic logic [CMD_PTR_BITS-1:0] next_ptr(logic [CMD_PTR_BITS-1:0] ptr);
@@ -113,13 +114,13 @@ module gw_data_queue
   assign head_valid = cmd_count_r != '0;
   assign head_from_lb = reads_line_buffer(head_cmd.kind);
   assign head_reads_array = head_cmd.kind == DC_READ_RSP || head_cmd.kind == DC_READ_WB ||
-      head_cmd.kind == DC_READ_IO || head_cmd.kind == DC_MERGE;
+      head_cmd.kind == DC_READ_IO || head_cmd.kind == DC_MERGE || head_cmd.kind == DC_COPY;
   assign head_writes_array = head_cmd.kind == DC_FILL || head_cmd.kind == DC_WRITE ||
       head_cmd.kind == DC_WRITE_IO;
   assign head_late_write = writes_late(head_cmd.kind);
 
   // Issue one beat; scrub and merge writes take the array ahead of the queue
-  assign issue = head_valid && !issue_block_r && (!head_from_lb || !stage_empty);
+  assign issue = head_valid && !issue_block_r && !i_head_hold && (!head_from_lb || !stage_empty);
   assign pop = issue && issue_beat_r;
   assign stage_pop = issue && head_from_lb;
 
@@ -242,7 +243,7 @@ module gw_data_queue
   a_legal_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> i_cmd.kind inside {
     DC_READ_RSP, DC_READ_WB, DC_FILL, DC_WRITE, DC_LB_RSP, DC_LB_WB, DC_READ_IO, DC_LB_IO,
-    DC_WRITE_IO, DC_IO_WRITE, DC_IO_WB, DC_MERGE, DC_MERGE_LB});
+    DC_WRITE_IO, DC_IO_WRITE, DC_IO_WB, DC_MERGE, DC_MERGE_LB, DC_COPY});
 `endif
 
   if (CMD_DEPTH < 2 || CMD_DEPTH >= (1 << CMD_FREE_WIDTH)) begin : g_depth_check
