@@ -189,6 +189,9 @@ module tb;
   int io_beats_checked;
   int fetches_checked;
   int merge_writes;
+  int copies_sent;
+  int copies_done;
+  int copy_hold_cycles;
   int last_done_cycle;
   int first_io_cycle;
   int first_wb_cycle;
@@ -213,6 +216,14 @@ module tb;
     return (int'(c.set) * WAYS + int'(c.way)) * BEATS_PER_LINE + beat;
   endfunction
 
+  // A copy reads its source way and writes its own way
+  function automatic int read_row_of(data_cmd_t c, int beat);
+    if (c.kind == DC_COPY) begin
+      return (int'(c.set) * WAYS + int'(c.src_way)) * BEATS_PER_LINE + beat;
+    end
+    return row_of(c, beat);
+  endfunction
+
   function automatic beat_t random_beat();
     beat_t value;
     for (int i = 0; i < BEAT_WIDTH / 32; i++) begin
@@ -226,7 +237,7 @@ module tb;
   endfunction
 
   function automatic logic reads_array(data_cmd_e kind);
-    return kind inside {DC_READ_RSP, DC_READ_WB, DC_READ_IO, DC_MERGE};
+    return kind inside {DC_READ_RSP, DC_READ_WB, DC_READ_IO, DC_MERGE, DC_COPY};
   endfunction
 
   function automatic logic from_port(data_cmd_e kind);
@@ -234,7 +245,7 @@ module tb;
   endfunction
 
   function automatic logic writes_merged(data_cmd_e kind);
-    return kind inside {DC_IO_WRITE, DC_MERGE, DC_MERGE_LB};
+    return kind inside {DC_IO_WRITE, DC_MERGE, DC_MERGE_LB, DC_COPY};
   endfunction
 
   function automatic logic touches_array(data_cmd_e kind);
@@ -243,6 +254,10 @@ module tb;
 
   function automatic int line_of(data_cmd_t c);
     return int'(c.set) * WAYS + int'(c.way);
+  endfunction
+
+  function automatic int read_line_of(data_cmd_t c);
+    return read_row_of(c, 0) / BEATS_PER_LINE;
   endfunction
 
   function automatic logic [WORDS_PER_BEAT-1:0] row_double(int row);
@@ -498,6 +513,7 @@ module tb;
     logic io_err = c.io_err && c.kind inside {DC_READ_IO, DC_LB_IO, DC_WRITE_IO};
     for (int beat = 0; beat < 2; beat++) begin
       int row = row_of(c, beat);
+      int rd_row = read_row_of(c, beat);
       beat_t data = '0;
       exp_beat_t e;
       logic double_err = 1'b0;
@@ -513,11 +529,11 @@ module tb;
         data = ref_lb[{c.entry, beat[0]}];
       end else if (reads_array(c.kind)) begin
         inject_e inj = q.inj[beat];
-        if (!ref_array.exists(row)) begin
-          $fatal(1, "testbench read row %0d before writing it", row);
+        if (!ref_array.exists(rd_row)) begin
+          $fatal(1, "testbench read row %0d before writing it", rd_row);
         end
-        data = ref_array[row];
-        base_double = row_double(row);
+        data = ref_array[rd_row];
+        base_double = row_double(rd_row);
         if (base_double != '0) begin
           inj = INJ_DOUBLE;
         end else if (inj == INJ_DOUBLE) begin
@@ -538,7 +554,7 @@ module tb;
         ref_array[row] = data;
         ref_double.delete(row);
       end else if (writes_merged(c.kind)) begin
-        beat_strb_t strb = port_strb[c.entry][beat];
+        beat_strb_t strb = (c.kind == DC_COPY) ? '0 : port_strb[c.entry][beat];
         logic [WORDS_PER_BEAT-1:0] poison = base_double & ~full_words(strb);
         if (!data_known) begin
           $fatal(1, "testbench merged over a double-bit error it cannot model");
@@ -584,21 +600,26 @@ module tb;
       d.entry = c.entry;
       d.kind = c.kind;
       d.err = from_port(c.kind) ? c.clean_base && any_poison : any_double || io_err;
+      if (c.kind == DC_COPY) begin
+        d.err = 1'b0;
+        copies_sent++;
+      end
       exp_done.push_back(d);
     end
-    if (writes_merged(c.kind)) begin
+    if (writes_merged(c.kind) && c.kind != DC_COPY) begin
       late_lines.push_back(line_of(c));
     end
   endfunction
 
   // A command waits while a merged write to its line is still to come, as
-  // the tracker holds it
+  // the tracker holds it. Nothing waits for a copy, whose target the data
+  // array itself keeps in order.
   function automatic logic line_free(data_cmd_t c);
     if (!touches_array(c.kind)) begin
       return 1'b1;
     end
     foreach (late_lines[i]) begin
-      if (late_lines[i] == line_of(c)) begin
+      if (late_lines[i] == line_of(c) || late_lines[i] == read_line_of(c)) begin
         return 1'b0;
       end
     end
@@ -695,7 +716,9 @@ module tb;
           if (from_port(o_done_kind)) begin
             port_refs[o_done_entry]--;
           end
-          if (writes_merged(o_done_kind)) begin
+          if (o_done_kind == DC_COPY) begin
+            copies_done++;
+          end else if (writes_merged(o_done_kind)) begin
             void'(late_lines.pop_front());
             merge_writes++;
           end
@@ -720,6 +743,9 @@ module tb;
       end
       if (dut.scrub_write) begin
         scrub_writes++;
+      end
+      if (dut.head_hold && dut.u_queue.head_valid) begin
+        copy_hold_cycles++;
       end
       if (dut.out_valid_r && dut.out_single_r && !dut.out_double_r && dut.younger_write) begin
         scrubs_skipped++;
@@ -1326,6 +1352,234 @@ module tb;
     wait_idle();
   endtask
 
+  // Queue a copy of a line from one way of a set to another
+  task automatic send_copy(int entry, int set, int src_way, int way, inject_e inj0 = INJ_NONE,
+                           inject_e inj1 = INJ_NONE);
+    queued_cmd_t q;
+    q.cmd = '0;
+    q.cmd.kind = DC_COPY;
+    q.cmd.entry = trk_id_t'(entry);
+    q.cmd.set = MAX_SET_BITS'(set);
+    q.cmd.way = WAY_ID_WIDTH'(way);
+    q.cmd.src_way = WAY_ID_WIDTH'(src_way);
+    q.cmd.addr = line_addr_t'({$urandom, $urandom});
+    q.inj[0] = inj0;
+    q.inj[1] = inj1;
+    lb_refs[entry]++;
+    cmd_q.push_back(q);
+  endtask
+
+  function automatic int row_at(int set, int way, int beat);
+    return (set * WAYS + way) * BEATS_PER_LINE + beat;
+  endfunction
+
+  // Directed: copies of clean lines and of lines with single and double-bit words
+  task automatic test_copy_errors();
+    int row;
+    int scrubs_before;
+    int errs_before;
+    beat_t data;
+    beat_t source_data[2];
+    logic [BEAT_CHECK_WIDTH-1:0] check_bits;
+    logic [BEAT_CHECK_WIDTH-1:0] source_check[2];
+
+    $display("[%0d] copy: clean line", cycle);
+    write_line(1, 60, 2);
+    write_line(2, 60, 9);
+    write_line(3, 61, 5);
+    write_line(4, 62, 0);
+    wait_idle();
+    send_copy(5, 60, 2, 9);
+    wait_idle();
+    $display("[%0d] copy: queue to done %0d cycles", cycle, last_done_cycle - last_push_cycle);
+    check(last_done_cycle - last_push_cycle == 7, "copy done with its second array write, 7 cycles");
+    check_line(60, 9, "copied clean line");
+    check_line(60, 2, "source of a clean copy");
+
+    $display("[%0d] copy: single-bit data error in beat 0, check bit error in beat 1", cycle);
+    row = row_at(61, 5, 0);
+    flip_data(row, 64 + 11);
+    flip_check(row + 1, 9);
+    peek(row, source_data[0], source_check[0]);
+    peek(row + 1, source_data[1], source_check[1]);
+    scrubs_before = scrub_writes;
+    errs_before = errs_checked;
+    send_copy(6, 61, 5, 12, INJ_SINGLE, INJ_SINGLE);
+    wait_idle();
+    check(errs_checked == errs_before + 2, "both corrected beats logged");
+    check(scrub_writes == scrubs_before, "a copy rewrites no source row");
+    check_line(61, 12, "target of a corrected copy");
+    peek(row, data, check_bits);
+    check(data == source_data[0] && check_bits == source_check[0], "source beat 0 left as read");
+    peek(row + 1, data, check_bits);
+    check(data == source_data[1] && check_bits == source_check[1], "source beat 1 left as read");
+    send(DC_READ_RSP, 7, 61, 12, 0);
+    wait_idle();
+
+    $display("[%0d] copy: double-bit words in both beats, one beside a single-bit word", cycle);
+    row = row_at(62, 0, 0);
+    inject_double(row, 3);
+    flip_data(row, 64 + 40);
+    inject_double(row + 1, 2);
+    peek(row, source_data[0], source_check[0]);
+    peek(row + 1, source_data[1], source_check[1]);
+    errs_before = errs_checked;
+    send_copy(8, 62, 0, 15);
+    wait_idle();
+    check(errs_checked == errs_before + 2, "both uncorrectable beats logged");
+    check(row_double(row_at(62, 15, 0)) == 4'b1000 && row_double(row_at(62, 15, 1)) == 4'b0100,
+          "reference poisons the copied double-bit words");
+    check_line(62, 15, "target keeps the double-bit words uncorrectable");
+    peek(row, data, check_bits);
+    check(data == source_data[0] && check_bits == source_check[0], "source beat 0 left as read");
+    peek(row + 1, data, check_bits);
+    check(data == source_data[1] && check_bits == source_check[1], "source beat 1 left as read");
+
+    $display("[%0d] copy: reads of the poisoned target carry the error", cycle);
+    errs_before = errs_checked;
+    send(DC_READ_RSP, 9, 62, 15, 1);
+    send(DC_READ_WB, 10, 62, 15, 2);
+    send(DC_READ_IO, 11, 62, 15, 0);
+    wait_idle();
+    check(errs_checked == errs_before + 6, "every read of the target logged DATA_UNCORR");
+
+    $display("[%0d] copy: target copied on, poison kept", cycle);
+    send_copy(12, 62, 15, 7);
+    wait_idle();
+    check_line(62, 7, "copy of a poisoned target");
+  endtask
+
+  // Directed: ordering of a copy against the commands around it
+  task automatic test_copy_order();
+    int holds_before;
+
+    $display("[%0d] copy order: read of the target and fill of the source right behind", cycle);
+    write_line(1, 63, 1);
+    write_line(2, 63, 4);
+    load_line(3, SRC_FILL);
+    load_line(4, SRC_PUTM);
+    wait_idle();
+    holds_before = copy_hold_cycles;
+    send_copy(5, 63, 1, 4);
+    send(DC_READ_RSP, 6, 63, 4, 1);
+    send(DC_FILL, 3, 63, 1, 2, 1'b0);
+    send(DC_READ_WB, 7, 63, 1, 3);
+    wait_idle();
+    check(copy_hold_cycles > holds_before, "the read of the target waited for the copy");
+    check_line(63, 4, "target read right behind its copy");
+    check_line(63, 1, "source filled right behind its copy");
+
+    $display("[%0d] copy order: write of the target right behind", cycle);
+    send_copy(8, 63, 4, 7);
+    send(DC_WRITE, 4, 63, 7, 0);
+    send(DC_READ_IO, 9, 63, 7, 0);
+    wait_idle();
+    check_line(63, 7, "target written right behind its copy");
+
+    $display("[%0d] copy order: copy behind a queue of other commands", cycle);
+    write_line(10, 64, 0);
+    write_line(11, 64, 1);
+    write_line(12, 65, 3);
+    load_line(13, SRC_SNP);
+    load_port(14, random_strb(2), random_strb(1));
+    load_line(15, SRC_FILL);
+    wait_idle();
+    send(DC_READ_RSP, 16, 64, 0, 4);
+    send(DC_MERGE, 14, 65, 3, 0);
+    send(DC_READ_WB, 17, 64, 1, 5);
+    send(DC_WRITE, 13, 64, 0, 0);
+    send(DC_LB_RSP, 15, 0, 0, 6);
+    send_copy(18, 64, 0, 13);
+    send(DC_READ_RSP, 19, 64, 13, 7);
+    send(DC_READ_IO, 20, 65, 3, 0);
+    wait_idle();
+    check_line(64, 13, "copy of a line written ahead of it in the queue");
+    check_line(65, 3, "merge ahead of a copy");
+
+    $display("[%0d] copy order: back-to-back copies", cycle);
+    for (int way = 0; way < 4; way++) begin
+      write_line(way, 66, way);
+    end
+    write_line(12, 67, 0);
+    wait_idle();
+    holds_before = copy_hold_cycles;
+    send_copy(4, 66, 0, 8);
+    send_copy(5, 66, 1, 9);
+    send_copy(6, 66, 8, 10);
+    send_copy(7, 66, 9, 0);
+    send_copy(8, 66, 2, 11);
+    send_copy(9, 66, 3, 12);
+    send_copy(10, 67, 0, 1);
+    send(DC_READ_RSP, 11, 66, 0, 8);
+    wait_idle();
+    check(copy_hold_cycles > holds_before, "chained copies waited for their source");
+    for (int way = 8; way < 13; way++) begin
+      check_line(66, way, "target of back-to-back copies");
+    end
+    check_line(66, 0, "source rewritten by a later copy");
+  endtask
+
+  // Random: copies among reads, writes and merges of a few sets
+  task automatic test_copy_random(int count);
+    int lines[$];
+    $display("[%0d] copy random: %0d commands", cycle, count);
+    for (int n = 0; n < count; n++) begin
+      int choice = $urandom_range(0, 11);
+      int entry = $urandom_range(0, TRK_ENTRIES - 1);
+      int set = 70 + $urandom_range(0, 2);
+      int way = $urandom_range(0, 5);
+      int src_way = 0;
+      data_cmd_e kind;
+      if (lines.size() == 0 || choice < 2) begin
+        kind = (choice % 2 == 1) ? DC_FILL : DC_WRITE;
+      end else if (choice < 7) begin
+        kind = DC_COPY;
+      end else begin
+        data_cmd_e kinds[5] = '{DC_READ_RSP, DC_READ_WB, DC_READ_IO, DC_MERGE, DC_IO_WRITE};
+        kind = kinds[$urandom_range(0, 4)];
+      end
+      if (reads_array(kind)) begin
+        int pick = lines[$urandom_range(0, lines.size() - 1)];
+        set = pick / WAYS;
+        way = pick % WAYS;
+      end
+      if (kind == DC_COPY) begin
+        src_way = way;
+        way = (src_way + $urandom_range(1, 5)) % 6;
+      end
+      if (reads_lb(kind)) begin
+        reuse_or_load_line(entry);
+      end
+      if (from_port(kind)) begin
+        if (kind == DC_IO_WRITE) begin
+          new_port_line(entry, '1, '1);
+        end else begin
+          new_port_line(entry, random_strb($urandom_range(0, 3)), random_strb($urandom_range(0, 3)));
+        end
+      end
+      if (writes_merged(kind) || kind inside {DC_FILL, DC_WRITE}) begin
+        if (!((set * WAYS + way) inside {lines})) begin
+          lines.push_back(set * WAYS + way);
+        end
+      end
+      if (kind == DC_COPY) begin
+        send_copy(entry, set, src_way, way);
+      end else begin
+        send(kind, entry, set, way, $urandom_range(0, 15), 1'($urandom_range(0, 1)));
+      end
+      while (cmd_q.size() > 12) begin
+        @(posedge i_clk);
+      end
+      if ($urandom_range(0, 15) == 0) begin
+        repeat ($urandom_range(1, 12)) @(posedge i_clk);
+      end
+    end
+    wait_idle();
+    foreach (lines[i]) begin
+      check_line(lines[i] / WAYS, lines[i] % WAYS, "after random copies");
+    end
+  endtask
+
   // Check the poison encoding of the ECC block on its own
   beat_t poison_data;
   logic [WORDS_PER_BEAT-1:0] poison_mask;
@@ -1428,6 +1682,9 @@ module tb;
     io_beats_checked = 0;
     fetches_checked = 0;
     merge_writes = 0;
+    copies_sent = 0;
+    copies_done = 0;
+    copy_hold_cycles = 0;
     first_io_cycle = -1;
     first_wb_cycle = -1;
     i_io_wd_data = '0;
@@ -1447,6 +1704,9 @@ module tb;
     test_io_errors();
     test_io_back_to_back();
     test_io_random(RANDOM_COMMANDS);
+    test_copy_errors();
+    test_copy_order();
+    test_copy_random(RANDOM_COMMANDS);
     test_reset();
 
     check(exp_beats.size() == 0 && exp_done.size() == 0 && exp_errs.size() == 0 &&
@@ -1455,6 +1715,9 @@ module tb;
              beats_checked, dones_checked, errs_checked, scrub_writes);
     $display("data_array: %0d port read beats, %0d port fetches, %0d merged line writes checked",
              io_beats_checked, fetches_checked, merge_writes);
+    $display("data_array: %0d of %0d copies completed, %0d cycles of a command held behind a copy",
+             copies_done, copies_sent, copy_hold_cycles);
+    check(copies_done == copies_sent, "every copy completed");
     if (errors == 0) begin
       $display("data_array: TEST PASSED");
     end else begin
