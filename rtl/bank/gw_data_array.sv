@@ -243,10 +243,9 @@ module gw_data_array
   );
 
   // Read a copy from its source way and write it to its own way
+  // The queue gives every head its read way in src_way.
   assign head_copy = head_cmd.kind == DC_COPY;
-  assign head_row = {
-    head_cmd.set[SET_BITS-1:0], head_copy ? head_cmd.src_way : head_cmd.way, head_beat
-  };
+  assign head_row = {head_cmd.set[SET_BITS-1:0], head_cmd.src_way, head_beat};
   assign head_wr_row = {head_cmd.set[SET_BITS-1:0], head_cmd.way, head_beat};
 
   // Data macros

@@ -21,7 +21,7 @@ module gw_data_queue
     input  beat_t                        i_lb_rd_data,
     input  logic  [BEAT_CHECK_WIDTH-1:0] i_lb_rd_check,
 
-    // Head command and its issued beat
+    // Head command, with the way it reads in src_way, and its issued beat
     output data_cmd_t o_head,
     output logic      o_head_beat,
     output logic      o_head_reads_array,
@@ -59,6 +59,7 @@ module gw_data_queue
     return (ptr == CMD_PTR_BITS'(CMD_DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
+  data_cmd_t                        cmd_stored;
   data_cmd_t                        cmd_mem_r         [CMD_DEPTH];
   logic      [    CMD_PTR_BITS-1:0] cmd_wr_ptr_r;
   logic      [    CMD_PTR_BITS-1:0] cmd_rd_ptr_r;
@@ -103,9 +104,18 @@ module gw_data_queue
   // The tail entry is written in every cycle that the queue has room, with
   // or without a command, so that the late command valid drives only the
   // pointers and counts. An entry past the tail is never read.
+  // The way that a command reads is kept in src_way of every stored kind,
+  // so that the array address takes no select on the kind after the head.
+  always_comb begin
+    cmd_stored = i_cmd;
+    if (i_cmd.kind != DC_COPY) begin
+      cmd_stored.src_way = i_cmd.way;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (cmd_free_r != '0) begin
-      cmd_mem_r[cmd_wr_ptr_r] <= i_cmd;
+      cmd_mem_r[cmd_wr_ptr_r] <= cmd_stored;
     end
   end
 
