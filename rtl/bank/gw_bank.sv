@@ -184,10 +184,6 @@ module gw_bank
     end
   end
 
-  // Way locking, not yet connected
-  assign o_mnt_short     = 1'b0;
-  assign o_lock_replaced = 1'b0;
-
   // Pipeline and tracker interface
   logic                           issue_valid;
   issue_t                         issue;
@@ -251,6 +247,7 @@ module gw_bank
       .i_init_done      (o_init_done),
       .i_core_part      (core_part_r),
       .i_io_part        (io_part_r),
+      .i_mnt_part       (mnt_part_r),
       .i_slot_quota     (slot_quota_r),
       .i_trk_timeout    (trk_timeout_r),
       .i_adm_core_valid (i_adm_core_valid),
@@ -326,6 +323,7 @@ module gw_bank
       .o_release_set    (release_set),
       .o_tok_wait       (o_tok_wait),
       .o_mnt_done       (o_mnt_done),
+      .o_mnt_short      (o_mnt_short),
       .o_io_done_valid  (o_io_done_valid),
       .o_io_done_entry  (o_io_done_entry),
       .o_io_done_err    (o_io_done_err),
@@ -344,6 +342,7 @@ module gw_bank
       .i_rst_n         (i_rst_n),
       .o_init_done     (o_init_done),
       .i_way_mask      (way_mask_r),
+      .i_way_lock      (way_lock_r),
       .i_issue_valid   (issue_valid),
       .i_issue         (issue),
       .o_issue_take    (issue_take),
@@ -387,7 +386,8 @@ module gw_bank
       .o_occ_dec       (o_occ_dec),
       .o_occ_dec_part  (o_occ_dec_part),
       .o_miss          (o_miss),
-      .o_miss_part     (o_miss_part)
+      .o_miss_part     (o_miss_part),
+      .o_lock_replaced (o_lock_replaced)
   );
 
   gw_data_array #(

@@ -13,6 +13,7 @@ module gw_bank_pipe
     output logic o_init_done,
 
     input way_mask_t [NUM_PARTS-1:0] i_way_mask,
+    input way_mask_t                 i_way_lock,
 
     // Issue from the tracker
     input  logic   i_issue_valid,
@@ -76,7 +77,8 @@ module gw_bank_pipe
     output logic     o_occ_dec,
     output part_t    o_occ_dec_part,
     output logic     o_miss,
-    output part_t    o_miss_part
+    output part_t    o_miss_part,
+    output logic     o_lock_replaced
 );
 
   localparam int SET_BITS = $clog2(SETS);
@@ -214,6 +216,8 @@ module gw_bank_pipe
   logic                           s6_single;
   logic                           s6_occ_dec;
   part_t                          s6_occ_dec_part;
+  logic                           s6_move;
+  logic       [ WAY_ID_WIDTH-1:0] s6_move_way;
   plru_t                          touched_plru;
   way_mask_t                      wr_poison;
 
@@ -396,6 +400,7 @@ module gw_bank_pipe
   way_mask_t                     s4_held;
   way_mask_t                     s4_hit_vec;
   logic                          s4_hit;
+  logic                          s4_hit_locked;
   logic       [WAY_ID_WIDTH-1:0] s4_way;
   way_state_t                    s4_state;
   sharers_t                      s4_sharers;
@@ -406,6 +411,7 @@ module gw_bank_pipe
   action_t                       s4_act;
 
   assign s4_set = addr_set(s4_op_r.addr);
+  assign s4_hit_locked = (s4_hit_vec & i_way_lock) != '0;
 
   // A follow-up pass holds its own way, which the busy mask leaves out
   assign s4_held = (s4_op_r.pass != PASS_REQ) ? s4_busy_r | (way_mask_t'(1) << s4_op_r.way) :
@@ -440,6 +446,7 @@ module gw_bank_pipe
       .i_src        (s4_op_r.src),
       .i_by_way     (s4_op_r.by_way),
       .i_hit        (s4_hit),
+      .i_hit_locked (s4_hit_locked),
       .i_state      (s4_state),
       .i_sharers    (s4_sharers),
       .i_set_retired((s4_retired | s4_ded_retire) != '0),
@@ -473,6 +480,7 @@ module gw_bank_pipe
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_way_mask       (i_way_mask),
+      .i_way_lock       (i_way_lock),
       .i_valid          (s4_valid_r),
       .i_op             (s4_op_r),
       .i_set            (s4_set),
@@ -482,6 +490,7 @@ module gw_bank_pipe
       .i_act            (s4_act),
       .i_way            (s4_way),
       .i_unusable       (s4_unusable),
+      .i_retired        (s4_retired | s4_ded_retire),
       .i_ded_inval      (s4_ded_inval),
       .i_ded_retire     (s4_ded_retire),
       .i_double         (s4_double_r),
@@ -543,6 +552,8 @@ module gw_bank_pipe
       .o_s6_single      (s6_single),
       .o_s6_occ_dec     (s6_occ_dec),
       .o_s6_occ_dec_part(s6_occ_dec_part),
+      .o_s6_move        (s6_move),
+      .o_s6_move_way    (s6_move_way),
       .o_touched_plru   (touched_plru)
   );
 
@@ -578,6 +589,8 @@ module gw_bank_pipe
       .i_single       (s6_single),
       .i_occ_dec      (s6_occ_dec),
       .i_occ_dec_part (s6_occ_dec_part),
+      .i_move         (s6_move),
+      .i_move_way     (s6_move_way),
       .i_touched_plru (touched_plru),
       .o_wr_valid     (wr_valid),
       .o_wr_tag_set   (wr_tag_set),
@@ -605,7 +618,8 @@ module gw_bank_pipe
       .o_occ_dec      (o_occ_dec),
       .o_occ_dec_part (o_occ_dec_part),
       .o_miss         (o_miss),
-      .o_miss_part    (o_miss_part)
+      .o_miss_part    (o_miss_part),
+      .o_lock_replaced(o_lock_replaced)
   );
 
   // ---------------------------------------------------------------------

@@ -28,6 +28,7 @@ package gw_bank_pkg;
     part_t part;
     logic by_way;
     logic [WAY_ID_WIDTH-1:0] way;
+    logic claimed;
     logic snoop_data;
     logic owner_kept;
     logic fill_err;
@@ -55,7 +56,8 @@ package gw_bank_pkg;
     NX_SNOOP = 3'd2,
     NX_MISS = 3'd3,
     NX_EVICT = 3'd4,
-    NX_REPLAY = 3'd5
+    NX_REPLAY = 3'd5,
+    NX_DISP = 3'd6
   } next_e;
 
   typedef struct packed {
@@ -82,6 +84,7 @@ package gw_bank_pkg;
     logic refill;
     logic no_fetch;
     logic err_grant;
+    logic load_short;
   } result_t;
 
   // Decision of the protocol engine for one pass
@@ -117,6 +120,8 @@ package gw_bank_pkg;
     logic proto_err;
     logic putm_lost;
     logic mem_err;
+    logic load;
+    logic load_short;
   } action_t;
 
   // Protocol error info fields

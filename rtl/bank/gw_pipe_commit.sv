@@ -19,6 +19,7 @@ module gw_pipe_commit
     input logic i_rst_n,
 
     input way_mask_t [NUM_PARTS-1:0] i_way_mask,
+    input way_mask_t                 i_way_lock,
 
     // Pass leaving the decision stage
     input logic                         i_valid,
@@ -30,6 +31,7 @@ module gw_pipe_commit
     input action_t                      i_act,
     input logic      [WAY_ID_WIDTH-1:0] i_way,
     input way_mask_t                    i_unusable,
+    input way_mask_t                    i_retired,
     input way_mask_t                    i_ded_inval,
     input way_mask_t                    i_ded_retire,
     input way_mask_t                    i_double,
@@ -103,6 +105,8 @@ module gw_pipe_commit
     output logic                           o_s6_single,
     output logic                           o_s6_occ_dec,
     output part_t                          o_s6_occ_dec_part,
+    output logic                           o_s6_move,
+    output logic       [ WAY_ID_WIDTH-1:0] o_s6_move_way,
     output logic       [        NODES-1:0] o_touched_plru
 );
 
@@ -186,6 +190,10 @@ module gw_pipe_commit
   logic                           s5_wb_blocked_r;
 
   way_mask_t                      s5_vic_wb_r;
+  way_mask_t                      s5_live_r;
+  logic                           s5_load_none_r;
+  way_mask_t                      s5_lock_r;
+  way_mask_t                      s5_part_mask_r;
 
   logic                           s6_valid_r;
   logic                           s6_commit_r;
@@ -209,9 +217,10 @@ module gw_pipe_commit
   logic                           s6_single_r;
   logic                           s6_occ_dec_r;
   part_t                          s6_occ_dec_part_r;
+  logic                           s6_move_r;
+  logic       [ WAY_ID_WIDTH-1:0] s6_move_way_r;
 
   set_t                           s5_set;
-  way_mask_t                      s5_busy;
   logic       [CORE_ID_WIDTH-1:0] s5_core;
   way_mask_t                      s5_invalid;
   way_mask_t                      s5_cand;
@@ -225,6 +234,7 @@ module gw_pipe_commit
   sharers_t                       vic_sharers;
   tag_data_t                      vic_tag;
   logic                           vic_valid;
+  logic                           vic_live;
   logic                           vic_need_wb;
   logic                           vic_read;
   sharers_t                       vic_recall;
@@ -246,6 +256,12 @@ module gw_pipe_commit
   logic                           s5_upd;
   logic       [ WAY_ID_WIDTH-1:0] s5_upd_way;
   way_mask_t                      s5_cleared;
+  logic                           ld_go;
+  logic                           ld_disp;
+  logic                           ld_copy;
+  logic                           ld_fill;
+  logic                           ld_short;
+  way_mask_t                      ld_src;
 
   set_t                           s6_set;
   row_t                           wr_row;
@@ -282,12 +298,17 @@ module gw_pipe_commit
     s5_ded_retire_r <= i_ded_retire;
     s5_double_r <= (i_byp_valid && i_byp_set == i_set) ? i_wr_poison : i_double;
     s5_way_written_r <= way_written(
-        i_set, i_way, s6_commit_r, s6_set, s6_upd_r, s6_upd_way_r, s6_ded_inval_r | s6_ded_retire_r
+        i_set, i_way, s6_commit_r, s6_set, s6_upd_r, s6_upd_way_r,
+        s6_ded_inval_r | s6_ded_retire_r | (s6_move_r ? way_mask_t'(1) << s6_move_way_r : '0)
     ) || way_written(
         i_set, i_way, s5_commit, s5_set, s5_upd, s5_upd_way, s5_cleared
     );
     s5_single_r <= i_single != '0;
-    s5_way_mask_r <= i_way_mask[i_op.part];
+    s5_way_mask_r <= (i_op.op != OP_MNT_LOAD) ? i_way_mask[i_op.part] & ~i_way_lock :
+        i_op.claimed ? way_mask_t'(1) << i_op.way : i_way_mask[i_op.part] & i_way_lock;
+    s5_load_none_r <= !i_op.claimed && (i_way_mask[i_op.part] & i_way_lock & ~i_retired) == '0;
+    s5_lock_r <= i_way_lock;
+    s5_part_mask_r <= i_way_mask[i_op.part];
     s5_withheld_r <= i_withheld;
     s5_reserved_r <= i_reserved;
     s5_closed_r <= i_closed;
@@ -303,12 +324,12 @@ module gw_pipe_commit
     for (int w = 0; w < WAYS; w++) begin
       s5_vic_wb_r[w] <= s4_row.states[w].valid && !i_ded_inval[w] &&
           (s4_row.states[w].dirty || s4_row.states[w].dir == DIR_X);
+      s5_live_r[w] <= s4_row.states[w].valid && !i_ded_inval[w];
     end
   end
 
   assign s5_set = addr_set(s5_op_r.addr);
   assign s5_core = s5_op_r.src[CORE_ID_WIDTH-1:0];
-  assign s5_busy = s5_busy_r;
 
   // Resources the pass may take
   assign rsp_ok = i_rsp_slot_avail[s5_core] && !s5_rsp_blocked_r &&
@@ -321,7 +342,7 @@ module gw_pipe_commit
     for (int w = 0; w < WAYS; w++) begin
       s5_invalid[w] = !s5_row_r.states[w].valid || s5_ded_inval_r[w];
     end
-    s5_cand = s5_way_mask_r & ~s5_busy & ~s5_unusable_r;
+    s5_cand = s5_way_mask_r & ~s5_busy_r & ~s5_unusable_r;
   end
 
   gw_repl u_repl (
@@ -343,6 +364,7 @@ module gw_pipe_commit
     vic_sharers = s5_row_r.sharers[vic_way];
     vic_tag     = s5_row_r.tags[vic_way];
     vic_valid   = vic_state.valid && !s5_ded_inval_r[vic_way];
+    vic_live    = (vic_onehot & s5_live_r) != '0;
     vic_need_wb = (vic_onehot & s5_vic_wb_r) != '0;
     vic_read    = vic_valid && vic_state.dirty;
     vic_recall  = (vic_valid && vic_state.dir != DIR_I) ? vic_sharers : '0;
@@ -359,6 +381,16 @@ module gw_pipe_commit
         s5_op_r.addr;
   end
 
+  // Outcome of a Load. A valid line in the chosen locked way is displaced
+  // alone, and the Load replays its request pass once that eviction ends.
+  // Otherwise it moves its line there or refills it.
+  assign ld_go    = s5_act_r.load && !s5_load_none_r;
+  assign ld_disp  = ld_go && vic_live;
+  assign ld_copy  = ld_go && !vic_live && s5_act_r.uses_way;
+  assign ld_fill  = ld_go && !vic_live && !s5_act_r.uses_way;
+  assign ld_short = s5_act_r.load_short || (s5_act_r.load && s5_load_none_r);
+  assign ld_src   = ld_copy ? way_mask_t'(1) << s5_way_r : '0;
+
   // A hit that would claim its way in a set closed to newer claims is
   // replayed. One that claims nothing (an Evict, a stale PutM) goes ahead.
   assign s5_takes_way = s5_op_r.pass == PASS_REQ && !s5_op_r.by_way && s5_act_r.uses_way &&
@@ -369,7 +401,7 @@ module gw_pipe_commit
     s5_kind = RES_COMMIT;
     if (s5_op_r.pass == PASS_REQ && i_stolen[s5_op_r.entry]) begin
       s5_kind = RES_RELINK;
-    end else if (s5_op_r.pass == PASS_REQ && s5_act_r.uses_way && s5_busy[s5_way_r]) begin
+    end else if (s5_op_r.pass == PASS_REQ && s5_act_r.uses_way && s5_busy_r[s5_way_r]) begin
       s5_kind = s5_op_r.by_way ? RES_WAIT_SET : RES_RELINK;
     end else if (s5_op_r.pass == PASS_REQ && !s5_op_r.by_way && s5_act_r.uses_way &&
                  s5_withheld_r[s5_way_r]) begin
@@ -388,6 +420,14 @@ module gw_pipe_commit
       end else if (vic_need_wb && !wb_ok) begin
         s5_kind = RES_WAIT_WB;
       end
+    end else if (ld_go) begin
+      if (!vic_found) begin
+        s5_kind = RES_WAIT_SET;
+      end else if (ld_disp && vic_need_wb && !wb_ok) begin
+        s5_kind = RES_WAIT_WB;
+      end else if (ld_fill && !tok_ok) begin
+        s5_kind = RES_WAIT_TOKEN;
+      end
     end else if ((s5_act_r.refill_only || s5_act_r.wb_only) && !tok_ok) begin
       s5_kind = RES_WAIT_TOKEN;
     end else if (s5_act_r.wb_only && !wb_ok) begin
@@ -403,11 +443,11 @@ module gw_pipe_commit
     s5_res              = '0;
     s5_res.entry        = s5_op_r.entry;
     s5_res.kind         = s5_kind;
-    s5_res.next         = s5_act_r.next;
+    s5_res.next         = ld_disp ? NX_DISP : ld_fill ? NX_MISS : s5_act_r.next;
     s5_res.set          = wide_set(s5_set);
     s5_res.set_released = s5_rel_r || released(s5_set, i_release_valid, i_release_set);
-    s5_res.claim        = s5_act_r.claim || s5_act_r.miss || s5_act_r.evict;
-    s5_res.way          = s5_act_r.miss ? vic_way : s5_way_r;
+    s5_res.claim        = s5_act_r.claim || s5_act_r.miss || s5_act_r.evict || ld_go;
+    s5_res.way          = (s5_act_r.miss || s5_act_r.load) ? vic_way : s5_way_r;
     s5_res.data_cmd     = s5_commit && o_cmd_valid;
     s5_res.nodata       = s5_act_r.nodata;
     s5_res.nodata_op    = s5_act_r.nodata_op;
@@ -415,10 +455,11 @@ module gw_pipe_commit
     s5_res.snoop_op     = s5_act_r.snoop_op;
     s5_res.err_grant    = s5_act_r.err_grant;
     s5_res.wb_slot      = i_wb_slot_id;
-    s5_res.refill       = s5_act_r.miss || s5_act_r.refill_only;
+    s5_res.refill       = s5_act_r.miss || s5_act_r.refill_only || ld_fill;
+    s5_res.load_short   = ld_short;
     s5_res.no_fetch     = s5_act_r.no_fetch;
     s5_res.vic_addr     = tgt_line;
-    if (s5_act_r.miss) begin
+    if (s5_act_r.miss || ld_go) begin
       s5_res.vic_valid   = vic_valid;
       s5_res.vic_hold    = vic_valid;
       s5_res.vic_addr    = vic_addr;
@@ -458,11 +499,16 @@ module gw_pipe_commit
     s5_cmd.io_err     = s5_act_r.io_err;
     s5_cmd.clean_base = s5_act_r.clean_base;
     o_cmd_valid       = s5_commit && s5_act_r.dc;
-    if (s5_act_r.miss && vic_read) begin
+    if ((s5_act_r.miss || ld_disp) && vic_read) begin
       s5_cmd.kind = DC_READ_WB;
       s5_cmd.way  = vic_way;
       s5_cmd.addr = vic_addr;
       o_cmd_valid = s5_commit;
+    end else if (ld_copy) begin
+      s5_cmd.kind    = DC_COPY;
+      s5_cmd.way     = vic_way;
+      s5_cmd.src_way = s5_way_r;
+      o_cmd_valid    = s5_commit;
     end else if (s5_act_r.evict && ev_read) begin
       s5_cmd.kind = DC_READ_WB;
       s5_cmd.addr = tgt_line;
@@ -472,19 +518,24 @@ module gw_pipe_commit
 
   assign o_cmd = s5_cmd;
 
-  // Claim of the pass, and the way it changes, for the registers that take
-  // them a cycle ahead of the write stage
+  // Claim of the pass, and the ways it changes, for the registers that take
+  // them a cycle ahead of the write stage. A move claims its source way as
+  // well for the passes behind it, because they read the row before its
+  // write and could otherwise choose the line as a victim in its old way.
   assign s5_claim = s5_commit && s5_res.claim;
-  assign s5_claim_mask = !s5_claim ? '0 : s5_act_r.miss ? vic_onehot : way_mask_t'(1) << s5_way_r;
-  assign s5_upd = s5_act_r.miss || s5_act_r.upd;
-  assign s5_upd_way = s5_act_r.miss ? vic_way : s5_way_r;
-  assign s5_cleared = (s5_ded_inval_r | s5_ded_retire_r) & ~s5_busy;
+  assign s5_claim_mask = !s5_claim ? '0 :
+      (s5_act_r.miss || s5_act_r.load) ? vic_onehot | ld_src : way_mask_t'(1) << s5_way_r;
+  assign s5_upd = s5_act_r.miss || s5_act_r.upd || ld_go;
+  assign s5_upd_way = (s5_act_r.miss || s5_act_r.load) ? vic_way : s5_way_r;
+  assign s5_cleared = ((s5_ded_inval_r | s5_ded_retire_r) & ~s5_busy_r) | ld_src;
 
   // Claim slots and tokens
-  assign o_tok_spend = s5_commit && (s5_act_r.miss || s5_act_r.refill_only || s5_act_r.wb_only);
+  assign o_tok_spend = s5_commit &&
+      (s5_act_r.miss || s5_act_r.refill_only || s5_act_r.wb_only || ld_fill);
   assign o_tok_part = s5_op_r.part;
   assign o_wb_slot_alloc  = s5_commit &&
-      ((s5_act_r.miss && vic_need_wb) || (s5_act_r.evict && ev_need_wb) || s5_act_r.wb_only);
+      (((s5_act_r.miss || ld_disp) && vic_need_wb) || (s5_act_r.evict && ev_need_wb) ||
+       s5_act_r.wb_only);
   assign o_rsp_slot_alloc = s5_commit && s5_act_r.rsp;
   assign o_rsp_slot_core = s5_core;
 
@@ -503,7 +554,7 @@ module gw_pipe_commit
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       s5_poison[w] = s5_double_r[w] && s5_row_r.states[w].valid &&
-          !((s5_ded_inval_r[w] || s5_ded_retire_r[w]) && !s5_busy[w]);
+          !((s5_ded_inval_r[w] || s5_ded_retire_r[w]) && !s5_busy_r[w]);
     end
   end
 
@@ -525,6 +576,7 @@ module gw_pipe_commit
     if (!i_rst_n) begin
       s6_valid_r      <= 1'b0;
       s6_commit_r     <= 1'b0;
+      s6_move_r       <= 1'b0;
       s6_claim_r      <= 1'b0;
       s6_claim_mask_r <= '0;
     end else begin
@@ -532,7 +584,9 @@ module gw_pipe_commit
       s6_commit_r     <= s5_commit;
       s6_claim_r      <= s5_claim;
       s6_claim_mask_r <= s5_claim_mask;
+      s6_move_r       <= s5_commit && ld_copy;
     end
+    s6_move_way_r     <= s5_way_r;
     s6_op_r           <= s5_op_r;
     s6_res_r          <= s5_res;
     s6_act_r          <= s5_act_r;
@@ -540,14 +594,21 @@ module gw_pipe_commit
     s6_tag_row_r      <= (i_byp_valid && i_byp_set == s5_set) ? i_wr_tag_row : enc_row;
     s6_poison_r       <= (i_byp_valid && i_byp_set == s5_set) ? i_wr_poison : s5_poison;
     s6_new_tag_r      <= {new_check, new_tag};
-    s6_ded_inval_r    <= s5_ded_inval_r & ~s5_busy;
-    s6_ded_retire_r   <= s5_ded_retire_r & ~s5_busy;
+    s6_ded_inval_r    <= s5_ded_inval_r & ~s5_busy_r;
+    s6_ded_retire_r   <= s5_ded_retire_r & ~s5_busy_r;
     s6_single_r       <= s5_single_r;
-    s6_install_r      <= s5_act_r.install;
-    s6_touch_r        <= s5_act_r.touch;
+    s6_install_r      <= s5_act_r.install || ld_copy;
+    s6_touch_r        <= s5_act_r.touch || ld_copy;
     s6_occ_dec_r      <= 1'b0;
     s6_occ_dec_part_r <= vic_tag[TAG_DATA_WIDTH-1-:PART_WIDTH];
-    if (s5_act_r.miss) begin
+    if (ld_copy) begin
+      s6_upd_r          <= 1'b1;
+      s6_upd_way_r      <= vic_way;
+      s6_upd_state_r    <= tgt_state;
+      s6_upd_sharers_r  <= s5_row_r.sharers[s5_way_r];
+      s6_occ_dec_r      <= 1'b1;
+      s6_occ_dec_part_r <= tgt_tag[TAG_DATA_WIDTH-1-:PART_WIDTH];
+    end else if (s5_act_r.miss || ld_go) begin
       s6_upd_r         <= 1'b1;
       s6_upd_way_r     <= vic_way;
       s6_upd_state_r   <= '0;
@@ -594,6 +655,8 @@ module gw_pipe_commit
   assign o_s6_single       = s6_single_r;
   assign o_s6_occ_dec      = s6_occ_dec_r;
   assign o_s6_occ_dec_part = s6_occ_dec_part_r;
+  assign o_s6_move         = s6_move_r;
+  assign o_s6_move_way     = s6_move_way_r;
   assign o_touched_plru    = touched_plru;
 
   // ---------------------------------------------------------------------
@@ -602,7 +665,7 @@ module gw_pipe_commit
 `ifndef SYNTHESIS
   a_commit_way_unclaimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s5_commit && s5_op_r.pass == PASS_REQ && s5_act_r.uses_way |-> !s5_busy[s5_way_r]);
+    s5_commit && s5_op_r.pass == PASS_REQ && s5_act_r.uses_way |-> !s5_busy_r[s5_way_r]);
 
   a_victim_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -614,7 +677,8 @@ module gw_pipe_commit
 
   a_victim_unclaimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s5_commit && s5_act_r.miss |-> !s5_busy[vic_way] && !s5_unusable_r[vic_way]);
+    s5_commit && (s5_act_r.miss || (ld_go && !s5_op_r.claimed)) |->
+    !s5_busy_r[vic_way] && !s5_unusable_r[vic_way]);
 
   a_withheld_not_victim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -662,12 +726,39 @@ module gw_pipe_commit
     s5_valid_r && int'(s5_op_r.src) == ADM_SRC_IO |-> !s5_act_r.rsp && !s5_act_r.nodata);
 
   // The write stage's commit and claim are registered from this stage's
-  // and must match the result they are registered with
+  // and must match the result they are registered with. Only a move adds
+  // its source way to the claimed way.
   a_s6_commit_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s6_commit_r == (s6_valid_r && s6_res_r.kind == RES_COMMIT) &&
     s6_claim_r == (s6_commit_r && s6_res_r.claim) &&
-    s6_claim_mask_r == (s6_claim_r ? way_mask_t'(1) << s6_res_r.way : '0));
+    s6_claim_mask_r == (s6_claim_r ? (way_mask_t'(1) << s6_res_r.way) |
+                        (s6_move_r ? way_mask_t'(1) << s6_move_way_r : '0) : '0));
+
+  // Way locking
+  a_miss_victim_unlocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && s5_act_r.miss |-> !s5_lock_r[vic_way]);
+
+  a_load_target_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && ld_go && !s5_op_r.claimed |->
+    s5_lock_r[vic_way] && s5_part_mask_r[vic_way] && !s5_busy_r[vic_way] &&
+    !s5_unusable_r[vic_way]);
+
+  a_load_replay_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && ld_go && s5_op_r.claimed |-> vic_way == s5_op_r.way && !vic_live);
+
+  a_move_claims_both :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && ld_copy |-> vic_way != s5_way_r &&
+    s5_claim_mask == ((way_mask_t'(1) << vic_way) | (way_mask_t'(1) << s5_way_r)) &&
+    s5_res.way == vic_way && !s5_lock_r[s5_way_r]);
+
+  a_load_no_token_unless_refill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tok_spend && s5_op_r.op == OP_MNT_LOAD |-> ld_fill);
 
   a_io_miss_no_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -45,6 +45,8 @@ module gw_pipe_write
     input logic                           i_single,
     input logic                           i_occ_dec,
     input part_t                          i_occ_dec_part,
+    input logic                           i_move,
+    input logic       [ WAY_ID_WIDTH-1:0] i_move_way,
     input logic       [        NODES-1:0] i_touched_plru,
 
     // Row write, one address copy for each array
@@ -80,7 +82,8 @@ module gw_pipe_write
     output logic     o_occ_dec,
     output part_t    o_occ_dec_part,
     output logic     o_miss,
-    output part_t    o_miss_part
+    output part_t    o_miss_part,
+    output logic     o_lock_replaced
 );
 
   typedef logic [SET_BITS-1:0] set_t;
@@ -157,6 +160,12 @@ module gw_pipe_write
     if (i_install) begin
       wr_row.tags[i_upd_way] = {i_op.part, addr_tag(i_op.addr)};
     end
+
+    // Empty the source way of a move
+    if (i_move) begin
+      wr_row.states[i_move_way]  = '0;
+      wr_row.sharers[i_move_way] = '0;
+    end
     if (!i_init_done) begin
       wr_row.tags    = '0;
       wr_row.plru    = '0;
@@ -226,13 +235,16 @@ module gw_pipe_write
   assign o_rd_entry     = i_op.entry;
   assign o_rd_addr      = i_op.addr;
   assign o_rd_part      = i_op.part;
-  assign o_miss         = o_rd_valid;
+  assign o_miss         = o_rd_valid && i_op.op != OP_MNT_LOAD;
   assign o_miss_part    = i_op.part;
 
   assign o_occ_inc      = i_commit && i_install;
   assign o_occ_inc_part = i_op.part;
   assign o_occ_dec      = i_commit && i_occ_dec;
   assign o_occ_dec_part = i_occ_dec_part;
+
+  // Only a Load's displacement registers a victim on a Load pass
+  assign o_lock_replaced = i_commit && i_op.op == OP_MNT_LOAD && i_res.vic_valid;
 
   // Errors of a committed pass, the most severe first
   always_comb begin
@@ -287,6 +299,10 @@ module gw_pipe_write
   a_stash_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_valid |-> i_op.op != OP_IO_STASH_FULL);
+
+  a_move_other_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_commit && i_move |-> i_upd && i_install && i_upd_way != i_move_way);
 
   a_write_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -9,6 +9,7 @@ module gw_protocol
     input logic       [ADM_SRC_WIDTH-1:0] i_src,
     input logic                           i_by_way,
     input logic                           i_hit,
+    input logic                           i_hit_locked,
     input way_state_t                     i_state,
     input sharers_t                       i_sharers,
     input logic                           i_set_retired,
@@ -267,6 +268,17 @@ module gw_protocol
             end
           end
 
+          // A Load leaves a line in a locked way alone. The commit stage
+          // chooses the locked way for a move or a refill, or ends the Load
+          // short when the set has none.
+          OP_MNT_LOAD: begin
+            if (!i_hit && i_set_retired) begin
+              o_act.load_short = 1'b1;
+            end else if (!(i_hit && i_hit_locked)) begin
+              o_act.load = 1'b1;
+            end
+          end
+
           default: begin
           end
         endcase
@@ -365,6 +377,25 @@ module gw_protocol
           OP_IO_STASH_FULL: begin
             o_act         = io_write(o_act, DC_IO_WRITE);
             o_act.install = 1'b1;
+          end
+
+          // A refill error leaves the locked way invalid
+          OP_MNT_LOAD: begin
+            o_act.claim = 1'b1;
+            if (i_fill_err) begin
+              o_act.mem_err    = 1'b1;
+              o_act.load_short = 1'b1;
+            end else begin
+              o_act.dc              = 1'b1;
+              o_act.dc_kind         = DC_WRITE;
+              o_act.install         = 1'b1;
+              o_act.upd             = 1'b1;
+              o_act.upd_state.valid = 1'b1;
+              o_act.upd_state.dirty = 1'b0;
+              o_act.upd_state.dir   = DIR_I;
+              o_act.upd_sharers     = '0;
+              o_act.touch           = 1'b1;
+            end
           end
 
           default: begin

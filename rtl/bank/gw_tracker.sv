@@ -17,6 +17,7 @@ module gw_tracker
     // Configuration
     input part_t [NUM_CORES-1:0]                  i_core_part,
     input part_t                                  i_io_part,
+    input part_t                                  i_mnt_part,
     input logic  [NUM_PARTS-1:0][QUOTA_WIDTH-1:0] i_slot_quota,
     input logic  [         31:0]                  i_trk_timeout,
 
@@ -130,8 +131,9 @@ module gw_tracker
 
     // Partitions with a miss waiting for a memory token
     output logic [NUM_PARTS-1:0] o_tok_wait,
-    // A maintenance line operation has ended
+    // A maintenance line operation has ended, and a Load ended short
     output logic                 o_mnt_done,
+    output logic                 o_mnt_short,
 
     // An I/O line operation has ended
     output logic    o_io_done_valid,
@@ -202,6 +204,7 @@ module gw_tracker
   logic                            free_quota;
   part_t                           free_part;
   logic                            free_io;
+  logic                            free_maint;
   logic        [      ENTRIES-1:0] seen;
 
   // Issue
@@ -223,6 +226,7 @@ module gw_tracker
       .i_init_done      (i_init_done),
       .i_core_part      (i_core_part),
       .i_io_part        (i_io_part),
+      .i_mnt_part       (i_mnt_part),
       .i_slot_quota     (i_slot_quota),
       .i_adm_core_valid (i_adm_core_valid),
       .i_adm_core       (i_adm_core),
@@ -238,6 +242,7 @@ module gw_tracker
       .i_free_quota     (free_quota),
       .i_free_part      (free_part),
       .i_free_io        (free_io),
+      .i_free_maint     (free_maint),
       .o_go             (adm_go),
       .o_entry          (adm_entry),
       .o_onehot         (adm_onehot),
@@ -396,7 +401,9 @@ module gw_tracker
       .o_free_io       (free_io),
       .o_release_valid (o_release_valid),
       .o_release_set   (o_release_set),
+      .o_free_maint    (free_maint),
       .o_mnt_done      (o_mnt_done),
+      .o_mnt_short     (o_mnt_short),
       .o_io_done_valid (o_io_done_valid),
       .o_io_done_entry (o_io_done_entry),
       .o_io_done_err   (o_io_done_err),

@@ -14,6 +14,7 @@ module gw_trk_admit
     // Configuration
     input part_t [NUM_CORES-1:0]                  i_core_part,
     input part_t                                  i_io_part,
+    input part_t                                  i_mnt_part,
     input logic  [NUM_PARTS-1:0][QUOTA_WIDTH-1:0] i_slot_quota,
 
     // Sources
@@ -33,6 +34,7 @@ module gw_trk_admit
     input logic                i_free_quota,
     input part_t               i_free_part,
     input logic                i_free_io,
+    input logic                i_free_maint,
 
     // Allocation
     output logic                         o_go,
@@ -67,6 +69,11 @@ module gw_trk_admit
   logic     [  NUM_PARTS-1:0]                  pool_inc;
   logic     [QUOTA_WIDTH-1:0]                  io_base;
   logic                                        io_none;
+  logic                                        mnt_load;
+  logic     [QUOTA_WIDTH-1:0]                  mnt_count_r;
+  logic     [QUOTA_WIDTH-1:0]                  mnt_count_nxt;
+  logic     [QUOTA_WIDTH-1:0]                  mnt_base;
+  logic                                        mnt_none;
 
   logic                                        init_done_r;
 
@@ -91,7 +98,7 @@ module gw_trk_admit
     part[ADM_SRC_IO]     = i_io_part;
     valid[ADM_SRC_MAINT] = i_adm_maint_valid;
     msg[ADM_SRC_MAINT]   = i_adm_maint;
-    part[ADM_SRC_MAINT]  = '0;
+    part[ADM_SRC_MAINT]  = mnt_load ? i_mnt_part : '0;
 
     // Clear the way fields of the cores and the I/O port, which never send a
     // set and way operation, so that only the maintenance grant selects them.
@@ -101,6 +108,9 @@ module gw_trk_admit
       msg[s].way    = '0;
     end
   end
+
+  // A Load is admitted with the partition it loads, within its quota
+  assign mnt_load = i_adm_maint.op == OP_MNT_LOAD;
 
   // Find the free reserved entry of each core, lowest first
   always_comb begin
@@ -130,7 +140,7 @@ module gw_trk_admit
       ok[c] = own_free[c] || (pool_any && quota_ok_r[c]);
     end
     ok[ADM_SRC_IO]    = pool_any && quota_ok_r[ADM_SRC_IO];
-    ok[ADM_SRC_MAINT] = pool_any;
+    ok[ADM_SRC_MAINT] = pool_any && (quota_ok_r[ADM_SRC_MAINT] || !mnt_load);
   end
 
   gw_age_arbiter #(
@@ -164,14 +174,15 @@ module gw_trk_admit
           o_onehot = own_pick[s];
         end else begin
           o_onehot = ENTRIES'(pool_onehot) << POOL_BASE;
-          o_quota  = s != ADM_SRC_MAINT;
+          o_quota  = s != ADM_SRC_MAINT || mnt_load;
         end
       end
     end
     o_entry = encode(entry_vec_t'(o_onehot));
   end
 
-  // Count shared entries per partition and those of the I/O port. The
+  // Count shared entries per partition and those of the I/O port and of
+  // Loads. The
   // quota check of each source is registered, so a new quota or partition
   // applies to it from the second cycle after its write.
   // Compare both outcomes of this cycle's grant before it is known
@@ -186,21 +197,26 @@ module gw_trk_admit
     io_base = io_count_r - QUOTA_WIDTH'(i_free && i_free_io);
     io_count_nxt = io_base + QUOTA_WIDTH'(grant[ADM_SRC_IO]);
     io_none = !grant[ADM_SRC_IO] && io_base == '0;
+    mnt_base = mnt_count_r - QUOTA_WIDTH'(i_free && i_free_maint && i_free_quota);
+    mnt_count_nxt = mnt_base + QUOTA_WIDTH'(grant[ADM_SRC_MAINT] && mnt_load);
+    mnt_none = !(grant[ADM_SRC_MAINT] && mnt_load) && mnt_base == '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pool_count_r <= '0;
       io_count_r   <= '0;
+      mnt_count_r  <= '0;
       quota_ok_r   <= '0;
     end else begin
       pool_count_r <= pool_count_nxt;
       io_count_r   <= io_count_nxt;
+      mnt_count_r  <= mnt_count_nxt;
       for (int c = 0; c < NUM_CORES; c++) begin
         quota_ok_r[c] <= under_quota[i_core_part[c]];
       end
       quota_ok_r[ADM_SRC_IO]    <= under_quota[i_io_part] || io_none;
-      quota_ok_r[ADM_SRC_MAINT] <= 1'b1;
+      quota_ok_r[ADM_SRC_MAINT] <= under_quota[i_mnt_part] || mnt_none;
     end
   end
 
@@ -223,6 +239,10 @@ module gw_trk_admit
   a_pool_count_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_free && i_free_quota |-> pool_count_r[i_free_part] != '0);
+
+  a_mnt_count_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_free && i_free_maint && i_free_quota |-> mnt_count_r != '0);
 
   a_io_count_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free && i_free_io |-> io_count_r != '0);

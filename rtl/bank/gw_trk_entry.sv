@@ -71,9 +71,10 @@ module gw_trk_entry
       i_bus.release_valid && s_cur.set == i_bus.release_set;
   assign vic_release = s_cur.vic_hold && (i_evt.wbc_sent || (evict_end && !s_cur.vic_wb));
 
-  // A steal reaches a queued or waiting entry at once, and an entry in flight
-  // through the stolen flag
-  assign in_flight = !((s_cur.phase == PH_WAIT || s_cur.fu_pend) && !i_evt.issue_load) &&
+  // A steal reaches a queued, waiting or displacing entry at once, and an
+  // entry in flight through the stolen flag
+  assign in_flight = !((s_cur.phase == PH_WAIT || s_cur.phase == PH_DISP || s_cur.fu_pend) &&
+                       !i_evt.issue_load) &&
       !(i_evt.res && i_bus.res.kind != RES_COMMIT);
 
   // Next state
@@ -137,6 +138,7 @@ module gw_trk_entry
             s_nxt.nodata_op   = i_bus.res.nodata_op;
           end
           s_nxt.err_grant = i_bus.res.err_grant;
+          s_nxt.load_short = s_cur.load_short || i_bus.res.load_short;
           case (i_bus.res.next)
             NX_ACK:  s_nxt.phase = PH_ACK;
             NX_SNOOP: begin
@@ -164,6 +166,10 @@ module gw_trk_entry
               s_nxt.phase   = PH_READY;
               s_nxt.fu_pend = 1'b1;
               s_nxt.pass    = PASS_REQ;
+            end
+            NX_DISP: begin
+              s_nxt.phase  = PH_DISP;
+              s_nxt.refill = 1'b0;
             end
             default: s_nxt.phase = PH_DONE;
           endcase
@@ -299,6 +305,13 @@ module gw_trk_entry
       if (s_cur.phase == PH_MISS && !s_cur.refill) begin
         s_nxt.phase = PH_DONE;
       end
+
+      // Replay a Load's request pass into the way it emptied
+      if (s_cur.phase == PH_DISP) begin
+        s_nxt.phase   = PH_READY;
+        s_nxt.fu_pend = 1'b1;
+        s_nxt.pass    = PASS_REQ;
+      end
     end
 
     // Run again after a refill or the last snoop response
@@ -382,7 +395,7 @@ module gw_trk_entry
     o_cond.vic_tail = s_cur.vic_hold && !s_cur.vic_succ_v;
     o_cond.head = s_cur.valid && s_cur.in_chain && s_cur.phase != PH_CHAIN;
     o_cond.open_head = o_cond.head && s_cur.pass == PASS_REQ &&
-        (s_cur.phase == PH_READY || s_cur.phase == PH_WAIT);
+        (s_cur.phase == PH_READY || s_cur.phase == PH_WAIT || s_cur.phase == PH_DISP);
     o_cond.owns_req = o_cond.head && !o_cond.open_head && !(s_cur.phase == PH_DONE && !s_cur.claim);
     o_cond.fu_ready = s_cur.fu_pend && (s_cur.op != OP_PUTM || s_cur.putm_beats == 2'b11);
     o_cond.fwd_ready = s_cur.valid && s_cur.snp_pend != '0 && s_cur.dc_pend == '0;
@@ -452,6 +465,12 @@ module gw_trk_entry
   a_withhold_by_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s_cur.withhold |-> s_cur.valid && s_cur.by_way);
+
+  // Only a Load displaces, and it holds the way it emptied until it frees
+  a_disp_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s_cur.valid && s_cur.phase == PH_DISP |-> s_cur.op == OP_MNT_LOAD && s_cur.claim &&
+    s_cur.evicting);
 
   a_one_wake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

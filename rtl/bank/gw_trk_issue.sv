@@ -72,7 +72,9 @@ module gw_trk_issue
       entry_issue[e].txn        = i_state[e].txn;
       entry_issue[e].part       = i_state[e].part;
       entry_issue[e].by_way     = i_state[e].by_way;
-      entry_issue[e].way        = (i_state[e].pass != PASS_REQ) ? i_state[e].way : i_state[e].mway;
+      entry_issue[e].claimed    = i_state[e].op == OP_MNT_LOAD && i_state[e].claim;
+      entry_issue[e].way        = (i_state[e].pass != PASS_REQ || entry_issue[e].claimed) ?
+          i_state[e].way : i_state[e].mway;
       entry_issue[e].snoop_data = i_state[e].snp_data;
       entry_issue[e].owner_kept = i_state[e].owner_kept;
       entry_issue[e].fill_err   = i_state[e].fill_err;

@@ -12,7 +12,8 @@ package gw_trk_pkg;
     PH_SNOOP = 3'd3,
     PH_MISS  = 3'd4,
     PH_ACK   = 3'd5,
-    PH_DONE  = 3'd6
+    PH_DONE  = 3'd6,
+    PH_DISP  = 3'd7
   } phase_e;
 
   typedef enum logic [1:0] {
@@ -62,6 +63,7 @@ package gw_trk_pkg;
     logic [1:0] dc_pend;
     logic data_err;
     logic err_grant;
+    logic load_short;
     logic nodata_pend;
     rspdn_op_e nodata_op;
     logic seen;

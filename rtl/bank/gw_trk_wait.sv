@@ -56,7 +56,9 @@ module gw_trk_wait
     output logic                     o_free_io,
     output logic                     o_release_valid,
     output logic  [MAX_SET_BITS-1:0] o_release_set,
+    output logic                     o_free_maint,
     output logic                     o_mnt_done,
+    output logic                     o_mnt_short,
 
     // Done report of an I/O entry, sent as it frees
     output logic    o_io_done_valid,
@@ -415,6 +417,7 @@ module gw_trk_wait
   part_t                     free_part_r;
   logic                      free_io_r;
   logic                      free_maint_r;
+  logic                      free_short_r;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -451,6 +454,7 @@ module gw_trk_wait
     free_part_r <= free_state.part;
     free_id_r   <= free_id;
     free_err_r  <= free_state.err_grant || free_state.data_err;
+    free_short_r <= free_state.load_short;
   end
 
   assign o_free_sel      = free_sel_r;
@@ -460,7 +464,9 @@ module gw_trk_wait
   assign o_free_io       = free_io_r;
   assign o_release_valid = free_r && free_claim_r;
   assign o_release_set   = free_set_r;
+  assign o_free_maint    = free_maint_r;
   assign o_mnt_done      = free_r && free_maint_r;
+  assign o_mnt_short     = free_r && free_maint_r && free_short_r;
   assign o_io_done_valid = free_r && free_io_r;
   assign o_io_done_entry = free_id_r;
   assign o_io_done_err   = free_err_r;

@@ -126,6 +126,7 @@ module tracker_formal
   err_evt_t report;
   logic [NUM_PARTS-1:0] tok_wait;
   logic mnt_done;
+  logic mnt_short;
   logic io_done_valid;
   trk_id_t io_done_entry;
   logic io_done_err;
@@ -143,6 +144,7 @@ module tracker_formal
       .i_init_done      (started_r),
       .i_core_part      ('0),
       .i_io_part        ('0),
+      .i_mnt_part       ('0),
       .i_slot_quota     ({NUM_PARTS{QUOTA_WIDTH'(QUOTA)}}),
       .i_trk_timeout    ('0),
       .i_adm_core_valid (i_adm_core_valid),
@@ -221,6 +223,7 @@ module tracker_formal
       .i_report_ready   (i_report_ready),
       .o_tok_wait       (tok_wait),
       .o_mnt_done       (mnt_done),
+      .o_mnt_short      (mnt_short),
       .o_io_done_valid  (io_done_valid),
       .o_io_done_entry  (io_done_entry),
       .o_io_done_err    (io_done_err)

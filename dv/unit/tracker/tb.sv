@@ -141,6 +141,8 @@ module tb;
 
   logic [NUM_PARTS-1:0] tok_wait;
   logic mnt_done;
+  logic mnt_short;
+  part_t mnt_part;
   logic io_done_valid;
   trk_id_t io_done_entry;
   logic io_done_err;
@@ -162,6 +164,7 @@ module tb;
       .i_init_done(init_done),
       .i_core_part(core_part),
       .i_io_part(io_part),
+      .i_mnt_part(mnt_part),
       .i_slot_quota(slot_quota),
       .i_trk_timeout(trk_timeout),
       .i_adm_core_valid(adm_core_valid),
@@ -230,6 +233,7 @@ module tb;
       .o_release_set(release_set),
       .o_tok_wait(tok_wait),
       .o_mnt_done(mnt_done),
+      .o_mnt_short(mnt_short),
       .o_io_done_valid(io_done_valid),
       .o_io_done_entry(io_done_entry),
       .o_io_done_err(io_done_err),
@@ -1043,6 +1047,7 @@ module tb;
   task automatic new_config();
     for (int c = 0; c < NUM_CORES; c++) core_part[c] = part_t'($urandom_range(3));
     io_part = part_t'($urandom_range(3));
+    mnt_part = part_t'($urandom_range(3));
     for (int p = 0; p < NUM_PARTS; p++) slot_quota[p] = QUOTA_WIDTH'($urandom_range(6));
     if ($urandom_range(2) == 0) slot_quota[io_part] = '0;
     if ($urandom_range(3) == 0) slot_quota[core_part[0]] = QUOTA_WIDTH'(TRK_POOL_SIZE);
