@@ -244,6 +244,32 @@ module gw_trk_checks
     end
   end
 
+  // Passes of a Load, less those repeated while it is held back (set waits,
+  // replays and relinks), which the life bound covers
+  int unsigned load_passes[ENTRIES];
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!i_rst_n || (i_adm_go && i_adm_entry == trk_id_t'(e))) begin
+        load_passes[e] <= 0;
+      end else if (i_res_valid && i_res.entry == trk_id_t'(e) &&
+                   i_state[e].op == OP_MNT_LOAD && i_res.kind != RES_WAIT_SET &&
+                   i_res.kind != RES_RELINK && i_res.kind != RES_REPLAY) begin
+        load_passes[e] <= load_passes[e] + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        a_load_passes :
+        assert (!i_state[e].valid || i_state[e].op != OP_MNT_LOAD || load_passes[e] <= 7)
+        else $error("Load entry %0d made %0d passes", e, load_passes[e]);
+      end
+    end
+  end
+
   a_result_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_res_valid |-> i_state[i_res.entry].valid);

@@ -123,8 +123,11 @@ module gw_trk_props
         links_live_ok = 1'b0;
       end
 
-      // An entry evicts only while it misses
-      if ((s.evicting && (!cond[e].head || s.phase != PH_MISS)) ||
+      // An entry evicts only while it misses, except a Load, which holds the
+      // locked way it empties and may be taken over or replay meanwhile
+      if ((s.evicting && (!cond[e].head || s.phase != PH_MISS) &&
+           !(s.op == OP_MNT_LOAD && s.claim)) ||
+          (s.phase == PH_DISP && (!s.evicting || !cond[e].head)) ||
           ((s.wbc_pend || s.vic_read) && !s.evicting) ||
           (s.wbc_pend && (s.vic_wb || s.vic_read || s.snp_pend != '0 || s.snp_wait != '0)) ||
           (s.vic_hold && s.vic_addr == s.addr) ||

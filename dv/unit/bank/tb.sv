@@ -124,6 +124,11 @@ module tb;
   logic                                  io_done_valid;
   trk_id_t                               io_done_entry;
   logic                                  io_done_err;
+  way_mask_t                             way_lock;
+  part_t                                 mnt_part;
+  logic                                  mnt_done;
+  logic                                  mnt_short;
+  logic                                  lock_replaced;
 
   gw_bank #(
     .SETS   (SETS),
@@ -137,6 +142,8 @@ module tb;
     .i_way_mask       (way_mask),
     .i_slot_quota     (slot_quota),
     .i_trk_timeout    (trk_timeout),
+    .i_way_lock       (way_lock),
+    .i_mnt_part       (mnt_part),
     .i_tok_avail      (tok_avail),
     .o_tok_spend      (tok_spend),
     .o_tok_part       (tok_part),
@@ -221,7 +228,11 @@ module tb;
     .o_occ_dec        (occ_dec),
     .o_occ_dec_part   (occ_dec_part),
     .o_miss           (miss),
-    .o_miss_part      (miss_part)
+    .o_miss_part      (miss_part),
+    .o_tok_wait       (),
+    .o_mnt_done       (mnt_done),
+    .o_mnt_short      (mnt_short),
+    .o_lock_replaced  (lock_replaced)
   );
 
   // ---------------------------------------------------------------------
@@ -328,6 +339,12 @@ module tb;
   int      wbc_n;
   int      occ_n      [NUM_PARTS];
   bit      io_last_err;
+  int      mnt_done_n;
+  int      mnt_short_n;
+  int      lock_rep_n;
+  bit      mnt_auto;
+  line_addr_t mnt_q[$];
+  int      load_pct;
   line_t   io_last_data;
 
   // Counters and settings
@@ -682,6 +699,12 @@ module tb;
       adm_io.op   = io_q[0].op;
       adm_io.addr = io_q[0].addr;
     end
+    if (mnt_auto) begin
+      adm_maint_valid = init_done && mnt_q.size() != 0;
+      adm_maint       = '0;
+      adm_maint.op    = OP_MNT_LOAD;
+      adm_maint.addr  = (mnt_q.size() != 0) ? mnt_q[0] : '0;
+    end
     io_wd_data = '0;
     io_wd_strb = '0;
     if (io_fetch_v[IO_WD_LATENCY-1]) begin
@@ -882,6 +905,19 @@ module tb;
           if (io_busy[e] && io_wb_v[e] && io_wb_slot[e] == int'(wb_commit_slot)) io_wb_v[e] = 0;
         end
       end
+
+      // Maintenance line operations and lock replacements
+      if (mnt_auto && adm_maint_valid && adm_maint_grant) begin
+        void'(mnt_q.pop_front());
+        last_activity = cyc;
+      end
+      if (mnt_done) begin
+        mnt_done_n++;
+        last_activity = cyc;
+      end
+      if (mnt_short) mnt_short_n++;
+      if (lock_replaced) lock_rep_n++;
+      if (mnt_short && !mnt_done) fail("short report without a done");
 
       // Misses, tokens and occupancy per partition
       if (miss) miss_n[miss_part]++;
@@ -1181,6 +1217,8 @@ module tb;
     end
     tok_avail       = '1;
     trk_timeout     = '0;
+    way_lock        = '0;
+    mnt_part        = '0;
     adm_maint_valid = 1'b0;
     adm_maint       = '0;
     slot_block      = 0;
@@ -1201,6 +1239,11 @@ module tb;
     for (int e = 0; e < TRK_ENTRIES; e++) io_busy[e] = 0;
     for (int d = 0; d < IO_WD_LATENCY; d++) io_fetch_v[d] = 0;
     io_done_n       = 0;
+    mnt_done_n      = 0;
+    mnt_short_n     = 0;
+    lock_rep_n      = 0;
+    mnt_auto        = 0;
+    mnt_q.delete();
     io_err_n        = 0;
     paid_n          = 0;
     io_tok_wait_n   = 0;
@@ -1225,7 +1268,7 @@ module tb;
 
   function automatic bit idle();
     if (putm_q.size() != 0 || rspup_q.size() != 0 || fill_q.size() != 0) return 0;
-    if (io_q.size() != 0) return 0;
+    if (io_q.size() != 0 || mnt_q.size() != 0) return 0;
     for (int e = 0; e < TRK_ENTRIES; e++) if (io_busy[e]) return 0;
     for (int c = 0; c < NUM_CORES; c++) begin
       if (core_q[c].size() != 0) return 0;
@@ -2668,6 +2711,424 @@ module tb;
     expect_grant(4, RSPDN_DATA_E);
   endtask
 
+  // ---------------------------------------------------------------------
+  // Way locking
+
+  // Offer a Load of one line from the maintenance source
+  task automatic mnt_load(line_addr_t a);
+    @(negedge clk);
+    adm_maint       = '0;
+    adm_maint.op    = OP_MNT_LOAD;
+    adm_maint.addr  = a;
+    adm_maint_valid = 1'b1;
+    do @(posedge clk); while (!adm_maint_grant);
+    @(negedge clk);
+    adm_maint_valid = 1'b0;
+  endtask
+
+  // Lock ways and give partition 1 its mask, with Loads into partition 1
+  task automatic lock_setup(way_mask_t lock, way_mask_t mask);
+    way_lock    = lock;
+    way_mask[1] = mask;
+    mnt_part    = 1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  function automatic bit locked_way(int way);
+    return way >= 0 && way_lock[way];
+  endfunction
+
+  // Compare the occupancy reports with the tags in the arrays
+  task automatic check_occupancy();
+    int count[NUM_PARTS];
+    for (int p = 0; p < NUM_PARTS; p++) count[p] = 0;
+    for (int s = 0; s < SETS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (dir_state(s, w).valid) count[dir_part(s, w)]++;
+      end
+    end
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (count[p] != occ_n[p]) begin
+        fail($sformatf("partition %0d holds %0d lines, occupancy reports %0d", p, count[p], occ_n[p]));
+      end
+    end
+  endtask
+
+  // Check a Load's outcome: the line in a locked way, tagged with partition 1
+  task automatic expect_loaded(line_addr_t a, bit dirty, string what);
+    int way;
+    way = find_way(a);
+    if (!locked_way(way)) begin
+      fail($sformatf("%s: %h in way %0d, not in a locked way", what, a, way));
+      return;
+    end
+    if (dir_part(int'(a[2+:SET_BITS]), way) != part_t'(1)) begin
+      fail($sformatf("%s: %h tagged with partition %0d", what, a,
+                     dir_part(int'(a[2+:SET_BITS]), way)));
+    end
+    if (dir_state(int'(a[2+:SET_BITS]), way).dirty != dirty) begin
+      fail($sformatf("%s: %h dirty %0b, expected %0b", what, a,
+                     dir_state(int'(a[2+:SET_BITS]), way).dirty, dirty));
+    end
+    $display("[%0d] %s: %s, %h in locked way %0d", cyc, test_name, what, a, way);
+  endtask
+
+  // Loads of an absent line, of lines in unlocked ways (clean, dirty in the
+  // bank, modified in an L1) and of a line already in a locked way
+  task automatic t_load_lines();
+    line_addr_t a, b, c, d;
+    int way;
+    int old_way;
+    int reads;
+    int snoops;
+    int tokens;
+    int misses;
+    test_name = "load_lines";
+    reset_env();
+    lock_setup(16'h000f, 16'h000f);
+    a = line(1, 700);
+    b = line(1, 701);
+    c = line(1, 702);
+    d = line(1, 703);
+
+    // Absent: refilled into a locked way, clean, with no L1 copy
+    reads  = rd_n;
+    tokens = tok_n[1];
+    misses = miss_n[0] + miss_n[1];
+    mnt_load(a);
+    wait_idle();
+    expect_loaded(a, 0, "absent line refilled");
+    way = find_way(a);
+    if (way >= 0 && (dir_state(1, way).dir != DIR_I || dir_sharers(1, way) != '0))
+      fail("refilled line not in directory state I");
+    if (rd_n != reads + 1) fail($sformatf("%0d memory reads for the refill", rd_n - reads));
+    if (tok_n[1] != tokens + 1) fail("refill spent no token of partition 1");
+    if (miss_n[0] + miss_n[1] != misses) fail("the refill was counted as a miss");
+    load(2, a);
+    wait_idle();
+    expect_grant(2, RSPDN_DATA_E);
+
+    // Clean in an unlocked way: moved without memory traffic or snoops
+    load(0, b);
+    wait_idle();
+    void'(send_req(0, REQ_EVICT, b));
+    wait_idle();
+    old_way = find_way(b);
+    if (locked_way(old_way)) fail("core miss placed a line in a locked way");
+    reads  = rd_n;
+    snoops = snoops_seen;
+    mnt_load(b);
+    wait_idle();
+    expect_loaded(b, 0, "clean line moved");
+    if (dir_state(1, old_way).valid) fail($sformatf("source way %0d still valid", old_way));
+    if (rd_n != reads || snoops_seen != snoops) fail("the move read memory or snooped");
+    load(3, b);
+    wait_idle();
+    expect_grant(3, RSPDN_DATA_E);
+
+    // Dirty in the bank: moved dirty, and read back from a core
+    req(0, REQ_READ_UNIQUE, c);
+    wait_idle();
+    send_putm(0, c);
+    wait_idle();
+    old_way = find_way(c);
+    mnt_load(c);
+    wait_idle();
+    expect_loaded(c, 1, "dirty line moved");
+    if (dir_state(1, old_way).valid) fail($sformatf("source way %0d still valid", old_way));
+    load(4, c);
+    wait_idle();
+    expect_grant(4, RSPDN_DATA_E);
+
+    // Modified in an L1: moved with its owner, the L1 copy left valid
+    req(1, REQ_READ_UNIQUE, d);
+    wait_idle();
+    expect_state(1, d, L_M);
+    snoops = snoops_seen;
+    mnt_load(d);
+    wait_idle();
+    expect_loaded(d, 0, "line owned by an L1 moved");
+    way = find_way(d);
+    if (way >= 0 && (dir_state(1, way).dir != DIR_X || dir_sharers(1, way) != sharers_t'(1 << 1)))
+      fail("owner of the moved line lost");
+    if (snoops_seen != snoops) fail("the move snooped the owner");
+    expect_state(1, d, L_M);
+    load(5, d);
+    wait_idle();
+    expect_state(1, d, L_S);
+
+    // Already in a locked way: nothing changes
+    way = find_way(a);
+    reads = rd_n;
+    mnt_load(a);
+    wait_idle();
+    if (find_way(a) != way || rd_n != reads) fail("Load of a locked line changed it");
+
+    if (mnt_done_n != 5 || mnt_short_n != 0 || lock_rep_n != 0)
+      fail($sformatf("%0d done, %0d short, %0d replaced", mnt_done_n, mnt_short_n, lock_rep_n));
+    check_occupancy();
+    finish_test();
+  endtask
+
+  // Loads past the locked capacity of a set: each displaces a loaded line,
+  // one dirty in the bank and one modified in an L1, which are written back
+  task automatic t_load_capacity();
+    line_addr_t x[4];
+    int ways[2];
+    test_name = "load_capacity";
+    reset_env();
+    lock_setup(16'h0003, 16'h000f);
+    for (int i = 0; i < 4; i++) x[i] = line(2, 720 + i);
+    mnt_load(x[0]);
+    mnt_load(x[1]);
+    wait_idle();
+    expect_loaded(x[0], 0, "first line");
+    expect_loaded(x[1], 0, "second line");
+
+    // Make x0 dirty in the bank and x1 modified in core 2
+    req(0, REQ_READ_UNIQUE, x[0]);
+    req(2, REQ_READ_UNIQUE, x[1]);
+    wait_idle();
+    send_putm(0, x[0]);
+    wait_idle();
+
+    // An absent line and a line in an unlocked way, dirty in the bank
+    mnt_load(x[2]);
+    wait_idle();
+    expect_loaded(x[2], 0, "absent line past capacity");
+    req(3, REQ_READ_UNIQUE, x[3]);
+    wait_idle();
+    send_putm(3, x[3]);
+    wait_idle();
+    mnt_load(x[3]);
+    wait_idle();
+    expect_loaded(x[3], 1, "dirty line past capacity");
+    if (find_way(x[0]) >= 0 || find_way(x[1]) >= 0) fail("a displaced line is still in the bank");
+    if (memory[x[0]] != gold_value(x[0])) fail("dirty displaced line not written back");
+    if (memory[x[1]] != gold_value(x[1])) fail("modified displaced line not written back");
+    expect_state(2, x[1], L_I);
+    if (lock_rep_n != 2) fail($sformatf("%0d lock replacements, expected 2", lock_rep_n));
+    if (mnt_short_n != 0) fail("a Load ended short");
+    for (int i = 0; i < 4; i++) load(4, x[i]);
+    wait_idle();
+    check_occupancy();
+    finish_test();
+  endtask
+
+  // Short outcomes: no locked way in the mask, a refill error, a retired
+  // only locked way, and an absent line in a set with a retired way
+  task automatic t_load_short();
+    line_addr_t a, b, e, f, g;
+    int old_way;
+    int mem_errs;
+    test_name = "load_short";
+    reset_env();
+    a = line(3, 740);
+    b = line(3, 741);
+    e = line(1, 742);
+    f = line(1, 743);
+    g = line(1, 744);
+
+    // No locked way in partition 1's mask
+    lock_setup(16'h0030, 16'h000f);
+    load(0, a);
+    wait_idle();
+    old_way = find_way(a);
+    mnt_load(a);
+    wait_idle();
+    if (mnt_short_n != 1) fail("Load without a locked way not short");
+    if (find_way(a) != old_way) fail("short Load moved its line");
+
+    // Refill error: logged, nothing installed
+    lock_setup(16'h0003, 16'h000f);
+    mem_errs = err_events.exists(ERR_MEM_READ) ? err_events[ERR_MEM_READ] : 0;
+    fill_err_next = 1;
+    mnt_load(b);
+    wait_idle();
+    if (mnt_short_n != 2) fail("Load with a refill error not short");
+    if (find_way(b) >= 0) fail("failed refill installed the line");
+    if (!err_events.exists(ERR_MEM_READ) || err_events[ERR_MEM_READ] != mem_errs + 1)
+      fail("refill error not logged");
+    if (dir_state(3, 1).valid) fail("locked way 1 valid after the error");
+
+    // Retired only locked way
+    lock_setup(16'h0001, 16'h000f);
+    mnt_load(e);
+    wait_idle();
+    expect_loaded(e, 0, "line for the tag error");
+    req(0, REQ_READ_UNIQUE, e);
+    wait_idle();
+    send_putm(0, e);
+    wait_idle();
+    no_check[e] = 1;
+    load(1, f);
+    wait_idle();
+    old_way = find_way(f);
+    inject_tag_error(e, 2);
+    mnt_load(f);
+    wait_idle();
+    if (mnt_short_n != 3) fail("Load with a retired only locked way not short");
+    if (dir_state(1, 0).valid || !dir_state(1, 0).dirty) fail("way 0 not retired");
+    if (find_way(f) != old_way) fail("short Load moved its line");
+
+    // Absent line in a set with a retired way
+    mnt_load(g);
+    wait_idle();
+    if (mnt_short_n != 4) fail("Load of an absent line beside a retired way not short");
+    if (find_way(g) >= 0) fail("short Load installed its line");
+
+    // Clear the way, then the Load succeeds
+    mnt_by_way(OP_MNT_INVAL, 1, 0);
+    wait_idle();
+    if (dir_state(1, 0) != '0) fail("way 0 not cleared");
+    mnt_load(g);
+    wait_idle();
+    expect_loaded(g, 0, "line after the clear");
+    if (mnt_short_n != 4) fail("Load after the clear ended short");
+    load(2, g);
+    wait_idle();
+    finish_test();
+  endtask
+
+  // Point the pseudo-LRU tree of set s at way w by touching, from the leaf
+  // up, one way of the sibling subtree at each level
+  task automatic point_lru(line_addr_t lines[WAYS], int w);
+    for (int level = 0; level < 4; level++) begin
+      int sibling;
+      sibling = ((w >> level) ^ 1) << level;
+      load(7, lines[sibling]);
+      wait_idle();
+      void'(send_req(7, REQ_EVICT, lines[sibling]));
+      wait_idle();
+    end
+  endtask
+
+  // Fill set 1 with 16 lines in ways 0 to 15, line 5 modified in core 2
+  // and, when asked, lines 0 and 1 in core 1, the tree at way 5, and ways 0
+  // and 1 then locked
+  task automatic full_set(output line_addr_t lines[WAYS], input int base, input bit owned);
+    for (int w = 0; w < WAYS; w++) begin
+      lines[w] = line(1, base + w);
+      if (w == 5) req(2, REQ_READ_UNIQUE, lines[w]);
+      else if (owned && w < 2) req(1, REQ_READ_UNIQUE, lines[w]);
+      else load(0, lines[w]);
+      wait_idle();
+      if (w != 5 && !(owned && w < 2)) void'(send_req(0, REQ_EVICT, lines[w]));
+      wait_idle();
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      if (find_way(lines[w]) != w) fail($sformatf("line %0d in way %0d", w, find_way(lines[w])));
+    end
+    point_lru(lines, 5);
+    lock_setup(16'h0003, 16'h000f);
+  endtask
+
+  // A miss one pass behind a move in a full set, with the pseudo-LRU tree at
+  // the move's source way. The miss is sent at each delay from 0 to 11 cycles
+  // after the displacement that comes before the move, and must never take
+  // the moved line from its old way (core 2 keeps it in M).
+  task automatic t_load_move_race();
+    line_addr_t lines[WAYS];
+    line_addr_t m;
+    int move_cyc;
+    int miss_cyc;
+    int behind[$];
+    test_name = "load_move_race";
+    for (int d = 0; d < 12; d++) begin
+      reset_env();
+      full_set(lines, 760, 0);
+      m = line(1, 790 + d);
+      move_cyc = 0;
+      miss_cyc = 0;
+      fork
+        mnt_load(lines[5]);
+        begin
+          while (!(u_dut.u_pipe.u_commit.s6_commit_r &&
+                   u_dut.u_pipe.u_commit.s6_op_r.op == OP_MNT_LOAD &&
+                   u_dut.u_pipe.u_commit.s6_res_r.next == gw_bank_pkg::NX_DISP)) @(posedge clk);
+          repeat (d) @(posedge clk);
+          load(4, m);
+        end
+        begin
+          int n;
+          n = 0;
+          while (n < 2 && cyc < 1000000) begin
+            @(posedge clk);
+            if (u_dut.u_pipe.u_commit.s6_valid_r && u_dut.u_pipe.u_commit.s6_op_r.pass ==
+                gw_bank_pkg::PASS_REQ) begin
+              if (u_dut.u_pipe.u_commit.s6_op_r.op == OP_MNT_LOAD &&
+                  u_dut.u_pipe.u_commit.s6_commit_r && u_dut.u_pipe.u_commit.s6_res_r.next !=
+                  gw_bank_pkg::NX_DISP && move_cyc == 0) begin
+                move_cyc = cyc;
+                n++;
+              end
+              if (u_dut.u_pipe.u_commit.s6_op_r.addr == m && miss_cyc == 0) begin
+                miss_cyc = cyc;
+                n++;
+              end
+            end
+          end
+        end
+      join
+      wait_idle();
+      behind.push_back(miss_cyc - move_cyc);
+      expect_loaded(lines[5], 0, $sformatf("moved line, miss %0d cycles behind", miss_cyc - move_cyc));
+      expect_state(2, lines[5], L_M);
+      if (find_way(m) < 0 || locked_way(find_way(m))) fail("the miss is not in an unlocked way");
+      load(3, lines[5]);
+      wait_idle();
+      expect_state(2, lines[5], L_S);
+      check_occupancy();
+      finish_test();
+    end
+    if (!(1 inside {behind})) fail($sformatf("no miss one pass behind the move: %p", behind));
+  endtask
+
+  // A miss takes the Load's line as its victim while the Load displaces the
+  // line of its locked way. The Load is taken over, and refills its line
+  // into the locked way once the miss has evicted it.
+  task automatic t_load_victim_steal();
+    line_addr_t lines[WAYS];
+    line_addr_t m;
+    int steals;
+    int reads;
+    test_name = "load_victim_steal";
+    reset_env();
+    full_set(lines, 800, 1);
+    m = line(1, 830);
+
+    // Hold the recall of the displaced line in core 1 for a while
+    fwd_block = 300;
+    steals = 0;
+    reads = rd_n;
+    fork
+      mnt_load(lines[5]);
+      begin
+        while (!(u_dut.u_pipe.u_commit.s6_commit_r &&
+                 u_dut.u_pipe.u_commit.s6_op_r.op == OP_MNT_LOAD &&
+                 u_dut.u_pipe.u_commit.s6_res_r.next == gw_bank_pkg::NX_DISP)) @(posedge clk);
+        repeat (10) @(posedge clk);
+        load(4, m);
+        while (last_grant_cyc[4] == 0 || fwd_block > 0) begin
+          @(posedge clk);
+          if (u_dut.u_tracker.u_checks.steal_found) steals++;
+        end
+      end
+    join
+    wait_idle();
+    if (steals == 0) fail("the miss did not take the Load over");
+    if (find_way(m) != 5) fail($sformatf("miss in way %0d, not the Load's old way", find_way(m)));
+    expect_loaded(lines[5], 0, "line refilled after the steal");
+    if (memory[lines[5]] != gold_value(lines[5])) fail("the evicted line was not written back");
+    if (rd_n != reads + 2) fail($sformatf("%0d memory reads, expected 2", rd_n - reads));
+    if (lock_rep_n != 1 || mnt_short_n != 0)
+      fail($sformatf("%0d lock replacements and %0d shorts", lock_rep_n, mnt_short_n));
+    load(3, lines[5]);
+    wait_idle();
+    check_occupancy();
+    finish_test();
+  endtask
+
   // Random mix on a few lines
   task automatic t_random(int seed, int ops, int lines, int io_pct = 0, int stash_pct = 0);
     int done;
@@ -2679,10 +3140,21 @@ module tb;
       io_part = 5;
       way_mask[5] = 16'h0300;
     end
+    // Load lines of partition 1 into two locked ways beside the traffic
+    if (load_pct != 0) begin
+      lock_setup(16'h0006, 16'h000e);
+      mnt_auto = 1;
+    end
     rng = seed;
     done = 0;
     while (done < ops) begin
       @(posedge clk);
+      if (load_pct != 0 && mnt_q.size() < 2 && $urandom(rng) % 100 < load_pct) begin
+        mnt_q.push_back(line(($urandom(rng) >> 3) % SETS, 100 + ($urandom(rng) >> 5) % lines));
+      end
+      if (load_pct != 0 && $urandom(rng) % 512 == 7) begin
+        way_lock = way_lock ^ 16'h0008;
+      end
       for (int c = 0; c < NUM_CORES; c++) begin
         line_addr_t a;
         int r;
@@ -2740,6 +3212,12 @@ module tb;
       if ($urandom(rng) % 16 == 2) nodata_block = 2;
     end
     finish_test();
+    if (load_pct != 0) begin
+      $display("[%0d] %s: %0d Loads done, %0d short, %0d lock replacements", cyc, test_name,
+               mnt_done_n, mnt_short_n, lock_rep_n);
+      if (mnt_done_n == 0 || lock_rep_n == 0) fail("no Load or no lock replacement ran");
+      if (io_pct == 0) check_occupancy();
+    end
     if (io_pct != 0 && io_done_n == 0) fail("no I/O line operation ran");
     if (stash_pct != 0) begin
       $display("[%0d] %s: %0d stash misses, %0d stash hits", cyc, test_name, stash_miss_n,
@@ -2756,6 +3234,7 @@ module tb;
     rst_n = 1'b0;
     errors = 0;
     io_pct_part = 0;
+    load_pct = 0;
     grants = 0;
     snoops_seen = 0;
     value_seq = 0;
@@ -2788,6 +3267,11 @@ module tb;
     if (which == "all" || which == "withheld_flush") t_withheld_flush();
     if (which == "all" || which == "set_order") t_set_order();
     if (which == "all" || which == "reserved_hit") t_reserved_hit();
+    if (which == "all" || which == "load_lines") t_load_lines();
+    if (which == "all" || which == "load_capacity") t_load_capacity();
+    if (which == "all" || which == "load_short") t_load_short();
+    if (which == "all" || which == "load_move_race") t_load_move_race();
+    if (which == "all" || which == "load_victim_steal") t_load_victim_steal();
     if (which == "seed") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 4;
@@ -2812,6 +3296,14 @@ module tb;
       io_pct_part = 1;
       t_random(8, 3000, 12, 25);
       io_pct_part = 0;
+    end
+    if (which == "load_random") begin
+      int seed;
+      if (!$value$plusargs("RSEED=%d", seed)) seed = 11;
+      load_pct = 10;
+      t_random(seed, 3000, 12);
+      t_random(seed + 1, 3000, 24, 20);
+      load_pct = 0;
     end
     if (which == "io_stash_random") begin
       io_pct_part = 1;
