@@ -1081,6 +1081,96 @@ changes while its lines are in flight applies to every victim choice from the
 third cycle after the write, also for misses admitted before it. The tag carries the line's partition, so the
 bank reports occupancy changes and misses per partition to the control block.
 
+Way locking
+-----------
+
+WAY_LOCK names ways that only a Load fills. The bank registers it where it
+enters, beside the way masks, and the commit stage reads one mask register
+per pass that is loaded in cycle 6 from both. For a miss or any other
+allocation (a core miss, a partial I/O write miss, a full-line stash write
+miss) the register holds ``WAY_MASK[p] & ~WAY_LOCK``, and for a Load
+``WAY_MASK[PART] & WAY_LOCK``, so victim choice in cycle 7 gains no logic and
+a new WAY_LOCK applies from the third cycle after its write, as a new way mask
+does. Busy, withheld and retired ways and the set reservation are left out of
+a Load's choice as they are for a miss, an invalid way is taken first, and
+pseudo-LRU picks among valid ones. A line in a locked way hits, takes snoops
+and is written as before, and is only chosen as a victim by a Load.
+
+A Load (``OP_MNT_LOAD``) comes from the maintenance source by address. It is
+admitted with partition MNT_CTRL.PART (registered as ``mnt_part_r``), which
+selects its mask, tokens, tag and counters, and it counts against
+SLOT_QUOTA[PART] as a core request of that partition does. Like the I/O port,
+the maintenance source may always hold one Load entry per bank, so a quota of
+zero slows Loads and never stops them. Clean, Invalidate and Flush are still
+admitted with partition 0 outside the quotas.
+
+Load flow
+~~~~~~~~~
+
+The request pass looks up the line and ends in one of the outcomes below.
+Every pass changes at most one occupancy count up and one down.
+
+===================================== ==============================================
+Line found                            Work of the pass
+===================================== ==============================================
+In a locked way                       Nothing. The entry frees, and the line keeps
+                                      its partition tag.
+In an unlocked way, chosen locked     Move. One row write gives the locked way the
+way invalid                           line's tag (partition PART), L2 state,
+                                      directory state and sharers and clears the
+                                      source way. One ``DC_COPY`` command copies the
+                                      data inside the bank (``way`` the locked way,
+                                      ``src_way`` the source). Old partition -1,
+                                      PART +1.
+Absent, chosen locked way invalid     Refill. A miss into the locked way with no
+                                      requester: one token of PART, no response,
+                                      not counted in MISS_COUNT. The fill pass
+                                      writes the line clean in directory state I
+                                      with tag PART (PART +1).
+Present or absent, chosen locked way  Displacement (below), then a replay of the
+valid                                 request pass.
+===================================== ==============================================
+
+A move commits in one pass that changes two ways. The passes behind it read
+the row before its write and see only claims, so the commit puts both ways in
+the claim mask that those passes merge, and a miss one pass behind cannot
+choose the line in its old way. The tracker records only the locked way as the
+entry's claim. From the write on, the source way is invalid for every pass,
+and a miss may take it at once: the copy was queued first and the data command
+queue is served in order, so the copy reads the source before any fill writes
+it.
+
+Displacement and replay
+~~~~~~~~~~~~~~~~~~~~~~~
+
+When the chosen locked way holds a valid line, the Load first commits the
+displacement alone. The way is claimed and its line evicted exactly as a miss
+evicts its victim (recall, victim read, writeback), the displaced partition
+counts -1, and ``o_lock_replaced`` pulses once. The entry then waits in phase
+``PH_DISP``, which counts as an uncommitted request pass, so the entry is an
+open head of its line. A miss that takes the Load's line as its victim
+meanwhile therefore takes the Load over as it takes any open head. When the
+eviction ends, the Load replays its request pass with its claimed way as the
+only candidate and moves its line there, or refills it if the line is now
+absent. A taken-over Load replays once the miss has evicted the line, and its
+fill still waits for the end of its own eviction.
+
+A Load whose candidates are all claimed or withheld waits on its set like a
+miss, and only then. It ends short, with ``o_mnt_short`` beside
+``o_mnt_done`` as it frees, when:
+
+* the set has no locked way of WAY_MASK[PART] that is not retired, including a
+  way that its own lookup retires;
+* its line is absent and the set holds a retired way;
+* its refill met a memory read error. MEM_READ is logged with the line's
+  address, and the locked way stays invalid.
+
+A Load makes at most seven passes: refused for its set, woken and stolen,
+refused a writeback slot, the displacement, the replay refused a token, the
+replay and the fill. The tracker's checks count them, leaving out the passes
+repeated while it is held back, and the life bound covers Load entries
+(``bank_load_victim_steal`` runs with it).
+
 Data array
 ----------
 
