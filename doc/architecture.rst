@@ -1165,11 +1165,14 @@ miss, and only then. It ends short, with ``o_mnt_short`` beside
 * its refill met a memory read error. MEM_READ is logged with the line's
   address, and the locked way stays invalid.
 
-A Load makes at most seven passes: refused for its set, woken and stolen,
-refused a writeback slot, the displacement, the replay refused a token, the
-replay and the fill. The tracker's checks count them, leaving out the passes
-repeated while it is held back, and the life bound covers Load entries
-(``bank_load_victim_steal`` runs with it).
+A Load makes at most seven passes in the usual case: refused for its set,
+woken and stolen, refused a writeback slot, the displacement, the replay
+refused a token, the replay and the fill. The count can reach eight when a
+first pass that found an invalid locked way is refused a token and another
+Load fills that way before the retry, because the retry then displaces. The
+tracker's checks allow seven passes besides set waits, replays and relinks,
+and the life bound covers Load entries (``bank_load_victim_steal`` runs with
+it).
 
 Data array
 ----------
