@@ -44,6 +44,14 @@ module gw_trk_props
   endfunction
 
   // Entries in the new-work queue and the issue register
+  // The proof harness admits no Load, so its induction keeps the rule that
+  // only a miss evicts. Simulation runs Loads.
+`ifdef FORMAL
+  localparam bit LOADS = 1'b0;
+`else
+  localparam bit LOADS = 1'b1;
+`endif
+
   logic [ENTRIES-1:0] in_queue;
   logic [ENTRIES-1:0] in_issue;
   logic               queue_ok;
@@ -126,7 +134,7 @@ module gw_trk_props
       // An entry evicts only while it misses, except a Load, which holds the
       // locked way it empties and may be taken over or replay meanwhile
       if ((s.evicting && (!cond[e].head || s.phase != PH_MISS) &&
-           !(s.op == OP_MNT_LOAD && s.claim)) ||
+           !(LOADS && s.op == OP_MNT_LOAD && s.claim)) ||
           (s.phase == PH_DISP && (!s.evicting || !cond[e].head)) ||
           ((s.wbc_pend || s.vic_read) && !s.evicting) ||
           (s.wbc_pend && (s.vic_wb || s.vic_read || s.snp_pend != '0 || s.snp_wait != '0)) ||
