@@ -30,6 +30,7 @@ module gw_tb_cover
     input logic [NUM_MEM_PORTS-1:0]               o_mem_bready,
     input logic [NUM_MEM_PORTS-1:0][         1:0] i_mem_bresp,
     input logic [NUM_MEM_PORTS-1:0]               o_mem_arvalid,
+    input logic [NUM_MEM_PORTS-1:0][PA_WIDTH-1:0] o_mem_araddr,
     input logic [NUM_MEM_PORTS-1:0]               i_mem_arready,
     input logic [NUM_MEM_PORTS-1:0]               i_mem_rvalid,
     input logic [NUM_MEM_PORTS-1:0]               o_mem_rready,
@@ -86,8 +87,16 @@ module gw_tb_cover
 
   localparam logic [APB_ADDR_WIDTH-1:0] IRQ_STATUS_ADDR = 12'h010;
   localparam logic [APB_ADDR_WIDTH-1:0] CORE_PART_ADDR = 12'h020;
+  localparam logic [APB_ADDR_WIDTH-1:0] WAY_LOCK_ADDR = 12'h030;
   localparam logic [APB_ADDR_WIDTH-1:0] WAY_MASK_ADDR = 12'h100;
   localparam logic [APB_ADDR_WIDTH-1:0] MNT_CTRL_ADDR = 12'h200;
+  localparam logic [APB_ADDR_WIDTH-1:0] MNT_START_LO_ADDR = 12'h204;
+  localparam logic [APB_ADDR_WIDTH-1:0] MNT_START_HI_ADDR = 12'h208;
+  localparam logic [APB_ADDR_WIDTH-1:0] MNT_END_LO_ADDR = 12'h20C;
+  localparam logic [APB_ADDR_WIDTH-1:0] MNT_END_HI_ADDR = 12'h210;
+  localparam logic [APB_ADDR_WIDTH-1:0] MNT_STATUS_ADDR = 12'h220;
+  localparam logic [APB_ADDR_WIDTH-1:0] LOCK_REPLACED_ADDR = 12'h348;
+  localparam int MNT_OP_LOAD = 4;
 
   // Events, one bit per cover point
   typedef enum int {
@@ -178,6 +187,13 @@ module gw_tb_cover
     H_FWD_STASH_HINT,
     H_STASH_HINT_READ,
     H_STASH_HINT_REQUEST_OPEN,
+    H_LOCK_WAY_LOCK_REFUSED,
+    H_LOCK_LOAD_STARTED,
+    H_LOCK_LOAD_REFILL,
+    H_LOCK_LOAD_IN_LOCKED,
+    H_LOCK_LOAD_MOVE,
+    H_LOCK_LOAD_DISPLACE,
+    H_LOCK_LOAD_SHORT,
     H_COUNT
   } hit_e;
 
@@ -226,6 +242,14 @@ module gw_tb_cover
   io_burst_t                io_reads         [$];
   io_burst_t                io_writes        [$];
   bit                       in_reset;
+  logic       [31:0]        mnt_start_lo;
+  logic       [31:0]        mnt_start_hi;
+  logic       [31:0]        mnt_end_lo;
+  logic       [31:0]        mnt_end_hi;
+  bit                       load_running;
+  line_addr_t               load_first;
+  line_addr_t               load_last;
+  int unsigned              lock_events_seen [gw_tb_pkg::LOCK_COVER_KINDS];
 
   // Line spans of a burst
   function automatic io_burst_t io_burst(logic [IO_ID_WIDTH-1:0] id, logic [PA_WIDTH-1:0] addr,
@@ -548,8 +572,13 @@ module gw_tb_cover
       // Watch the memory masters
       for (int p = 0; p < NUM_MEM_PORTS; p++) begin
         if (o_mem_arvalid[p] && i_mem_arready[p]) begin
+          line_addr_t line;
           hit[H_MEM_READ] = 1'b1;
           mem_reads++;
+          line = o_mem_araddr[p][PA_WIDTH-1:LINE_OFFSET_BITS];
+          if (load_running && line >= load_first && line <= load_last && !line_requested(line, -1, 0)
+              && !io_read_covers(line) && !io_write_covers(line, 1))
+            hit[H_LOCK_LOAD_REFILL] = 1'b1;
         end
         if (i_mem_rvalid[p] && o_mem_rready[p]) begin
           hit[H_MEM_READ_DATA] = 1'b1;
@@ -630,6 +659,12 @@ module gw_tb_cover
         if (o_apb_pslverr) hit[H_APB_SLVERR] = 1'b1;
         if (!i_apb_pwrite) begin
           hit[H_APB_READ] = 1'b1;
+          if (i_apb_paddr == MNT_STATUS_ADDR && !o_apb_pslverr) begin
+            if (o_apb_prdata[2]) hit[H_LOCK_LOAD_SHORT] = 1'b1;
+            if (!o_apb_prdata[0]) load_running = 0;
+          end
+          if (i_apb_paddr == LOCK_REPLACED_ADDR && !o_apb_pslverr && o_apb_prdata != 0)
+            hit[H_LOCK_LOAD_DISPLACE] = 1'b1;
           if (i_apb_paddr == IRQ_STATUS_ADDR && !o_apb_pslverr) begin
             for (int b = 0; b <= H_STATUS_MNT_DONE - H_STATUS_TAG_CORR; b++) begin
               if (o_apb_prdata[b]) hit[H_STATUS_TAG_CORR+b] = 1'b1;
@@ -637,7 +672,12 @@ module gw_tb_cover
           end
         end else begin
           hit[H_APB_WRITE] = 1'b1;
+          if (o_apb_pslverr && i_apb_paddr == WAY_LOCK_ADDR) hit[H_LOCK_WAY_LOCK_REFUSED] = 1'b1;
           if (!o_apb_pslverr) begin
+            if (i_apb_paddr == MNT_START_LO_ADDR) mnt_start_lo = i_apb_pwdata;
+            if (i_apb_paddr == MNT_START_HI_ADDR) mnt_start_hi = i_apb_pwdata;
+            if (i_apb_paddr == MNT_END_LO_ADDR) mnt_end_lo = i_apb_pwdata;
+            if (i_apb_paddr == MNT_END_HI_ADDR) mnt_end_hi = i_apb_pwdata;
             if (i_apb_paddr == CORE_PART_ADDR) core_part = i_apb_pwdata;
             if (i_apb_paddr >= WAY_MASK_ADDR && i_apb_paddr < WAY_MASK_ADDR + APB_ADDR_WIDTH'(4 * NUM_PARTS)) begin
               int part;
@@ -648,21 +688,36 @@ module gw_tb_cover
             end
             if (i_apb_paddr == MNT_CTRL_ADDR && i_apb_pwdata[31]) begin
               if (open_reqs > 0) hit[H_MNT_UNDER_TRAFFIC] = 1'b1;
-              case ({i_apb_pwdata[5:4], i_apb_pwdata[1:0]})
-                4'b0001: hit[H_MNT_CLEAN_ADDR] = 1'b1;
-                4'b0010: hit[H_MNT_INVAL_ADDR] = 1'b1;
-                4'b0011: hit[H_MNT_FLUSH_ADDR] = 1'b1;
-                4'b0101: hit[H_MNT_CLEAN_WAY] = 1'b1;
-                4'b0110: hit[H_MNT_INVAL_WAY] = 1'b1;
-                4'b0111: hit[H_MNT_FLUSH_WAY] = 1'b1;
-                4'b1001: hit[H_MNT_CLEAN_ALL] = 1'b1;
-                4'b1010: hit[H_MNT_INVAL_ALL] = 1'b1;
-                4'b1011: hit[H_MNT_FLUSH_ALL] = 1'b1;
+              load_running = 0;
+              case ({i_apb_pwdata[5:4], i_apb_pwdata[2:0]})
+                5'b00001: hit[H_MNT_CLEAN_ADDR] = 1'b1;
+                5'b00010: hit[H_MNT_INVAL_ADDR] = 1'b1;
+                5'b00011: hit[H_MNT_FLUSH_ADDR] = 1'b1;
+                5'b01001: hit[H_MNT_CLEAN_WAY] = 1'b1;
+                5'b01010: hit[H_MNT_INVAL_WAY] = 1'b1;
+                5'b01011: hit[H_MNT_FLUSH_WAY] = 1'b1;
+                5'b10001: hit[H_MNT_CLEAN_ALL] = 1'b1;
+                5'b10010: hit[H_MNT_INVAL_ALL] = 1'b1;
+                5'b10011: hit[H_MNT_FLUSH_ALL] = 1'b1;
                 default: ;
               endcase
+              if (i_apb_pwdata[2:0] == 3'(MNT_OP_LOAD)) begin
+                hit[H_LOCK_LOAD_STARTED] = 1'b1;
+                load_running = 1;
+                load_first = {mnt_start_hi[7:0], mnt_start_lo[31:6]};
+                load_last = {mnt_end_hi[7:0], mnt_end_lo[31:6]};
+              end
             end
           end
         end
+      end
+    end
+    // Take the Load outcomes that the testbench's checks classified
+    for (int k = 0; k < gw_tb_pkg::LOCK_COVER_KINDS; k++) begin
+      if (gw_tb_pkg::lock_cover_events[k] != lock_events_seen[k]) begin
+        lock_events_seen[k] = gw_tb_pkg::lock_cover_events[k];
+        if (k == gw_tb_pkg::LOCK_COVER_IN_LOCKED) hit[H_LOCK_LOAD_IN_LOCKED] = 1'b1;
+        if (k == gw_tb_pkg::LOCK_COVER_MOVE) hit[H_LOCK_LOAD_MOVE] = 1'b1;
       end
     end
     in_reset = i_rst_n !== 1'b1;
@@ -773,5 +828,14 @@ module gw_tb_cover
   c_fwd_stash_hint : cover property (@(posedge i_clk) hit_r[H_FWD_STASH_HINT]);
   c_stash_hint_read : cover property (@(posedge i_clk) hit_r[H_STASH_HINT_READ]);
   c_stash_hint_request_open : cover property (@(posedge i_clk) hit_r[H_STASH_HINT_REQUEST_OPEN]);
+
+  // Way locking
+  c_lock_way_lock_refused : cover property (@(posedge i_clk) hit_r[H_LOCK_WAY_LOCK_REFUSED]);
+  c_lock_load_started : cover property (@(posedge i_clk) hit_r[H_LOCK_LOAD_STARTED]);
+  c_lock_load_refill : cover property (@(posedge i_clk) hit_r[H_LOCK_LOAD_REFILL]);
+  c_lock_load_in_locked : cover property (@(posedge i_clk) hit_r[H_LOCK_LOAD_IN_LOCKED]);
+  c_lock_load_move : cover property (@(posedge i_clk) hit_r[H_LOCK_LOAD_MOVE]);
+  c_lock_load_displace : cover property (@(posedge i_clk) hit_r[H_LOCK_LOAD_DISPLACE]);
+  c_lock_load_short : cover property (@(posedge i_clk) hit_r[H_LOCK_LOAD_SHORT]);
 
 endmodule

@@ -7,6 +7,7 @@
   localparam logic [APB_ADDR_WIDTH-1:0] R_IO_PART = 12'h024;
   localparam logic [APB_ADDR_WIDTH-1:0] R_TRK_TIMEOUT = 12'h028;
   localparam logic [APB_ADDR_WIDTH-1:0] R_STASH_CTRL = 12'h02C;
+  localparam logic [APB_ADDR_WIDTH-1:0] R_WAY_LOCK = 12'h030;
   localparam logic [APB_ADDR_WIDTH-1:0] R_WAY_MASK = 12'h100;
   localparam logic [APB_ADDR_WIDTH-1:0] R_SLOT_QUOTA = 12'h120;
   localparam logic [APB_ADDR_WIDTH-1:0] R_BW_RATE = 12'h140;
@@ -25,6 +26,7 @@
   localparam logic [APB_ADDR_WIDTH-1:0] R_MISS_COUNT = 12'h320;
   localparam logic [APB_ADDR_WIDTH-1:0] R_STASH_SENT = 12'h340;
   localparam logic [APB_ADDR_WIDTH-1:0] R_STASH_DROPPED = 12'h344;
+  localparam logic [APB_ADDR_WIDTH-1:0] R_LOCK_REPLACED = 12'h348;
   localparam logic [APB_ADDR_WIDTH-1:0] R_TAG_CORR_COUNT = 12'h400;
   localparam logic [APB_ADDR_WIDTH-1:0] R_DATA_CORR_COUNT = 12'h404;
   localparam logic [APB_ADDR_WIDTH-1:0] R_DATA_CORR_LO = 12'h408;
@@ -37,11 +39,13 @@
   localparam logic [APB_ADDR_WIDTH-1:0] R_TIMEOUT_LO = 12'h434;
   localparam logic [APB_ADDR_WIDTH-1:0] R_OVERFLOW = 12'h43C;
 
-  localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4757_0002;
+  localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4757_0003;
 
   localparam int MNT_CLEAN = 1;
   localparam int MNT_INVAL = 2;
   localparam int MNT_FLUSH = 3;
+  localparam int MNT_LOAD = 4;
+  localparam int MNT_STATUS_LOAD_SHORT = 2;
   localparam int RANGE_ADDR = 0;
   localparam int RANGE_SET_WAY = 1;
   localparam int RANGE_ALL = 2;
@@ -63,6 +67,7 @@
     int way_last;
     logic [NUM_BANKS-1:0] banks;
     int interval;
+    int part;
   } mnt_cmd_t;
 
   // Shadow of IRQ_ENABLE and the maintenance results
@@ -70,6 +75,7 @@
   longint mnt_commands;
   longint mnt_done_cycle;
   longint mnt_start_cycle;
+  logic [APB_DATA_WIDTH-1:0] mnt_last_status;
   pool_t mnt_universe;
 
   function void ctrl_preset();
@@ -221,7 +227,8 @@
 
   function string mnt_name(mnt_cmd_t m);
     string op, range;
-    op = m.op == MNT_CLEAN ? "Clean" : m.op == MNT_INVAL ? "Invalidate" : "Flush";
+    op = m.op == MNT_CLEAN ? "Clean" : m.op == MNT_INVAL ? "Invalidate" : m.op == MNT_FLUSH ? "Flush"
+      : $sformatf("Load into partition %0d", m.part);
     case (m.range)
       RANGE_ADDR: range = $sformatf("lines 0x%0h to 0x%0h", m.first, m.last);
       RANGE_SET_WAY: range = $sformatf("sets %0d to %0d, ways %0d to %0d, banks 0x%0h", m.set_first,
@@ -249,8 +256,8 @@
     endcase
   endtask
 
-  function logic [APB_DATA_WIDTH-1:0] mnt_ctrl_word(int op, int range, bit start);
-    return {start, 25'b0, 2'(range), 2'b0, 2'(op)};
+  function logic [APB_DATA_WIDTH-1:0] mnt_ctrl_word(int op, int range, bit start, int part = 0);
+    return {start, 20'b0, 3'(part), 2'b0, 2'(range), 1'b0, 3'(op)};
   endfunction
 
   // Run one command to completion and check its status, count, interrupt and
@@ -264,7 +271,7 @@
     expected = mnt_expected_count(m);
 
     // Note the lines whose dirty data the command must write
-    if (m.op != MNT_INVAL && mnt_exact(m))
+    if (m.op != MNT_INVAL && m.op != MNT_LOAD && mnt_exact(m))
       foreach (model.golden[a]) if (mnt_covers(m, a) && !model.discard_open.exists(a)) owed.push_back(a);
 
     // Open the discard window of every line an Invalidate can reach, those
@@ -283,7 +290,7 @@
     mnt_program(m);
     t_start = model.cycle;
     mnt_start_cycle = t_start;
-    wr(R_MNT_CTRL, mnt_ctrl_word(m.op, m.range, 1));
+    wr(R_MNT_CTRL, mnt_ctrl_word(m.op, m.range, 1, m.part));
     mnt_commands++;
     $display("tb: [%0d] maintenance %0d started: %s, %0d line operations expected", model.cycle,
              mnt_commands, mnt_name(m), expected);
@@ -327,7 +334,7 @@
     end
 
     // Settle covered lines stored before the start, now equal to memory
-    if (m.op != MNT_INVAL && mnt_exact(m))
+    if (m.op != MNT_INVAL && m.op != MNT_LOAD && mnt_exact(m))
       foreach (model.discard_open[a])
         if (mnt_covers(m, a) && (!model.last_store.exists(a) || model.last_store[a] < t_start)
             && !model.loss_open.exists(a)) begin
@@ -339,6 +346,7 @@
     rd(R_MNT_STATUS, status);
     rd(R_MNT_COUNT, count);
     rd(R_IRQ_STATUS, irq_status);
+    mnt_last_status = status;
     if (status[1:0] != 2'b10)
       model.fail($sformatf("maintenance %s: MNT_STATUS 0x%08h after MNT_DONE, expected BUSY clear and DONE set",
                            mnt_name(m), status));
@@ -416,6 +424,7 @@
     m.way_last = WAYS - 1;
     m.banks = '0;
     m.interval = interval;
+    m.part = 0;
     return m;
   endfunction
 
@@ -442,3 +451,4 @@
   `include "gw_tb_ctrl_mnt.svh"
   `include "gw_tb_ctrl_part.svh"
   `include "gw_tb_ctrl_err.svh"
+  `include "gw_tb_lock.svh"

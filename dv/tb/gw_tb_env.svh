@@ -171,6 +171,7 @@ class gw_tb_env;
       self = process::self();
       state = self.get_randstate();
       stash = new(model);
+      model.lock = new(cfg.sets);
       self.set_randstate(state);
     end
     model.stash = stash;

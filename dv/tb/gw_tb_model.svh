@@ -135,6 +135,9 @@ class gw_tb_model;
   // Stash hint checks
   gw_tb_stash stash;
 
+  // Residency and way locking, kept by the directed lock cases
+  gw_tb_lock_model lock;
+
   function new(gw_tb_cfg cfg);
     this.cfg = cfg;
   endfunction

@@ -55,6 +55,16 @@ package gw_tb_pkg;
   int inject_request;
   int inject_rows;
 
+  // Load outcomes that the testbench's checks classified, counted for the
+  // cover points, which cannot tell them apart at the ports
+  localparam int LOCK_COVER_IN_LOCKED = 0;
+  localparam int LOCK_COVER_MOVE = 1;
+  localparam int LOCK_COVER_REFILL = 2;
+  localparam int LOCK_COVER_DISPLACE = 3;
+  localparam int LOCK_COVER_SHORT = 4;
+  localparam int LOCK_COVER_KINDS = 5;
+  int unsigned lock_cover_events[LOCK_COVER_KINDS];
+
   virtual gw_tb_core_if core_vif[NUM_CORES];
   virtual gw_tb_mem_if mem_vif[NUM_MEM_PORTS];
   virtual gw_tb_sys_if sys_vif;
@@ -110,6 +120,7 @@ package gw_tb_pkg;
   endfunction
 
   `include "gw_tb_cfg.svh"
+  `include "gw_tb_lock_model.svh"
   `include "gw_tb_model.svh"
   `include "gw_tb_mem.svh"
   `include "gw_tb_l1.svh"
