@@ -144,6 +144,7 @@ class gw_tb_env;
         all_preset();
         bound_preset();
         stash_preset();
+        lock_preset();
       end
     endcase
   endfunction
@@ -228,6 +229,7 @@ class gw_tb_env;
         if (!known) run_all(known);
         if (!known) run_bound(known);
         if (!known) run_stash(known);
+        if (!known) run_lock(known);
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
     endcase
@@ -930,6 +932,7 @@ class gw_tb_env;
   `include "gw_tb_all_cases.svh"
   `include "gw_tb_bound_cases.svh"
   `include "gw_tb_stash_cases.svh"
+  `include "gw_tb_lock_cases.svh"
 
   task finish();
     if (stash.used) stash_end_check("end of test");
