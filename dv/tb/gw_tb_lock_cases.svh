@@ -256,7 +256,8 @@
 
     $display("tb: refused writes while a Load runs");
     way_mask_set(1, 16'h0007);
-    lock_load_start(fresh_line(0, 0) , fresh_line(0, 0) + line_addr_t'(255), 1, 40);
+    x = fresh_line(0, 0);
+    lock_load_start(x, x + line_addr_t'(31), 1, 40);
     rd(R_MNT_STATUS, v);
     if (!v[0]) model.fail($sformatf("MNT_STATUS 0x%08h right after a Load START", v));
     wr_refused(R_MNT_CTRL, mnt_ctrl_word(MNT_LOAD, RANGE_ADDR, 0, 3), "PART while BUSY");
