@@ -104,6 +104,13 @@
     if (kind != LK_ABSENT && !model.lock.present(a)) model.lock.install(a, lock_core_part[core]);
   endtask
 
+  // Run a command with the interrupt enabled for MNT_DONE only, because the
+  // error checks leave IRQ_ENABLE at other values
+  task automatic lock_mnt_run(mnt_cmd_t m, output bit completed);
+    set_irq_enable(32'(1) << IRQ_MNT_DONE);
+    mnt_run(m, completed);
+  endtask
+
   // Snoops of any kind to any core for a line since a cycle
   function int lock_snoops(line_addr_t a, longint from);
     int n;
@@ -244,7 +251,7 @@
     rd(R_MNT_STATUS, v);
     if (!v[MNT_STATUS_LOAD_SHORT]) model.fail("a refused START cleared MNT_STATUS.LOAD_SHORT");
     wr_refused(R_MNT_STATUS, 32'h0, "MNT_STATUS is read-only");
-    mnt_run(mnt_addr_cmd(MNT_CLEAN, x, x), completed);
+    lock_mnt_run(mnt_addr_cmd(MNT_CLEAN, x, x), completed);
     if (mnt_last_status[MNT_STATUS_LOAD_SHORT]) model.fail("an accepted Clean START left MNT_STATUS.LOAD_SHORT set");
 
     $display("tb: LOCK_REPLACED is cleared by any write");
@@ -350,7 +357,7 @@
 
     // Empty the cache and check memory
     begin
-      mnt_run(mnt_all_cmd(MNT_FLUSH), completed);
+      lock_mnt_run(mnt_all_cmd(MNT_FLUSH), completed);
       model.lock.flush_all();
       check_memory_holds_all(what);
       check_occupancy_zero(what);
@@ -487,7 +494,7 @@
         model.fail($sformatf("line 0x%0h, %s, %s on a read after the Loads", lines[i],
                              displaced[i] ? "displaced" : "kept in a locked way", was_missed ? "missed" : "hit"));
     end
-    mnt_run(mnt_all_cmd(MNT_FLUSH), completed);
+    lock_mnt_run(mnt_all_cmd(MNT_FLUSH), completed);
     model.lock.flush_all();
     check_memory_holds_all(cfg.test);
     reload_all(lines);
@@ -573,11 +580,11 @@
     end
 
     // Two bits of its tag flipped; the next Load of the set retires the way
+    y = fresh_line(set, bank);
+    lock_prepare(y, LK_CLEAN, 1);
     ram_flip(RAM_TAG, bank, set, way_bits[0], way_bits[1]);
     model.golden[x] = gw_tb_mem::read_line(x);
     model.lock.drop(x);
-    y = fresh_line(set, bank);
-    lock_prepare(y, LK_CLEAN, 1);
     t0 = model.cycle;
     lock_load(y, y, 1, completed, short_seen);
     lock_expect_short(short_seen, 1, "Load in a set whose only locked way is retired");
@@ -589,7 +596,7 @@
     lock_occupancy_base();
 
     // A set and way Invalidate clears it, and the Load then succeeds
-    mnt_run(mnt_sw_cmd(MNT_INVAL, set, set, 0, 0, 4'(1) << bank), completed);
+    lock_mnt_run(mnt_sw_cmd(MNT_INVAL, set, set, 0, 0, 4'(1) << bank), completed);
     lock_load(y, y, 1, completed, short_seen);
     lock_expect_short(short_seen, 0, "Load after the retired way was cleared");
     lock_stream_sets('{y}, 5, 20);
@@ -631,7 +638,7 @@
     if (mem_count(0, w, t0, first) != 0) model.fail("the absent line was refilled in a set with a retired way");
     rd(R_IRQ_STATUS, v);
     wr(R_IRQ_STATUS, v);
-    mnt_run(mnt_sw_cmd(MNT_INVAL, set, set, 0, WAYS - 1, 4'(1) << bank), completed);
+    lock_mnt_run(mnt_sw_cmd(MNT_INVAL, set, set, 0, WAYS - 1, 4'(1) << bank), completed);
     lock_load(w, w, 1, completed, short_seen);
     lock_expect_short(short_seen, 0, "Load of the absent line after the Invalidate");
     drain();
@@ -707,8 +714,15 @@
     clear_event(3, "read of the moved line");
 
     // A Flush writes the line as read and logs DATA_UNCORR again
+    begin
+      line_data_t as_read;
+      as_read = value_before;
+      as_read[130] = ~as_read[130];
+      as_read[133] = ~as_read[133];
+      model.corrupt(x, as_read);
+    end
     t0 = model.cycle;
-    mnt_run(mnt_addr_cmd(MNT_FLUSH, x, x), completed);
+    lock_mnt_run(mnt_addr_cmd(MNT_FLUSH, x, x), completed);
     wait_cycles(20);
     expect_event(3, 0, "Flush of the moved line");
     expect_addr_log(R_DATA_UNCORR_LO, x, "Flush of the moved line");
@@ -865,7 +879,7 @@
     lock_occupancy_check("after the Load");
 
     // Flush everything; memory holds every dirty line and reads miss
-    mnt_run(mnt_all_cmd(MNT_FLUSH), completed);
+    lock_mnt_run(mnt_all_cmd(MNT_FLUSH), completed);
     model.lock.flush_all();
     check_memory_holds_all(cfg.test);
     check_occupancy_zero(cfg.test);
@@ -875,7 +889,7 @@
                            lines.size()));
 
     // Misses fill only unlocked ways, so a Load finds both locked ways empty
-    mnt_run(mnt_all_cmd(MNT_FLUSH), completed);
+    lock_mnt_run(mnt_all_cmd(MNT_FLUSH), completed);
     lock_stream_sets('{lines[0]}, 5, 20);
     lock_replaced_clear();
     t0 = model.cycle;
