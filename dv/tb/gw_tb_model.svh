@@ -306,20 +306,12 @@ class gw_tb_model;
       alt_values.delete(a);
     end else if (later) begin
 
-      // The copy can come from an earlier Invalidate of the window, so the
-      // latest one can still drop the line, and its window stays open
-      longint start, ended;
-      bit done;
-      start = discard_last[a];
-      done = discard_done.exists(a);
-      ended = discard_end.exists(a) ? discard_end[a] : 0;
-      close_copy(a);
-      discard_open[a] = start;
-      discard_last[a] = start;
-      if (done) begin
-        discard_done[a] = 1;
-        discard_end[a] = ended;
-      end
+      // Restart the window at the latest Invalidate, because the copy can
+      // come from an earlier one and the latest can still drop the line
+      retire_alternatives(a);
+      discard_open[a] = discard_last[a];
+      loss_open.delete(a);
+      alt_values.delete(a);
     end else close_copy(a);
   endfunction
 
