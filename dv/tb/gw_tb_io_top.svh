@@ -76,7 +76,7 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
     b.accepted = 1;
     b.accept_cycle = cycle;
     classify(b);
-    if (model.cfg.verbose) model.note($sformatf("io: %s accepted, lines %p", b.describe(), b.lines));
+    `GW_TB_NOTE(model, $sformatf("io: %s accepted, lines %p", b.describe(), b.lines));
   endfunction
 
   // Queue each line operation of the write with its bytes
@@ -84,7 +84,7 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
     b.accepted = 1;
     b.accept_cycle = cycle;
     classify(b);
-    if (model.cfg.verbose) model.note($sformatf("io: %s accepted, lines %p", b.describe(), b.lines));
+    `GW_TB_NOTE(model, $sformatf("io: %s accepted, lines %p", b.describe(), b.lines));
     foreach (b.lines[i]) begin
       line_addr_t l;
       line_data_t d;
@@ -238,7 +238,7 @@ class gw_tb_io_scoreboard extends gw_tb_io_ref;
     end
     if (resp !== expected) fail($sformatf("%s: BRESP %0d, expected %0d", b.describe(), resp, expected));
     if (expected != AXI_RESP_OKAY) wr_slverr++;
-    if (model.cfg.verbose) model.note($sformatf("io: %s answered", b.describe()));
+    `GW_TB_NOTE(model, $sformatf("io: %s answered", b.describe()));
     foreach (b.lines[i])
       model.io_write_answered(b.lines[i], b.serial, !bad_write.exists(b.lines[i]), failed.exists(b.lines[i]));
     if (model.stash != null) model.stash.write_answered(b, resp);

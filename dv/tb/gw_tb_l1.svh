@@ -604,7 +604,7 @@ class gw_tb_l1;
         e.err = 0;
         fwd_log.push_back(e);
       end
-      if (cfg.verbose) model.note($sformatf("core %0d: stash hint line 0x%0h", core, m.addr));
+      `GW_TB_NOTE(model, $sformatf("core %0d: stash hint line 0x%0h", core, m.addr));
       model.hint_seen(core, m.addr);
       hint_buf.push_back(m.addr);
       n_hints++;
@@ -645,9 +645,8 @@ class gw_tb_l1;
     op = it.hdr.op;
     t = int'(it.hdr.txn);
     p = pend[t];
-    if (cfg.verbose)
-      model.note($sformatf("core %0d: %s%s txn %0d line 0x%0h", core, op.name(),
-                           it.hdr.err ? " error" : "", t, p.addr));
+    `GW_TB_NOTE(model, $sformatf("core %0d: %s%s txn %0d line 0x%0h", core, op.name(),
+                                 it.hdr.err ? " error" : "", t, p.addr));
     model.count_grant(op, it.hdr.err);
 
     if (p.kind == PEND_NONE) begin
@@ -816,8 +815,8 @@ class gw_tb_l1;
         set_way(idx, L1_I);
       end
     end
-    if (cfg.verbose)
-      model.note($sformatf("core %0d: %s line 0x%0h answered %s", core, m.op.name(), a, r.op.name()));
+    `GW_TB_NOTE(model, $sformatf("core %0d: %s line 0x%0h answered %s", core, m.op.name(), a,
+                                 r.op.name()));
     rspup_q.push_back(r);
   endfunction
 
@@ -896,8 +895,8 @@ class gw_tb_l1;
       r.read = 1;
       n_hint_reads++;
     end else n_hint_drops++;
-    if (cfg.verbose)
-      model.note($sformatf("core %0d: stash hint line 0x%0h %s", core, a, r.read ? "read" : {"dropped, ", r.reason}));
+    `GW_TB_NOTE(model, $sformatf("core %0d: stash hint line 0x%0h %s", core, a,
+                                 r.read ? "read" : {"dropped, ", r.reason}));
     hint_log.push_back(r);
   endfunction
 
@@ -1011,9 +1010,8 @@ class gw_tb_l1;
         model.note_request(r.msg.addr);
       end
       if (r.msg.op == REQ_UPGRADE) upgrade_sent[r.msg.addr] = model.cycle;
-      if (cfg.verbose)
-        model.note($sformatf("core %0d: %s line 0x%0h txn %0d", core, r.msg.op.name(), r.msg.addr,
-                             r.msg.txn));
+      `GW_TB_NOTE(model, $sformatf("core %0d: %s line 0x%0h txn %0d", core, r.msg.op.name(),
+                                   r.msg.addr, r.msg.txn));
     end else vif.req_valid <= 1'b0;
 
     // Writeback channel, header held over both beats
@@ -1030,7 +1028,7 @@ class gw_tb_l1;
       m.data = wb_data_q[0][0+:BEAT_WIDTH];
       wb_credits--;
       model.note_putm_sent(m.addr, wb_data_q[0]);
-      if (cfg.verbose) model.note($sformatf("core %0d: PutM line 0x%0h txn %0d", core, m.addr, m.txn));
+      `GW_TB_NOTE(model, $sformatf("core %0d: PutM line 0x%0h txn %0d", core, m.addr, m.txn));
       vif.wb_valid <= 1'b1;
       vif.wb <= m;
       wb_beat = 1;

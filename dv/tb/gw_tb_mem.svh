@@ -175,9 +175,9 @@ class gw_tb_mem;
       if (last_b.exists(a) && (last_b[a] >= model.request_cycle(a)
                                || model.cycle - last_b[a] <= longint'(cfg.hazard_window))) begin
         hazard_reads++;
-        if (cfg.verbose)
-          model.note($sformatf("mem%0d read of line 0x%0h %0d cycles after its write response", port,
-                               a, model.cycle - last_b[a]));
+        `GW_TB_NOTE(model,
+                    $sformatf("mem%0d read of line 0x%0h %0d cycles after its write response",
+                              port, a, model.cycle - last_b[a]));
       end
       if (read_ids.exists(int'(vif.arid)))
         model.fail($sformatf("memory port %0d: read id %0d reused while outstanding", port, vif.arid));
@@ -198,7 +198,7 @@ class gw_tb_mem;
         e.err = 0;
         ar_log.push_back(e);
       end
-      if (cfg.verbose) model.note($sformatf("mem%0d AR id %0d line 0x%0h", port, rd.id, a));
+      `GW_TB_NOTE(model, $sformatf("mem%0d AR id %0d line 0x%0h", port, rd.id, a));
     end
 
     // Write address
@@ -294,7 +294,7 @@ class gw_tb_mem;
       end
       writes_done++;
       model.note_mem_write(aw.addr, d !== read_line(aw.addr));
-      if (cfg.verbose) model.note($sformatf("mem%0d write line 0x%0h", port, aw.addr));
+      `GW_TB_NOTE(model, $sformatf("mem%0d write line 0x%0h", port, aw.addr));
     end
 
     // Read data and write response handshakes

@@ -150,10 +150,9 @@ class gw_tb_model;
     if (errors >= cfg.max_errors) $fatal(1, "TEST FAILED: %0d errors, stopping", errors);
   endfunction
 
-  // Callers test cfg.verbose before they format a note, because the message
-  // would otherwise be built on every call
+  // Called through `GW_TB_NOTE, which tests cfg.verbose
   function void note(string msg);
-    if (cfg.verbose) $display("[%0d] %s", cycle, msg);
+    $display("[%0d] %s", cycle, msg);
   endfunction
 
   function line_data_t value_of(line_addr_t a);
@@ -289,7 +288,7 @@ class gw_tb_model;
       && !(discard_end.exists(a) && discard_end[a] <= since);
     if (discard_open.exists(a)) discards_seen++;
     else losses_seen++;
-    if (cfg.verbose) note($sformatf("line 0x%0h seen with memory's copy", a));
+    `GW_TB_NOTE(this, $sformatf("line 0x%0h seen with memory's copy", a));
     set_value(a, d);
 
     // I/O writes not yet answered may have been performed before the line

@@ -109,6 +109,10 @@ package gw_tb_pkg;
     return op == RSPUP_SNP_RESP_DATA_I || op == RSPUP_SNP_RESP_DATA_S;
   endfunction
 
+  // Print a note in verbose runs only. The test stands outside the call so
+  // that the message is not formatted on every call of a quiet run.
+  `define GW_TB_NOTE(MODEL, MSG) if ((MODEL).cfg.verbose) (MODEL).note(MSG)
+
   `include "gw_tb_cfg.svh"
   `include "gw_tb_model.svh"
   `include "gw_tb_mem.svh"

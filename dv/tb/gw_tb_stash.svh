@@ -97,7 +97,7 @@ class gw_tb_stash;
         ctrl_log.push_back(w);
         ctrl_writes++;
         used = 1;
-        if (model.cfg.verbose) model.note($sformatf("stash: STASH_CTRL written 0x%02h", w.value));
+        `GW_TB_NOTE(model, $sformatf("stash: STASH_CTRL written 0x%02h", w.value));
       end
       12'h340: sent_cleared = 1;
       12'h344: dropped_cleared = 1;
