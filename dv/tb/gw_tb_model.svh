@@ -850,22 +850,17 @@ class gw_tb_model;
       a = touched[i];
       owners = 0;
       sharers = 0;
+      who = "";
       for (int c = 0; c < NUM_CORES; c++) begin
         l1_state_e st;
         st = state_of(c, a);
         if (st == L1_E || st == L1_M) owners++;
         if (st == L1_S) sharers++;
+        if (st != L1_I) who = {who, $sformatf(" core%0d:%s", c, st.name())};
       end
       swmr_checks++;
-      if (owners > 1 || (owners == 1 && sharers > 0)) begin
-        who = "";
-        for (int c = 0; c < NUM_CORES; c++) begin
-          l1_state_e st;
-          st = state_of(c, a);
-          if (st != L1_I) who = {who, $sformatf(" core%0d:%s", c, st.name())};
-        end
+      if (owners > 1 || (owners == 1 && sharers > 0))
         fail($sformatf("line 0x%0h held by%s, breaking one writer or many readers", a, who));
-      end
     end
     touched.delete();
   endfunction
