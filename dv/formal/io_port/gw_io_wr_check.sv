@@ -8,12 +8,13 @@ module gw_io_wr_check
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic [IO_ID_WIDTH-1:0] i_io_awid,
-    input logic [            7:0] i_io_awlen,
-    input logic                   i_io_wlast,
-    input logic                   o_io_bvalid,
-    input logic                   i_io_bready,
-    input logic [IO_ID_WIDTH-1:0] o_io_bid,
+    input logic [  IO_ID_WIDTH-1:0] i_io_awid,
+    input logic [IO_USER_WIDTH-1:0] i_io_awuser,
+    input logic [              7:0] i_io_awlen,
+    input logic                     i_io_wlast,
+    input logic                     o_io_bvalid,
+    input logic                     i_io_bready,
+    input logic [  IO_ID_WIDTH-1:0] o_io_bid,
 
     input logic       [NUM_BANKS-1:0]                    o_offer_stash,
     input line_addr_t [NUM_BANKS-1:0]                    o_offer_addr,
@@ -23,6 +24,7 @@ module gw_io_wr_check
     input trk_id_t    [NUM_BANKS-1:0]                    i_io_done_entry,
     input logic       [NUM_BANKS-1:0]                    i_io_done_err,
     input logic       [NUM_BANKS-1:0]                    o_hint_valid,
+    input logic       [NUM_BANKS-1:0][CORE_ID_WIDTH-1:0] o_hint_core,
     input line_addr_t [NUM_BANKS-1:0]                    o_hint_addr,
 
     input logic                      aw_accept,
@@ -30,29 +32,32 @@ module gw_io_wr_check
     input logic                      w_accept,
     input logic [IO_BURST_WIDTH-1:0] w_head,
     input logic [IO_BURST_WIDTH-1:0] b_burst_r,
-    input logic [    BURSTS-1:0]     complete
+    input logic [        BURSTS-1:0] complete,
+    input logic [IO_BURST_WIDTH-1:0] entry_burst_r[NUM_BANKS][TRK_ENTRIES]
 );
 
   // Accepted bursts until their response, by table row
-  logic [BURSTS-1:0]                  open_r;
-  logic [BURSTS-1:0]                  data_done_r;
-  logic [BURSTS-1:0][IO_ID_WIDTH-1:0] id_r;
-  logic [BURSTS-1:0][            7:0] len_r;
-  logic [BURSTS-1:0][            7:0] beats_r;
-  logic [BURSTS-1:0][     BURSTS-1:0] older_r;
-  logic [IO_BURST_WIDTH:0]            outstanding_r;
+  logic       [        BURSTS-1:0]                    open_r;
+  logic       [        BURSTS-1:0]                    data_done_r;
+  logic       [        BURSTS-1:0][  IO_ID_WIDTH-1:0] id_r;
+  logic       [        BURSTS-1:0][              7:0] len_r;
+  logic       [        BURSTS-1:0][              7:0] beats_r;
+  logic       [        BURSTS-1:0][CORE_ID_WIDTH-1:0] core_r;
+  logic       [        BURSTS-1:0][       BURSTS-1:0] older_r;
+  logic       [  IO_BURST_WIDTH:0]                    outstanding_r;
 
-  logic                      b_handshake;
-  logic                      w_target_found;
-  logic [IO_BURST_WIDTH-1:0] w_target;
-  logic                      older_same_id;
+  logic                                               b_handshake;
+  logic                                               w_target_found;
+  logic       [IO_BURST_WIDTH-1:0]                    w_target;
+  logic                                               older_same_id;
 
   // Write line operations from grant to done, by bank and entry
-  logic       [NUM_BANKS-1:0][TRK_ENTRIES-1:0] op_write_r;
-  logic       [NUM_BANKS-1:0][TRK_ENTRIES-1:0] op_stash_r;
-  line_addr_t                                  op_line_r    [NUM_BANKS][TRK_ENTRIES];
-  logic       [NUM_BANKS-1:0]                  hint_due_r;
-  line_addr_t [NUM_BANKS-1:0]                  hint_line_r;
+  logic       [     NUM_BANKS-1:0][  TRK_ENTRIES-1:0] op_write_r;
+  logic       [     NUM_BANKS-1:0][  TRK_ENTRIES-1:0] op_stash_r;
+  line_addr_t                                         op_line_r      [NUM_BANKS][TRK_ENTRIES];
+  logic       [     NUM_BANKS-1:0]                    hint_due_r;
+  line_addr_t [     NUM_BANKS-1:0]                    hint_line_r;
+  logic       [     NUM_BANKS-1:0][CORE_ID_WIDTH-1:0] hint_core_r;
 
   assign b_handshake = o_io_bvalid && i_io_bready;
 
@@ -110,6 +115,7 @@ module gw_io_wr_check
       end
       id_r[aw_pick]    <= i_io_awid;
       len_r[aw_pick]   <= i_io_awlen;
+      core_r[aw_pick]  <= i_io_awuser[CORE_ID_WIDTH-1:0];
       older_r[aw_pick] <= open_r & ~(b_handshake ? BURSTS'(1) << b_burst_r : '0);
     end
   end
@@ -155,9 +161,12 @@ module gw_io_wr_check
     end
   end
 
+  // Take the target core from the AWUSER of the done operation's burst, whose
+  // row stays open until its response, so it cannot be taken again by then
   always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       hint_line_r[bank] <= op_line_r[bank][i_io_done_entry[bank]];
+      hint_core_r[bank] <= core_r[entry_burst_r[bank][i_io_done_entry[bank]]];
       if (i_offer_grant[bank]) begin
         op_stash_r[bank][i_grant_entry[bank]] <= o_offer_stash[bank];
         op_line_r[bank][i_grant_entry[bank]]  <= o_offer_addr[bank];
@@ -165,12 +174,14 @@ module gw_io_wr_check
     end
   end
 
-  // A hint follows exactly each done without error of a stash write, with its line
+  // A hint follows exactly each done without error of a stash write, with its
+  // line and its burst's target core
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_hint
     a_wr_hint :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      o_hint_valid[bank] == hint_due_r[bank] &&
-                     (!o_hint_valid[bank] || o_hint_addr[bank] == hint_line_r[bank]));
+                     (!o_hint_valid[bank] || (o_hint_addr[bank] == hint_line_r[bank] &&
+                                              o_hint_core[bank] == hint_core_r[bank])));
   end
 
 endmodule

@@ -585,9 +585,6 @@ Other known issues:
 - In the random tests a hint never finds its target still holding the
   line, because the stash write takes every L1 copy back first. The core's
   rule for that case (drop the hint) is checked by the L1 agents only.
-- The I/O port's formal write checker compares a hint's line with its line
-  operation but not its target core, which the unit test and the
-  top-level hint checks compare.
 
 - `make formal` has wall-clock limits (300 s in
   `dv/formal/tracker/tracker.sby`, 900 s on its four-entry proof, and 600 s
