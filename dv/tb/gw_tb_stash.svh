@@ -4,9 +4,9 @@ class gw_tb_stash;
   gw_tb_model model;
 
   // A STASH_CTRL write applies to line operations queued from the third
-  // cycle after its access phase. One more cycle is allowed because the
-  // testbench samples each port one edge after the cycle it shows.
-  localparam int CTRL_DELAY = 4;
+  // cycle after its access phase. The APB and W handshakes are stamped by
+  // the same sample of the ports, so their distance in cycles is exact.
+  localparam int CTRL_DELAY = 3;
 
   typedef struct {
     longint cycle;
@@ -72,14 +72,16 @@ class gw_tb_stash;
     return v;
   endfunction
 
-  // Check a target in every value a line operation queued in a window can take
+  // Check a target in every value a line operation can take. It is queued no
+  // earlier than the last W beat of its line (from) and before the event that
+  // shows it was performed (to).
   function void window(int target, longint from, longint to, output bit any, output bit all);
     logic [NUM_CORES-1:0] v;
     v = value_at(from - CTRL_DELAY);
     any = v[target];
     all = v[target];
     foreach (ctrl_log[i])
-      if (ctrl_log[i].cycle > from - CTRL_DELAY && ctrl_log[i].cycle <= to) begin
+      if (ctrl_log[i].cycle > from - CTRL_DELAY && ctrl_log[i].cycle < to - CTRL_DELAY) begin
         any |= ctrl_log[i].value[target];
         all &= ctrl_log[i].value[target];
       end

@@ -286,10 +286,11 @@ whose retired ways give error grants that no memory read error explains.
 Every StashHint that reaches a core must name that core and a line of a
 stash write accepted for it, arrive after the last W beat of the line's
 data, and find the core enabled in STASH_CTRL at some cycle between that
-beat and the hint. A STASH_CTRL write is taken as applying from four cycles
-after its access phase, one more than the interface specification states,
-because the testbench samples each port one edge late, and either value is
-accepted until then. At the end of a test that sent stash writes,
+beat and the hint. A STASH_CTRL write is taken as applying from the third
+cycle after its access phase, as the interface specification states, to a
+line operation queued no earlier than its last W beat, and either value is
+accepted for a write whose third cycle falls between that beat and the
+hint. At the end of a test that sent stash writes,
 STASH_SENT must equal the hints the cores received, and STASH_SENT plus
 STASH_DROPPED must lie between the stash line operations that had to offer
 a hint (answered OKAY with the target enabled throughout) and those that
@@ -568,10 +569,6 @@ Other known issues:
   queued for its core, so under a steady flow of snoops to a core its hints
   can wait without limit, and later hints of that bank for the core are
   dropped. Hints are advisory, so this costs only the stash.
-- The testbench takes a write of STASH_CTRL as applying from the fourth
-  cycle after its access phase, one more than the interface specification
-  states, because it samples each port one edge late, and accepts either
-  value until then.
 - The case of a hint that reaches a target whose Evict of the line still
   waits in the L2 (`top_stash_evict_queued`) cannot see at the ports when
   the L2 decides the Evict. It holds the target's answer to the stash
