@@ -1,0 +1,587 @@
+===============================
+Gromwell-L2 verification guide
+===============================
+
+Gromwell-L2 is verified by self-checking simulation of its units and of the
+whole block, by bounded and unbounded proofs of a few units, by line,
+branch and cover-point coverage and by a table of planted faults. The
+simulations run in the simulator named in the tool layer's README, and the
+coverage build runs in Verilator. The ports and the rules that every check
+follows are those of *Gromwell-L2 interface specification*, and this guide
+cites that document by section.
+
+
+Running tests
+=============
+
+Every test is one line of ``dv/tests.list``, with its name, its testbench
+file list, its seed and any plusargs:
+
+::
+
+   top_all_mix_s1 dv/tb/tb.f 1 +TEST=all_mix
+
+To run a few tests, copy their lines into a file of your own and name it in
+``TESTS``:
+
+::
+
+   grep -E '^top_stash_hit ' dv/tests.list > build/mine.list
+   make test TESTS=build/mine.list JOBS=2
+
+A test passes when the simulator exits with status 0 and one of the last
+five lines of its log reads ``TEST PASSED``. The log is written to
+``build/test/<name>.log``, with the test's wall and CPU seconds beside it. A
+run is stopped after 1,800 s or when its log reaches 1 GiB, and either
+fails the test. ``make test`` leaves out the seeds named in
+``dv/regress_only.txt``, so you run one of those with
+``make regress TESTS=...``, which runs it in the simulator and then in the
+coverage build.
+
+Useful plusargs are ``+VERBOSE`` (a note for every message, memory access
+and I/O burst), ``+WATCHDOG=n`` (cycles without progress before the test
+fails, 4,000 by default) and ``+MAX_ERRORS=n`` (errors before the run stops,
+10 by default). A line can switch on the tracker's life bound assertion with
+``+GW_TRK_BOUND`` and all eight of the environment's response times, for
+example ``+GW_T_SNP=200 +GW_T_FWD=200 +GW_T_ACK=200 +GW_T_RD=200
++GW_T_WR=200 +GW_T_READY=100 +GW_T_CREDIT=100 +GW_T_TOKEN=0``. A missing
+time ends the run with a fatal error. The bound and the meaning of each time
+are given in the interface specification, Progress.
+
+
+Testbenches
+===========
+
+Unit testbenches
+----------------
+
+Each unit has its own testbench under ``dv/unit``:
+
+============ ===================================================================
+Testbench    Unit
+============ ===================================================================
+secded       SECDED encoder and decoder
+fifo         ``gw_fifo``
+age_arbiter  ``gw_age_arbiter``
+ram          Single-port RAM wrapper, for one shape
+data_array   Data array
+mem_if       Memory interface
+ingress      Core ingress credit buffers
+egress       Core egress, with the snoop queues and hint slots
+ctrl_regs    APB control block, counters and error logs
+bw_regulator Bandwidth regulator
+maint        Maintenance engine
+bank         One bank, with directed cases selected by ``+TEST``
+tracker      Transaction tracker
+io_port      I/O port
+============ ===================================================================
+
+Top-level testbench
+-------------------
+
+The top-level testbench (``dv/tb``) instantiates ``gw_l2`` with 16 sets per
+bank, so that traffic on a few lines reaches evictions quickly. ``tb.sv``
+selects the case named by ``+TEST``, and ``gw_tb_env`` runs every agent once
+per clock cycle in a fixed order. It samples the ports right after the
+rising edge and stamps every handshake with the count of that edge, then
+lets each agent answer and drive the next cycle, and finally runs the
+scoreboard's end-of-cycle checks.
+
+======================== =======================================================
+Class or module          Role
+======================== =======================================================
+``gw_tb_l1``             One L1 per core port, or an instruction and a data L1
+                         that share the port. It follows the core rules of the
+                         specification, answers snoops and hints, and checks
+                         every data beat against the model.
+``gw_tb_mem``            AXI4 memory on each master port, with a latency of 60
+                         plus up to 60 cycles, random ready and injected read
+                         and write errors.
+``gw_tb_io_master``      AXI4 I/O master with every burst kind, its reference
+                         memory and the response checks.
+``gw_tb_io_scoreboard``  I/O checks against the cluster model.
+``gw_tb_apb``            APB driver for the registers and maintenance commands.
+``gw_tb_stash``          StashHint checks and the stash counters.
+``gw_tb_model``          Reference model and scoreboard of line values, L1
+                         states, snoops and memory errors.
+``gw_tb_cover``          Cover points of the test plan on the ports of
+                         ``gw_l2``.
+``gw_tb_life_probe``     Tracker probe for the entry life bound.
+``gw_tb_data_probe``     Error injection into the RAM models.
+======================== =======================================================
+
+In every build the testbench asserts that the control outputs of ``gw_l2``
+are known (neither X nor Z) on every edge from the first one after reset is
+released. These are the credits and valids of the core ports, the valids
+and readies of the memory masters and of the I/O slave, ``o_apb_pready`` and
+``o_irq``, and also ``o_mem_wlast`` while its valid is high and
+``o_apb_pslverr`` while ``o_apb_pready`` is high.
+
+Mixed random test
+-----------------
+
+``top_all_mix`` runs every source of traffic and error together. Eight cores,
+each with an instruction and a data L1, work on 60 shared lines and six
+private lines each, and the I/O master sends every burst kind (INCR, WRAP,
+FIXED, narrow, unaligned and exclusive) to 44 of the shared lines. 30% of its
+writes ask for a stash, and each core reads hinted lines at its own rate or
+drops them. Maintenance commands of every operation and range, register
+writes of every configuration register including STASH_CTRL, and memory
+read and write errors (2% and 5% of transfers) run alongside. Between
+commands the test injects single-bit data errors into lines under traffic
+and, in sets that no traffic reaches, single- and double-bit tag errors and
+double-bit data errors, each with its logged outcome checked. Halfway
+through, the L2 is reset with the cores and the I/O master busy, and every
+port is then used in the first cycle it can take a transfer. The test prints
+its event counts every 5,000 cycles and fails when any kind of event stays
+below its minimum, listed at the end of ``dv/tb/gw_tb_all_cases.svh``.
+
+
+Scoreboard
+==========
+
+Line values
+-----------
+
+The scoreboard expects every read to return the latest value of the line in
+its store order. The specification allows a few other outcomes, and the
+scoreboard accepts exactly these:
+
+* After an Invalidate covering the line, or a memory write error of the
+  line, a read may return memory's copy, with I/O writes merged after the
+  refill, but only if memory was read for the line after that event. The
+  window stays open until the Invalidate completes, because a read can be
+  performed before the command reaches the line and a set and way or
+  whole-cache walk can meet the line again after its refill. The next read
+  after completion settles it. A later Invalidate before any settling read
+  keeps the earlier start, because a refill in between may already hold
+  memory's copy. A read that shows memory's copy settles only the
+  Invalidates that had completed when the I/O read was accepted or the core
+  request granted, and the window of a later Invalidate stays open from its
+  start (Meeting requests, maintenance operation and traffic on one line).
+* An I/O read that shows memory's copy makes it the line's value only if
+  the line has not changed since the read was accepted, because the order
+  of an I/O read and other accesses to its line is free (I/O port,
+  Ordering, and Meeting requests).
+* An I/O write answered after the line was seen with memory's copy may have
+  been dropped with the line. A partial write answered SLVERR may have
+  failed on any of its lines that met a memory read error, and two such
+  writes of one line may both have failed. The value without such a write
+  stays possible until a read decides it. A write is taken as dropped when
+  an L1 still holds the line at its response, because performing it would
+  have taken that copy back.
+* A burst that touches a line twice writes it with two partial line
+  operations, even when their strobes together cover the line. They are
+  performed in either order and a refill error can fail one alone, so a read
+  may show the bytes of the second without those of the first (I/O port,
+  Bursts and responses, Line operations, Ordering and Responses).
+* An I/O read may return any value the line held while the read was open.
+
+Memory writes and errors
+------------------------
+
+A memory write must carry the latest value of its line. It may carry an
+older one only when full-line I/O write misses alone replaced it since, and
+never a value older than memory's last write of the line. While a Clean
+covering the line runs, a memory write may also carry any value the line
+held since the Clean started, because the line stays valid and a later I/O
+write can be answered before the Clean's writeback reaches memory
+(Maintenance, and Meeting requests).
+
+Every memory read error must be answered by exactly one error grant or
+SLVERR of its line, and an error grant or SLVERR with no error to answer
+fails. Because a write response does not show which line failed, a write
+answered SLVERR counts for at least one and at most all of the read errors
+of its partial lines, and the total is checked at the end. An I/O write
+seen performed implies that every earlier write of its id is performed. The
+error accounting is off in ``ctrl_errors``, ``io_data_error`` and
+``tag_held``, whose retired ways give error grants that no memory read error
+explains.
+
+After every cycle the scoreboard checks each line whose L1 state changed for
+one writer or many readers.
+
+Stash hints
+-----------
+
+Every StashHint that reaches a core must name that core and a line of a
+stash write accepted for it, and it must arrive after the last W beat of the
+line. The core's bit in STASH_CTRL must be set in a value that the line
+operation can have taken. A line operation is queued no earlier than the
+cycle of its last W beat and before its hint, and a STASH_CTRL write applies
+to line operations queued from the third cycle after its access phase
+(Writes under traffic). Both handshakes are stamped from the same sample of
+the ports, so the testbench compares their cycles directly and accepts
+either value of a write whose third cycle falls in that window.
+
+At the end of a test with stash writes, STASH_SENT must equal the hints the
+cores received, and STASH_SENT plus STASH_DROPPED must lie between the stash
+line operations that had to offer a hint (answered OKAY with the target
+enabled in every value they can have taken) and those that may have
+(answered SLVERR, or with STASH_CTRL written in their window). A
+hint-caused read is checked as any read. ``random_mix``, ``io_random``,
+``all_mix`` and the ``top_bound_*`` tests send stash writes, and
+``random_mix`` and ``io_random`` withhold one target's fwd credits now and
+then, so that hints are dropped.
+
+
+Test list and CI
+================
+
+``dv/tests.list`` holds every test and seed, 170 lines. ``make test`` runs
+the CI list, which is the same on every machine. It is the list less the
+seeds named in ``dv/regress_only.txt``, under this rule:
+
+* A test run on one or two seeds keeps them all.
+* Of a random test run on three seeds or more, the two lowest seeds stay,
+  and so does every seed that a row of ``dv/mutants/mutants.tsv`` names or
+  that ``make coverage`` keeps.
+* Every ``top_bound_*`` seed stays.
+
+``make test`` checks ``dv/regress_only.txt`` against the rule before it
+starts and fails on a name that the rule keeps. A new line of
+``dv/tests.list`` runs in ``make ci`` unless its name is added to
+``dv/regress_only.txt``, and no line is taken out of ``dv/tests.list``. The
+CI list holds 108 tests. These 62 seeds run only in ``make regress``:
+
+========================= ================ =========================
+Test                      Seeds in CI      Seeds only in regress
+========================= ================ =========================
+``tracker`` (unit)        1, 2             3, 4
+``io_port`` (unit)        1, 2             3
+``top_random_mix``        1, 2             3 to 8
+``top_credits_min``       1, 2, 7          3, 4, 5, 6, 8
+``top_dr6_busy_set``      1, 2             3 to 8
+``top_mem_err``           1, 2             3 to 8
+``top_evict_mix``         1, 2             3 to 8
+``top_evict_dirty``       1, 2             3 to 8
+``top_evict_shared``      1, 2             3 to 8
+``top_evict_hazard``      1, 2             3 to 8
+``top_split_l1``          1, 2             3 to 8
+``top_io_random``         1, 2             3, 4
+``top_all_mix``           1, 2, 6, 8       3, 4, 5, 7
+========================= ================ =========================
+
+Seed 7 of ``top_credits_min`` and seeds 6 and 8 of ``top_all_mix`` stay
+because ``make coverage`` keeps them.
+
+``make ci`` runs the proofs of ``make formal`` first, with only ``lint`` and
+``elab`` beside them at the lowest priority, because each proof has a
+wall-clock limit that simulations on the same cores could push it past. It
+then runs ``test``, ``mutants`` and ``coverage`` one after another, each
+with ``JOBS`` runs at once (every core by default). A failing target fails
+``make ci`` once the targets beside it have ended, and the targets after it
+do not start.
+
+``make test``, ``make regress``, ``make mutants`` and ``make coverage``
+start the longest tests first, by the CPU seconds in ``dv/test_times.txt``,
+and a test that the file does not list starts first. The runner writes the
+same table to ``build/test/times.txt`` after every run. Refresh
+``dv/test_times.txt`` from the table of a ``make regress`` run
+(``build/regress/test/times.txt``) when tests are added or change length.
+
+Regression
+----------
+
+``make regress`` runs every line of ``dv/tests.list`` in the simulator and
+then again in the coverage build with no test left out. Each part prints its
+results as they come and then its counts of tests passed, failed and failed
+as known issues. The target ends with the two parts together in the line
+``N passed, N failed``. It fails on any failure that the known issues do
+not list and on a coverage report below its limits. A known issue in the
+simulator is a line "- `name`: reason" of the README's known issues, and one
+in the coverage build a line "- `name` in the coverage build: reason". You
+run ``make regress`` in full on the final design of every change to the RTL
+or the testbench. A seed that fails there is listed as a known issue and
+stays in the list.
+
+
+Coverage
+========
+
+``make coverage`` builds every testbench of the test list in Verilator with
+line, branch and cover-point coverage, runs the tests ``JOBS`` at a time and
+merges the data of the tests that pass. It fails below 90% of the lines or
+branches of the RTL, and on a cover point of the test plan that no test
+reaches and that ``dv/coverage_exclusions.txt`` does not list with its
+reason. The 87 cover points are SystemVerilog cover properties in
+``dv/tb/gw_tb_cover.sv`` on the ports of ``gw_l2``. Each testbench is built
+once, one at a time on every job, and its tests start as soon as it is
+built.
+
+The model's evaluation code is compiled at -O1, the rest at -O0, and loops
+of more than 1,000 statements are left rolled. Rolled loops make Verilator
+evaluate some combinational blocks more often, so hit counts differ from an
+unrolled build. Verilator counts no line for a continuous assignment, so the
+SECDED and ECC blocks have no line points. ``top_random_init`` runs from
+zero state in this build.
+
+Skip list
+---------
+
+``make coverage`` leaves out the tests named in ``dv/coverage_skip.txt``,
+because their data adds nothing to the rest. ``dv/coverage_gain.py`` writes
+the list from a coverage run of every test, such as the second part of
+``make regress``:
+
+::
+
+   python3 dv/coverage_gain.py build/regress/coverage --skip dv/coverage_skip.txt
+
+The script first drops the seeds of ``dv/regress_only.txt``, then whole file
+lists, so that their testbenches are not built, and then single tests, the
+costliest first, as long as every line, branch and cover point hit by all
+the tests keeps a test that hits it. A failing test gives no data. If the
+script keeps a seed of ``dv/regress_only.txt``, ``make test`` names it, and
+you take it out of that file. The list in the repository keeps 18 tests,
+which hit the same 3,698 lines, 1,064 branches and 87 cover points as all
+170 tests. A change of the design or the tests can move a point to a skipped
+test. A lost cover point fails ``make coverage``, but lost lines and
+branches only lower its figures, so you write the list again after such
+changes.
+
+
+Mutation table
+==============
+
+``dv/mutants/mutants.tsv`` lists one-line faults, each with the test that
+must catch it. ``make mutants`` applies each row to a copy of the
+repository under the build folder and runs its test there, for the units
+named in ``MUTANT_UNITS`` of the Makefile. A unit is listed once its own
+tests pass.
+
+The rows were drawn once with ``shuf`` by ``dv/mutants/mutate.py draw``
+from the lines that synthesis reads, leaving out assertions,
+simulation-only code, loop headers and elaboration checks, half of them
+from control logic. The fault is the first operator of the script's fixed
+list that applies to the line. Rows 52 to 61 were drawn with ``--since``
+from the lines that stashing added. Rows 54 and 55 named lines that the hint
+slots replaced, so they left the table, and rows 60 and 61 were drawn on the
+new lines. The table is committed before any run, later draws only add
+rows, and a row leaves the table only if it does not build or its line is
+gone.
+
+A mutant is killed when its test fails on its own, by a failed check or
+assertion or by the testbench's watchdog. A build error, a wall-clock
+time-out or a log that reaches 1 GiB is no kill. The simulator stops a
+mutant's run at its first error. A survivor needs a new test or a proof of
+equivalence. At most two rows may be waived, each with its reason in the
+table. Row 46 is waived. It is the elaboration check of the data command
+queue's depth, drawn before such checks were left out of the draw, and it
+only disables a parameter check that no legal depth trips. Its equivalence
+is argued, not proved.
+
+
+Formal
+======
+
+``make formal`` runs in CI. Each proof has a wall-clock limit, 300 s in
+``dv/formal/tracker/tracker.sby`` (900 s for its four-entry proof) and
+600 s for the others in the Makefile.
+
+===================================== ======================================= ================
+Target and tasks                      Property                                Depth
+===================================== ======================================= ================
+age_arbiter n4_prove, n10_prove       Grant rules and wait bound of           Unbounded (PDR)
+                                      ``gw_age_arbiter`` at 4 and 10 sources
+age_arbiter n4_cover                  A steal and a hand-off                  Cover, 12
+tracker n2_prove, n3_prove, n4_prove  One owner per line at two, three and    Unbounded
+                                      four entries                            (k-induction, 3)
+tracker n3_cover                      Covers of the one-owner harness         Cover, 14
+tracker_life n2_step_bmc              Every entry that no other entry holds   Bounded, 24
+                                      up steps within 8 cycles, and some
+                                      live entry always does
+                                      (``a_entry_step``, ``a_bank_step``)
+ingress prove                         Credits and delivery of one             Unbounded
+                                      ``gw_ingress_core``                     (k-induction, 2)
+ingress cover                         A full request buffer and a delivery    Cover, 20
+                                      of each channel
+mem_if bmc                            Same-line order of refills and          Bounded, 10
+                                      writebacks
+mem_if cover                          Covers of the memory interface harness  Cover, 12
+io_port rd_bmc                        Read order and counts                   Bounded, 14
+io_port wr_bmc                        Write order and counts, and each        Bounded, 11
+                                      hint's line and target core
+io_port rd_cover, wr_cover            Covers of both sides                    Cover, 14 and 11
+===================================== ======================================= ================
+
+Depths count the reset cycle. To run one proof, call its sby file from its
+folder as the Makefile does, for example:
+
+::
+
+   cd dv/formal/io_port && sby -f -j 2 --prefix ../../../build/formal/io_port io_port.sby wr_bmc
+
+Two more targets run outside CI. ``make formal_progress`` proves the two
+step properties of tracker_life unbounded at two entries (task ``n2_step``,
+13 to 29 minutes against its limit of 30). ``make formal_full`` proves one
+owner per line with stronger invariants at three, four and five entries
+(about 13 minutes), checks it at the shipped 32 entries to a depth of 10
+(task ``n32_bmc``, about 22 minutes), and then attempts the unbounded proof
+at 32 entries (task ``n32_prove``), which is undecided at its limit of
+3,600 s, so the target fails.
+
+Limits of the proofs
+--------------------
+
+* No unbounded one-owner proof has closed at six entries or more. The depth
+  of 10 at 32 entries reaches at most eight live entries. The claim of a way
+  by at most one entry is checked only in simulation, because it rests on
+  the lookup pipeline's victim choice, which the harness leaves free.
+* No bound on a tracker entry's life is proved. The step properties hold at
+  two entries only with the environment answering within the harness's
+  times and with the pipeline's refusal rules in place of a retry count.
+  The count of steps in an entry's life, which would turn them into a life
+  bound, is argued in *Gromwell-L2 architecture*, Progress, and not proved.
+  The life property itself (task ``n2_life``) is in neither target. It
+  passes at depth 43 only because no entry can be 40 cycles old by then, and
+  at depth 68 an entry is still live 64 cycles after allocation, in a trace
+  that includes a refill error and was not followed back.
+* The memory interface's checks reach no write response within 10 cycles,
+  so the release of a write held behind an older write of its line is
+  checked only in simulation. PDR on the memory interface and k-induction of
+  its writeback checks were each undecided after about five minutes.
+* The I/O port's 16-burst limits are not reached at depths 14 and 11 and are
+  checked only in simulation. PDR on the write side was undecided after
+  about five minutes.
+* The ingress proof covers one core's ``gw_ingress_core``. The PutM data
+  streams and the rsp up routing of ``gw_core_ingress`` are checked by their
+  own assertions in simulation, and delivery is proved as a safety property,
+  so a message that a bank never grants is not found by it.
+* Under a load average of about 50, the tracker's three-entry proof (47 s of
+  CPU) and the ingress proof (118 s of CPU) ran past their limits and
+  failed, and both passed when run again without the limits.
+
+
+Gate-level test
+===============
+
+``make gls`` runs one top-level test on the synthesized netlist of the full
+design (``SETS=512``) with the simulation models of the standard cells and
+RAM macros and no cell delays. Every register starts from an unknown value.
+The target synthesizes the design first when ``build/synth/netlist.v`` is
+missing. ``GLS_TEST`` selects the test (``smoke`` by default) and
+``GLS_SEED`` its seed.
+
+The gate-level build reads the testbench list ``dv/tb/gls.f`` and defines
+``GW_GLS``. The netlist has no RTL hierarchy, so that build leaves out the
+blocks that read or flip bits of the RAM models. The ``data_error``,
+``ctrl_errors``, ``io_data_error``, ``error_data_shared``, ``tag_held``,
+``io_poison_evict`` and ``bound_*`` tests need those blocks or the tracker
+probe, and they stop with a failure there.
+
+
+Limits of the simulation checks
+===============================
+
+Scoreboard
+----------
+
+* The scoreboard accepts some outcomes that it cannot tell apart at the
+  ports. After a discard or a lost write it accepts memory's copy and that
+  copy with any later I/O writes, a write answered SLVERR may have failed on
+  any of its partial lines, and the maintenance completion check leaves out
+  lines with an I/O write still unanswered.
+* An I/O read that shows memory's copy after its line changed while the
+  read was open settles nothing, so both values stay possible until a core
+  grant or a later read decides.
+* The rule that an I/O write seen performed implies every earlier write of
+  its id was never needed in the ``all_mix`` seeds, so that order is checked
+  only through the response order.
+
+Error cases
+-----------
+
+* The positions of the tag entries in a tag RAM row are not specified, so
+  the tag cases of ``all_mix`` find the bits of a line's entry by the change
+  that its installation makes. The last write of a tag row can stay out of
+  the RAM model until the next write of that RAM, so a second line is
+  installed before the row is read, and a case is left out (and counted)
+  when the row still shows no change. The way field of ERR_TAG_FATAL_LOC is
+  not checked for the same reason.
+* A double-bit tag error on a way that a transaction holds is handled and
+  logged only by the first lookup of the set after the transaction ends, so
+  in a set without further traffic it stays unreported. The bank case
+  ``tag_claimed`` and ``top_tag_held`` cover fills, snooping reads, a recall
+  victim and a PutM. The way of a maintenance operation has no directed
+  case.
+* No directed case places a double-bit tag error, a relink or a steal on the
+  holder of a bank's set reservation.
+* The 64-cycle bound on logging a timed-out entry rests on the tracker's own
+  worst case of 2 x 32 cycles. The bank's configuration register, its error
+  merge and the control block's event register add cycles, so that worst
+  case is not shown to meet the bound. The directed test checks one entry.
+
+Life bound
+----------
+
+* The life bound assertion is off unless a test line enables it. The
+  ``top_bound_*`` tests and ``bank_reserved_hit`` enable it. It also passed
+  on the bank test's random cases with every response time at 100 cycles
+  and T_K at 0, times chosen by reading the testbench, whose random stalls
+  have no hard limit. Its token term holds only where the environment limits
+  the writebacks charged to a partition, which the design does not, and the
+  check does not tell a corrected error from others, so it must stay off in
+  tests that inject errors.
+* The ``top_bound_*`` tests see each allocation at the tracker's admission
+  ports but not the free, so a life is measured to the entry's last message,
+  and a life that ends silently is caught only by TRK_TIMEOUT, which those
+  tests set to the bound. The bound is taken at A = 31 because the probe
+  cannot count live entries. It comes to about 100,000 cycles against worst
+  lives of a few thousand, so these tests catch starvation, not a slow path.
+  Their own check uses the first form of the bound (six passes, without the
+  T_F, T_M and set-wait terms), which is stricter than the specification's
+  form that the tracker's assertion uses.
+* ``top_bound_mnt_claimed`` checks each set and way Flush against 7 x L from
+  START to MNT_DONE, the stated 6 x L for its wait and one more L for its
+  own life.
+
+Stashing
+--------
+
+* The case of a hint that reaches a target whose Evict of the line still
+  waits in the L2 (``top_stash_evict_queued``) cannot see at the ports when
+  the L2 decides the Evict. It holds the target's answer to the stash
+  write's SnpInv so that the Evict meets the line busy, and checks the
+  directory afterwards through a store of a third core, which must snoop
+  every holder.
+* Four hint outcomes in one cycle are not reached at the top level, because
+  the I/O port ends at most one line every four cycles. The control block's
+  unit test (``ctrl_regs``) counts four in one cycle.
+* In the random tests a hint never finds its target still holding the line,
+  because the stash write takes every L1 copy back first. The core's rule
+  for that case (drop the hint) is checked by the L1 agents only.
+* Stashing's message model reaches every stash write path, a hint-caused
+  read and a snoop behind a hint, but not a dropped hint or a hint held back
+  by a waiting snoop (*Gromwell-L2 protocol models*). Those are shown only in
+  simulation.
+
+Performance not measured
+------------------------
+
+* While a miss holds a bank's set reservation, later misses in that set wait
+  and their claiming passes are replayed once two claims have been taken.
+  The cost to hit latency in sets with small partition masks is not
+  measured. The bank cases ``set_order`` and ``reserved_hit`` show the
+  ordering, but no test shows a miss starved over many releases.
+* While a response slot holder's core has slots available, every other
+  core's responses in that bank are refused until the holder commits. The
+  bank test shows many such refusals, and their cost to throughput is not
+  measured.
+* A request pass that would use a way withheld by a waiting set and way
+  operation is replayed, not parked, so it takes an issue slot every pass
+  until the operation frees.
+
+Build and run resources
+-----------------------
+
+* The coverage build of the top-level testbench needs 1.5 GB in its largest
+  process. The peak of a whole ``make coverage`` run is not measured.
+* A growth of simulator memory with simulated time (about 2.2 GB after
+  12,000 cycles) was reported and not reproduced with the simulator version
+  of the tool layer. Peaks were 0.6 GB for ``smoke``, 0.9 GB for
+  ``random_mix``, 0.9 to 1.3 GB over 110,000 cycles of ``io_random`` and
+  about 1.1 GB for ``all_mix``. The port event logs of tests that set
+  ``log_events``, the latency samples of the measurement tests and the
+  per-line tables of the model and the memory model still grow with the
+  run.
