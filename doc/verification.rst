@@ -137,6 +137,18 @@ its event counts every 5,000 cycles and fails when any kind of event stays
 below its minimum, listed at the end of ``dv/tb/gw_tb_all_cases.svh``.
 
 
+Measurement tests
+-----------------
+
+The tests behind the README's measured results print each figure in a line
+that begins with ``measure:``, and the test fails when a figure misses its
+stated target. The memory model behind them has a fixed
+60-cycle read latency. ``top_isolation`` puts core 0 alone in partition 0
+with way mask ``0x000f`` and cores 1 to 7 in partition 1 with way mask
+``0xfff0``, with bandwidth budgets unlimited and slot quotas at their reset
+value of 16.
+
+
 Scoreboard
 ==========
 
