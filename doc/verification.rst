@@ -519,6 +519,10 @@ Error cases
   case.
 * No directed case places a double-bit tag error, a relink or a steal on the
   holder of a bank's set reservation.
+* The bank's error merge holds one report per source. A newer report from
+  the lookup pipeline, the data array or the protocol checks is lost while an
+  older one of the same source waits, which is at most four cycles. Only
+  timeout reports wait for their turn.
 * The 64-cycle bound on logging a timed-out entry rests on the tracker's own
   worst case of 2 x 32 cycles. The bank's configuration register, its error
   merge and the control block's event register add cycles, so that worst

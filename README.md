@@ -107,7 +107,7 @@ Limits of the design and its checks:
 - A double-bit tag error on a held way is logged only at the next lookup of its set, and the way of a maintenance operation has no directed case, because the error is handled by the lookup (*Gromwell-L2 verification guide*, Error cases).
 - No directed case puts a tag error, relink or steal on a set reservation holder, because none was written (*Gromwell-L2 verification guide*, Error cases).
 - The 64-cycle bound on logging a timed-out entry is not shown, because registers after the tracker add cycles (*Gromwell-L2 verification guide*, Error cases).
-- The bank's error merge holds one report per source, so a newer report waits up to four cycles or is lost behind an older one of its source (*Gromwell-L2 architecture*, Bank).
+- The bank's error merge holds one report per source, so a newer report of a source is lost while an older one waits, for at most four cycles (*Gromwell-L2 verification guide*, Error cases).
 - A dirty line that keeps an uncorrectable word through a partial I/O write is written to memory as read on eviction, as specified, so later reads from memory see no error.
 - An I/O read miss installs nothing, as specified, so I/O reads of one uncached line each read memory in turn.
 - A write to TRK_TIMEOUT holds tracker frees for two cycles, and every configuration write reaches a bank one cycle after the control block takes it, because each bank registers its configuration inputs.
