@@ -841,26 +841,29 @@ class gw_tb_model;
     last_progress = cycle;
   endfunction
 
-  // Check one writer or many readers on every line changed this cycle
+  // Check one writer or many readers on every line changed this cycle. The
+  // states are kept so that the message is formatted only on a failure.
   function void end_cycle();
     int owners, sharers;
     string who;
+    l1_state_e states[NUM_CORES];
     foreach (touched[i]) begin
       line_addr_t a;
       a = touched[i];
       owners = 0;
       sharers = 0;
-      who = "";
       for (int c = 0; c < NUM_CORES; c++) begin
-        l1_state_e st;
-        st = state_of(c, a);
-        if (st == L1_E || st == L1_M) owners++;
-        if (st == L1_S) sharers++;
-        if (st != L1_I) who = {who, $sformatf(" core%0d:%s", c, st.name())};
+        states[c] = state_of(c, a);
+        if (states[c] == L1_E || states[c] == L1_M) owners++;
+        if (states[c] == L1_S) sharers++;
       end
       swmr_checks++;
-      if (owners > 1 || (owners == 1 && sharers > 0))
+      if (owners > 1 || (owners == 1 && sharers > 0)) begin
+        who = "";
+        foreach (states[c])
+          if (states[c] != L1_I) who = {who, $sformatf(" core%0d:%s", c, states[c].name())};
         fail($sformatf("line 0x%0h held by%s, breaking one writer or many readers", a, who));
+      end
     end
     touched.delete();
   endfunction
