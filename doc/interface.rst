@@ -569,10 +569,13 @@ nothing else holds what it needs, and A is at most 31. The four extra terms
 cover newer work that can get ahead of an entry: a reservation holder chosen
 before it waited, a miss that takes its line over as a victim, a set and way
 operation that withholds its way, and the passes that commit while its wait
-is being registered. A Load line operation makes at most seven: a pass
-refused for its set, a pass woken and stolen, a refusal for a writeback
-slot, the displacement of a valid locked line, a replay refused a token, the
-replay that moves or reads its line, and the fill. A stash line operation of
+is being registered. A Load line operation makes all eight at most: a pass
+refused for its set, a pass woken and stolen, two refusals for a token (the
+set wait between them gives up its token reservation), a refusal for a
+writeback slot, the displacement of a valid locked line, the replay that
+moves its line or reads it from memory, and the fill. A Load of an absent
+line takes its token at the displacement, so its replay is never refused
+one. A stash line operation of
 the I/O port (see the I/O port) makes no more passes than a partial write
 miss, because a full-line stash write miss follows that path without its
 refill, and its StashHint is sent from its done report without a pass of
@@ -933,14 +936,18 @@ A Load line operation ends without placing its line, which stays where it
 was, and sets MNT_STATUS.LOAD_SHORT in these cases:
 
 * the set has no locked way of WAY_MASK[PART] that is not retired;
+* a displacement emptied the chosen way, and by the replay that follows it
+  the way is no longer locked or no longer in WAY_MASK[PART]. The way is
+  left invalid, and a memory token taken for the line is spent;
 * the line is absent and the set holds a retired way, where a miss would
   get an error grant;
 * the memory read of an absent line fails. MEM_READ is logged with the
   line's address as for any refill, and the locked way is left invalid
   after any displacement that already took place.
 
-LOAD_SHORT therefore means that some line of the range was not in a locked
-way when its line operation ended. A word that a move reads with a single-bit
+LOAD_SHORT therefore means that some line of the range could not be placed
+in a way that was locked at its victim choice. A WAY_LOCK write that unlocks
+a way after that choice does not undo the placement. A word that a move reads with a single-bit
 error is corrected in the copy and counted and logged as a corrected data
 error. A word read with a double-bit error stays uncorrectable in the locked
 way, as a partial write keeps it, and the move logs DATA_UNCORR with the
