@@ -408,6 +408,7 @@ module gw_bank_pipe
   way_mask_t                     s4_ded_inval;
   way_mask_t                     s4_ded_retire;
   way_mask_t                     s4_unusable;
+  way_mask_t                     s4_own_empty;
   action_t                       s4_act;
 
   assign s4_set = addr_set(s4_op_r.addr);
@@ -456,9 +457,13 @@ module gw_bank_pipe
       .o_act        (s4_act)
   );
 
-  // Ways that the commit stage must not choose as a victim
-  assign s4_unusable = s4_retired | s4_ded_retire | (s4_double_r & ~s4_ded_inval) | s4_withheld_r |
-      {WAYS{s4_reserved_r}};
+  // Ways that the commit stage must not choose as a victim. A Load replay
+  // keeps its own emptied way despite a double-bit tag error, because its
+  // install writes a fresh code and no other pass can free the way.
+  assign s4_own_empty = (s4_op_r.claimed && !s4_row_r.states[s4_op_r.way].valid) ?
+      way_mask_t'(1) << s4_op_r.way : '0;
+  assign s4_unusable = s4_retired | s4_ded_retire | (s4_double_r & ~s4_ded_inval & ~s4_own_empty) |
+      s4_withheld_r | {WAYS{s4_reserved_r}};
 
   // Carry the withheld ways and the set reservation to the commit stage
   always_ff @(posedge i_clk) begin

@@ -29,6 +29,7 @@ package gw_bank_pkg;
     logic by_way;
     logic [WAY_ID_WIDTH-1:0] way;
     logic claimed;
+    logic tok_taken;
     logic snoop_data;
     logic owner_kept;
     logic fill_err;
@@ -85,6 +86,7 @@ package gw_bank_pkg;
     logic no_fetch;
     logic err_grant;
     logic load_short;
+    logic tok_taken;
   } result_t;
 
   // Decision of the protocol engine for one pass

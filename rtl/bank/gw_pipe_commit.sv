@@ -261,6 +261,7 @@ module gw_pipe_commit
   logic                           ld_copy;
   logic                           ld_fill;
   logic                           ld_short;
+  logic                           ld_tok;
   way_mask_t                      ld_src;
 
   set_t                           s6_set;
@@ -305,8 +306,9 @@ module gw_pipe_commit
     );
     s5_single_r <= i_single != '0;
     s5_way_mask_r <= (i_op.op != OP_MNT_LOAD) ? i_way_mask[i_op.part] & ~i_way_lock :
-        i_op.claimed ? way_mask_t'(1) << i_op.way : i_way_mask[i_op.part] & i_way_lock;
-    s5_load_none_r <= !i_op.claimed && (i_way_mask[i_op.part] & i_way_lock & ~i_retired) == '0;
+        i_way_mask[i_op.part] & i_way_lock & (i_op.claimed ? way_mask_t'(1) << i_op.way : '1);
+    s5_load_none_r <= i_op.claimed ? !(i_way_mask[i_op.part][i_op.way] && i_way_lock[i_op.way]) :
+        (i_way_mask[i_op.part] & i_way_lock & ~i_retired) == '0;
     s5_lock_r <= i_way_lock;
     s5_part_mask_r <= i_way_mask[i_op.part];
     s5_withheld_r <= i_withheld;
@@ -383,13 +385,19 @@ module gw_pipe_commit
 
   // Outcome of a Load. A valid line in the chosen locked way is displaced
   // alone, and the Load replays its request pass once that eviction ends.
-  // Otherwise it moves its line there or refills it.
+  // Otherwise it moves its line there or refills it. A replay whose claimed
+  // way has left WAY_MASK[PART] & WAY_LOCK ends short and leaves it empty.
   assign ld_go    = s5_act_r.load && !s5_load_none_r;
   assign ld_disp  = ld_go && vic_live;
   assign ld_copy  = ld_go && !vic_live && s5_act_r.uses_way;
   assign ld_fill  = ld_go && !vic_live && !s5_act_r.uses_way;
   assign ld_short = s5_act_r.load_short || (s5_act_r.load && s5_load_none_r);
   assign ld_src   = ld_copy ? way_mask_t'(1) << s5_way_r : '0;
+
+  // Take the token of an absent line at its first commit, which is the
+  // displacement when there is one, so that the replay is never refused a
+  // token after the displacement
+  assign ld_tok = ld_go && !s5_act_r.uses_way && !s5_op_r.tok_taken;
 
   // A hit that would claim its way in a set closed to newer claims is
   // replayed. One that claims nothing (an Evict, a stale PutM) goes ahead.
@@ -421,12 +429,12 @@ module gw_pipe_commit
         s5_kind = RES_WAIT_WB;
       end
     end else if (ld_go) begin
-      if (!vic_found) begin
+      if (ld_tok && !tok_ok) begin
+        s5_kind = RES_WAIT_TOKEN;
+      end else if (!vic_found) begin
         s5_kind = RES_WAIT_SET;
       end else if (ld_disp && vic_need_wb && !wb_ok) begin
         s5_kind = RES_WAIT_WB;
-      end else if (ld_fill && !tok_ok) begin
-        s5_kind = RES_WAIT_TOKEN;
       end
     end else if ((s5_act_r.refill_only || s5_act_r.wb_only) && !tok_ok) begin
       s5_kind = RES_WAIT_TOKEN;
@@ -457,6 +465,7 @@ module gw_pipe_commit
     s5_res.wb_slot      = i_wb_slot_id;
     s5_res.refill       = s5_act_r.miss || s5_act_r.refill_only || ld_fill;
     s5_res.load_short   = ld_short;
+    s5_res.tok_taken    = ld_disp && ld_tok;
     s5_res.no_fetch     = s5_act_r.no_fetch;
     s5_res.vic_addr     = tgt_line;
     if (s5_act_r.miss || ld_go) begin
@@ -531,7 +540,7 @@ module gw_pipe_commit
 
   // Claim slots and tokens
   assign o_tok_spend = s5_commit &&
-      (s5_act_r.miss || s5_act_r.refill_only || s5_act_r.wb_only || ld_fill);
+      (s5_act_r.miss || s5_act_r.refill_only || s5_act_r.wb_only || ld_tok);
   assign o_tok_part = s5_op_r.part;
   assign o_wb_slot_alloc  = s5_commit &&
       (((s5_act_r.miss || ld_disp) && vic_need_wb) || (s5_act_r.evict && ev_need_wb) ||
@@ -756,9 +765,17 @@ module gw_pipe_commit
     s5_claim_mask == ((way_mask_t'(1) << vic_way) | (way_mask_t'(1) << s5_way_r)) &&
     s5_res.way == vic_way && !s5_lock_r[s5_way_r]);
 
-  a_load_no_token_unless_refill :
+  a_load_token_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tok_spend && s5_op_r.op == OP_MNT_LOAD |-> ld_fill);
+    o_tok_spend && s5_op_r.op == OP_MNT_LOAD |-> (ld_fill || ld_disp) && !s5_op_r.tok_taken);
+
+  a_load_fill_has_token :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && ld_fill |-> o_tok_spend || s5_op_r.tok_taken);
+
+  a_load_replay_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && ld_go && s5_op_r.claimed |-> s5_lock_r[vic_way] && s5_part_mask_r[vic_way]);
 
   a_io_miss_no_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

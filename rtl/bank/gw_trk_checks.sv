@@ -244,18 +244,24 @@ module gw_trk_checks
     end
   end
 
-  // Passes of a Load, less those repeated while it is held back (set waits,
-  // replays and relinks), which the life bound covers
-  int unsigned load_passes[ENTRIES];
+  // Count the passes of a Load as the progress rule does. A replay is held
+  // back by a withheld way, and a set wait after the first by the set
+  // reservation, so neither counts.
+  localparam int unsigned LOAD_PASSES = 8;
+
+  int unsigned               load_passes   [ENTRIES];
+  logic        [ENTRIES-1:0] load_set_seen;
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
       if (!i_rst_n || (i_adm_go && i_adm_entry == trk_id_t'(e))) begin
-        load_passes[e] <= 0;
+        load_passes[e]   <= 0;
+        load_set_seen[e] <= 1'b0;
       end else if (i_res_valid && i_res.entry == trk_id_t'(e) &&
-                   i_state[e].op == OP_MNT_LOAD && i_res.kind != RES_WAIT_SET &&
-                   i_res.kind != RES_RELINK && i_res.kind != RES_REPLAY) begin
-        load_passes[e] <= load_passes[e] + 1;
+                   i_state[e].op == OP_MNT_LOAD && i_res.kind != RES_REPLAY &&
+                   !(i_res.kind == RES_WAIT_SET && load_set_seen[e])) begin
+        load_passes[e]   <= load_passes[e] + 1;
+        load_set_seen[e] <= load_set_seen[e] || i_res.kind == RES_WAIT_SET;
       end
     end
   end
@@ -264,7 +270,7 @@ module gw_trk_checks
     if (i_rst_n) begin
       for (int e = 0; e < ENTRIES; e++) begin
         a_load_passes :
-        assert (!i_state[e].valid || i_state[e].op != OP_MNT_LOAD || load_passes[e] <= 7)
+        assert (!i_state[e].valid || i_state[e].op != OP_MNT_LOAD || load_passes[e] <= LOAD_PASSES)
         else $error("Load entry %0d made %0d passes", e, load_passes[e]);
       end
     end

@@ -139,6 +139,8 @@ module gw_trk_entry
           end
           s_nxt.err_grant = i_bus.res.err_grant;
           s_nxt.load_short = s_cur.load_short || i_bus.res.load_short;
+          s_nxt.tok_taken  = s_cur.op == OP_MNT_LOAD && i_bus.res.next == NX_DISP &&
+              i_bus.res.tok_taken;
           case (i_bus.res.next)
             NX_ACK:  s_nxt.phase = PH_ACK;
             NX_SNOOP: begin

@@ -75,6 +75,7 @@ module gw_trk_issue
       entry_issue[e].claimed    = i_state[e].op == OP_MNT_LOAD && i_state[e].claim;
       entry_issue[e].way        = (i_state[e].pass != PASS_REQ || entry_issue[e].claimed) ?
           i_state[e].way : i_state[e].mway;
+      entry_issue[e].tok_taken  = i_state[e].tok_taken;
       entry_issue[e].snoop_data = i_state[e].snp_data;
       entry_issue[e].owner_kept = i_state[e].owner_kept;
       entry_issue[e].fill_err   = i_state[e].fill_err;

@@ -64,6 +64,7 @@ package gw_trk_pkg;
     logic data_err;
     logic err_grant;
     logic load_short;
+    logic tok_taken;
     logic nodata_pend;
     rspdn_op_e nodata_op;
     logic seen;
