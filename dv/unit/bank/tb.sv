@@ -3129,6 +3129,83 @@ module tb;
     finish_test();
   endtask
 
+  // A Load of an absent line displaces core 0's modified line from locked
+  // way 0 of set 2, whose recall is held. While it is held, each case
+  // changes what the replay finds:
+  // 0: WAY_LOCK cleared, so the replay ends short and leaves way 0 empty
+  // 1: way 0 taken out of WAY_MASK[1], with the same outcome
+  // 2: a double-bit tag error in the emptied way, which the replay fills
+  // 3: no token until the displacement has waited, which then takes the
+  //    Load's only token, so the replay needs none
+  task automatic t_load_replay_lock();
+    line_addr_t a;
+    line_addr_t l;
+    int         disp_cyc;
+    test_name = "load_replay_lock";
+    for (int c = 0; c < 4; c++) begin
+      reset_env();
+      a = line(2, 850 + 2 * c);
+      l = line(2, 851 + 2 * c);
+
+      // Put the modified line in way 0, then lock it
+      req(0, REQ_READ_UNIQUE, a);
+      wait_idle();
+      if (find_way(a) != 0) fail($sformatf("case %0d: line in way %0d, not way 0", c, find_way(a)));
+      lock_setup(16'h0001, 16'h000f);
+      if (c == 3) tok_avail[1] = 1'b0;
+
+      // Change the bank's view while the recall is held
+      fwd_block = 300;
+      disp_cyc  = 0;
+      fork
+        mnt_load(l);
+        begin
+          if (c == 3) begin
+            repeat (100) @(posedge clk);
+            if (lock_rep_n != 0 || tok_n[1] != 0) fail("displaced without a token");
+            tok_avail[1] = 1'b1;
+          end
+          while (!(u_dut.u_pipe.u_commit.s6_commit_r &&
+                   u_dut.u_pipe.u_commit.s6_op_r.op == OP_MNT_LOAD &&
+                   u_dut.u_pipe.u_commit.s6_res_r.next == gw_bank_pkg::NX_DISP)) @(posedge clk);
+          disp_cyc = cyc;
+          repeat (5) @(posedge clk);
+          if (c == 3 && tok_n[1] != 1) fail($sformatf("%0d tokens at the displacement", tok_n[1]));
+          case (c)
+            0: way_lock = '0;
+            1: way_mask[1] = 16'h000e;
+            2: begin
+              for (int b = 0; b < 2; b++) begin
+                u_dut.u_pipe.u_tag_ram.g_flop.mem[2][3+b*5] =
+                    !u_dut.u_pipe.u_tag_ram.g_flop.mem[2][3+b*5];
+              end
+            end
+            default: ;
+          endcase
+          $display("[%0d] %s: case %0d, displacement at %0d", cyc, test_name, c, disp_cyc);
+        end
+      join
+      wait_idle();
+
+      // The displaced line went to memory in every case
+      if (lock_rep_n != 1) fail($sformatf("case %0d: %0d lock replacements", c, lock_rep_n));
+      if (memory[a] != gold_value(a)) fail($sformatf("case %0d: displaced line not written back", c));
+      if (c < 2) begin
+        if (mnt_short_n != 1) fail($sformatf("case %0d: replay into a way no longer locked not short", c));
+        if (find_way(l) >= 0) fail($sformatf("case %0d: short Load installed its line in way %0d", c, find_way(l)));
+        if (dir_state(2, 0) != '0) fail($sformatf("case %0d: way 0 not left empty", c));
+      end else begin
+        if (mnt_short_n != 0) fail($sformatf("case %0d: Load ended short", c));
+        expect_loaded(l, 0, $sformatf("case %0d", c));
+        if (tok_n[1] != 1) fail($sformatf("case %0d: %0d tokens for one refill", c, tok_n[1]));
+      end
+      load(3, l);
+      wait_idle();
+      check_occupancy();
+      finish_test();
+    end
+  endtask
+
   // Random mix on a few lines
   task automatic t_random(int seed, int ops, int lines, int io_pct = 0, int stash_pct = 0);
     int done;
@@ -3272,6 +3349,7 @@ module tb;
     if (which == "all" || which == "load_short") t_load_short();
     if (which == "all" || which == "load_move_race") t_load_move_race();
     if (which == "all" || which == "load_victim_steal") t_load_victim_steal();
+    if (which == "all" || which == "load_replay_lock") t_load_replay_lock();
     if (which == "seed") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 4;
