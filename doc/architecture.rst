@@ -1155,6 +1155,20 @@ only candidate and moves its line there, or refills it if the line is now
 absent. A taken-over Load replays once the miss has evicted the line, and its
 fill still waits for the end of its own eviction.
 
+The replay reads WAY_LOCK and WAY_MASK[PART] again, as every victim choice
+does. If its claimed way has left either mask meanwhile, the Load ends short,
+its line stays where it was, and the emptied way stays invalid until the
+claim is released at the free. A double-bit tag error in the emptied way does
+not make it unusable for the replay that holds it, because the install
+writes a fresh check code and no other pass could free the way.
+
+A Load of an absent line takes its memory token at its first commit. When
+that commit is a displacement, the entry records the token (``tok_taken``)
+and the replay refills without asking for one, so the replay is never
+refused a token. A replay that finds its line gone after a displacement that
+moved nothing (a miss took the line over) still takes its token then. A
+token taken by a displacement is spent even if the replay ends short.
+
 A Load whose candidates are all claimed or withheld waits on its set like a
 miss, and only then. It ends short, with ``o_mnt_short`` beside
 ``o_mnt_done`` as it frees, when:
@@ -1165,14 +1179,17 @@ miss, and only then. It ends short, with ``o_mnt_short`` beside
 * its refill met a memory read error. MEM_READ is logged with the line's
   address, and the locked way stays invalid.
 
-A Load makes at most seven passes in the usual case: refused for its set,
-woken and stolen, refused a writeback slot, the displacement, the replay
-refused a token, the replay and the fill. The count can reach eight when a
-first pass that found an invalid locked way is refused a token and another
-Load fills that way before the retry, because the retry then displaces. The
-tracker's checks allow seven passes besides set waits, replays and relinks,
-and the life bound covers Load entries (``bank_load_victim_steal`` runs with
-it).
+The tracker's checks count a Load's passes as the progress rule does. Every
+pass counts except a replay, which only a withheld way causes for a Load,
+and a set wait after the first, which the set reservation holds back. The
+worst case is eight: refused for its set, woken and stolen (the line is now
+absent), refused a token, refused a token again after its set filled and
+emptied (the set wait drops the token reservation), refused a writeback slot
+for the displacement that another Load's fill made necessary, the
+displacement with the token, the replay and the fill. Without the second
+token refusal it is seven. The check allows eight, and the life bound covers
+Load entries (``bank_load_victim_steal`` and ``bank_load_replay_lock`` run
+with it).
 
 Data array
 ----------
