@@ -797,9 +797,11 @@
     join
 
     // Lines requested up to the third cycle after the write may sit in
-    // locked ways, so count them with the lines from before
+    // locked ways, so count them with the lines from before. Their requests
+    // may have ended before the write, so the last send kept after the end
+    // is used.
     foreach (streamed[i])
-      if (model.req_sent.exists(streamed[i]) && model.req_sent[streamed[i]] < t_write + 3) begin
+      if (model.req_last_sent.exists(streamed[i]) && model.req_last_sent[streamed[i]] < t_write + 3) begin
         before_lines.push_back(streamed[i]);
         set_lines[set_of(streamed[i]) - 4].push_back(streamed[i]);
       end

@@ -77,6 +77,9 @@ class gw_tb_model;
   bit replay_wait[line_addr_t];
   longint victim_replays;
 
+  // Last request sent per line, kept after it ends
+  longint req_last_sent[line_addr_t];
+
   // PutM data sent per line, until memory takes the line or a snoop finds it
   line_data_t putm_data[line_addr_t];
   longint putm_victims;
@@ -602,6 +605,7 @@ class gw_tb_model;
     snoops_open.delete();
     req_open.delete();
     req_sent.delete();
+    req_last_sent.delete();
     replay_wait.delete();
     putm_data.delete();
     last_store.delete();
@@ -651,6 +655,7 @@ class gw_tb_model;
     if (!req_open.exists(a)) req_open[a] = 0;
     req_open[a]++;
     req_sent[a] = cycle;
+    req_last_sent[a] = cycle;
   endfunction
 
   function void note_request_done(line_addr_t a);
