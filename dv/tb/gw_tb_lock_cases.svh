@@ -412,9 +412,10 @@
     drain();
   endtask
 
-  // More lines of one set than locked ways: later Loads displace earlier ones
+  // More lines of one set than locked ways: later Loads displace earlier ones.
+  // The line that reset left in the set may sit in a locked way too.
   task test_lock_over_capacity();
-    pool_t lines;
+    pool_t lines, others;
     int holders[$];
     bit displaced[$];
     int displaced_n, missed[$];
@@ -423,6 +424,7 @@
     lock_begin();
     way_mask_set(1, 16'h0007);
     lock_set(16'h0003);
+    model.lock.lock_taken();
     gw_tb_mem::b_delay_max = 150;
 
     // Five lines of bank 1, set 5, each dirty in the L2 and modified in an L1
@@ -437,9 +439,16 @@
     foreach (lines[i]) begin
       line_addr_t candidates[$], victim;
       load_kind_e k;
-      int found;
+      int found, other_holders[$];
+      bit must;
+      longint replaced_seen;
       t0 = model.cycle;
       k = model.lock.load_expect(lines[i], 2, 0, candidates);
+      must = model.lock.load_must_displace(lines[i], 2);
+      foreach (candidates[j])
+        if (!(candidates[j] inside {lines}))
+          for (int c = 0; c < NUM_CORES; c++)
+            if (model.state_of(c, candidates[j]) != L1_I) other_holders.push_back(c);
       lock_load(lines[i], lines[i], 1, completed, short_seen);
       if (!completed) return;
       lock_expect_short(short_seen, 0, $sformatf("Load %0d of one set", i));
@@ -470,19 +479,47 @@
         if (gw_tb_mem::read_line(lines[j]) !== model.value_of(lines[j]))
           model.fail($sformatf("displaced line 0x%0h: memory lacks its modified data", lines[j]));
       end
-      if (found != (candidates.size() > 0 ? 1 : 0))
-        model.fail($sformatf("Load %0d of one set displaced %0d lines, expected %0d", i, found,
-                             candidates.size() > 0 ? 1 : 0));
+
+      // A count beyond the lines above names a line from before the lock
+      lock_replaced_read(replaced_seen);
+      if (found == 0 && replaced_seen == model.lock.replaced + 1) begin
+        line_addr_t unsure[$];
+        foreach (candidates[j]) if (!(candidates[j] inside {lines})) unsure.push_back(candidates[j]);
+        if (unsure.size() != 1) begin
+          model.fail($sformatf("Load %0d of one set displaced a line the case did not install, with %0d such candidates",
+                               i, unsure.size()));
+        end else begin
+          found = 1;
+          victim = unsure[0];
+          others.push_back(victim);
+          foreach (other_holders[h]) begin
+            if (snoop_count(other_holders[h], victim, t0, FWD_SNP_INV) != 1)
+              model.fail($sformatf("Load %0d displaced line 0x%0h without one recall from core %0d", i, victim,
+                                   other_holders[h]));
+            if (model.state_of(other_holders[h], victim) != L1_I)
+              model.fail($sformatf("displaced line 0x%0h still held by core %0d", victim, other_holders[h]));
+          end
+          $display("tb: Load %0d displaced line 0x%0h, which was in the set before the lock", i, victim);
+        end
+      end
+      if (found > 1)
+        model.fail($sformatf("Load %0d of one set displaced %0d lines, expected at most one", i, found));
+      else if (must && found == 0)
+        model.fail($sformatf("Load %0d of one set displaced nothing while loaded lines filled the locked ways", i));
+      else if (candidates.size() == 0 && found != 0)
+        model.fail($sformatf("Load %0d of one set displaced a line while a locked way was free", i));
       if (snoop_count(holders[i], lines[i], t0, FWD_SNP_INV) + snoop_count(holders[i], lines[i], t0, FWD_SNP_SHARED) != 0)
         model.fail($sformatf("Load %0d snooped the holder of its own line", i));
+      model.lock.load_settle(lines[i], 2, found == 1);
       model.lock.load_apply(lines[i], 1, k, victim, found == 1);
       if (found == 1) lock_cover_events[LOCK_COVER_DISPLACE]++;
       lock_replaced_check($sformatf("Load %0d of one set", i));
       lock_occupancy_check($sformatf("Load %0d of one set", i));
     end
-    displaced_n = 0;
+    displaced_n = others.size();
     foreach (displaced[i]) displaced_n += displaced[i];
-    $display("tb: %0d of %0d lines of the set displaced from the two locked ways", displaced_n, lines.size());
+    $display("tb: %0d lines of the set displaced from the two locked ways, %0d of them from before the lock",
+             displaced_n, others.size());
 
     // Read every line from a core that never held it; only the displaced miss
     t0 = model.cycle;
@@ -494,6 +531,10 @@
         model.fail($sformatf("line 0x%0h, %s, %s on a read after the Loads", lines[i],
                              displaced[i] ? "displaced" : "kept in a locked way", was_missed ? "missed" : "hit"));
     end
+    lock_read_all(others, 6, missed);
+    if (missed.size() != others.size())
+      model.fail($sformatf("%0d of %0d displaced lines from before the lock hit on a read after the Loads",
+                           others.size() - missed.size(), others.size()));
     lock_mnt_run(mnt_all_cmd(MNT_FLUSH), completed);
     model.lock.flush_all();
     check_memory_holds_all(cfg.test);

@@ -16,6 +16,12 @@ class gw_tb_lock_model;
   int part_of[line_addr_t];
   bit locked[line_addr_t];
 
+  // Lines installed before a WAY_LOCK write locked ways. Which way a miss
+  // filled is not seen at the ports, so any of them may now sit in a locked
+  // way. Cases that keep this set call lock_taken after the write, and lock
+  // only ways of the mask of their Loads.
+  bit unsure[line_addr_t];
+
   // Lines counted by OCCUPANCY that the map does not name, per partition
   int base[NUM_PARTS];
 
@@ -44,11 +50,13 @@ class gw_tb_lock_model;
   function void drop(line_addr_t a);
     part_of.delete(a);
     locked.delete(a);
+    unsure.delete(a);
   endfunction
 
   function void clear();
     part_of.delete();
     locked.delete();
+    unsure.delete();
     foreach (base[p]) base[p] = 0;
   endfunction
 
@@ -69,19 +77,67 @@ class gw_tb_lock_model;
     foreach (locked[x]) if (locked[x] && set_key(x) == set_key(a)) found.push_back(x);
   endfunction
 
+  // Lines of the set of a that may sit in locked ways
+  function void unsure_in_set(line_addr_t a, ref line_addr_t found[$]);
+    found.delete();
+    foreach (unsure[x]) if (set_key(x) == set_key(a)) found.push_back(x);
+  endfunction
+
+  // Mark every line outside the known locked ways as unsure
+  function void lock_taken();
+    foreach (part_of[a]) if (!locked[a]) unsure[a] = 1;
+  endfunction
+
   // Outcome of one Load line operation. Ways counts the locked ways of
   // WAY_MASK[part] & WAY_LOCK that are neither retired nor held, and every
   // locked line of the set is taken to sit in one of them. When they are all
-  // full, candidates lists the lines that pseudo-LRU may displace.
+  // full, candidates lists the lines that pseudo-LRU may displace. Unsure
+  // lines of the set are candidates too when they may fill the ways.
   function load_kind_e load_expect(line_addr_t a, int ways, bit set_retired, ref line_addr_t candidates[$]);
-    line_addr_t in_set[$];
+    line_addr_t in_set[$], maybe[$];
     candidates.delete();
     if (present(a) && locked[a]) return LOAD_IN_LOCKED;
     if (ways == 0) return LOAD_SHORT;
     if (!present(a) && set_retired) return LOAD_SHORT;
     locked_in_set(a, in_set);
+    unsure_in_set(a, maybe);
     if (in_set.size() >= ways) candidates = in_set;
+    else if (in_set.size() + maybe.size() >= ways) candidates = {in_set, maybe};
     return present(a) ? LOAD_MOVE : LOAD_REFILL;
+  endfunction
+
+  // A displacement is certain only when the known locked lines fill the ways
+  function bit load_must_displace(line_addr_t a, int ways);
+    line_addr_t in_set[$];
+    locked_in_set(a, in_set);
+    return in_set.size() >= ways;
+  endfunction
+
+  // Learn from a placed Load where the unsure lines of its set sit. Call it
+  // before load_apply, with the known locked lines of the set unchanged.
+  function void load_settle(line_addr_t a, int ways, bit displaced);
+    line_addr_t in_set[$], maybe[$];
+    locked_in_set(a, in_set);
+    unsure_in_set(a, maybe);
+    if (maybe.size() == 0) return;
+
+    // Clear them when known lines fill the locked ways
+    if (in_set.size() >= ways) begin
+      foreach (maybe[i]) unsure.delete(maybe[i]);
+      return;
+    end
+
+    // Mark the unsure lines locked when a displacement shows they filled the ways
+    if (displaced && maybe.size() == ways - in_set.size()) begin
+      foreach (maybe[i]) begin
+        locked[maybe[i]] = 1;
+        unsure.delete(maybe[i]);
+      end
+    end
+
+    // Clear them when a free way was taken with only one way left for them
+    if (!displaced && in_set.size() + 1 >= ways)
+      foreach (maybe[i]) unsure.delete(maybe[i]);
   endfunction
 
   // Apply a Load line operation once its outcome and any displaced line are known
