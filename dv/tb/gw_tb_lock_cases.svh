@@ -862,28 +862,80 @@
     drain();
   endtask
 
-  // Streaming misses of two partitions after a Load never evict loaded lines
+  // Streaming misses of two partitions after a Load never evict loaded lines.
+  // A set that holds a line from reset in a locked way displaces one line
+  // of its three, and which one is left to pseudo-LRU.
   task test_lock_stream();
-    pool_t lines;
+    pool_t lines, prior;
     bit completed, short_seen;
     line_addr_t base;
+    logic [APB_DATA_WIDTH-1:0] occupancy_seen[NUM_PARTS];
+    longint replaced_seen, t0, t1, t2;
+    int holders[line_addr_t][$];
+    int missed[$], displaced_prior, displaced_loaded, gone;
+    bit prior_kept[int], set_missed[int];
     lock_begin();
     way_mask_set(1, 16'h0007);
     lock_set(16'h0003);
+    model.lock.lock_taken();
     lock_core_parts(32'h0000_1010);
     base = make_line(next_tag + 1, 0, 0);
     next_tag += 4;
     for (int i = 0; i < 2 * NUM_BANKS * cfg.sets; i++) lines.push_back(base + line_addr_t'(i));
     foreach (lines[i]) if (i % 4 == 1) lock_prepare(lines[i], i % 8 == 1 ? LK_DIRTY : LK_CLEAN, 2);
+
+    // Note the lines from before the lock and their holders
+    foreach (model.lock.unsure[a]) begin
+      prior.push_back(a);
+      holders[a] = {};
+      for (int c = 0; c < NUM_CORES; c++) if (model.state_of(c, a) != L1_I) holders[a].push_back(c);
+    end
+    t0 = model.cycle;
     lock_load(lines[0], lines[$], 1, completed, short_seen);
     if (!completed) return;
     lock_expect_short(short_seen, 0, "Load of two lines per set");
+    t1 = model.cycle;
+    for (int p = 0; p < NUM_PARTS; p++) rd(R_OCCUPANCY + 12'(4 * p), occupancy_seen[p]);
+    lock_replaced_read(replaced_seen);
+
+    // A line from before the lock that misses now was displaced
+    lock_read_all(prior, 7, missed);
+    displaced_prior = missed.size();
+    foreach (prior[i]) begin
+      if (!(i inside {missed})) begin
+        prior_kept[model.lock.set_key(prior[i])] = 1;
+        continue;
+      end
+      foreach (holders[prior[i]][h])
+        if (snoop_count(holders[prior[i]][h], prior[i], t0, FWD_SNP_INV) != 1)
+          model.fail($sformatf("Load displaced line 0x%0h without one recall from core %0d", prior[i],
+                               holders[prior[i]][h]));
+      model.lock.drop(prior[i]);
+      model.lock.replaced++;
+    end
+    displaced_loaded = int'(replaced_seen) - displaced_prior;
+    $display("tb: the Load displaced %0d lines from before the lock and %0d loaded lines", displaced_prior,
+             displaced_loaded);
+    if (displaced_loaded < 0 || replaced_seen > longint'(prior.size()))
+      model.fail($sformatf("Load of two lines per set: LOCK_REPLACED reads %0d with %0d lines from before the lock missing, of %0d",
+                           replaced_seen, displaced_prior, prior.size()));
+
+    // OCCUPANCY as read right after the Load
     foreach (lines[i]) begin
       line_addr_t none[$];
       model.lock.load_apply(lines[i], 1, model.lock.load_expect(lines[i], 2, 0, none), '0, 0);
     end
-    lock_occupancy_check("after the Load");
-    lock_replaced_check("Load of two lines per set");
+    if (displaced_loaded > 0) begin
+      model.lock.base[1] -= displaced_loaded;
+      model.lock.replaced += displaced_loaded;
+    end
+    for (int p = 0; p < NUM_PARTS; p++)
+      if (int'(occupancy_seen[p]) != model.lock.occupancy(p))
+        model.fail($sformatf("after the Load: OCCUPANCY%0d read %0d, expected %0d", p, occupancy_seen[p],
+                             model.lock.occupancy(p)));
+    if (replaced_seen != model.lock.replaced)
+      model.fail($sformatf("Load of two lines per set: LOCK_REPLACED read %0d, expected %0d", replaced_seen,
+                           model.lock.replaced));
 
     // Cores 0 and 2 miss in partition 0, cores 1 and 3 in partition 1
     for (int c = 0; c < 4; c++) begin
@@ -896,7 +948,29 @@
     wait_cycles(30000);
     drain();
     lock_replaced_check("streaming misses");
-    lock_expect_hits(lines, 7, "loaded lines after streaming misses of partitions 0 and 1");
+
+    // A loaded line left the locked ways only if its set displaced it at the
+    // Load. Such a line misses now or was read again by the traffic.
+    t2 = model.cycle;
+    lock_read_all(lines, 7, missed);
+    gone = 0;
+    foreach (lines[i]) begin
+      int key;
+      longint first;
+      if (!(i inside {missed}) && mem_count(0, lines[i], t1, first) == mem_count(0, lines[i], t2, first)) continue;
+      gone++;
+      key = model.lock.set_key(lines[i]);
+      if (!prior_kept.exists(key) || set_missed.exists(key))
+        model.fail($sformatf("loaded line 0x%0h left the L2, and its set had no line from before the lock left to keep",
+                             lines[i]));
+      set_missed[key] = 1;
+    end
+    $display("tb: loaded lines after streaming misses of partitions 0 and 1: %0d of %0d missed, %0d left the L2",
+             missed.size(), lines.size(), gone);
+    if (gone != displaced_loaded)
+      model.fail($sformatf("%0d loaded lines left the L2 after the Load, expected the %0d it displaced", gone,
+                           displaced_loaded));
+    drain();
   endtask
 
   // A whole-cache Flush empties locked ways, which stay locked
