@@ -1033,7 +1033,16 @@
     int first_part[line_addr_t];
     bit completed, short_seen;
     int commands;
+    longint t_empty;
     lock_begin();
+
+    // Flush the lines of reset first, so that the locked ways start empty.
+    // One of them in a locked way could be displaced by a Load, and the
+    // residency rebuilt below from memory reads cannot follow that.
+    lock_mnt_run(mnt_all_cmd(MNT_FLUSH), completed);
+    if (!completed) return;
+    model.lock.flush_all();
+    t_empty = model.cycle;
     way_mask_set(1, 16'h0007);
     way_mask_set(2, 16'h000B);
     lock_set(16'h0003);
@@ -1075,7 +1084,7 @@
         foreach (mem[p].ar_log[i]) begin
           line_addr_t a;
           a = mem[p].ar_log[i].addr;
-          if (!model.lock.present(a)) model.lock.install(a, 0);
+          if (mem[p].ar_log[i].cycle >= t_empty && !model.lock.present(a)) model.lock.install(a, 0);
         end
       foreach (first_part[a]) model.lock.install(a, first_part[a], 1);
       lock_occupancy_check($sformatf("after Load %0d beside traffic", commands));
