@@ -412,9 +412,10 @@
     drain();
   endtask
 
-  // More lines of one set than locked ways: later Loads displace earlier ones
+  // More lines of one set than locked ways: later Loads displace earlier ones.
+  // The line that reset left in the set may sit in a locked way too.
   task test_lock_over_capacity();
-    pool_t lines;
+    pool_t lines, others;
     int holders[$];
     bit displaced[$];
     int displaced_n, missed[$];
@@ -423,6 +424,7 @@
     lock_begin();
     way_mask_set(1, 16'h0007);
     lock_set(16'h0003);
+    model.lock.lock_taken();
     gw_tb_mem::b_delay_max = 150;
 
     // Five lines of bank 1, set 5, each dirty in the L2 and modified in an L1
@@ -437,9 +439,16 @@
     foreach (lines[i]) begin
       line_addr_t candidates[$], victim;
       load_kind_e k;
-      int found;
+      int found, other_holders[$];
+      bit must;
+      longint replaced_seen;
       t0 = model.cycle;
       k = model.lock.load_expect(lines[i], 2, 0, candidates);
+      must = model.lock.load_must_displace(lines[i], 2);
+      foreach (candidates[j])
+        if (!(candidates[j] inside {lines}))
+          for (int c = 0; c < NUM_CORES; c++)
+            if (model.state_of(c, candidates[j]) != L1_I) other_holders.push_back(c);
       lock_load(lines[i], lines[i], 1, completed, short_seen);
       if (!completed) return;
       lock_expect_short(short_seen, 0, $sformatf("Load %0d of one set", i));
@@ -470,19 +479,47 @@
         if (gw_tb_mem::read_line(lines[j]) !== model.value_of(lines[j]))
           model.fail($sformatf("displaced line 0x%0h: memory lacks its modified data", lines[j]));
       end
-      if (found != (candidates.size() > 0 ? 1 : 0))
-        model.fail($sformatf("Load %0d of one set displaced %0d lines, expected %0d", i, found,
-                             candidates.size() > 0 ? 1 : 0));
+
+      // A count beyond the lines above names a line from before the lock
+      lock_replaced_read(replaced_seen);
+      if (found == 0 && replaced_seen == model.lock.replaced + 1) begin
+        line_addr_t unsure[$];
+        foreach (candidates[j]) if (!(candidates[j] inside {lines})) unsure.push_back(candidates[j]);
+        if (unsure.size() != 1) begin
+          model.fail($sformatf("Load %0d of one set displaced a line the case did not install, with %0d such candidates",
+                               i, unsure.size()));
+        end else begin
+          found = 1;
+          victim = unsure[0];
+          others.push_back(victim);
+          foreach (other_holders[h]) begin
+            if (snoop_count(other_holders[h], victim, t0, FWD_SNP_INV) != 1)
+              model.fail($sformatf("Load %0d displaced line 0x%0h without one recall from core %0d", i, victim,
+                                   other_holders[h]));
+            if (model.state_of(other_holders[h], victim) != L1_I)
+              model.fail($sformatf("displaced line 0x%0h still held by core %0d", victim, other_holders[h]));
+          end
+          $display("tb: Load %0d displaced line 0x%0h, which was in the set before the lock", i, victim);
+        end
+      end
+      if (found > 1)
+        model.fail($sformatf("Load %0d of one set displaced %0d lines, expected at most one", i, found));
+      else if (must && found == 0)
+        model.fail($sformatf("Load %0d of one set displaced nothing while loaded lines filled the locked ways", i));
+      else if (candidates.size() == 0 && found != 0)
+        model.fail($sformatf("Load %0d of one set displaced a line while a locked way was free", i));
       if (snoop_count(holders[i], lines[i], t0, FWD_SNP_INV) + snoop_count(holders[i], lines[i], t0, FWD_SNP_SHARED) != 0)
         model.fail($sformatf("Load %0d snooped the holder of its own line", i));
+      model.lock.load_settle(lines[i], 2, found == 1);
       model.lock.load_apply(lines[i], 1, k, victim, found == 1);
       if (found == 1) lock_cover_events[LOCK_COVER_DISPLACE]++;
       lock_replaced_check($sformatf("Load %0d of one set", i));
       lock_occupancy_check($sformatf("Load %0d of one set", i));
     end
-    displaced_n = 0;
+    displaced_n = others.size();
     foreach (displaced[i]) displaced_n += displaced[i];
-    $display("tb: %0d of %0d lines of the set displaced from the two locked ways", displaced_n, lines.size());
+    $display("tb: %0d lines of the set displaced from the two locked ways, %0d of them from before the lock",
+             displaced_n, others.size());
 
     // Read every line from a core that never held it; only the displaced miss
     t0 = model.cycle;
@@ -494,6 +531,10 @@
         model.fail($sformatf("line 0x%0h, %s, %s on a read after the Loads", lines[i],
                              displaced[i] ? "displaced" : "kept in a locked way", was_missed ? "missed" : "hit"));
     end
+    lock_read_all(others, 6, missed);
+    if (missed.size() != others.size())
+      model.fail($sformatf("%0d of %0d displaced lines from before the lock hit on a read after the Loads",
+                           others.size() - missed.size(), others.size()));
     lock_mnt_run(mnt_all_cmd(MNT_FLUSH), completed);
     model.lock.flush_all();
     check_memory_holds_all(cfg.test);
@@ -797,9 +838,11 @@
     join
 
     // Lines requested up to the third cycle after the write may sit in
-    // locked ways, so count them with the lines from before
+    // locked ways, so count them with the lines from before. Their requests
+    // may have ended before the write, so the last send kept after the end
+    // is used.
     foreach (streamed[i])
-      if (model.req_sent.exists(streamed[i]) && model.req_sent[streamed[i]] < t_write + 3) begin
+      if (model.req_last_sent.exists(streamed[i]) && model.req_last_sent[streamed[i]] < t_write + 3) begin
         before_lines.push_back(streamed[i]);
         set_lines[set_of(streamed[i]) - 4].push_back(streamed[i]);
       end
@@ -819,28 +862,80 @@
     drain();
   endtask
 
-  // Streaming misses of two partitions after a Load never evict loaded lines
+  // Streaming misses of two partitions after a Load never evict loaded lines.
+  // A set that holds a line from reset in a locked way displaces one line
+  // of its three, and which one is left to pseudo-LRU.
   task test_lock_stream();
-    pool_t lines;
+    pool_t lines, prior;
     bit completed, short_seen;
     line_addr_t base;
+    logic [APB_DATA_WIDTH-1:0] occupancy_seen[NUM_PARTS];
+    longint replaced_seen, t0, t1, t2;
+    int holders[line_addr_t][$];
+    int missed[$], displaced_prior, displaced_loaded, gone;
+    bit prior_kept[int], set_missed[int];
     lock_begin();
     way_mask_set(1, 16'h0007);
     lock_set(16'h0003);
+    model.lock.lock_taken();
     lock_core_parts(32'h0000_1010);
     base = make_line(next_tag + 1, 0, 0);
     next_tag += 4;
     for (int i = 0; i < 2 * NUM_BANKS * cfg.sets; i++) lines.push_back(base + line_addr_t'(i));
     foreach (lines[i]) if (i % 4 == 1) lock_prepare(lines[i], i % 8 == 1 ? LK_DIRTY : LK_CLEAN, 2);
+
+    // Note the lines from before the lock and their holders
+    foreach (model.lock.unsure[a]) begin
+      prior.push_back(a);
+      holders[a] = {};
+      for (int c = 0; c < NUM_CORES; c++) if (model.state_of(c, a) != L1_I) holders[a].push_back(c);
+    end
+    t0 = model.cycle;
     lock_load(lines[0], lines[$], 1, completed, short_seen);
     if (!completed) return;
     lock_expect_short(short_seen, 0, "Load of two lines per set");
+    t1 = model.cycle;
+    for (int p = 0; p < NUM_PARTS; p++) rd(R_OCCUPANCY + 12'(4 * p), occupancy_seen[p]);
+    lock_replaced_read(replaced_seen);
+
+    // A line from before the lock that misses now was displaced
+    lock_read_all(prior, 7, missed);
+    displaced_prior = missed.size();
+    foreach (prior[i]) begin
+      if (!(i inside {missed})) begin
+        prior_kept[model.lock.set_key(prior[i])] = 1;
+        continue;
+      end
+      foreach (holders[prior[i]][h])
+        if (snoop_count(holders[prior[i]][h], prior[i], t0, FWD_SNP_INV) != 1)
+          model.fail($sformatf("Load displaced line 0x%0h without one recall from core %0d", prior[i],
+                               holders[prior[i]][h]));
+      model.lock.drop(prior[i]);
+      model.lock.replaced++;
+    end
+    displaced_loaded = int'(replaced_seen) - displaced_prior;
+    $display("tb: the Load displaced %0d lines from before the lock and %0d loaded lines", displaced_prior,
+             displaced_loaded);
+    if (displaced_loaded < 0 || replaced_seen > longint'(prior.size()))
+      model.fail($sformatf("Load of two lines per set: LOCK_REPLACED reads %0d with %0d lines from before the lock missing, of %0d",
+                           replaced_seen, displaced_prior, prior.size()));
+
+    // OCCUPANCY as read right after the Load
     foreach (lines[i]) begin
       line_addr_t none[$];
       model.lock.load_apply(lines[i], 1, model.lock.load_expect(lines[i], 2, 0, none), '0, 0);
     end
-    lock_occupancy_check("after the Load");
-    lock_replaced_check("Load of two lines per set");
+    if (displaced_loaded > 0) begin
+      model.lock.base[1] -= displaced_loaded;
+      model.lock.replaced += displaced_loaded;
+    end
+    for (int p = 0; p < NUM_PARTS; p++)
+      if (int'(occupancy_seen[p]) != model.lock.occupancy(p))
+        model.fail($sformatf("after the Load: OCCUPANCY%0d read %0d, expected %0d", p, occupancy_seen[p],
+                             model.lock.occupancy(p)));
+    if (replaced_seen != model.lock.replaced)
+      model.fail($sformatf("Load of two lines per set: LOCK_REPLACED read %0d, expected %0d", replaced_seen,
+                           model.lock.replaced));
 
     // Cores 0 and 2 miss in partition 0, cores 1 and 3 in partition 1
     for (int c = 0; c < 4; c++) begin
@@ -853,7 +948,29 @@
     wait_cycles(30000);
     drain();
     lock_replaced_check("streaming misses");
-    lock_expect_hits(lines, 7, "loaded lines after streaming misses of partitions 0 and 1");
+
+    // A loaded line left the locked ways only if its set displaced it at the
+    // Load. Such a line misses now or was read again by the traffic.
+    t2 = model.cycle;
+    lock_read_all(lines, 7, missed);
+    gone = 0;
+    foreach (lines[i]) begin
+      int key;
+      longint first;
+      if (!(i inside {missed}) && mem_count(0, lines[i], t1, first) == mem_count(0, lines[i], t2, first)) continue;
+      gone++;
+      key = model.lock.set_key(lines[i]);
+      if (!prior_kept.exists(key) || set_missed.exists(key))
+        model.fail($sformatf("loaded line 0x%0h left the L2, and its set had no line from before the lock left to keep",
+                             lines[i]));
+      set_missed[key] = 1;
+    end
+    $display("tb: loaded lines after streaming misses of partitions 0 and 1: %0d of %0d missed, %0d left the L2",
+             missed.size(), lines.size(), gone);
+    if (gone != displaced_loaded)
+      model.fail($sformatf("%0d loaded lines left the L2 after the Load, expected the %0d it displaced", gone,
+                           displaced_loaded));
+    drain();
   endtask
 
   // A whole-cache Flush empties locked ways, which stay locked
@@ -916,7 +1033,16 @@
     int first_part[line_addr_t];
     bit completed, short_seen;
     int commands;
+    longint t_empty;
     lock_begin();
+
+    // Flush the lines of reset first, so that the locked ways start empty.
+    // One of them in a locked way could be displaced by a Load, and the
+    // residency rebuilt below from memory reads cannot follow that.
+    lock_mnt_run(mnt_all_cmd(MNT_FLUSH), completed);
+    if (!completed) return;
+    model.lock.flush_all();
+    t_empty = model.cycle;
     way_mask_set(1, 16'h0007);
     way_mask_set(2, 16'h000B);
     lock_set(16'h0003);
@@ -958,7 +1084,7 @@
         foreach (mem[p].ar_log[i]) begin
           line_addr_t a;
           a = mem[p].ar_log[i].addr;
-          if (!model.lock.present(a)) model.lock.install(a, 0);
+          if (mem[p].ar_log[i].cycle >= t_empty && !model.lock.present(a)) model.lock.install(a, 0);
         end
       foreach (first_part[a]) model.lock.install(a, first_part[a], 1);
       lock_occupancy_check($sformatf("after Load %0d beside traffic", commands));
