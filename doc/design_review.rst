@@ -887,9 +887,8 @@ the budgets of capacity, victim choice timing, passes, pass time, tokens
 and occupancy. The locked capacity of the measured case (1,024 lines
 against the 4,096 lines of two ways) and the timing of victim choice, with
 WAY_MASK and WAY_LOCK combined in cycle 6 into the mask register that the
-commit stage reads, hold as planned. Unlike the sections above, none of the
-fixes below is built. Each is a corrected rule of the plan, and every test
-named is still to be written.
+commit stage reads, hold as planned. Each fix below is a corrected rule of
+the plan and is built as stated, except where the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -921,10 +920,10 @@ named is still to be written.
        those passes merge. The tracker records the locked way alone as the
        entry's claim, and the source way is invalid for every pass that
        reads the row after the write.
-     - Not built: a bank case with this timing (a miss one pass behind a
-       move in a full set, the pseudo-LRU order at the source way), and the
-       pipeline model with the move, whose one-owner check must fail
-       without the fix.
+     - ``bank_load_move_race`` (fails with the source way left out of the
+       claim, run on a copy). The pipeline model's ``pipe_load``
+       configuration, whose one-owner check fails on a copy without the
+       fix (*Gromwell-L2 protocol models*).
    * - 2
      - WAY_LOCK is 0x0003, and locked ways 0 and 1 of set s hold loaded
        lines A and B, both dirty in the L2 after the real-time core's
@@ -950,13 +949,11 @@ named is still to be written.
        most seven passes (refused for its set, woken and stolen, refused a
        writeback slot, the displacement, the replay refused a token, the
        replay, the fill), within the eight of the progress section.
-     - Not built: a top-level case that loads past the locked capacity of
-       sets whose locked lines are dirty in the L2 or held in M by an L1,
-       with each moved line in an unlocked way, then reads every line from
-       a core and, after a Flush, from memory. A bank case in which a miss
-       takes the Load's line as its victim during the displacement. The
-       tracker proof harness with the Load's replay and the steal of an
-       entry that holds a claim.
+     - ``top_lock_over_capacity``, ``bank_load_capacity`` and
+       ``bank_load_victim_steal``. The tracker proofs of ``make formal``
+       admit a Load's displacement, its replay and its steal. A Load can
+       make eight passes, not seven (see the review of the built design
+       below).
    * - 3
      - Line C is dirty in unlocked way 4 with a double-bit error in one
        64-bit word, and a Load moves it to a locked way. A copy through the
@@ -973,10 +970,8 @@ named is still to be written.
        the source way is not rewritten. The copy costs the array two reads,
        two writes and one idle cycle, as a merge does, so no data command
        grows longer and the pass time P is unchanged.
-     - Not built: ``data_array`` cases of a copy with single-bit and
-       double-bit words, and a top-level case that moves a dirty line with
-       a double-bit word, reads it from a core (error flag) and flushes it
-       (DATA_UNCORR, memory written as read).
+     - ``data_array`` (copies with single-bit and double-bit words) and
+       ``top_lock_move_uncorr``.
    * - 4
      - Partition 1 has WAY_MASK 0x000F and WAY_LOCK is 0x0001. Way 0 of set
        s holds a loaded dirty line whose tag takes a double-bit error, and
@@ -999,11 +994,8 @@ named is still to be written.
        which the bank reports with the line operation's done. LOAD_SHORT
        then means that some line of the range was not in a locked way when
        its line operation ended.
-     - Not built: top-level cases of a Load in a set whose only locked way
-       is retired (the command completes with LOAD_SHORT, and a set and way
-       Invalidate then clears the way), of an absent line in a set with a
-       retired way, and of a refill error (LOAD_SHORT, MEM_READ and its
-       address).
+     - ``top_lock_retired``, ``top_lock_refill_error`` and
+       ``bank_load_short``.
    * - 5
      - The maintenance source is admitted with partition 0 and outside the
        slot quotas. A Load of a 64 KiB range of absent lines into partition
@@ -1024,11 +1016,8 @@ named is still to be written.
        the I/O port, the maintenance source may always hold one shared
        entry per bank, so a quota of zero slows a Load and never stops it.
        Clean, Invalidate and Flush are admitted as today.
-     - Not built: a top-level case of this Load with SLOT_QUOTA1 at 4
-       beside I/O reads and misses of other partitions, which checks that
-       no bank holds more than four Load entries and compares the I/O read
-       latency with the same run without the Load. ``top_bound_tokens``
-       with Loads among its work.
+     - ``top_lock_quota``, and the ``top_bound_*`` tests with Loads among
+       their work.
    * - 6
      - Line C of partition 0 is moved into locked way 0, which holds loaded
        line A of partition 1. That pass needs two decrements (C from
@@ -1044,5 +1033,73 @@ named is still to be written.
        lowers the count of the line's old partition and raises that of
        PART. A line found in a locked way keeps its tag, and the plan says
        so.
-     - Not built: every top-level Load case compares OCCUPANCY0 to 7 with
-       the reference model after the command.
+     - Every ``top_lock_*`` case compares OCCUPANCY0 to 7 with the
+       reference model after each command.
+
+
+Review of the built way locking
+===============================
+
+The first build of way locking in the bank was reviewed by a reviewer who
+had no part in it, against the interface specification, the architecture
+and the corrected rules above. The reviewer worked each of those rules
+through the RTL, a move with misses, requests, PutMs and Loads one or two
+passes behind, the replay after a displacement, WAY_LOCK and WAY_MASK
+written during a Load, tag errors on both ways of a move, the quota of Load
+entries and the pass count, and showed four of the faults below in
+simulation. Each is fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L1
+     - A Load displaces a line from locked way 0 of a set, and the tracker's
+       rule that only a miss evicts fails in every cycle of the eviction,
+       because the displacing Load is a head in its own phase. The proof
+       harness never produced a displacement, so the proofs did not see it.
+     - High
+     - The rule admits a Load that holds a claim while it displaces, in
+       simulation and in the proofs, and the proof harness admits the
+       displacement, the replay and the steal.
+     - ``top_lock_over_capacity``, ``bank_load_capacity``, ``make formal``
+       (tracker tasks).
+   * - L2
+     - WAY_LOCK is 0x0001 and core 0 holds line A in M in locked way 0. A
+       Load of an absent line of the set displaces A, and software writes
+       WAY_LOCK = 0 before the recall ends. The replay fills the line into
+       way 0, now unlocked, and the command ends without LOAD_SHORT. The
+       same happens when way 0 leaves WAY_MASK[PART].
+     - Medium
+     - The replay takes its claimed way only if it is still in
+       WAY_MASK[PART] and WAY_LOCK. Otherwise the Load ends short and the
+       way stays invalid.
+     - ``bank_load_replay_lock`` (cases 0 and 1).
+   * - L3
+     - In the same case, a double-bit tag error strikes the emptied way
+       before the replay. The replay's only candidate is its own claimed
+       way, which the error marks unusable, so it waits on its set for a
+       release that only its own claim blocks, and the command never ends.
+     - Medium
+     - A double-bit tag error on an invalid way that the replay holds does
+       not make the way unusable, because the fill writes a fresh code.
+     - ``bank_load_replay_lock`` (case 2), which hung before the fix.
+   * - L4
+     - A Load of an absent line is refused a token, loses its invalid locked
+       way while it waits, displaces a line from another locked way and is
+       refused a token again at the replay. With a relink and a writeback
+       slot refusal it makes more passes than the seven the plan counted.
+     - Low
+     - A Load of an absent line takes its token at the displacement, so the
+       replay is never refused one. Two token refusals before the
+       displacement remain possible, because a set wait gives up the token
+       reservation, so a Load makes at most eight passes, which the
+       progress bound counts. The bank asserts the count.
+     - ``bank_load_replay_lock`` (case 3), the pass-count assertion in every
+       test, and the ``top_bound_*`` tests with Loads.
+
