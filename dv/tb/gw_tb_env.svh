@@ -144,6 +144,7 @@ class gw_tb_env;
         all_preset();
         bound_preset();
         stash_preset();
+        lock_measure_preset();
       end
     endcase
   endfunction
@@ -182,7 +183,7 @@ class gw_tb_env;
     // Keep the I/O master idle unless an I/O case runs. The random mix and
     // the life bound cases send stash writes.
     io_on = cfg.test.substr(0, 2) == "io_" || cfg.test == "all_mix" || cfg.test == "random_mix"
-      || cfg.test.substr(0, 5) == "bound_" || stash_test();
+      || cfg.test.substr(0, 5) == "bound_" || stash_test() || cfg.test == "lock_quota";
     if (cfg.test inside {"ctrl_errors", "io_data_error", "tag_held"}) model.strict_errors = 0;
     model.io_track = io_on;
     io_ref = new(model);
@@ -227,6 +228,7 @@ class gw_tb_env;
         if (!known) run_all(known);
         if (!known) run_bound(known);
         if (!known) run_stash(known);
+        if (!known) run_lock_measure(known);
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
     endcase
@@ -929,6 +931,7 @@ class gw_tb_env;
   `include "gw_tb_all_cases.svh"
   `include "gw_tb_bound_cases.svh"
   `include "gw_tb_stash_cases.svh"
+  `include "gw_tb_lock_measure.svh"
 
   task finish();
     if (stash.used) stash_end_check("end of test");
