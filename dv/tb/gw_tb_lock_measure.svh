@@ -1,8 +1,5 @@
 // Way locking measurements
 
-  localparam logic [APB_ADDR_WIDTH-1:0] R_WAY_LOCK = 12'h030;
-  localparam logic [APB_ADDR_WIDTH-1:0] R_LOCK_REPLACED = 12'h348;
-  localparam int MNT_LOAD = 4;
   localparam int LOCK_WORK_LINES = 1024;
 
   // Load refills outstanding per bank, seen at the memory ports
@@ -83,15 +80,6 @@
     end
   endtask
 
-  // Start a Load of an address range into a partition
-  task automatic lock_load_start(line_addr_t first, line_addr_t last, int part, int interval);
-    mnt_program(mnt_addr_cmd(MNT_CLEAN, first, last, interval));
-    wr(R_MNT_CTRL, {1'b1, 20'b0, 3'(part), 2'b0, 2'(RANGE_ADDR), 1'b0, 3'(MNT_LOAD)});
-    mnt_commands++;
-    $display("tb: [%0d] Load of lines 0x%0h to 0x%0h into partition %0d started, interval %0d", model.cycle,
-             first, last, part, interval);
-  endtask
-
   // Wait for MNT_DONE and return MNT_STATUS, with the interrupt cleared
   task automatic lock_load_wait(string what, int lines, longint limit, output bit completed,
                                 output logic [APB_DATA_WIDTH-1:0] status);
@@ -136,10 +124,10 @@
     string what;
     pool_t work;
     line_addr_t base;
-    logic [APB_DATA_WIDTH-1:0] occupancy_before, occupancy_after, misses_before, misses_after, status, replaced;
+    logic [APB_DATA_WIDTH-1:0] occupancy_before, occupancy_after, misses_before, misses_after, replaced;
     longint t_load, t_phase;
     int steps, accesses, misses, not_refilled, late_reads;
-    bit ok, all_ok, completed;
+    bit ok, all_ok, completed, short_seen;
     what = "lock_measure";
     steps = 1000;
     if ($value$plusargs("LOCK_STEPS=%d", steps)) ;
@@ -171,11 +159,10 @@
     rd(R_OCCUPANCY, occupancy_before);
     rd(R_MISS_COUNT, misses_before);
     t_load = model.cycle;
-    lock_load_start(work[0], work[$], 0, 1);
-    lock_load_wait(what, LOCK_WORK_LINES, 200000, completed, status);
+    lock_load(work[0], work[$], 0, completed, short_seen);
     if (!completed) return;
-    if (status[2]) model.fail($sformatf("%s: LOAD_SHORT set by a Load of %0d absent lines into two empty locked ways",
-                                        what, LOCK_WORK_LINES));
+    if (short_seen) model.fail($sformatf("%s: LOAD_SHORT set by a Load of %0d absent lines into two empty locked ways",
+                                         what, LOCK_WORK_LINES));
     not_refilled = 0;
     foreach (work[i]) if (!model.refilled_since(work[i], t_load)) not_refilled++;
     if (not_refilled != 0)
@@ -367,7 +354,8 @@
     lock_load_wait(what, LOCK_WORK_LINES, 400000, completed, status);
     load_watch = 0;
     drain();
-    if (status[2]) model.fail($sformatf("%s: LOAD_SHORT set by a Load of absent lines into empty locked ways", what));
+    if (status[MNT_STATUS_LOAD_SHORT])
+      model.fail($sformatf("%s: LOAD_SHORT set by a Load of absent lines into empty locked ways", what));
 
     // At most four Load entries of partition 1 and the maintenance source's
     // own one in each bank, so at most five refills
