@@ -11,6 +11,7 @@
   bit all_flipped[string];
   line_addr_t all_lines[$];
   int all_round;
+  logic [15:0] all_lock;
 
   function void all_preset();
     if (cfg.test != "all_mix") return;
@@ -104,7 +105,7 @@
     int p, kind;
     bit ok;
     p = $urandom_range(NUM_PARTS - 1);
-    kind = $urandom_range(7);
+    kind = $urandom_range(8);
     case (kind)
       0: begin
         logic [31:0] v;
@@ -117,14 +118,7 @@
         reg_write(R_IO_PART, 32'($urandom_range(3)), ok);
         all_count("writes of IO_PART");
       end
-      2: begin
-        logic [15:0] m;
-        m = 16'($urandom);
-        if ($urandom_range(2) == 0) m = 16'(1) << $urandom_range(15);
-        if (m == 0) m = 16'h0F00;
-        reg_write(R_WAY_MASK + 12'(4 * p), 32'(m), ok);
-        all_count("writes of WAY_MASK");
-      end
+      2: all_mask_write(p);
       3: begin
         reg_write(R_SLOT_QUOTA + 12'(4 * p), 32'($urandom_range(16)), ok);
         all_count("writes of SLOT_QUOTA");
@@ -141,11 +135,43 @@
         stash_ctrl(NUM_CORES'($urandom));
         all_count("writes of STASH_CTRL");
       end
+      8: all_lock_write();
       default: begin
         reg_write(R_TRK_TIMEOUT, $urandom_range(1) ? 32'h0 : 32'($urandom_range(300, 3000)), ok);
         all_count("writes of TRK_TIMEOUT");
       end
     endcase
+  endtask
+
+  // Keep an unlocked way in most masks, and let the others be refused
+  task all_mask_write(int p);
+    logic [15:0] m;
+    bit taken;
+    m = 16'($urandom);
+    if ($urandom_range(2) == 0) m = 16'(1) << $urandom_range(15);
+    if (m == 0) m = 16'h0F00;
+    if ((m & ~all_lock) == 0 && $urandom_range(4) != 0) begin
+      int w;
+      do w = $urandom_range(WAYS - 1); while (all_lock[w]);
+      m[w] = 1'b1;
+    end
+    way_mask_write(p, 32'(m), taken);
+    all_count(taken ? "writes of WAY_MASK" : "writes of WAY_MASK refused");
+  endtask
+
+  // Lock a few ways, none, or all of them, which is always refused
+  task all_lock_write();
+    logic [APB_DATA_WIDTH-1:0] v;
+    bit taken;
+    case ($urandom_range(5))
+      0: v = '0;
+      1: v = 32'h0000_FFFF;
+      default: v = 32'(16'($urandom) & 16'($urandom) & 16'($urandom));
+    endcase
+    if ($urandom_range(3) == 0) v[31:16] = 16'($urandom);
+    lock_write(v, taken);
+    if (taken) all_lock = v[15:0];
+    all_count(taken ? "writes of WAY_LOCK" : "writes of WAY_LOCK refused");
   endtask
 
   task all_reg_thread();
@@ -378,10 +404,15 @@
                          4'($urandom_range(1, 15)), m.interval);
         end else m = mnt_all_cmd(m.op, m.interval);
       end else m = mnt_random_cmd(base, ALL_IO_LINES);
-      mnt_run(m, completed);
-      if (!completed) break;
-      all_count($sformatf("maintenance %s %s", m.op == MNT_CLEAN ? "Clean" : m.op == MNT_INVAL ? "Invalidate" : "Flush",
-                      m.range == RANGE_ADDR ? "address" : m.range == RANGE_SET_WAY ? "set and way" : "whole cache"));
+      if (all_round == 9 || (all_round > 9 && $urandom_range(3) == 0)) begin
+        all_load(base, completed);
+        if (!completed) break;
+      end else begin
+        mnt_run(m, completed);
+        if (!completed) break;
+        all_count($sformatf("maintenance %s %s", m.op == MNT_CLEAN ? "Clean" : m.op == MNT_INVAL ? "Invalidate" : "Flush",
+                        m.range == RANGE_ADDR ? "address" : m.range == RANGE_SET_WAY ? "set and way" : "whole cache"));
+      end
       case (all_round % 5)
         0: all_tag_single_quiet();
         1: all_data_double();
@@ -392,6 +423,37 @@
       wait_cycles($urandom_range(200));
     end
     all_paused[1] = 1;
+  endtask
+
+  // A Load of a random range of the I/O lines, or of one other shared
+  // line, into a random partition. A refill that meets a memory read error
+  // ends the Load short with no grant to answer the error, so each read
+  // error of the range during a short Load may stay unanswered.
+  task all_load(line_addr_t base, output bit completed);
+    line_addr_t first, last;
+    int part, interval, errors_before[NUM_MEM_PORTS], errors;
+    bit short_seen;
+    if ($urandom_range(3) != 0) begin
+      first = base + line_addr_t'($urandom_range(ALL_IO_LINES - 1));
+      last = first + line_addr_t'($urandom_range(int'(base + line_addr_t'(ALL_IO_LINES - 1) - first)));
+    end else begin
+      first = all_lines[ALL_IO_LINES + $urandom_range(all_lines.size() - 1 - ALL_IO_LINES)];
+      last = first;
+    end
+    part = $urandom_range(NUM_PARTS - 1);
+    interval = ($urandom_range(3) == 0) ? $urandom_range(2, 6) : $urandom_range(1);
+    foreach (mem[p]) errors_before[p] = mem[p].read_error_lines.size();
+    lock_load(first, last, part, completed, short_seen, interval);
+    if (!completed) return;
+    all_count("maintenance Load address");
+    if (short_seen) begin
+      errors = 0;
+      foreach (mem[p])
+        for (int i = errors_before[p]; i < mem[p].read_error_lines.size(); i++)
+          if (mem[p].read_error_lines[i] >= first && mem[p].read_error_lines[i] <= last) errors++;
+      model.load_errors_max += errors;
+      all_count("Loads ended short");
+    end
   endtask
 
   // Stop the control threads, reset with the cores and the I/O master busy,
@@ -407,6 +469,7 @@
     $display("tb: reset at cycle %0d with %0d I/O reads and %0d writes open", model.cycle, io.rd_outstanding,
              io.wr_outstanding);
     reset_dut(6);
+    all_lock = '0;
     apb_first("all_mix", 0, R_WAY_MASK, '0, value);
     if (value !== 32'h0000_FFFF)
       model.fail($sformatf("all_mix: WAY_MASK0 reads 0x%08h in the first cycle after reset", value));
@@ -477,6 +540,7 @@
 
     all_over = 0;
     all_pause = 0;
+    all_lock = '0;
     fork
       all_monitor();
       all_reg_thread();
@@ -546,6 +610,7 @@
     minimum["double-bit tag errors"] = 1;
     minimum["double-bit data errors"] = 1;
     minimum["resets in mid-traffic"] = 1;
+    minimum["maintenance Load address"] = 1;
     foreach (minimum[k])
       if (!n.exists(k) || n[k] < minimum[k])
         model.fail($sformatf("all_mix: %0d events of kind \"%s\", at least %0d required", n.exists(k) ? n[k] : 0, k,

@@ -759,6 +759,9 @@ class gw_tb_model;
   longint claims_min;
   longint claims_max;
 
+  // Read errors that a Load's refills may have met, which no grant answers
+  longint load_errors_max;
+
   function bit read_error_open(line_addr_t a);
     return read_err_open.exists(a) && read_err_open[a] > 0;
   endfunction
@@ -775,9 +778,9 @@ class gw_tb_model;
     if (!strict_errors) return;
     left = 0;
     foreach (read_err_open[a]) left += read_err_open[a];
-    if (left < claims_min || left > claims_max) begin
-      fail($sformatf("%0d memory read errors left unanswered by an error grant or SLVERR, and writes answered SLVERR account for %0d to %0d of them",
-                     left, claims_min, claims_max));
+    if (left < claims_min || left > claims_max + load_errors_max) begin
+      fail($sformatf("%0d memory read errors left unanswered by an error grant or SLVERR, writes answered SLVERR account for %0d to %0d of them and short Loads for up to %0d",
+                     left, claims_min, claims_max, load_errors_max));
       foreach (read_err_open[a]) $display("model:   line 0x%0h, %0d memory read errors unanswered", a, read_err_open[a]);
     end
   endfunction
