@@ -14,6 +14,8 @@
   longint env_count[T_KINDS];
   bit env_watch;
   bit bound_traffic_on;
+  longint bound_loads;
+  longint bound_loads_short;
 
   // Port monitor state
   longint mon_snp[NUM_CORES][int];
@@ -403,6 +405,25 @@
     join_none
   endtask
 
+  // Loads of one to four lines from a random line of a pool while the
+  // traffic runs. WAY_LOCK is written before the bound applies, because no
+  // configuration register may be written during an entry's life.
+  task automatic bound_load_feed(string what, pool_t lines, int parts[$], int gap);
+    while (bound_traffic_on) begin
+      line_addr_t a;
+      bit completed, short_seen;
+      a = lines[$urandom_range(lines.size() - 1)];
+      lock_load(a, a + line_addr_t'($urandom_range(3)), parts[$urandom_range(parts.size() - 1)], completed, short_seen,
+                $urandom_range(1, 4));
+      if (!completed) break;
+      bound_loads++;
+      if (short_seen) bound_loads_short++;
+      wait_cycles($urandom_range(gap / 2, gap));
+    end
+    $display("tb: %s: %0d Loads beside the traffic, %0d of them short", what, bound_loads, bound_loads_short);
+    if (bound_loads == 0) model.fail($sformatf("%s: no Load ran beside the traffic", what));
+  endtask
+
   // One core's response buffer kept full while the others hit its lines
   task test_bound_rsp_full();
     pool_t pool;
@@ -411,6 +432,8 @@
     what = "bound_rsp_full";
     wait_idle();
     check_first_access();
+    lock_set(16'h0003);
+    set_irq_enable(32'(1) << IRQ_MNT_DONE);
     bound_stash_setup(what);
     bound_begin(what);
 
@@ -430,6 +453,7 @@
         stash_feed_on = 0;
         bound_traffic_on = 0;
       end
+      bound_load_feed(what, pool, '{0, 1}, 400);
     join
     l1[0].store_pct_override = -1;
     $display("tb: %s: core 0 %0d grants, %0d snoops, the other cores %0d grants", what, l1[0].n_grants,
@@ -440,6 +464,7 @@
       model.fail($sformatf("%s: core 0 never had more than %0d transactions in bank 0, so its response slots there never ran out",
                            what, RSP_LINES_PER_CORE));
     bound_end(what);
+    set_irq_enable(32'h0);
   endtask
 
   function longint sum_grants();
@@ -467,6 +492,7 @@
     wr(R_WAY_MASK + 12'h4, 32'h0000_FF00);
     wr(R_WAY_MASK + 12'h8, 32'h0000_0FF0);
     wr(R_WAY_MASK + 12'hC, 32'h0000_F00F);
+    lock_set(16'h0101);
     set_irq_enable(32'(1) << IRQ_MNT_DONE);
     bound_stash_setup(what);
     bound_begin(what);
@@ -491,6 +517,7 @@
       begin
         wait_cycles(3000);
         mnt_run(mnt_sw_cmd(MNT_FLUSH, 1, 2, 0, WAYS - 1, 4'hF), completed);
+        bound_load_feed(what, mnt_universe, '{0, 1, 2, 3}, 600);
       end
     join
     $display("tb: %s: %0d lines written to memory", what, mem_writes() - writes_before);
@@ -522,6 +549,8 @@
     wr(R_BW_BURST + 12'hC, 32'd4);
     wr(R_BW_RATE + 12'hC, 32'd64);
     for (int p = 0; p < 4; p++) wr(R_MISS_COUNT + 12'(4 * p), 32'h0);
+    lock_set(16'h0003);
+    set_irq_enable(32'(1) << IRQ_MNT_DONE);
     bound_stash_setup(what);
     bound_begin(what);
     if (env_stated[T_TOKEN] < 256)
@@ -551,6 +580,7 @@
         stash_feed_on = 0;
         bound_traffic_on = 0;
       end
+      bound_load_feed(what, hot, '{1, 3}, 2000);
     join
     for (int p = 0; p < 4; p++) rd(R_MISS_COUNT + 12'(4 * p), misses[p]);
     $display("tb: %s: misses per partition over %0d cycles: %0d %0d %0d %0d", what, model.cycle - t0, misses[0],
@@ -560,6 +590,8 @@
       model.fail($sformatf("%s: partition 1 read %0d lines, more than its rate and every spare token allow", what,
                            misses[1]));
     bound_end(what);
+    wr(R_IRQ_STATUS, 32'(1) << IRQ_MNT_DONE);
+    set_irq_enable(32'h0);
   endtask
 
   // Set and way Flushes on ways that misses of one set keep claiming
