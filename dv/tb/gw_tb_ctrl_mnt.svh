@@ -385,6 +385,8 @@
     return m;
   endfunction
 
+  int mnt_loads;
+
   // Random commands while every core runs loads, stores and evictions on a
   // shared pool; cores 4 to 7 share two ways, so victims are written back
   task test_mnt_traffic();
@@ -397,10 +399,11 @@
     set_irq_enable(32'(1) << IRQ_MNT_DONE);
     wr(R_CORE_PART, 32'h1111_0000);
     wr(R_WAY_MASK + 12'h4, 32'h0000_0003);
+    lock_set(16'h000C);
     base = line_addr_t'(34'h0_0200_0000);
     pool = mnt_pool(base, 32, 2);
     mnt_universe = pool;
-    $display("tb: random traffic on %0d lines with maintenance commands alongside", pool.size());
+    $display("tb: random traffic on %0d lines with maintenance commands alongside, ways 2 and 3 locked", pool.size());
     traffic_over = 0;
     fork
       begin
@@ -410,13 +413,25 @@
         traffic_over = 1;
       end
       while (!traffic_over) begin
-        mnt_run(mnt_random_cmd(base, 48), completed);
+        // Load into partition 0, which has ways 2 and 3 locked, or into
+        // partition 1, which has none and ends every Load short
+        if ($urandom_range(3) == 0) begin
+          int first, part;
+          bit short_seen;
+          first = $urandom_range(47);
+          part = $urandom_range(1);
+          lock_load(base + line_addr_t'(first), base + line_addr_t'(first + $urandom_range(16)), part, completed,
+                    short_seen, $urandom_range(1, 3));
+          if (completed && part == 1 && !short_seen)
+            model.fail("mnt_traffic: a Load into partition 1, whose mask holds no locked way, ended without LOAD_SHORT");
+          mnt_loads++;
+        end else mnt_run(mnt_random_cmd(base, 48), completed);
         if (!completed) break;
         wait_cycles($urandom_range(150));
       end
     join
-    $display("tb: traffic done, %0d commands, %0d lines seen with their memory copy after an Invalidate",
-             mnt_commands, model.discards_seen);
+    $display("tb: traffic done, %0d commands, %0d of them Loads, %0d lines seen with their memory copy after an Invalidate",
+             mnt_commands, mnt_loads, model.discards_seen);
     if (mnt_commands < 5) model.fail($sformatf("only %0d maintenance commands ran alongside the traffic", mnt_commands));
     mnt_final_flush(pool);
   endtask
