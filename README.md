@@ -216,7 +216,8 @@ burst kind (INCR, WRAP, FIXED, narrow, unaligned, exclusive) to 44 of the
 shared lines. Of its writes, 30% ask for a stash to a random core or to
 one core, and each core reads the hinted lines at its own random rate or
 drops the hints. Alongside run maintenance commands of every operation over
-every kind of range, register writes of the partition map, way masks, slot
+every kind of range, Loads of random ranges of the shared lines into random
+partitions, register writes of the partition map, way masks, WAY_LOCK, slot
 quotas, bandwidth budgets, tracker timeout and STASH_CTRL, memory read and write errors
 (2% and 5% of transfers), and random ready, valid and credit backpressure on
 every channel the testbench drives. Between maintenance commands the test
@@ -228,6 +229,14 @@ cores, the APB port and the I/O port are then accessed in the first cycle
 each can take a transfer. The test prints its event counts every 5,000
 cycles and fails when any kind of event stays below its minimum, listed at
 the end of `dv/tb/gw_tb_all_cases.svh`.
+
+The tenth maintenance command is always a Load, and a quarter of the later
+ones are. A WAY_LOCK write locks a few random ways, none, or all of them,
+and WAY_MASK writes mostly keep a way that is not locked. Every write of
+either register is checked against its refusal rule (PSLVERR, and the value
+read back). `top_mnt_traffic` also runs Loads among its commands, with ways
+2 and 3 locked, into partition 0 or into partition 1, whose mask holds no
+locked way, so that each Load of partition 1 must end with LOAD_SHORT.
 
 The scoreboard expects the latest value of a line in its store order on
 every read, with these exceptions, which the specification allows:
@@ -278,7 +287,10 @@ answered by exactly one error grant or SLVERR of its line, and an error
 grant or SLVERR with no memory read error or data error to answer fails.
 Because a write response does not show which line failed, a write answered
 SLVERR counts for at least one and at most all of the read errors of its
-partial lines, and the total is checked at the end. An I/O write seen
+partial lines, and the total is checked at the end. A Load refill that
+meets a memory read error ends the Load short and is answered by no grant,
+so each read error of a line of a Load's range while the Load runs may stay
+unanswered when the Load ends with LOAD_SHORT. An I/O write seen
 performed implies that every earlier write of its id is performed too. The
 error accounting is off in `ctrl_errors`, `io_data_error` and `tag_held`,
 whose retired ways give error grants that no memory read error explains.
@@ -306,6 +318,15 @@ times, for example `+GW_T_SNP=200 +GW_T_FWD=200 +GW_T_ACK=200
 +GW_T_TOKEN=0`. A missing time ends the run with a fatal error. The
 progress section of the interface
 specification gives the bound and the meaning of each time.
+
+`top_bound_rsp_full`, `top_bound_wb_full` and `top_bound_tokens` run Loads
+of one to four lines beside their traffic, so that the bound covers Load
+entries: into partitions 0 and 1 on the lines of bank 0, into each of the
+four partitions of `top_bound_wb_full`, each of which has one locked way,
+and into the throttled partitions 1 and 3 of `top_bound_tokens`. WAY_LOCK
+is written before the bound applies, because the bound assumes that no
+configuration register is written during an entry's life, so these runs do
+not change WAY_LOCK under traffic. `top_bound_mnt_claimed` runs no Load.
 
 On release 1.0, seed 7 of `top_all_mix` failed in the coverage build, whose
 random streams give other traffic than the simulator's on the same seed.
