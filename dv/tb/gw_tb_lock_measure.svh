@@ -269,7 +269,7 @@
     line_addr_t first, last;
     longint sum_alone, sum_load, worst_alone, worst_load, t0;
     int done_alone, done_load, reads, quota, rate, most;
-    logic [APB_DATA_WIDTH-1:0] status;
+    logic [APB_DATA_WIDTH-1:0] status, occupancy_before, occupancy_after, misses_before, misses_after;
     bit ok, all_ok, completed;
     what = "lock_quota";
     reads = 400;
@@ -340,6 +340,8 @@
     fork
       load_refill_monitor();
     join_none
+    rd(R_OCCUPANCY + 12'h4, occupancy_before);
+    rd(R_MISS_COUNT + 12'h4, misses_before);
     lock_load_start(first, last, 1, 1);
     t0 = model.cycle;
     sum_load = 0;
@@ -356,6 +358,11 @@
     drain();
     if (status[MNT_STATUS_LOAD_SHORT])
       model.fail($sformatf("%s: LOAD_SHORT set by a Load of absent lines into empty locked ways", what));
+    rd(R_OCCUPANCY + 12'h4, occupancy_after);
+    rd(R_MISS_COUNT + 12'h4, misses_after);
+    if (occupancy_after != occupancy_before + LOCK_WORK_LINES || misses_after != misses_before)
+      model.fail($sformatf("%s: over a Load of %0d absent lines into partition 1, OCCUPANCY1 went from %0d to %0d and MISS_COUNT1 from %0d to %0d",
+                           what, LOCK_WORK_LINES, occupancy_before, occupancy_after, misses_before, misses_after));
 
     // At most four Load entries of partition 1 and the maintenance source's
     // own one in each bank, so at most five refills
