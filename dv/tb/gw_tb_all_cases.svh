@@ -425,8 +425,8 @@
     all_paused[1] = 1;
   endtask
 
-  // A Load of a random range of the I/O lines, or of one other shared
-  // line, into a random partition. A refill that meets a memory read error
+  // A Load of a random range of the I/O lines, or of one other line of the
+  // traffic, into a random partition. A refill that meets a memory read error
   // ends the Load short with no grant to answer the error, so each read
   // error of the range during a short Load may stay unanswered.
   task all_load(line_addr_t base, output bit completed);
