@@ -1,6 +1,7 @@
 // Way locking measurements
 
   localparam int LOCK_WORK_LINES = 1024;
+  localparam int LOCK_AHEAD = 4;
 
   // Load refills outstanding per bank, seen at the memory ports
   int load_refills_open[NUM_BANKS];
@@ -13,6 +14,7 @@
   function void lock_measure_preset();
     case (cfg.test)
       "lock_measure": begin
+        cfg.l1_sets = 64;
         cfg.mem_jitter = 0;
         cfg.credit_hold_pct = 0;
         cfg.proc_hold_pct = 0;
@@ -109,27 +111,28 @@
     $display("tb: [%0d] %s: Load done, MNT_STATUS 0x%08h, %0d line operations", model.cycle, what, status, count);
   endtask
 
-  // Address of the next line of core 0's own stream, over 8 MiB
-  function line_addr_t own_stream_line();
-    int unsigned offset;
-    offset = (l1[0].stream_count * 40503) & 32'h1FFFF;
-    l1[0].stream_count++;
-    return line_addr_t'(32'h0100_0000) + line_addr_t'(offset);
+  // A line of core 0's own stream in the set of a line of the working
+  // set, with tags spread over 64 MiB
+  function line_addr_t own_stream_line(line_addr_t work_line);
+    int unsigned n;
+    n = l1[0].stream_count++;
+    return make_line(longint'(32'h4000) + longint'(n % 512), line_set(work_line), line_bank(work_line));
   endfunction
 
   // A real-time core in a four-way partition whose 64 KiB working set was
   // loaded into two locked ways, against seven streaming cores and its own
-  // streaming misses
+  // misses
   task test_lock_measure();
     string what;
     pool_t work;
     line_addr_t base;
     logic [APB_DATA_WIDTH-1:0] occupancy_before, occupancy_after, misses_before, misses_after, replaced;
     longint t_load, t_phase;
+    line_addr_t order[$];
     int steps, accesses, misses, not_refilled, late_reads;
     bit ok, all_ok, completed, short_seen;
     what = "lock_measure";
-    steps = 1000;
+    steps = 500;
     if ($value$plusargs("LOCK_STEPS=%d", steps)) ;
     if (cfg.sets < 512) $display("tb: note, the case is stated for the full-size cache and SETS is %0d", cfg.sets);
 
@@ -190,17 +193,22 @@
     l1[0].stream_count = 0;
     wait_cycles(2000);
 
-    // Core 0 streams two misses of its own ahead of each working set read
+    // Read the working set in a random order. Ahead of each read, core 0
+    // misses once in the set of each of the next four lines to be read, so
+    // every line read has met four misses of partition 0 in its set since
+    // the one before, enough to evict it from four ways that were not locked.
+    for (int i = 0; i < steps; i++) order.push_back(work[$urandom_range(work.size() - 1)]);
     t_phase = model.cycle;
     accesses = 0;
     misses = 0;
-    for (int i = 0; i < steps; i++) begin
+    for (int i = -LOCK_AHEAD; i < steps; i++) begin
       tb_op_t o;
       line_addr_t a;
       longint t;
       int samples;
-      for (int k = 0; k < 2; k++) op(0, OP_LOAD, own_stream_line(), 0);
-      a = work[$urandom_range(work.size() - 1)];
+      for (int j = i + 1; j <= i + LOCK_AHEAD; j++) if (j >= 0 && j < steps) op(0, OP_LOAD, own_stream_line(order[j]), 0);
+      if (i < 0) continue;
+      a = order[i];
       o.kind = OP_LOAD;
       o.addr = a;
       o.word = $urandom_range(WORDS_PER_LINE - 1);
@@ -216,8 +224,8 @@
         if (misses <= 5)
           model.fail($sformatf("%s: read of loaded line 0x%0h at cycle %0d missed to memory", what, a, t));
       end
-      if (i % 200 == 199)
-        $display("tb: %s: %0d working set reads, %0d reached the L2, %0d missed, %0d streaming misses of core 0",
+      if (i % 100 == 99)
+        $display("tb: %s: %0d working set reads, %0d reached the L2, %0d missed, %0d misses of core 0 in their sets",
                  what, i + 1, accesses, misses, l1[0].stream_count);
     end
     drain();
@@ -228,7 +236,7 @@
     rd(R_LOCK_REPLACED, replaced);
     if (replaced != 0)
       model.fail($sformatf("%s: LOCK_REPLACED reads %0d with one Load and no displacement", what, replaced));
-    $display("tb: %s: %0d cycles of streams, %0d streaming misses of core 0, %0d lines of the working set read from memory",
+    $display("tb: %s: %0d cycles of streams, %0d misses of core 0 in the sets of the lines it read, %0d lines of the working set read from memory",
              what, model.cycle - t_phase, l1[0].stream_count, late_reads);
     report("locked working set hit rate",
            $sformatf("%0.2f%% (%0d of %0d L2 reads of the 1,024 loaded lines hit, %0d lines read from memory)",
