@@ -404,14 +404,13 @@
                          4'($urandom_range(1, 15)), m.interval);
         end else m = mnt_all_cmd(m.op, m.interval);
       end else m = mnt_random_cmd(base, ALL_IO_LINES);
-      if (all_round == 9 || (all_round > 9 && $urandom_range(3) == 0)) begin
+      mnt_run(m, completed);
+      if (!completed) break;
+      all_count($sformatf("maintenance %s %s", m.op == MNT_CLEAN ? "Clean" : m.op == MNT_INVAL ? "Invalidate" : "Flush",
+                      m.range == RANGE_ADDR ? "address" : m.range == RANGE_SET_WAY ? "set and way" : "whole cache"));
+      if (all_round >= 9) begin
         all_load(base, completed);
         if (!completed) break;
-      end else begin
-        mnt_run(m, completed);
-        if (!completed) break;
-        all_count($sformatf("maintenance %s %s", m.op == MNT_CLEAN ? "Clean" : m.op == MNT_INVAL ? "Invalidate" : "Flush",
-                        m.range == RANGE_ADDR ? "address" : m.range == RANGE_SET_WAY ? "set and way" : "whole cache"));
       end
       case (all_round % 5)
         0: all_tag_single_quiet();
@@ -610,7 +609,9 @@
     minimum["double-bit tag errors"] = 1;
     minimum["double-bit data errors"] = 1;
     minimum["resets in mid-traffic"] = 1;
-    minimum["maintenance Load address"] = 1;
+    minimum["maintenance Load address"] = 3;
+    minimum["writes of WAY_LOCK"] = 2;
+    minimum["writes of WAY_LOCK refused"] = 1;
     foreach (minimum[k])
       if (!n.exists(k) || n[k] < minimum[k])
         model.fail($sformatf("all_mix: %0d events of kind \"%s\", at least %0d required", n.exists(k) ? n[k] : 0, k,

@@ -230,8 +230,7 @@ each can take a transfer. The test prints its event counts every 5,000
 cycles and fails when any kind of event stays below its minimum, listed at
 the end of `dv/tb/gw_tb_all_cases.svh`.
 
-The tenth maintenance command is always a Load, and a quarter of the later
-ones are. A WAY_LOCK write locks a few random ways, none, or all of them,
+From the tenth maintenance command on, a Load follows every command. A WAY_LOCK write locks a few random ways, none, or all of them,
 and WAY_MASK writes mostly keep a way that is not locked. Every write of
 either register is checked against its refusal rule (PSLVERR, and the value
 read back). `top_mnt_traffic` also runs Loads among its commands, with ways
