@@ -173,6 +173,9 @@ package gw_pkg;
     beat_t data;
   } rspdn_msg_t;
 
+  // Width of MNT_CTRL.OP
+  localparam int MNT_OP_WIDTH = 3;
+
   // Operations that enter a bank through admission
   typedef enum logic [3:0] {
     OP_READ_SHARED = 4'd0,
@@ -374,5 +377,13 @@ package gw_pkg;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Add to a saturating event counter, clearing it first on a write
+  function automatic logic [APB_DATA_WIDTH-1:0] count_saturate(
+      logic [APB_DATA_WIDTH-1:0] count, logic clear, logic [APB_DATA_WIDTH-1:0] add);
+    logic [APB_DATA_WIDTH:0] sum;
+    sum = {1'b0, clear ? '0 : count} + {1'b0, add};
+    return sum[APB_DATA_WIDTH] ? '1 : sum[APB_DATA_WIDTH-1:0];
+  endfunction
 
 endpackage

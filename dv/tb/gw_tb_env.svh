@@ -144,6 +144,7 @@ class gw_tb_env;
         all_preset();
         bound_preset();
         stash_preset();
+        lock_preset();
         lock_measure_preset();
       end
     endcase
@@ -229,6 +230,7 @@ class gw_tb_env;
         if (!known) run_all(known);
         if (!known) run_bound(known);
         if (!known) run_stash(known);
+        if (!known) run_lock(known);
         if (!known) run_lock_measure(known);
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
@@ -932,6 +934,7 @@ class gw_tb_env;
   `include "gw_tb_all_cases.svh"
   `include "gw_tb_bound_cases.svh"
   `include "gw_tb_stash_cases.svh"
+  `include "gw_tb_lock_cases.svh"
   `include "gw_tb_lock_measure.svh"
 
   task finish();
