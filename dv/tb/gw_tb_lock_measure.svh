@@ -14,6 +14,7 @@
   function void lock_measure_preset();
     case (cfg.test)
       "lock_measure": begin
+        cfg.log_events = 0;
         cfg.l1_sets = 64;
         cfg.mem_jitter = 0;
         cfg.credit_hold_pct = 0;
@@ -28,6 +29,7 @@
         cfg.max_cycles = 600000;
       end
       "lock_quota": begin
+        cfg.log_events = 0;
         cfg.mem_jitter = 0;
         cfg.credit_hold_pct = 0;
         cfg.proc_hold_pct = 0;
