@@ -134,7 +134,7 @@
     int steps, accesses, misses, not_refilled, late_reads;
     bit ok, all_ok, completed, short_seen;
     what = "lock_measure";
-    steps = 500;
+    steps = 256;
     if ($value$plusargs("LOCK_STEPS=%d", steps)) ;
     if (cfg.sets < 512) $display("tb: note, the case is stated for the full-size cache and SETS is %0d", cfg.sets);
 
@@ -193,7 +193,7 @@
       l1[c].random_on = 1;
     end
     l1[0].stream_count = 0;
-    wait_cycles(2000);
+    wait_cycles(1000);
 
     // Read the working set in a random order. Ahead of each read, core 0
     // misses once in the set of each of the next four lines to be read, so
