@@ -451,6 +451,8 @@ Each figure names the make target that measured it.
 | Coverage of the RTL over the test list, in Verilator | 90% of lines and branches, every cover point of the test plan | 99.6% of lines (3,698 of 3,714), 99.4% of branches (1,064 of 1,070), 87 of 87 cover points, 3 line exclusions with reasons; the 18 tests kept all passed | `make coverage` |
 | I/O partition at a rate of 16 lines per 1,024 cycles (BURST 4), streaming full-line write misses | within the budget | 16 lines in each window after the first (35 in the first, after an idle spell), against 250 to 256 when unlimited | `make test` (`top_io_write_budget_s1`) |
 | I/O port alone, 256-byte INCR bursts over the four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 on hits and misses, reads and writes of hits together 15.7 each; memory 11.9 and 15.6 bytes per cycle in the miss phases | `make test` (`top_io_throughput`) |
+| Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own in the set of each line ahead of its read | 100% | 100% (256 of 256 L2 reads hit, no line of the working set read from memory after the Load) | `make test` (`top_lock_measure`) |
+| I/O read latency beside a Load of 64 KiB of absent lines into partition 1 with SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles, with misses of two other partitions | none stated | mean 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in each bank | `make test` (`top_lock_quota`) |
 
 The latency, bandwidth, isolation and fairness rows were measured again by
 `make test` in the two-core `.ci/run` on commit 5a09aff, on the design with
@@ -459,6 +461,27 @@ The memory model behind the measurements has a fixed 60-cycle read latency.
 The isolation test puts core 0 alone in partition 0 with way mask `0x000f` and
 cores 1 to 7 in partition 1 with way mask `0xfff0`, with bandwidth budgets
 unlimited and slot quotas at their reset value of 16.
+
+The locked working set case uses the same partitions with WAY_LOCK `0x0003`.
+A Load into partition 0 refills the 1,024 lines of the working set into
+ways 0 and 1 (one line in each of sets 0 to 255 of every bank). Cores 1 to 7
+then stream misses over 8 MiB each, and core 0 reads 256 random lines of
+the working set. Ahead of each read, core 0 misses once in the set of each
+of the next four lines it will read, with tags spread over 64 MiB, so every
+line read has met four misses of partition 0 in its set. A read is a miss
+when memory is read for its line after the read was issued. Without the
+lock (WAY_LOCK 0 and the working set read in by core 0 instead of the
+Load), 2 of the 256 reads hit, in a run of the same case on a copy of the
+test that is not kept.
+
+The throttled Load case counts, in each bank, the refills of the Load's
+lines from their AR handshake to their last R beat. A bank's Load entries
+cannot be seen at the ports, and a Load entry that waits for a token has no
+refill out, so this count is a lower bound on the Load entries of the bank
+and shows only that no more than five of them held a refill at once. The
+I/O reads are whole-line reads of random lines of a 1 MiB region, four at
+a time, timed from the AR handshake to the last R beat, and the run without
+the Load uses another region of the same size.
 
 The synthesis, gate-level and layout figures are from one run each of
 `make synth`, `make gls` and `make pnr` on the design as built. The layout
