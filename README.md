@@ -478,7 +478,9 @@ The throttled Load case counts, in each bank, the refills of the Load's
 lines from their AR handshake to their last R beat. A bank's Load entries
 cannot be seen at the ports, and a Load entry that waits for a token has no
 refill out, so this count is a lower bound on the Load entries of the bank
-and shows only that no more than five of them held a refill at once. The
+and shows only that no more than five of them held a refill at once. With
+SLOT_QUOTA1 at 16 instead, six or seven Load refills were outstanding in
+each bank, in a run with 100 I/O reads on a copy of the test. The
 I/O reads are whole-line reads of random lines of a 1 MiB region, four at
 a time, timed from the AR handshake to the last R beat, and the run without
 the Load uses another region of the same size.
