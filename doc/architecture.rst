@@ -1155,6 +1155,20 @@ only candidate and moves its line there, or refills it if the line is now
 absent. A taken-over Load replays once the miss has evicted the line, and its
 fill still waits for the end of its own eviction.
 
+The replay reads WAY_LOCK and WAY_MASK[PART] again, as every victim choice
+does. If its claimed way has left either mask meanwhile, the Load ends short,
+its line stays where it was, and the emptied way stays invalid until the
+claim is released at the free. A double-bit tag error in the emptied way does
+not make it unusable for the replay that holds it, because the install
+writes a fresh check code and no other pass could free the way.
+
+A Load of an absent line takes its memory token at its first commit. When
+that commit is a displacement, the entry records the token (``tok_taken``)
+and the replay refills without asking for one, so the replay is never
+refused a token. A replay that finds its line gone after a displacement that
+moved nothing (a miss took the line over) still takes its token then. A
+token taken by a displacement is spent even if the replay ends short.
+
 A Load whose candidates are all claimed or withheld waits on its set like a
 miss, and only then. It ends short, with ``o_mnt_short`` beside
 ``o_mnt_done`` as it frees, when:
@@ -1165,14 +1179,17 @@ miss, and only then. It ends short, with ``o_mnt_short`` beside
 * its refill met a memory read error. MEM_READ is logged with the line's
   address, and the locked way stays invalid.
 
-A Load makes at most seven passes in the usual case: refused for its set,
-woken and stolen, refused a writeback slot, the displacement, the replay
-refused a token, the replay and the fill. The count can reach eight when a
-first pass that found an invalid locked way is refused a token and another
-Load fills that way before the retry, because the retry then displaces. The
-tracker's checks allow seven passes besides set waits, replays and relinks,
-and the life bound covers Load entries (``bank_load_victim_steal`` runs with
-it).
+The tracker's checks count a Load's passes as the progress rule does. Every
+pass counts except a replay, which only a withheld way causes for a Load,
+and a set wait after the first, which the set reservation holds back. The
+worst case is eight: refused for its set, woken and stolen (the line is now
+absent), refused a token, refused a token again after its set filled and
+emptied (the set wait drops the token reservation), refused a writeback slot
+for the displacement that another Load's fill made necessary, the
+displacement with the token, the replay and the fill. Without the second
+token refusal it is seven. The check allows eight, and the life bound covers
+Load entries (``bank_load_victim_steal`` and ``bank_load_replay_lock`` run
+with it).
 
 Data array
 ----------
@@ -1851,6 +1868,56 @@ Fairness
    Each bank grants admissible cores in age order, each core keeps two entries
    in every bank, and with equal budgets the regulator serves partitions
    evenly.
+
+Timing at sign-off
+------------------
+
+The full design meets 480 MHz in ``make synth`` only by the layout estimate,
+which places the netlist and buffers its wide nets (+41.0 ps, 28 cells from
+the tracker's allocation register ``alloc_r``, which selects the new state of
+an entry's 213 bits, into the issue register ``issue_r``). With an ideal
+clock and wide nets unbuffered it misses by 986 ps. The table gives the worst
+slack by unit in that view, from the run that the README's results name. A
+path between two units counts for both.
+
+==================== ======== ========== ===============================================
+Unit                 Ending   Starting   Worst path ending in the unit
+==================== ======== ========== ===============================================
+Data array           -986 ps  -986 ps    ``merge_copy_r`` to a data macro's write data,
+                                         2.24 ns in one inverter driving 64 pins
+Lookup pipeline      -429 ps  -236 ps    the tracker's ``issue_r`` to ``s2_rel_r``,
+                                         1.71 ns in one inverter driving 53 pins
+Tracker              -290 ps  -429 ps    ``issue_r`` back to itself, through the same
+                                         inverter driving 52 pins
+I/O port             -261 ps  -261 ps    read side ``split_active_r`` to ``split_line_r``
+Egress               -225 ps  -225 ps    ``cut_valid_r`` to ``rspdn_data_r``
+Memory interface     -217 ps  -217 ps    a refill queue's ``rd_ptr_r`` to another
+                                         bank's queue's ``empty_r``
+Bandwidth regulator  -161 ps  -161 ps    ``over_r`` to ``level_r``
+Core ingress         -97 ps   -43 ps     the I/O port's write queue ``rd_ptr_r`` to a
+                                         PutM job queue's ``mem``
+Maintenance engine   +23 ps   +344 ps    the I/O port's write queue ``rd_ptr_r`` to
+                                         ``valid_r``
+Control block        +55 ps   +55 ps     ``occ_inc_part_r`` to ``miss_count_r``
+==================== ======== ========== ===============================================
+
+No path from the commit result register ``s6_res_r`` is the worst of any
+unit. The worst path from that register was -157 ps with an ideal clock
+before the set reservation was added, and the worst path starting in the
+lookup pipeline is -236 ps now, so the commit stage is not shown to be as
+short as it was.
+
+One bank after ``make pnr`` meets 480 MHz at both corners with the least
+margin on paths from its ports. The ports carry an input budget of 625 ps
+and a minimum input delay of 5% of the period, while the clock reaches the
+registers several hundred ps after the edge, so every short path from a port
+needs hold buffers, and where the port's net also starts a long path those
+buffers lie on it. The run inserted 17,934 hold buffers (9,023 at clock tree
+synthesis and 8,911 after global routing) in 145,355 cells. All 20 worst
+setup paths at the slow corner run from the rsp up ports ``i_rspup`` and
+``i_rspup_core`` into the line buffer's write data registers
+``lb_wr_data_r`` (+4.07 to +28.8 ps). That margin is far below the spread
+seen between runs, so a run with no change to the design could miss.
 
 
 Protocol models

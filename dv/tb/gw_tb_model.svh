@@ -153,10 +153,9 @@ class gw_tb_model;
     if (errors >= cfg.max_errors) $fatal(1, "TEST FAILED: %0d errors, stopping", errors);
   endfunction
 
-  // Callers test cfg.verbose before they format a note, because the message
-  // would otherwise be built on every call
+  // Called through `GW_TB_NOTE, which tests cfg.verbose
   function void note(string msg);
-    if (cfg.verbose) $display("[%0d] %s", cycle, msg);
+    $display("[%0d] %s", cycle, msg);
   endfunction
 
   function line_data_t value_of(line_addr_t a);
@@ -292,7 +291,7 @@ class gw_tb_model;
       && !(discard_end.exists(a) && discard_end[a] <= since);
     if (discard_open.exists(a)) discards_seen++;
     else losses_seen++;
-    if (cfg.verbose) note($sformatf("line 0x%0h seen with memory's copy", a));
+    `GW_TB_NOTE(this, $sformatf("line 0x%0h seen with memory's copy", a));
     set_value(a, d);
 
     // I/O writes not yet answered may have been performed before the line
@@ -309,20 +308,12 @@ class gw_tb_model;
       alt_values.delete(a);
     end else if (later) begin
 
-      // The copy can come from an earlier Invalidate of the window, so the
-      // latest one can still drop the line, and its window stays open
-      longint start, ended;
-      bit done;
-      start = discard_last[a];
-      done = discard_done.exists(a);
-      ended = discard_end.exists(a) ? discard_end[a] : 0;
-      close_copy(a);
-      discard_open[a] = start;
-      discard_last[a] = start;
-      if (done) begin
-        discard_done[a] = 1;
-        discard_end[a] = ended;
-      end
+      // Restart the window at the latest Invalidate, because the copy can
+      // come from an earlier one and the latest can still drop the line
+      retire_alternatives(a);
+      discard_open[a] = discard_last[a];
+      loss_open.delete(a);
+      alt_values.delete(a);
     end else close_copy(a);
   endfunction
 
@@ -856,29 +847,27 @@ class gw_tb_model;
     last_progress = cycle;
   endfunction
 
-  // Check one writer or many readers on every line changed this cycle
+  // Check one writer or many readers on every line changed this cycle. The
+  // states are kept so that the message is formatted only on a failure.
   function void end_cycle();
     int owners, sharers;
     string who;
+    l1_state_e states[NUM_CORES];
     foreach (touched[i]) begin
       line_addr_t a;
       a = touched[i];
       owners = 0;
       sharers = 0;
       for (int c = 0; c < NUM_CORES; c++) begin
-        l1_state_e st;
-        st = state_of(c, a);
-        if (st == L1_E || st == L1_M) owners++;
-        if (st == L1_S) sharers++;
+        states[c] = state_of(c, a);
+        if (states[c] == L1_E || states[c] == L1_M) owners++;
+        if (states[c] == L1_S) sharers++;
       end
       swmr_checks++;
       if (owners > 1 || (owners == 1 && sharers > 0)) begin
         who = "";
-        for (int c = 0; c < NUM_CORES; c++) begin
-          l1_state_e st;
-          st = state_of(c, a);
-          if (st != L1_I) who = {who, $sformatf(" core%0d:%s", c, st.name())};
-        end
+        foreach (states[c])
+          if (states[c] != L1_I) who = {who, $sformatf(" core%0d:%s", c, states[c].name())};
         fail($sformatf("line 0x%0h held by%s, breaking one writer or many readers", a, who));
       end
     end
