@@ -76,8 +76,8 @@ Each figure was measured on this machine by the make target named, on the commit
 | Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.6% of lines (3,698 of 3,714), 99.4% of branches (1,064 of 1,070), 87 of 87 cover points | `make coverage` | 5a09aff |
 | I/O partition at 16 lines per 1,024 cycles (BURST 4), full-line write misses | within the budget | 16 lines in each window after the first | `make test` (`top_io_write_budget_s1`) | eb3f9bf |
 | I/O port alone, 256-byte INCR bursts over four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 | `make test` (`top_io_throughput`) | 78188c4 |
-| Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own in the set of each line ahead of its read | 100% | 100% (256 of 256 L2 reads hit, no line of the working set read from memory after the Load) | `make test` (`top_lock_measure`) | b1ee861 |
-| I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make test` (`top_lock_quota`) | cf476a4 |
+| Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own in the set of each line ahead of its read | 100% | 100% (256 of 256 L2 reads hit, no line of the working set read from memory after the Load) | `make test` (`top_lock_measure`) | e6b982d |
+| I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make test` (`top_lock_quota`) | e6b982d |
 | `.ci/run` on two cores | passes | passed in 27.4 minutes, 108 tests passed, 52 mutants killed and row 46 waived | `make ci` | 5a09aff |
 | Every test in both builds | passes | 170 of 170 passed in the simulator and 170 of 170 in the coverage build | `make regress` | efb331c |
 
