@@ -48,6 +48,16 @@ example ``+GW_T_SNP=200 +GW_T_FWD=200 +GW_T_ACK=200 +GW_T_RD=200
 time ends the run with a fatal error. The bound and the meaning of each time
 are given in the interface specification, Progress.
 
+``top_bound_rsp_full``, ``top_bound_wb_full`` and ``top_bound_tokens`` run
+Loads of one to four lines beside their traffic, so that the bound covers
+Load entries: into partitions 0 and 1 on the lines of bank 0, into each of
+the four partitions of ``top_bound_wb_full``, each of which has one locked
+way, and into the throttled partitions 1 and 3 of ``top_bound_tokens``.
+WAY_LOCK is written before the bound applies, because the bound assumes
+that no configuration register is written during an entry's life, so these
+runs do not change WAY_LOCK under traffic. ``top_bound_mnt_claimed`` runs no
+Load.
+
 
 Testbenches
 ===========
@@ -136,6 +146,15 @@ port is then used in the first cycle it can take a transfer. The test prints
 its event counts every 5,000 cycles and fails when any kind of event stays
 below its minimum, listed at the end of ``dv/tb/gw_tb_all_cases.svh``.
 
+From the tenth maintenance command on, a Load of a random range of the I/O
+lines, or of one other line of the traffic, into a random partition follows
+every command. A WAY_LOCK write locks a few random ways, none, or all of
+them, and WAY_MASK writes mostly keep a way that is not locked. Every write
+of either register is checked against its refusal rule (PSLVERR, and the
+value read back). ``top_mnt_traffic`` also runs Loads among its commands,
+with ways 2 and 3 locked, into partition 0 or into partition 1, whose mask
+holds no locked way, so each Load of partition 1 must end with LOAD_SHORT.
+
 
 Measurement tests
 -----------------
@@ -147,6 +166,33 @@ stated target. The memory model behind them has a fixed
 with way mask ``0x000f`` and cores 1 to 7 in partition 1 with way mask
 ``0xfff0``, with bandwidth budgets unlimited and slot quotas at their reset
 value of 16.
+
+``top_lock_measure`` uses the same partitions with WAY_LOCK ``0x0003``. A
+Load into partition 0 refills the 1,024 lines of the 64 KiB working set into
+ways 0 and 1 (one line in each of sets 0 to 255 of every bank). Cores 1 to 7
+then stream misses over 8 MiB each, and core 0 reads 256 random lines of
+the working set. Ahead of each read, core 0 misses once in the set of each
+of the next four lines it will read, with tags spread over 64 MiB, so every
+line read has met four misses of partition 0 in its set. A read is a miss
+when memory is read for its line after the read was issued. Without the
+lock (WAY_LOCK 0 and the working set read in by core 0 instead of the
+Load), 2 of the 256 reads hit, in a run of the same case on a copy of the
+test that is not kept.
+
+``top_lock_quota`` loads 64 KiB of absent lines into partition 1 (WAY_MASK
+``0x000f``, ways 0 and 1 locked, SLOT_QUOTA1 4, BW_BURST1 64 and BW_RATE1 64
+lines per 1,024 cycles) while the cores stream misses of partitions 0 and 2
+and the I/O port (partition 3) reads. It counts, in each bank, the refills
+of the Load's lines from their AR handshake to their last R beat. A bank's
+Load entries cannot be seen at the ports, and a Load entry that waits for a
+token has no refill out, so this count is a lower bound on the Load entries
+of the bank and shows only that no more than five of them (the quota and
+the maintenance engine's own entry) held a refill at once. With SLOT_QUOTA1
+at 16 instead, six or seven Load refills were outstanding in each bank, in
+a run with 100 I/O reads on a copy of the test. The I/O reads are
+whole-line reads of random lines of a 1 MiB region, four at a time, timed
+from the AR handshake to the last R beat, and the run without the Load uses
+another region of the same size. No target is stated for their latency.
 
 
 Scoreboard
@@ -204,7 +250,10 @@ Every memory read error must be answered by exactly one error grant or
 SLVERR of its line, and an error grant or SLVERR with no error to answer
 fails. Because a write response does not show which line failed, a write
 answered SLVERR counts for at least one and at most all of the read errors
-of its partial lines, and the total is checked at the end. An I/O write
+of its partial lines, and the total is checked at the end. A Load refill
+that meets a memory read error ends the Load short and is answered by no
+grant, so each read error of a line of a Load's range while the Load runs
+may stay unanswered when the Load ends with LOAD_SHORT. An I/O write
 seen performed implies that every earlier write of its id is performed. The
 error accounting is off in ``ctrl_errors``, ``io_data_error`` and
 ``tag_held``, whose retired ways give error grants that no memory read error
