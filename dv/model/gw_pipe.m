@@ -22,7 +22,8 @@ type
     P_DONE       -- work done, waiting for the free pick
   };
   OpKind: enum {OP_LOOKUP, OP_SNOOP_END, OP_FILL};
-  Result: enum {R_HIT, R_MISS, R_DECIDED, R_RELINK, R_WAIT_SET, R_WAIT_RES, R_RELEASE, R_GRANT};
+  Result: enum {R_HIT, R_MISS, R_MOVE, R_DECIDED, R_RELINK, R_WAIT_SET, R_WAIT_RES, R_RELEASE, R_GRANT};
+  Kind: enum {K_READ, K_EVICT, K_LOAD};
   EventKind: enum {EV_ACK, EV_SNOOPED, EV_REFILL, EV_WAKE, EV_PICK};
   Choice: enum {C_PLAIN, C_MISSING, C_OTHER_VICTIM, C_PAUSE};
   LoadSource: enum {LD_NONE, LD_FOLLOW_UP, LD_QUEUE, LD_CAM};
@@ -31,7 +32,8 @@ type
     phase: Phase;
     op: OpKind;
     line: Line;
-    evict: boolean;
+    kind: Kind;
+    disp: boolean;
     has_way: boolean;
     way: Way;
     held: boolean;
@@ -59,6 +61,8 @@ type
     res: Result;
     has_claim: boolean;
     claim: Way;
+    has_src: boolean;
+    src: Way;
     has_vic: boolean;
     vic: Line;
   end;
@@ -69,6 +73,7 @@ var
   newq: array [QIdx] of Entry;
   newq_n: 0..QDEPTH;
   tags: array [Way] of TagRec;
+  locked: array [Way] of boolean;
 
   -- free pick register
   free_valid: boolean;
@@ -80,11 +85,14 @@ var
   reg_match: array [Entry] of boolean;
 
   closed: boolean;
+  loads_left: 0..LOAD_LIMIT;
 
 -- Entry helpers
 
+-- A Load that displaces a locked line has not yet committed on its own line.
 function committed(r: EntryRec): boolean;
 begin
+  if r.disp then return false; end;
   switch r.phase
   case P_EVICT, P_REFILL, P_ACK, P_DONE:
     return true;
@@ -113,7 +121,7 @@ end;
 
 function refill_due(r: EntryRec): boolean;
 begin
-  return !r.refilled
+  return !r.refilled & !r.disp
        & (r.phase = P_EVICT | r.phase = P_REFILL
           | ((r.phase = P_READY | r.phase = P_FLIGHT) & r.op = OP_SNOOP_END));
 end;
@@ -122,6 +130,7 @@ procedure clear_entry(x: Entry);
 begin
   undefine ent[x];
   ent[x].phase := P_FREE;
+  ent[x].disp := false;
   ent[x].has_way := false;
   ent[x].held := false;
   ent[x].refilled := false;
@@ -153,7 +162,7 @@ end;
 
 -- One bank clock
 
-procedure clock(admit: boolean; al: Line; aev: boolean; has_ev: boolean; ev: EventKind; ee: Entry;
+procedure clock(admit: boolean; al: Line; ak: Kind; has_ev: boolean; ev: EventKind; ee: Entry;
                 has_fu: boolean; fu: Entry; c: Choice);
 var o: array [Entry] of EntryRec;
 var rel: boolean;
@@ -183,12 +192,28 @@ var seen_wake: boolean;
 var seen_pause: boolean;
 var seen_steal_ready: boolean;
 var seen_steal_waiting: boolean;
+var seen_move: boolean;
+var seen_replay_move: boolean;
+var seen_behind_move: boolean;
+var seen_displace: boolean;
+var seen_load_refill: boolean;
+var seen_load_kept: boolean;
+var seen_load_wait: boolean;
+var seen_displace_steal: boolean;
 begin
   o := ent;
   seen_wake := false;
   seen_pause := false;
   seen_steal_ready := false;
   seen_steal_waiting := false;
+  seen_move := false;
+  seen_replay_move := false;
+  seen_behind_move := false;
+  seen_displace := false;
+  seen_load_refill := false;
+  seen_load_kept := false;
+  seen_load_wait := false;
+  seen_displace_steal := false;
 
   -- decode this cycle's release, act and free
   rel := pipe[8].valid & pipe[8].res = R_RELEASE;
@@ -236,7 +261,8 @@ begin
   if pipe[8].valid then
     x := pipe[8].e;
     -- check order on the line
-    if (pipe[8].res = R_HIT | pipe[8].res = R_MISS | pipe[8].res = R_DECIDED) & !is_head(o[x]) then
+    if (pipe[8].res = R_HIT | pipe[8].res = R_MISS | pipe[8].res = R_MOVE | pipe[8].res = R_DECIDED)
+       & !is_head(o[x]) then
       error "request committed while not the head of its line";
     end;
     switch pipe[8].res
@@ -251,6 +277,7 @@ begin
         ent[x].held := true;
         ent[x].vic := pipe[8].vic;
         ent[x].phase := P_EVICT;
+        ent[x].disp := o[x].kind = K_LOAD;
         rg_nxt_valid := true;
         rg_nxt_holder := x;
         for y: Entry do
@@ -259,6 +286,10 @@ begin
       else
         ent[x].phase := P_REFILL;
       end;
+    case R_MOVE:
+      ent[x].has_way := true;
+      ent[x].way := pipe[8].claim;
+      ent[x].phase := P_DONE;
     case R_DECIDED:
       ent[x].phase := P_DONE;
     case R_RELINK:
@@ -302,13 +333,21 @@ begin
           undefine ent[y].hand;
         end;
       end;
-      if o[x].refilled then
+      if o[x].disp then
+        -- replay the Load's request pass into the emptied way
+        ent[x].disp := false;
+        make_ready(x, OP_LOOKUP);
+      elsif o[x].refilled then
         make_ready(x, OP_FILL);
       else
         ent[x].phase := P_REFILL;
       end;
     case R_GRANT:
-      ent[x].phase := P_ACK;
+      if o[x].kind = K_LOAD then
+        ent[x].phase := P_DONE;
+      else
+        ent[x].phase := P_ACK;
+      end;
     endswitch;
   end;
 
@@ -370,8 +409,10 @@ begin
       if reg_match[y] & !(freeing & y = f) & o[y].phase != P_FREE then
         if is_head(o[y]) & !committed(o[y]) then
           set_vs(h, y);
-          if o[y].phase = P_QUEUED | o[y].phase = P_FLIGHT | (ld_src != LD_NONE & ld = y) then
+          -- A displacing Load keeps its eviction running and replays as a stolen entry.
+          if o[y].phase = P_QUEUED | o[y].phase = P_FLIGHT | (ld_src != LD_NONE & ld = y) | o[y].disp then
             ent[y].stolen := true;
+            if o[y].disp then seen_displace_steal := true; end;
           else
             ent[y].phase := P_CHAINED;
           end;
@@ -436,35 +477,81 @@ begin
       if pipe[8].valid & pipe[8].has_claim then
         pipe[st].mask[pipe[8].claim] := true;
       end;
+      -- Merge a move's source way too, because the row write empties it under the passes behind.
+      if pipe[8].valid & pipe[8].has_src then
+        pipe[st].mask[pipe[8].src] := true;
+      end;
     end;
   end;
 
   -- commit in cycle 7
   if pipe[7].valid & pipe[7].op = OP_LOOKUP then
+    x := pipe[7].e;
     pipe[7].has_claim := false;
+    pipe[7].has_src := false;
     pipe[7].has_vic := false;
     if pipe[7].hit & pipe[7].mask[pipe[7].hway] then
       pipe[7].res := R_RELINK;
-    elsif ent[pipe[7].e].evict then
+    elsif ent[x].kind = K_EVICT then
       -- decide an Evict
       pipe[7].res := R_DECIDED;
+    elsif ent[x].kind = K_LOAD & pipe[7].hit & locked[pipe[7].hway] then
+      -- keep a line found in a locked way
+      pipe[7].res := R_DECIDED;
+      seen_load_kept := true;
     elsif c = C_MISSING then
       pipe[7].res := R_WAIT_RES;
-    elsif pipe[7].hit then
+    elsif ent[x].kind = K_LOAD & ent[x].has_way then
+      -- replay into the way the displacement emptied
+      v := ent[x].way;
+      if pipe[7].mask[v] then error "Load replay finds its own way claimed"; end;
+      if tags[v].valid then error "Load replay finds its way valid"; end;
+      pipe[7].has_claim := true;
+      pipe[7].claim := v;
+      if pipe[7].hit then
+        pipe[7].res := R_MOVE;
+        pipe[7].has_src := true;
+        pipe[7].src := pipe[7].hway;
+        seen_replay_move := true;
+      else
+        pipe[7].res := R_MISS;
+        seen_load_refill := true;
+      end;
+    elsif ent[x].kind = K_READ & pipe[7].hit then
       pipe[7].res := R_HIT;
       pipe[7].has_claim := true;
       pipe[7].claim := pipe[7].hway;
     else
-      -- choose the victim
+      -- choose the victim, among unlocked ways for a miss and locked ways for a Load
+      if ent[x].kind = K_READ & pipe[8].valid & pipe[8].has_src then
+        if !locked[pipe[8].src] then seen_behind_move := true; end;
+      end;
       any := false;
       for w: Way do
-        if !any & !pipe[7].mask[w] & !tags[w].valid then any := true; v := w; end;
+        if !any & !pipe[7].mask[w] & locked[w] = (ent[x].kind = K_LOAD) & !tags[w].valid then
+          any := true;
+          v := w;
+        end;
       end;
       for w: Way do
-        if !pipe[7].mask[w] & (!any | (c = C_OTHER_VICTIM & tags[v].valid)) then any := true; v := w; end;
+        if !pipe[7].mask[w] & locked[w] = (ent[x].kind = K_LOAD)
+           & (!any | (c = C_OTHER_VICTIM & tags[v].valid)) then
+          any := true;
+          v := w;
+        end;
       end;
-      if !any then
+      if !any & ent[x].kind = K_LOAD & !exists w: Way do locked[w] end then
+        -- end a Load short in a set without a locked way
+        pipe[7].res := R_DECIDED;
+      elsif !any then
         pipe[7].res := R_WAIT_SET;
+        if ent[x].kind = K_LOAD then seen_load_wait := true; end;
+      elsif ent[x].kind = K_LOAD & pipe[7].hit & !tags[v].valid then
+        pipe[7].res := R_MOVE;
+        pipe[7].has_claim := true;
+        pipe[7].claim := v;
+        pipe[7].has_src := true;
+        pipe[7].src := pipe[7].hway;
       else
         pipe[7].res := R_MISS;
         pipe[7].has_claim := true;
@@ -472,11 +559,26 @@ begin
         if tags[v].valid then
           pipe[7].has_vic := true;
           pipe[7].vic := tags[v].line;
+          if ent[x].kind = K_LOAD then seen_displace := true; end;
+        elsif ent[x].kind = K_LOAD then
+          seen_load_refill := true;
         end;
       end;
     end;
+    if pipe[7].res = R_MOVE then seen_move := true; end;
   end;
 
+  -- write the row of a move in cycle 8
+  if pipe[8].valid & pipe[8].res = R_MOVE then
+    x := pipe[8].e;
+    if !tags[pipe[8].src].valid | tags[pipe[8].src].line != ent[x].line then
+      error "move source does not hold the Load's line";
+    end;
+    if tags[pipe[8].claim].valid then error "move target valid"; end;
+    tags[pipe[8].claim] := tags[pipe[8].src];
+    tags[pipe[8].src].valid := false;
+    undefine tags[pipe[8].src].line;
+  end;
 
   -- advance the pipeline
   pipe[8] := pipe[7];
@@ -510,6 +612,7 @@ begin
         end;
       endswitch;
       pipe[4].has_claim := false;
+      pipe[4].has_src := false;
     end;
     clear_slot(3);
   end;
@@ -532,6 +635,7 @@ begin
     pipe[3].e := ld;
     pipe[3].released := false;
     pipe[3].has_claim := false;
+    pipe[3].has_src := false;
     ent[ld].phase := P_FLIGHT;
     ent[ld].op := pipe[3].op;
   end;
@@ -544,7 +648,8 @@ begin
         found := true;
         ent[y].phase := P_ALLOC;
         ent[y].line := al;
-        ent[y].evict := aev;
+        ent[y].kind := ak;
+        if ak = K_LOAD then loads_left := loads_left - 1; end;
       end;
     end;
   end;
@@ -565,6 +670,14 @@ begin
   cover seen_steal_waiting | !RESOURCE_WAITS "steal of a waiting head";
   cover seen_pause | !ISSUE_PAUSE "issue paused";
   cover seen_steal_ready | !(ISSUE_PAUSE & RESOURCE_WAITS) "steal of a ready head";
+  cover seen_move | LOAD_LIMIT = 0 "Load moves its line";
+  cover seen_replay_move | LOAD_LIMIT = 0 "Load moves its line after a displacement";
+  cover seen_behind_move | LOAD_LIMIT = 0 "miss one pass behind a move";
+  cover seen_displace | LOAD_LIMIT = 0 "Load displaces a locked line";
+  cover seen_load_refill | LOAD_LIMIT = 0 "Load refills into a locked way";
+  cover seen_load_kept | LOAD_LIMIT = 0 "Load finds its line locked";
+  cover seen_load_wait | LOAD_LIMIT = 0 "Load waits on its set";
+  cover seen_displace_steal | LOAD_LIMIT = 0 "displacing Load taken over";
 
   -- register the free pick and the victim line
   free_valid := fr_nxt_valid;
@@ -580,14 +693,18 @@ begin
 end;
 
 startstate
+var locks: 0..WAYS;
 begin
   for x: Entry do clear_entry(x); end;
   for st: Stage do clear_slot(st); end;
   undefine newq;
   newq_n := 0;
+  locks := 0;
   for w: Way do
     undefine tags[w];
     tags[w].valid := false;
+    locked[w] := locks < LOCKED_WAYS;
+    if locks < LOCKED_WAYS then locks := locks + 1; end;
   end;
   free_valid := false;
   undefine free_e;
@@ -595,6 +712,7 @@ begin
   undefine reg_holder;
   for x: Entry do reg_match[x] := false; end;
   closed := false;
+  loads_left := LOAD_LIMIT;
 end;
 
 -- Choices of one cycle
@@ -625,19 +743,50 @@ begin
   return !closed & exists x: Entry do ent[x].phase = P_FREE end;
 end;
 
--- Two valid ways free for a victim leave the choice to the replacement pick
+-- Two valid candidate ways free for a victim leave the choice to the replacement pick
 function victim_open(): boolean;
 var free_ways: 0..WAYS;
+var load: boolean;
 begin
-  if !pipe[7].valid | pipe[7].op != OP_LOOKUP | pipe[7].hit | ent[pipe[7].e].evict then return false; end;
+  if !pipe[7].valid | pipe[7].op != OP_LOOKUP then return false; end;
+  switch ent[pipe[7].e].kind
+  case K_EVICT:
+    return false;
+  case K_READ:
+    if pipe[7].hit then return false; end;
+  case K_LOAD:
+    if ent[pipe[7].e].has_way | (pipe[7].hit & locked[pipe[7].hway]) then return false; end;
+  endswitch;
+  load := ent[pipe[7].e].kind = K_LOAD;
   free_ways := 0;
   for w: Way do
-    if !pipe[7].mask[w] & !(pipe[8].valid & pipe[8].has_claim & pipe[8].claim = w) then
+    if !pipe[7].mask[w] & locked[w] = load
+       & !(pipe[8].valid & pipe[8].has_claim & pipe[8].claim = w)
+       & !(pipe[8].valid & pipe[8].has_src & pipe[8].src = w) then
       if !tags[w].valid then return false; end;
       free_ways := free_ways + 1;
     end;
   end;
   return free_ways > 1;
+end;
+
+-- A Load that finds its line locked needs no resource
+function may_miss_resource(): boolean;
+begin
+  if !pipe[7].valid | pipe[7].op != OP_LOOKUP then return false; end;
+  switch ent[pipe[7].e].kind
+  case K_EVICT:
+    return false;
+  case K_LOAD:
+    return !(pipe[7].hit & locked[pipe[7].hway]);
+  else
+    return true;
+  endswitch;
+end;
+
+function kind_ok(k: Kind): boolean;
+begin
+  return (k != K_LOAD | loads_left > 0) & (k != K_EVICT | EVICTS);
 end;
 
 -- One special choice per cycle: a missing resource, the other victim or a pause
@@ -647,7 +796,7 @@ begin
   case C_PLAIN:
     return true;
   case C_MISSING:
-    return RESOURCE_WAITS & pipe[7].valid & pipe[7].op = OP_LOOKUP & !ent[pipe[7].e].evict;
+    return RESOURCE_WAITS & may_miss_resource();
   case C_OTHER_VICTIM:
     return victim_open();
   case C_PAUSE:
@@ -671,7 +820,7 @@ ruleset c: Choice do
   var e: Entry;
   var k: EventKind;
   begin
-    clock(false, l, false, false, k, e, false, e, c);
+    clock(false, l, K_READ, false, k, e, false, e, c);
   end;
 
   ruleset u: Entry do
@@ -682,7 +831,7 @@ ruleset c: Choice do
     var e: Entry;
     var k: EventKind;
     begin
-      clock(false, l, false, false, k, e, true, u, c);
+      clock(false, l, K_READ, false, k, e, true, u, c);
     end;
   end;
 
@@ -692,7 +841,7 @@ ruleset c: Choice do
     ==>
     var l: Line;
     begin
-      clock(false, l, false, true, k, e, false, e, c);
+      clock(false, l, K_READ, true, k, e, false, e, c);
     end;
 
     ruleset u: Entry do
@@ -701,46 +850,46 @@ ruleset c: Choice do
       ==>
       var l: Line;
       begin
-        clock(false, l, false, true, k, e, true, u, c);
+        clock(false, l, K_READ, true, k, e, true, u, c);
       end;
     end;
   end;
 
-  ruleset l: Line; ev_req: boolean do
+  ruleset l: Line; ak: Kind do
     rule "cycle with admission"
-      choice_ok(c) & can_admit() & !any_ready()
+      choice_ok(c) & can_admit() & kind_ok(ak) & !any_ready()
     ==>
     var e: Entry;
     var k: EventKind;
     begin
-      clock(true, l, ev_req, false, k, e, false, e, c);
+      clock(true, l, ak, false, k, e, false, e, c);
     end;
 
     ruleset u: Entry do
       rule "cycle with admission and follow-up"
-        ent[u].phase = P_READY & choice_ok(c) & can_admit()
+        ent[u].phase = P_READY & choice_ok(c) & can_admit() & kind_ok(ak)
       ==>
       var e: Entry;
       var k: EventKind;
       begin
-        clock(true, l, ev_req, false, k, e, true, u, c);
+        clock(true, l, ak, false, k, e, true, u, c);
       end;
     end;
 
     ruleset k: EventKind; e: Entry do
       rule "cycle with admission and event"
-        event_ok(k, e) & choice_ok(c) & can_admit() & !any_ready()
+        event_ok(k, e) & choice_ok(c) & can_admit() & kind_ok(ak) & !any_ready()
       ==>
       begin
-        clock(true, l, ev_req, true, k, e, false, e, c);
+        clock(true, l, ak, true, k, e, false, e, c);
       end;
 
       ruleset u: Entry do
         rule "cycle with admission, event and follow-up"
-          event_ok(k, e) & ent[u].phase = P_READY & choice_ok(c) & can_admit()
+          event_ok(k, e) & ent[u].phase = P_READY & choice_ok(c) & can_admit() & kind_ok(ak)
         ==>
         begin
-          clock(true, l, ev_req, true, k, e, true, u, c);
+          clock(true, l, ak, true, k, e, true, u, c);
         end;
       end;
     end;
@@ -762,6 +911,13 @@ invariant "at most one owner per line"
       forall b: Entry do
         (a != b & owns(ent[a], l)) -> !owns(ent[b], l)
       end
+    end
+  end;
+
+invariant "no line in two ways"
+  forall v: Way do
+    forall w: Way do
+      (v != w & tags[v].valid & tags[w].valid) -> tags[v].line != tags[w].line
     end
   end;
 

@@ -52,6 +52,7 @@ fi
 
 check pipe_bank gw_pipe.m || failed=1
 check pipe_drain gw_pipe.m || failed=1
+check pipe_load gw_pipe.m || failed=1
 check msg_line gw_msg.m || failed=1
 check msg_recall gw_msg.m || failed=1
 check msg_pool gw_msg.m || failed=1

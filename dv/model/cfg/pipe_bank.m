@@ -14,3 +14,8 @@ const
 
   -- every entry also frees, once new work stops
   DRAIN: false;
+
+  -- Evicts, no Loads and no locked way
+  EVICTS: true;
+  LOAD_LIMIT: 0;
+  LOCKED_WAYS: 0;

@@ -12,3 +12,8 @@ const
 
   -- every entry also frees, once new work stops
   DRAIN: true;
+
+  -- Evicts, no Loads and no locked way
+  EVICTS: true;
+  LOAD_LIMIT: 0;
+  LOCKED_WAYS: 0;
