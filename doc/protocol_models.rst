@@ -156,6 +156,32 @@ The model covers these steps:
 - CompAck, the end of the snoops, the refill data, a free resource and the
   free pick are environment events.
 
+Way locking adds a WAY_LOCK mask over the model's ways, set at reset, and
+Load line operations, which are admitted as entries of their line like any
+request. Every way of the set is in the mask of every request, so the
+victim choice of a miss is among the unlocked ways, and that of a Load is
+among the locked ways.
+
+- A Load whose line is in a locked way is decided without a claim, and
+  nothing changes.
+- A Load whose line is in an unlocked way, with an invalid locked way free,
+  commits a move in cycle 7. The row write of cycle 8 puts the line into the
+  locked way and clears the source way. The pass result carries both ways,
+  and every stage from cycle 4 to cycle 7 merges both, but the tracker
+  records only the locked way as the entry's claim. The Load is then done
+  and holds that way until it frees.
+- A Load whose chosen locked way is valid commits the displacement alone.
+  The way is claimed and its line evicted as a miss evicts its victim, with
+  the registration and steal of that line's heads. While it displaces, the
+  Load owns the displaced line and not its own, so a miss that takes its own
+  line as a victim marks it stolen. At the release, the Load replays its
+  request pass with the claimed way as the target and moves its line there,
+  or refills it there if the line is now absent.
+- A Load of an absent line refills into an invalid locked way, and its fill
+  ends the entry without a CompAck.
+- A Load waits on its set while every locked way is claimed, and ends short
+  without a claim when the set has no locked way.
+
 The model checks the properties below. A cover statement marks each path of
 the relations (for example a steal of a queued head, a hand-off at free, a
 CAM link behind a victim holder), and a run in which one of them is never
@@ -173,6 +199,9 @@ reached fails.
        its victim line until the release.
    * - granted tag
      - The tag of the way of a granted entry names the entry's line.
+   * - placement
+     - No line is valid in two ways of the set. A move finds its line in
+       the source way and an invalid target way when it writes the row.
    * - relations
      - A request successor is chained on the same line. A victim successor
        belongs to an entry that holds the line and is chained or stolen. A
@@ -192,9 +221,29 @@ reached fails.
      - From every reachable state, a state in which every entry is free can
        be reached. Only ``pipe_drain`` checks this.
 
-The two configurations share the model. ``pipe_bank`` has resource waits
+The three configurations share the model. ``pipe_bank`` has resource waits
 and issue pauses. ``pipe_drain`` leaves both out and adds the drain check,
-which costs about as much run time as the rest of the model.
+which costs about as much run time as the rest of the model. Neither has a
+Load or a locked way. ``pipe_load`` locks one of the two ways and admits
+reads of three lines and at most two Loads, with no Evict, resource wait or
+pause. Its
+covers add a move, a move after a displacement, a miss one pass behind a
+move, a displacement, a Load refill, a Load that finds its line locked, a
+Load waiting on its set and a displacing Load taken over by a miss.
+
+A copy of the model in which the move's result carries only the locked way
+fails the ownership check, in ``pipe_load`` with two lines. In the shortest
+trace, a read of line 1 fills unlocked way 1 and frees, and a Load of line 1
+that was chained behind it issues in the cycle the read's free readies it.
+A read of line 0 is admitted in that cycle and issues one cycle behind the
+Load. The Load hits way 1 and commits its move into invalid locked way 0 in
+cycle 7. In the next cycle the row write moves line 1, and the read commits
+in cycle 7 on the row it carries, in which way 1 still holds line 1 and is
+not claimed. Way 1 is its only unlocked way, so it takes line 1 as its
+victim, and when its result reaches the tracker both entries own line 1.
+With both ways merged, the read finds way 1 claimed, has no candidate and
+waits on its set until a way of the set is released. The bank case of this
+timing has not been written.
 
 Where the tracker section leaves the timing open, the model takes these
 readings. A copy of the model changed to the other reading fails as shown.
@@ -219,8 +268,8 @@ Results
 -------
 
 The figures below come from one run of ``make model`` on a shared machine,
-which took about twelve minutes with compilation. Run time depends on
-load.
+which took about twenty-four minutes with compilation at a load average of
+about 26 on eight cores. Run time depends on load.
 
 .. list-table::
    :header-rows: 1
@@ -232,36 +281,51 @@ load.
      - Result
    * - ``pipe_bank``
      - one set, 2 ways, 3 lines, 3 entries, resource waits and issue pauses
-     - 119,930
-     - 107 s
+     - 125,072
+     - 177 s
      - pass
    * - ``pipe_drain``
      - one set, 2 ways, 3 lines, 3 entries, drain check
-     - 83,719
-     - 148 s
+     - 85,554
+     - 298 s
      - pass
+   * - ``pipe_load``
+     - one set, 2 ways with one locked, 3 lines, 3 entries, reads and two
+       Loads
+     - 165,731
+     - 71 s
+     - fail (four hand covers not reached, liveness not checked)
    * - ``msg_line``
      - 3 L1 agents, I/O agent, 1 line, no request limit
      - 656,491
-     - 54 s
+     - 97 s
      - pass
    * - ``msg_recall``
      - 2 L1 agents, 2 lines in a one-way set, 2 requests per agent
      - 714,905
-     - 55 s
+     - 91 s
      - pass
    * - ``msg_pool``
      - 3 L1 agents, I/O agent, 2 lines in a one-way set, 1 request per
        agent, a pool of 1 entry
      - 354,556
-     - 45 s
+     - 84 s
      - pass
    * - ``msg_stash``
      - 2 L1 agents, I/O agent with stash writes, 2 lines in a one-way set,
        1 request per agent
      - 119,246
-     - 8 s
+     - 15 s
      - pass
+
+``pipe_load`` finds no invariant violation and reaches every Load cover,
+but the four covers of the ``hand`` paths are not reached, so the
+verifier stops with errors before its liveness check. The state counts of
+``pipe_bank`` and ``pipe_drain`` differ from those before way locking
+although neither has a Load or a locked way. rumur's default symmetry
+reduction sorts the state data and does not always find one canonical
+state, so new fields change the count. ``pipe_drain`` took nearly its
+whole limit at a load average of about 26 on eight cores.
 
 The full message configuration, with three L1 agents, the I/O agent, two
 lines and no request limit, did not finish in five minutes. It had more
@@ -373,6 +437,24 @@ What the models leave out
   free pick shares its cycle's event with CompAck, the end of the snoops,
   the refill data and a free resource. An issue pause, a missing resource
   and the choice of the other victim never fall in one cycle.
+- In the pipeline model, partitions, WAY_MASK, PART, retired ways and
+  withheld ways. Every request may use every way, and WAY_LOCK is fixed from
+  reset, so a write of WAY_LOCK under traffic is not checked. A Load ends
+  short only in a set without a locked way, which no configuration has, so
+  that path is not reached. Refill errors, the data copy and its ECC, the
+  counters (OCCUPANCY, LOCK_REPLACED, MISS_COUNT), LOAD_SHORT, the slot
+  quota of a Load and the maintenance engine's walk are left out.
+- In ``pipe_load``, Evicts, resource waits, issue pauses, the drain check
+  and a third Load. Its two Loads reach every Load cover but no ``hand``
+  path, so the four hand covers fail in that configuration (see Results).
+  Three cut-down runs were tried by hand. With Loads unlimited and no
+  Evicts, every cover was reached in about 230,000 states and no invariant
+  failed, but the liveness check had not ended after ten minutes. With
+  three Loads, the liveness check was still running after five minutes,
+  and with Evicts added to two Loads the search had more than 410,000
+  states after three minutes. With two lines, a displacing Load taken over
+  by a miss, which needs a third line, and the steal of a queued head were
+  not reached.
 - In the pipeline model, more than three entries on one set, and so
   chains longer than three entries.
 - In ``pipe_bank``, the drain check, and in ``pipe_drain``, resource waits
