@@ -200,6 +200,10 @@ var seen_load_refill: boolean;
 var seen_load_kept: boolean;
 var seen_load_wait: boolean;
 var seen_displace_steal: boolean;
+var seen_hand: boolean;
+var seen_hand_free: boolean;
+var seen_hand_act: boolean;
+var seen_hand_releasing: boolean;
 begin
   o := ent;
   seen_wake := false;
@@ -214,6 +218,10 @@ begin
   seen_load_kept := false;
   seen_load_wait := false;
   seen_displace_steal := false;
+  seen_hand := false;
+  seen_hand_free := false;
+  seen_hand_act := false;
+  seen_hand_releasing := false;
 
   -- decode this cycle's release, act and free
   rel := pipe[8].valid & pipe[8].res = R_RELEASE;
@@ -380,13 +388,13 @@ begin
       if o[s].phase != P_CHAINED then error "request successor not chained"; end;
       if o[f].has_hand & !(rel & o[f].hand = rel_h) then
         set_vs(o[f].hand, s);
-        cover true "hand-off at free";
+        seen_hand_free := true;
       elsif act & reg_match[f] then
         set_vs(reg_holder, s);
-        cover true "hand-off to the registration being acted on";
+        seen_hand_act := true;
       else
         make_ready(s, OP_LOOKUP);
-        cover o[f].has_hand "no hand-off to a releasing holder";
+        if o[f].has_hand then seen_hand_releasing := true; end;
       end;
     end;
     clear_entry(f);
@@ -425,7 +433,7 @@ begin
           if o[y].has_hand then error "hand overwritten"; end;
           ent[y].has_hand := true;
           ent[y].hand := h;
-          cover true "hand recorded";
+          seen_hand := true;
         end;
       end;
     end;
@@ -678,6 +686,12 @@ begin
   cover seen_load_kept | LOAD_LIMIT = 0 "Load finds its line locked";
   cover seen_load_wait | LOAD_LIMIT = 0 "Load waits on its set";
   cover seen_displace_steal | LOAD_LIMIT = 0 "displacing Load taken over";
+
+  -- cover the hand paths, which need a decided entry on a victim line
+  cover seen_hand | !HAND_PATHS "hand recorded";
+  cover seen_hand_free | !HAND_PATHS "hand-off at free";
+  cover seen_hand_act | !HAND_PATHS "hand-off to the registration being acted on";
+  cover seen_hand_releasing | !HAND_PATHS "no hand-off to a releasing holder";
 
   -- register the free pick and the victim line
   free_valid := fr_nxt_valid;

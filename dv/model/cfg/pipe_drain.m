@@ -17,3 +17,6 @@ const
   EVICTS: true;
   LOAD_LIMIT: 0;
   LOCKED_WAYS: 0;
+
+  -- hand paths, through decided Evicts
+  HAND_PATHS: true;

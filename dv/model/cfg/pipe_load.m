@@ -19,3 +19,7 @@ const
   -- two Loads, enough for a displacement, into the way locked from reset
   LOAD_LIMIT: 2;
   LOCKED_WAYS: 1;
+
+  -- A hand path needs a decided entry on a victim line, which takes a third Load here,
+  -- so the hand covers are left to pipe_bank and pipe_drain.
+  HAND_PATHS: false;
