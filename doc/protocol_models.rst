@@ -226,10 +226,24 @@ and issue pauses. ``pipe_drain`` leaves both out and adds the drain check,
 which costs about as much run time as the rest of the model. Neither has a
 Load or a locked way. ``pipe_load`` locks one of the two ways and admits
 reads of three lines and at most two Loads, with no Evict, resource wait or
-pause. Its
-covers add a move, a move after a displacement, a miss one pass behind a
-move, a displacement, a Load refill, a Load that finds its line locked, a
-Load waiting on its set and a displacing Load taken over by a miss.
+pause. Its covers add a move, a move after a displacement, a miss one pass
+behind a move, a displacement, a Load refill, a Load that finds its line
+locked, a Load waiting on its set and a displacing Load taken over by a
+miss.
+
+``pipe_load`` leaves the four covers of the ``hand`` paths to ``pipe_bank``
+and ``pipe_drain``: a hand recorded, a hand-off at free, a hand-off to the
+registration being acted on and no hand-off to a releasing holder. The
+constant ``HAND_PATHS`` is false in ``pipe_load`` and true in the other two,
+which must still reach them. Every one of these paths needs a committed
+head of a victim line that claims no way, because a claimed way cannot be
+chosen as a victim. Such a head is a done entry decided without a claim.
+In ``pipe_bank`` and ``pipe_drain`` it is a decided Evict. ``pipe_load`` has
+no Evict, so it must be a Load that finds its line in the locked way, and
+only a Load of another line can displace that line. With the Load that
+first put the line into the locked way, this takes three Loads, and
+``pipe_load`` admits two. No configuration therefore checks a hand whose
+holder is a displacing Load.
 
 A copy of the model in which the move's result carries only the locked way
 fails the ownership check, in ``pipe_load`` with two lines. In the shortest
@@ -268,8 +282,9 @@ Results
 -------
 
 The figures below come from one run of ``make model`` on a shared machine,
-which took about twenty-four minutes with compilation at a load average of
-about 26 on eight cores. Run time depends on load.
+which took about twenty-eight minutes with compilation at a load average
+between about 10 and 40 on eight cores. Run time depends on load, and the
+target failed on two time limits.
 
 .. list-table::
    :header-rows: 1
@@ -282,50 +297,56 @@ about 26 on eight cores. Run time depends on load.
    * - ``pipe_bank``
      - one set, 2 ways, 3 lines, 3 entries, resource waits and issue pauses
      - 125,072
-     - 177 s
+     - 269 s
      - pass
    * - ``pipe_drain``
      - one set, 2 ways, 3 lines, 3 entries, drain check
-     - 85,554
-     - 298 s
-     - pass
+     - not given
+     - 300 s
+     - fail (time limit in the liveness check)
    * - ``pipe_load``
      - one set, 2 ways with one locked, 3 lines, 3 entries, reads and two
        Loads
-     - 165,731
-     - 71 s
-     - fail (four hand covers not reached, liveness not checked)
+     - not given
+     - 300 s
+     - fail (time limit in the liveness check)
    * - ``msg_line``
      - 3 L1 agents, I/O agent, 1 line, no request limit
      - 656,491
-     - 97 s
+     - 87 s
      - pass
    * - ``msg_recall``
      - 2 L1 agents, 2 lines in a one-way set, 2 requests per agent
      - 714,905
-     - 91 s
+     - 71 s
      - pass
    * - ``msg_pool``
      - 3 L1 agents, I/O agent, 2 lines in a one-way set, 1 request per
        agent, a pool of 1 entry
      - 354,556
-     - 84 s
+     - 66 s
      - pass
    * - ``msg_stash``
      - 2 L1 agents, I/O agent with stash writes, 2 lines in a one-way set,
        1 request per agent
      - 119,246
-     - 15 s
+     - 14 s
      - pass
 
-``pipe_load`` finds no invariant violation and reaches every Load cover,
-but the four covers of the ``hand`` paths are not reached, so the
-verifier stops with errors before its liveness check. The state counts of
+Both failures are time limits. ``pipe_drain`` and ``pipe_load`` finished
+their search, reached every cover and broke no invariant, but the liveness
+check was still running when the limit ended it. It had 119,605 of its
+constraints left to prove at its start and about 72,800 at the limit in
+``pipe_drain``, and 77,656 and about 45,500 in ``pipe_load``. The verifier
+prints its state count only at the end, so neither run gives one. Outside
+``make model``, the ``pipe_load`` verifier was run by hand without the
+limit under a falling load average, and it found no error in 489 s with
+165,731 states. In the run before the ``hand`` covers of ``pipe_load`` were
+gated, ``pipe_drain`` passed with 85,554 states in 298 s. The state counts of
 ``pipe_bank`` and ``pipe_drain`` differ from those before way locking
 although neither has a Load or a locked way. rumur's default symmetry
 reduction sorts the state data and does not always find one canonical
-state, so new fields change the count. ``pipe_drain`` took nearly its
-whole limit at a load average of about 26 on eight cores.
+state, so new fields change the count.
 
 The full message configuration, with three L1 agents, the I/O agent, two
 lines and no request limit, did not finish in five minutes. It had more
@@ -444,17 +465,23 @@ What the models leave out
   that path is not reached. Refill errors, the data copy and its ECC, the
   counters (OCCUPANCY, LOCK_REPLACED, MISS_COUNT), LOAD_SHORT, the slot
   quota of a Load and the maintenance engine's walk are left out.
-- In ``pipe_load``, Evicts, resource waits, issue pauses, the drain check
-  and a third Load. Its two Loads reach every Load cover but no ``hand``
-  path, so the four hand covers fail in that configuration (see Results).
-  Three cut-down runs were tried by hand. With Loads unlimited and no
-  Evicts, every cover was reached in about 230,000 states and no invariant
-  failed, but the liveness check had not ended after ten minutes. With
-  three Loads, the liveness check was still running after five minutes,
-  and with Evicts added to two Loads the search had more than 410,000
-  states after three minutes. With two lines, a displacing Load taken over
-  by a miss, which needs a third line, and the steal of a queued head were
-  not reached.
+- In ``pipe_load``, Evicts, resource waits, issue pauses, the drain check,
+  a third Load and the four ``hand`` paths. Its two Loads reach every Load
+  cover, and the hand covers are left to ``pipe_bank`` and ``pipe_drain``
+  (see Pipeline model), so a hand whose holder is a displacing Load is not
+  checked. No configuration tried reached both the hand paths and every Load
+  cover within five minutes. With Evicts and one Load, the search took 284 s for 213,011
+  states, reached all four hand covers but missed five Load covers (a
+  displacement, a move after it, a displacing Load taken over, a Load that
+  finds its line locked and a Load waiting on its set), and so stopped
+  before its liveness check. With Evicts and two Loads, it had explored
+  310,000 states with 33,390 more queued when the limit ended it. Runs made
+  before these two gave the following figures. With Loads unlimited and no Evicts, every cover
+  was reached in about 230,000 states and no invariant failed, but the
+  liveness check had not ended after ten minutes. With three Loads, the
+  liveness check was still running after five minutes. With two lines, a
+  displacing Load taken over by a miss, which needs a third line, and the
+  steal of a queued head were not reached.
 - In the pipeline model, more than three entries on one set, and so
   chains longer than three entries.
 - In ``pipe_bank``, the drain check, and in ``pipe_drain``, resource waits
