@@ -44,14 +44,6 @@ module gw_trk_props
   endfunction
 
   // Entries in the new-work queue and the issue register
-  // The proof harness admits no Load, so its induction keeps the rule that
-  // only a miss evicts. Simulation runs Loads.
-`ifdef FORMAL
-  localparam bit LOADS = 1'b0;
-`else
-  localparam bit LOADS = 1'b1;
-`endif
-
   logic [ENTRIES-1:0] in_queue;
   logic [ENTRIES-1:0] in_issue;
   logic               queue_ok;
@@ -100,6 +92,7 @@ module gw_trk_props
   logic cam_ok;
   logic reg_ok;
   logic free_ok;
+  logic load_evict;
 
   `GW_TRK_PROPS_EVAL begin
     links_live_ok = 1'b1;
@@ -131,11 +124,17 @@ module gw_trk_props
         links_live_ok = 1'b0;
       end
 
-      // An entry evicts only while it misses, except a Load, which holds the
-      // locked way it empties and may be taken over or replay meanwhile
-      if ((s.evicting && (!cond[e].head || s.phase != PH_MISS) &&
-           !(LOADS && s.op == OP_MNT_LOAD && s.claim)) ||
-          (s.phase == PH_DISP && (!s.evicting || !cond[e].head)) ||
+      // An entry evicts while it misses, or while it is a Load that displaces
+      // the line of its claimed way. The Load waits in PH_DISP for that
+      // eviction. A miss that takes it over meanwhile chains it, and it may
+      // then be woken, replay, wait, refill or finish before the eviction
+      // ends.
+      load_evict = s.op == OP_MNT_LOAD && s.claim && s.vic_hold && !s.refill &&
+          (s.phase == PH_DISP || s.phase == PH_CHAIN || s.phase == PH_DONE ||
+           ((s.phase == PH_READY || s.phase == PH_WAIT) && s.pass == PASS_REQ));
+      if ((s.evicting && !(cond[e].head && s.phase == PH_MISS) && !load_evict) ||
+          (s.phase == PH_DISP && (!s.evicting || !cond[e].head || s.op != OP_MNT_LOAD ||
+                                  !s.claim || s.pass != PASS_REQ || s.fu_pend || s.stolen)) ||
           ((s.wbc_pend || s.vic_read) && !s.evicting) ||
           (s.wbc_pend && (s.vic_wb || s.vic_read || s.snp_pend != '0 || s.snp_wait != '0)) ||
           (s.vic_hold && s.vic_addr == s.addr) ||
@@ -143,13 +142,15 @@ module gw_trk_props
         evict_ok = 1'b0;
       end
 
-      // A request successor waits on the same line
+      // A request successor waits on the same line and has not run yet, so
+      // it holds no claim or victim. Only a steal chains an entry that has.
       if (s.req_succ_v) begin
         if (!live_id(s.req_succ) || int'(s.req_succ) == e || !s.in_chain) begin
           req_succ_ok = 1'b0;
         end else if (!state[s.req_succ].valid || !state[s.req_succ].in_chain ||
                      state[s.req_succ].phase != PH_CHAIN || state[s.req_succ].stolen ||
-                     state[s.req_succ].fu_pend || state[s.req_succ].addr != s.addr) begin
+                     state[s.req_succ].fu_pend || state[s.req_succ].addr != s.addr ||
+                     state[s.req_succ].claim || state[s.req_succ].evicting) begin
           req_succ_ok = 1'b0;
         end
       end

@@ -8,6 +8,10 @@ module tracker_formal
     parameter int ENTRIES  = 4,
     parameter int RESERVED = 0,
 
+    // Lines are kept in a space of 2 ** LINE_BITS lines. Three lines are the
+    // fewest in which a miss takes over a Load that displaces another line.
+    parameter int LINE_BITS = 1,
+
     // Also assert that every live entry and the CAM stage keep to the two
     // lines, which narrows the induction's start states
     parameter bit LINE_CHECK = 1'b0,
@@ -241,14 +245,19 @@ module tracker_formal
     if (!started_r) assume (!i_rst_n);
   end
 
-  // Keep every line in a two-line space
+  // Keep every line in the line space
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      assume (i_adm_core[c].addr[LINE_ADDR_WIDTH-1:1] == '0);
+      assume (i_adm_core[c].addr[LINE_ADDR_WIDTH-1:LINE_BITS] == '0);
     end
-    assume (i_adm_io.addr[LINE_ADDR_WIDTH-1:1] == '0);
-    assume (i_adm_maint.addr[LINE_ADDR_WIDTH-1:1] == '0);
-    assume (i_res.vic_addr[LINE_ADDR_WIDTH-1:1] == '0);
+    assume (i_adm_io.addr[LINE_ADDR_WIDTH-1:LINE_BITS] == '0);
+    assume (i_adm_maint.addr[LINE_ADDR_WIDTH-1:LINE_BITS] == '0);
+    assume (i_res.vic_addr[LINE_ADDR_WIDTH-1:LINE_BITS] == '0);
+  end
+
+  // Take a Load by address only
+  always_comb begin
+    assume (!(i_adm_maint.op == OP_MNT_LOAD && i_adm_maint.by_way));
   end
 
   // Track the passes in the pipeline and the data commands of each entry
@@ -280,10 +289,11 @@ module tracker_formal
       assume (!i_issue_take || issue_valid);
       assume (!i_res_valid || i_res.kind inside {RES_COMMIT, RES_RELINK, RES_WAIT_TOKEN, RES_WAIT_SET,
                                                  RES_WAIT_RSP, RES_WAIT_WB, RES_REPLAY});
-      assume (!i_res_valid || i_res.next inside {NX_FREE, NX_ACK, NX_SNOOP, NX_MISS, NX_EVICT, NX_REPLAY});
+      assume (!i_res_valid || i_res.next inside {NX_FREE, NX_ACK, NX_SNOOP, NX_MISS, NX_EVICT, NX_REPLAY,
+                                                 NX_DISP});
       assume (!i_res_valid || (int'(i_res.entry) < ENTRIES && flight_r[i_res.entry]));
       assume (!i_res_valid || !i_res.vic_valid ||
-              (i_res.next inside {NX_MISS, NX_EVICT} && pass_r[i_res.entry] == PASS_REQ));
+              (i_res.next inside {NX_MISS, NX_EVICT, NX_DISP} && pass_r[i_res.entry] == PASS_REQ));
       assume (!i_res_valid || !(pass_r[i_res.entry] == PASS_REQ && stolen[i_res.entry]) ||
               i_res.kind == RES_RELINK);
       // Exactly the miss of a full-line stash fills without a memory read
@@ -291,6 +301,22 @@ module tracker_formal
               i_res.no_fetch == (u_dut.state[i_res.entry].op == OP_IO_STASH_FULL));
       assume (!(i_res_valid && i_res.no_fetch) ||
               (i_res.kind == RES_COMMIT && i_res.next == NX_MISS && i_res.refill));
+
+      // A Load without a claim displaces the valid line of the locked way it
+      // chooses, claims that way and holds the line as its victim
+      assume (!(i_res_valid && i_res.kind == RES_COMMIT && i_res.next == NX_DISP) ||
+              (u_dut.state[i_res.entry].op == OP_MNT_LOAD && pass_r[i_res.entry] == PASS_REQ &&
+               !u_dut.state[i_res.entry].claim && i_res.claim && i_res.vic_valid &&
+               i_res.vic_hold && !i_res.refill));
+
+      // Replay the request pass of a Load that holds a claim into its claimed
+      // way, which it emptied, so the pass moves or refills its line there or
+      // finds it already locked, and takes no new victim
+      assume (!(i_res_valid && i_res.kind == RES_COMMIT && pass_r[i_res.entry] == PASS_REQ &&
+                u_dut.state[i_res.entry].op == OP_MNT_LOAD && u_dut.state[i_res.entry].claim) ||
+              (i_res.next inside {NX_FREE, NX_MISS} && !i_res.vic_valid &&
+               (!i_res.claim || (i_res.way == u_dut.state[i_res.entry].way &&
+                                 i_res.set == u_dut.state[i_res.entry].set))));
       assume (!i_done_valid || (int'(i_done_entry) < ENTRIES && dc_count_r[i_done_entry] != '0));
       assume (!i_fill_take || int'(i_fill_entry) < ENTRIES);
       assume (!i_putm_take || int'(i_putm_entry) < ENTRIES);
@@ -384,9 +410,9 @@ module tracker_formal
     logic [1:0]         release_seen[ENTRIES];
     logic [ENTRIES-1:0] commit_seen;
 
-    // Sets of the two lines, fixed once a result names them
-    logic [1:0]         line_set_known_r;
-    logic [1:0]         line_set_r;
+    // Sets of the lines, fixed once a result names them
+    logic [2**LINE_BITS-1:0] line_set_known_r;
+    logic [2**LINE_BITS-1:0] line_set_r;
 
     // Resources that a commit may have taken
     logic                 take_rsp_ok;
@@ -553,11 +579,11 @@ module tracker_formal
       if (!i_rst_n) begin
         line_set_known_r <= '0;
       end else if (i_res_valid) begin
-        line_set_known_r[u_dut.state[i_res.entry].addr[0]] <= 1'b1;
-        line_set_r[u_dut.state[i_res.entry].addr[0]]       <= i_res.set[0];
+        line_set_known_r[u_dut.state[i_res.entry].addr[LINE_BITS-1:0]] <= 1'b1;
+        line_set_r[u_dut.state[i_res.entry].addr[LINE_BITS-1:0]]       <= i_res.set[0];
         if (i_res.vic_valid) begin
-          line_set_known_r[i_res.vic_addr[0]] <= 1'b1;
-          line_set_r[i_res.vic_addr[0]]       <= i_res.set[0];
+          line_set_known_r[i_res.vic_addr[LINE_BITS-1:0]] <= 1'b1;
+          line_set_r[i_res.vic_addr[LINE_BITS-1:0]]       <= i_res.set[0];
         end
       end
     end
@@ -683,13 +709,13 @@ module tracker_formal
                    (stolen[i_res.entry] || (!u_dut.state[i_res.entry].by_way &&
                                             claim_seen[i_res.entry][i_res.set[0]]))));
 
-          // Both lines lie in set 0 or 1, each always in the same one, and a
+          // Every line lies in set 0 or 1, always in the same one, and a
           // victim lies in the set of its miss
           assume (i_res.set[MAX_SET_BITS-1:1] == '0);
-          assume (!line_set_known_r[u_dut.state[i_res.entry].addr[0]] ||
-                  i_res.set[0] == line_set_r[u_dut.state[i_res.entry].addr[0]]);
-          assume (!(i_res.vic_valid && line_set_known_r[i_res.vic_addr[0]]) ||
-                  i_res.set[0] == line_set_r[i_res.vic_addr[0]]);
+          assume (!line_set_known_r[u_dut.state[i_res.entry].addr[LINE_BITS-1:0]] ||
+                  i_res.set[0] == line_set_r[u_dut.state[i_res.entry].addr[LINE_BITS-1:0]]);
+          assume (!(i_res.vic_valid && line_set_known_r[i_res.vic_addr[LINE_BITS-1:0]]) ||
+                  i_res.set[0] == line_set_r[i_res.vic_addr[LINE_BITS-1:0]]);
         end
 
         if (i_res_valid && i_res.kind == RES_COMMIT) begin
@@ -922,6 +948,41 @@ module tracker_formal
     end
   end
 
+  // Reach a displacement, the steal of a displacing Load, and the replay of
+  // a Load into its claimed way, also while its displacement still runs
+  logic load_disp;
+  logic load_disp_stolen;
+  logic load_replay;
+  logic load_replay_evicting;
+
+  always_comb begin
+    load_disp        = 1'b0;
+    load_disp_stolen = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (u_dut.state[e].valid && u_dut.state[e].phase == PH_DISP) begin
+        load_disp = 1'b1;
+        if (u_dut.steal[e]) begin
+          load_disp_stolen = 1'b1;
+        end
+      end
+    end
+    load_replay = i_res_valid && i_res.kind == RES_COMMIT && pass_r[i_res.entry] == PASS_REQ &&
+        u_dut.state[i_res.entry].op == OP_MNT_LOAD && u_dut.state[i_res.entry].claim;
+    load_replay_evicting = load_replay && u_dut.state[i_res.entry].evicting;
+  end
+
+  c_load_disp :
+  cover property (@(posedge i_clk) started_r && i_rst_n && load_disp);
+
+  c_load_disp_stolen :
+  cover property (@(posedge i_clk) started_r && i_rst_n && load_disp_stolen);
+
+  c_load_replay :
+  cover property (@(posedge i_clk) started_r && i_rst_n && load_replay);
+
+  c_load_replay_evicting :
+  cover property (@(posedge i_clk) started_r && i_rst_n && load_replay_evicting);
+
   // Passes in flight are ready heads that the tracker no longer holds, and
   // every other ready head waits in the queue or the issue register
   logic flight_ok;
@@ -949,16 +1010,16 @@ module tracker_formal
     end
   end
 
-  // Keep live lines in the two-line space
+  // Keep live lines in the line space
   if (LINE_CHECK) begin : g_line_check
     logic lines_ok;
 
     always_comb begin
       lines_ok = !u_dut.u_chain.cam_valid_r ||
-          u_dut.u_chain.cam_msg_r.addr[LINE_ADDR_WIDTH-1:1] == '0;
+          u_dut.u_chain.cam_msg_r.addr[LINE_ADDR_WIDTH-1:LINE_BITS] == '0;
       for (int e = 0; e < ENTRIES; e++) begin
-        if (u_dut.state[e].valid && (u_dut.state[e].addr[LINE_ADDR_WIDTH-1:1] != '0 ||
-                                     u_dut.state[e].vic_addr[LINE_ADDR_WIDTH-1:1] != '0)) begin
+        if (u_dut.state[e].valid && (u_dut.state[e].addr[LINE_ADDR_WIDTH-1:LINE_BITS] != '0 ||
+                                     u_dut.state[e].vic_addr[LINE_ADDR_WIDTH-1:LINE_BITS] != '0)) begin
           lines_ok = 1'b0;
         end
       end
