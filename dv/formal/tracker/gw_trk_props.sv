@@ -43,6 +43,17 @@ module gw_trk_props
          int'(state[f].hand) == h);
   endfunction
 
+  // Holder h of the line of a Load l that evicts without owning its line
+  function automatic logic load_holder_fits(int h, int l);
+    if (!(state[h].vic_hold && state[l].valid && state[l].evicting && !cond[l].owns_req &&
+          state[h].vic_addr == state[l].addr)) begin
+      return 1'b1;
+    end
+    return (state[h].vic_succ_v && int'(state[h].vic_succ) == l) ||
+        (u_chain.reg_pend_r && int'(u_chain.reg_holder_id_r) == h && u_chain.reg_same_r[l] &&
+         cond[l].open_head);
+  endfunction
+
   // Entries in the new-work queue and the issue register
   logic [ENTRIES-1:0] in_queue;
   logic [ENTRIES-1:0] in_issue;
@@ -217,10 +228,12 @@ module gw_trk_props
         end
       end
 
-      // A victim being registered, with the entries of its line
+      // A victim being registered, with the entries of its line. Its holder
+      // committed in the previous cycle, so it misses or displaces.
       if (u_chain.reg_pend_r && int'(u_chain.reg_holder_id_r) == e) begin
         if (!s.vic_hold || s.vic_succ_v || u_chain.reg_holder_r != ENTRIES'(1) << e ||
-            u_chain.reg_same_r[e]) begin
+            u_chain.reg_same_r[e] || !cond[e].head || s.stolen || s.fu_pend ||
+            (s.phase != PH_MISS && s.phase != PH_DISP)) begin
           reg_ok = 1'b0;
         end
         for (int f = 0; f < ENTRIES; f++) begin
@@ -250,6 +263,7 @@ module gw_trk_props
   logic [ENTRIES-1:0] recheck;
   logic               head_ok;
   logic               vic_head_ok;
+  logic               load_holder_ok;
   logic               pred_ok;
 
   // Compare a pair again only when one of them changed. The proof compares
@@ -277,9 +291,10 @@ module gw_trk_props
   `GW_TRK_PROPS_EVAL begin
     logic [ENTRIES-1:0] named;
     trk_id_t            pred[ENTRIES];
-    head_ok     = 1'b1;
-    vic_head_ok = 1'b1;
-    pred_ok     = 1'b1;
+    head_ok        = 1'b1;
+    vic_head_ok    = 1'b1;
+    load_holder_ok = 1'b1;
+    pred_ok        = 1'b1;
 
     // Every entry is named by at most one successor field
     named = '0;
@@ -346,6 +361,9 @@ module gw_trk_props
             if (!vic_head_fits(e, f) || !vic_head_fits(f, e)) begin
               vic_head_ok = 1'b0;
             end
+            if (!load_holder_fits(e, f) || !load_holder_fits(f, e)) begin
+              load_holder_ok = 1'b0;
+            end
           end
         end
       end
@@ -396,6 +414,9 @@ module gw_trk_props
 
   a_victim_line_heads :
   assert property (@(posedge i_clk) !i_rst_n || vic_head_ok);
+
+  a_load_holder_takes :
+  assert property (@(posedge i_clk) !i_rst_n || load_holder_ok);
 
   a_one_predecessor :
   assert property (@(posedge i_clk) !i_rst_n || pred_ok);

@@ -309,6 +309,15 @@ module tracker_formal
                !u_dut.state[i_res.entry].claim && i_res.claim && i_res.vic_valid &&
                i_res.vic_hold && !i_res.refill));
 
+      // A Load ends, refills into the way it claims, or displaces, and only
+      // its displacement takes a victim
+      assume (!(i_res_valid && i_res.kind == RES_COMMIT &&
+                u_dut.state[i_res.entry].op == OP_MNT_LOAD) ||
+              (i_res.next inside {NX_FREE, NX_MISS, NX_DISP} && !i_res.nodata &&
+               i_res.vic_valid == (i_res.next == NX_DISP) &&
+               (i_res.next != NX_MISS || (pass_r[i_res.entry] == PASS_REQ && i_res.claim &&
+                                          i_res.refill && !i_res.no_fetch))));
+
       // Replay the request pass of a Load that holds a claim into its claimed
       // way, which it emptied, so the pass moves or refills its line there or
       // finds it already locked, and takes no new victim
@@ -427,7 +436,8 @@ module tracker_formal
 
     // Take from each source only the operations that it sends. The cores
     // send reads, Evicts and PutMs, the I/O port reads and writes, and the
-    // maintenance engine its three operations, the only ones by set and way.
+    // maintenance engine Clean, Invalidate and Flush, the only operations by
+    // set and way, and Load.
     always_comb begin
       for (int c = 0; c < NUM_CORES; c++) begin
         assume (i_adm_core[c].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE, OP_EVICT,
@@ -435,7 +445,7 @@ module tracker_formal
       end
       assume (i_adm_io.op inside {OP_IO_READ, OP_IO_WRITE_FULL, OP_IO_WRITE_PART,
                                   OP_IO_STASH_FULL});
-      assume (i_adm_maint.op inside {OP_MNT_CLEAN, OP_MNT_INVAL, OP_MNT_FLUSH});
+      assume (i_adm_maint.op inside {OP_MNT_CLEAN, OP_MNT_INVAL, OP_MNT_FLUSH, OP_MNT_LOAD});
     end
 
     // Conditions that wait on the environment
@@ -544,7 +554,7 @@ module tracker_formal
             if (res_here[e] && i_res.kind == RES_COMMIT && i_res.next == NX_REPLAY) begin
               replayed_r[e] <= 1'b1;
             end
-            if (res_here[e] && !u_dut.state[e].by_way &&
+            if (res_here[e] && !u_dut.state[e].by_way && u_dut.state[e].op != OP_MNT_LOAD &&
                 (i_res.kind == RES_WAIT_SET ||
                  (i_res.kind inside {RES_WAIT_TOKEN, RES_WAIT_WB} && pass_r[e] == PASS_REQ &&
                   u_dut.state[e].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE,
@@ -660,7 +670,8 @@ module tracker_formal
           // Only reads of cores send a response, and only a first pass
           // misses, refills, evicts or writes back: a miss of a read, a
           // partial write or a full-line stash, a read or full write miss of
-          // the I/O port, or an eviction by a maintenance operation. A PutM
+          // the I/O port, an eviction by a maintenance operation, or a Load's
+          // displacement or refill. A Load waits on its set like a miss. A PutM
           // and an Evict use none of them, and neither does the pass that
           // takes back an error grant or drops the line of an undone partial
           // write.
@@ -670,15 +681,16 @@ module tracker_formal
           assume (i_res.kind != RES_WAIT_TOKEN ||
                   u_dut.state[i_res.entry].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE,
                                                       OP_IO_READ, OP_IO_WRITE_FULL, OP_IO_WRITE_PART,
-                                                      OP_IO_STASH_FULL});
+                                                      OP_IO_STASH_FULL, OP_MNT_LOAD});
           assume (i_res.kind != RES_WAIT_WB ||
                   u_dut.state[i_res.entry].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE,
                                                       OP_IO_WRITE_FULL, OP_IO_WRITE_PART,
                                                       OP_IO_STASH_FULL, OP_MNT_CLEAN, OP_MNT_INVAL,
-                                                      OP_MNT_FLUSH});
+                                                      OP_MNT_FLUSH, OP_MNT_LOAD});
           assume (i_res.kind != RES_WAIT_SET || u_dut.state[i_res.entry].by_way ||
                   u_dut.state[i_res.entry].op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE,
-                                                      OP_IO_WRITE_PART, OP_IO_STASH_FULL});
+                                                      OP_IO_WRITE_PART, OP_IO_STASH_FULL,
+                                                      OP_MNT_LOAD});
           assume (pass_r[i_res.entry] != PASS_UNLIST || i_res.kind == RES_COMMIT);
 
           // The pipeline collects the releases of the pass's set from its
