@@ -749,11 +749,16 @@ Assertion                Rule
 ``a_links_live``         A free entry holds no chain, claim, victim, snoop, data
                          command or send state. A held victim implies an eviction,
                          and a victim successor implies a held victim.
-``a_evict_in_miss``      An evicting entry is a head in the miss phase, its victim is
-                         another line, and a pending writeback commit follows the
-                         victim read and the recalls.
+``a_evict_in_miss``      An evicting entry is a head in the miss phase or a Load that
+                         holds a claim and a victim, refills nothing yet and is
+                         displacing, chained, done, or ready or waiting on its
+                         request pass. A displacing entry is such a Load, an
+                         unstolen head on its request pass. Its victim is another
+                         line, and a pending writeback commit follows the victim
+                         read and the recalls.
 ``a_req_succ_waits``     A request successor is another live entry of the same line,
-                         chained, not stolen and with no follow-up pending.
+                         chained, not stolen, with no follow-up pending, and holds no
+                         claim or victim.
 ``a_vic_succ_waits``     A victim successor is a live entry of the victim line, either
                          chained or stolen and still running.
 ``a_hand_done_head``     A ``hand`` record belongs to a head that is done without a
@@ -769,14 +774,18 @@ Assertion                Rule
                          now.
 ``a_cam_entry``          An entry outside every chain is the entry in the CAM stage,
                          fresh from allocation, and the CAM stage names such an entry.
-``a_victim_register``    A victim being registered is held by its entry, and the
-                         entries recorded with it that are still live are on its line.
+``a_victim_register``    A victim being registered is held by its entry, an unstolen
+                         head that misses or displaces, and the entries recorded
+                         with it that are still live are on its line.
 ``a_free_pick_ready``    The registered free pick is a head ready to free that holds
                          no victim.
 ``a_one_head_per_line``  Two heads never share a line.
 ``a_victim_line_heads``  A head of a line held as another entry's victim is the one
                          the holder registers now, the one it has stolen, or a done
                          head without a claim whose ``hand`` names the holder.
+``a_load_holder_takes``  An entry that holds as its victim the line of a Load that
+                         evicts and does not own its line has that Load as its
+                         victim successor, or registers it now as an open head.
 ``a_one_predecessor``    No entry is named by two successor fields, a walk back
                          from a named entry through the fields that name it ends
                          at an entry that no field names, and a chained entry is
@@ -784,11 +793,15 @@ Assertion                Rule
                          line.
 ======================== ============================================================
 
-The harness ``tracker_formal`` keeps every line in a two-line space and behaves
-as the pipeline. It takes only what is offered, answers only passes in flight,
+The harness ``tracker_formal`` keeps every line in a space of four lines
+(``LINE_BITS`` at 2) and behaves as the pipeline. Three lines are the fewest
+in which a miss takes over a Load that displaces another line. It takes only what is offered, answers only passes in flight,
 relinks a request pass whose entry is stolen when its result arrives, and
 finishes only counted data commands. A victim comes only with a request pass
-that goes on to a miss or an eviction. The pipeline's claim rules enter as
+that goes on to a miss, an eviction or a displacement. A Load commits only its
+end, a refill into a way it claims, or a displacement (``NX_DISP``), which
+needs a Load without a claim and brings a claim and a held victim. The request
+pass of a Load that holds a claim replays into that way and takes no victim. The pipeline's claim rules enter as
 assumptions: a request pass does not commit on a line held as another entry's
 victim, and no owned line is chosen as a held victim. A full-line write miss
 and an address-range eviction name their own line in the victim fields without
@@ -798,8 +811,10 @@ every other ready head waits in the queue or the issue register, and that its
 count of data commands matches the entry's. The claim of a way by at most one
 entry depends on the pipeline's victim choice, which the harness leaves free,
 so it is checked in simulation only. A cover run at three entries in ``make
-formal`` reaches a steal within seven cycles of reset and a hand-off and the
-wake of a victim successor within eight.
+formal`` reaches a steal and a displacement within seven cycles of reset, a
+hand-off, the wake of a victim successor and the steal of a displacing Load
+within eight, the replay of a Load into its claimed way within ten, and that
+replay while the displacement still runs within twelve.
 
 Proof at the shipped size
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -820,9 +835,11 @@ a start state may free two entries at once. With it the proofs at three,
 four and five entries close at a depth of 2, so there the invariants are
 inductive in one step. ``a_two_lines`` (parameter
 ``LINE_CHECK``) states that every live entry's line and victim line and the
-line in the CAM stage lie in the two-line space, which narrows the states
+line in the CAM stage lie in the line space, which narrows the states
 the induction starts from. Both are proved with the other invariants in the
-tasks at three, four and five entries below.
+tasks at three, four and five entries below. These runs keep two lines
+(``LINE_BITS`` at 1), so they never see a miss take over a displacing Load,
+and they were last run before the harness admitted Loads.
 
 =============== ========================================= ==========================================
 Task            Method                                    Result
@@ -912,9 +929,11 @@ cycles of reset (7 minutes here, and 9 minutes in the last run). The last runs
 of ``n2_step`` and ``n2_cover`` were made before the harness took its rule on
 replays, and that of ``n2_step`` also before the rules on refusals by
 operation, on misses refused for a token or a writeback slot and on the source
-of each operation. Those rules only add assumptions, so the unbounded step
-proof holds for the harness as it stands, while the covers were not rerun with
-the rule on replays.
+of each operation. Those rules only add assumptions, while the covers were not
+rerun with the rule on replays. The progress harness now also admits Loads,
+over two lines, in which no miss can take over a displacing Load. That adds
+behaviour and invariants, so ``n2_step`` and ``n2_cover`` have not been run on
+the harness as it stands, and only the bounded ``n2_step_bmc`` covers Loads.
 
 ``a_entry_life`` is not proved. Task ``n2_life`` (abc bmc3, ``LIFE_BOUND`` at
 40, depth 43) passes in 96 s, but at that depth the check cannot yet see an

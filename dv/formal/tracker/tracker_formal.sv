@@ -12,8 +12,12 @@ module tracker_formal
     // fewest in which a miss takes over a Load that displaces another line.
     parameter int LINE_BITS = 1,
 
-    // Also assert that every live entry and the CAM stage keep to the two
-    // lines, which narrows the induction's start states
+    // Admit a Load's displacement. Without it a Load only moves, refills or
+    // ends, which the proof at four entries closes in its time limit.
+    parameter bit DISPLACE = 1'b1,
+
+    // Also assert that every live entry and the CAM stage keep to the line
+    // space, which narrows the induction's start states
     parameter bit LINE_CHECK = 1'b0,
 
     // Also assert that the free pick names at most one entry, which makes
@@ -305,7 +309,8 @@ module tracker_formal
       // A Load without a claim displaces the valid line of the locked way it
       // chooses, claims that way and holds the line as its victim
       assume (!(i_res_valid && i_res.kind == RES_COMMIT && i_res.next == NX_DISP) ||
-              (u_dut.state[i_res.entry].op == OP_MNT_LOAD && pass_r[i_res.entry] == PASS_REQ &&
+              (DISPLACE && u_dut.state[i_res.entry].op == OP_MNT_LOAD &&
+               pass_r[i_res.entry] == PASS_REQ &&
                !u_dut.state[i_res.entry].claim && i_res.claim && i_res.vic_valid &&
                i_res.vic_hold && !i_res.refill));
 
