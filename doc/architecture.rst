@@ -720,12 +720,18 @@ frees, except while it is done without a claimed way, and it owns its victim
 line until the eviction ends. ``make formal`` proves with SymbiYosys that at
 most one entry owns a line in every reachable state, at two, three and four
 entries. All three are unbounded proofs by k-induction at an induction depth
-of 3. The proofs at two and three entries use smtbmc with Yices and took 13 s
-and 36 s in one run of ``make formal``, whose whole run took 475 s on a
-machine shared with other jobs. The proof at four entries uses smtbmc with
-Boolector and has its own limit of 900 s. It took 259 s of wall time (184 s
-of CPU) at a load average of about 45 here, and the same proof with Yices
-took 485 s (246 s of CPU). Two entries is the smallest tracker in which two
+of 3. The proofs at two and three entries use smtbmc with Yices, and the proof
+at four entries uses smtbmc with Boolector and has its own limit of 900 s.
+All three admit Loads, but only the proofs at two and three entries admit a
+Load's displacement. At four entries it is left out (``DISPLACE`` at 0),
+because with it the induction step was still running at the limit of 900 s.
+That form stays as task ``n4_load_prove`` of ``tracker.sby``, outside ``make
+formal``, with a limit of 3,600 s that it has not yet been run to. One at a
+time, at a load average of about 35 on eight cores, the proofs took 26 s,
+211 s and 584 s, the cover run 162 s and ``n2_step_bmc`` 201 s. The same
+tasks before the harness admitted Loads took 9 s, 43 s, 395 s, 29 s and 235 s
+on the same machine, so the tracker's part of ``make formal`` grew from about
+12 to about 20 minutes. Two entries is the smallest tracker in which two
 entries meet on one line, three is the smallest in which a hand-off occurs,
 and four is the smallest in which the successor fields of three chained
 entries can close a loop while a fourth entry heads their line or holds it as
