@@ -43,15 +43,18 @@ module gw_trk_props
          int'(state[f].hand) == h);
   endfunction
 
-  // Entries in the new-work queue and the issue register
-  // The proof harness admits no Load, so its induction keeps the rule that
-  // only a miss evicts. Simulation runs Loads.
-`ifdef FORMAL
-  localparam bit LOADS = 1'b0;
-`else
-  localparam bit LOADS = 1'b1;
-`endif
+  // Holder h of the line of a Load l that evicts without owning its line
+  function automatic logic load_holder_fits(int h, int l);
+    if (!(state[h].vic_hold && state[l].valid && state[l].evicting && !cond[l].owns_req &&
+          state[h].vic_addr == state[l].addr)) begin
+      return 1'b1;
+    end
+    return (state[h].vic_succ_v && int'(state[h].vic_succ) == l) ||
+        (u_chain.reg_pend_r && int'(u_chain.reg_holder_id_r) == h && u_chain.reg_same_r[l] &&
+         cond[l].open_head);
+  endfunction
 
+  // Entries in the new-work queue and the issue register
   logic [ENTRIES-1:0] in_queue;
   logic [ENTRIES-1:0] in_issue;
   logic               queue_ok;
@@ -100,6 +103,7 @@ module gw_trk_props
   logic cam_ok;
   logic reg_ok;
   logic free_ok;
+  logic load_evict;
 
   `GW_TRK_PROPS_EVAL begin
     links_live_ok = 1'b1;
@@ -131,11 +135,17 @@ module gw_trk_props
         links_live_ok = 1'b0;
       end
 
-      // An entry evicts only while it misses, except a Load, which holds the
-      // locked way it empties and may be taken over or replay meanwhile
-      if ((s.evicting && (!cond[e].head || s.phase != PH_MISS) &&
-           !(LOADS && s.op == OP_MNT_LOAD && s.claim)) ||
-          (s.phase == PH_DISP && (!s.evicting || !cond[e].head)) ||
+      // An entry evicts while it misses, or while it is a Load that displaces
+      // the line of its claimed way. The Load waits in PH_DISP for that
+      // eviction. A miss that takes it over meanwhile chains it, and it may
+      // then be woken, replay, wait, refill or finish before the eviction
+      // ends.
+      load_evict = s.op == OP_MNT_LOAD && s.claim && s.vic_hold && !s.refill &&
+          (s.phase == PH_DISP || s.phase == PH_CHAIN || s.phase == PH_DONE ||
+           ((s.phase == PH_READY || s.phase == PH_WAIT) && s.pass == PASS_REQ));
+      if ((s.evicting && !(cond[e].head && s.phase == PH_MISS) && !load_evict) ||
+          (s.phase == PH_DISP && (!s.evicting || !cond[e].head || s.op != OP_MNT_LOAD ||
+                                  !s.claim || s.pass != PASS_REQ || s.fu_pend || s.stolen)) ||
           ((s.wbc_pend || s.vic_read) && !s.evicting) ||
           (s.wbc_pend && (s.vic_wb || s.vic_read || s.snp_pend != '0 || s.snp_wait != '0)) ||
           (s.vic_hold && s.vic_addr == s.addr) ||
@@ -143,13 +153,15 @@ module gw_trk_props
         evict_ok = 1'b0;
       end
 
-      // A request successor waits on the same line
+      // A request successor waits on the same line and has not run yet, so
+      // it holds no claim or victim. Only a steal chains an entry that has.
       if (s.req_succ_v) begin
         if (!live_id(s.req_succ) || int'(s.req_succ) == e || !s.in_chain) begin
           req_succ_ok = 1'b0;
         end else if (!state[s.req_succ].valid || !state[s.req_succ].in_chain ||
                      state[s.req_succ].phase != PH_CHAIN || state[s.req_succ].stolen ||
-                     state[s.req_succ].fu_pend || state[s.req_succ].addr != s.addr) begin
+                     state[s.req_succ].fu_pend || state[s.req_succ].addr != s.addr ||
+                     state[s.req_succ].claim || state[s.req_succ].evicting) begin
           req_succ_ok = 1'b0;
         end
       end
@@ -216,10 +228,12 @@ module gw_trk_props
         end
       end
 
-      // A victim being registered, with the entries of its line
+      // A victim being registered, with the entries of its line. Its holder
+      // committed in the previous cycle, so it misses or displaces.
       if (u_chain.reg_pend_r && int'(u_chain.reg_holder_id_r) == e) begin
         if (!s.vic_hold || s.vic_succ_v || u_chain.reg_holder_r != ENTRIES'(1) << e ||
-            u_chain.reg_same_r[e]) begin
+            u_chain.reg_same_r[e] || !cond[e].head || s.stolen || s.fu_pend ||
+            (s.phase != PH_MISS && s.phase != PH_DISP)) begin
           reg_ok = 1'b0;
         end
         for (int f = 0; f < ENTRIES; f++) begin
@@ -249,6 +263,7 @@ module gw_trk_props
   logic [ENTRIES-1:0] recheck;
   logic               head_ok;
   logic               vic_head_ok;
+  logic               load_holder_ok;
   logic               pred_ok;
 
   // Compare a pair again only when one of them changed. The proof compares
@@ -276,9 +291,10 @@ module gw_trk_props
   `GW_TRK_PROPS_EVAL begin
     logic [ENTRIES-1:0] named;
     trk_id_t            pred[ENTRIES];
-    head_ok     = 1'b1;
-    vic_head_ok = 1'b1;
-    pred_ok     = 1'b1;
+    head_ok        = 1'b1;
+    vic_head_ok    = 1'b1;
+    load_holder_ok = 1'b1;
+    pred_ok        = 1'b1;
 
     // Every entry is named by at most one successor field
     named = '0;
@@ -345,6 +361,9 @@ module gw_trk_props
             if (!vic_head_fits(e, f) || !vic_head_fits(f, e)) begin
               vic_head_ok = 1'b0;
             end
+            if (!load_holder_fits(e, f) || !load_holder_fits(f, e)) begin
+              load_holder_ok = 1'b0;
+            end
           end
         end
       end
@@ -395,6 +414,9 @@ module gw_trk_props
 
   a_victim_line_heads :
   assert property (@(posedge i_clk) !i_rst_n || vic_head_ok);
+
+  a_load_holder_takes :
+  assert property (@(posedge i_clk) !i_rst_n || load_holder_ok);
 
   a_one_predecessor :
   assert property (@(posedge i_clk) !i_rst_n || pred_ok);
