@@ -61,14 +61,15 @@ formal_progress:
 # The tracker's one owner per line with the invariants that are inductive in
 # one step, at three, four and five entries (about 13 minutes), then at the
 # shipped 32 entries a bounded check to a depth of 10 (about 22 minutes) and
-# the unbounded proof, which stays undecided at its limit of 3,600 s. Outside
-# CI.
+# the unbounded proof, which stays undecided at its limit of 3,600 s, then the
+# four-entry proof with a Load's displacement. Outside CI.
 formal_full:
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker_full tracker_full.sby n3_one_step
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker_full tracker_full.sby n4_one_step
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker_full tracker_full.sby n5_one_step
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker_full tracker_full.sby n32_bmc
 	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker_full tracker_full.sby n32_prove
+	cd dv/formal/tracker && sby -f --prefix $(abspath $(BUILD))/formal/tracker tracker.sby n4_load_prove
 
 # Line, branch and cover-point coverage in Verilator of the test list, less
 # the tests named in $(COVERAGE_SKIP). dv/coverage_gain.py writes the skip
