@@ -3,8 +3,9 @@
 Gromwell-L2 is a 2 MiB, 16-way, four-bank inclusive L2 cache shared by eight
 cores, written in SystemVerilog. It keeps a MESI directory in its tags, holds
 up to 32 transactions per bank, isolates eight partitions by ways, tracker
-entries and memory bandwidth, reaches memory through two AXI4 masters and
-gives I/O masters coherent access through an AXI4 slave. The top module is
+entries and memory bandwidth, keeps a real-time partition's working set in
+locked ways, reaches memory through two AXI4 masters and gives I/O masters
+coherent access through an AXI4 slave. The top module is
 `gw_l2`. The ports and registers are specified in *Gromwell-L2 interface
 specification* and the design is described in *Gromwell-L2 architecture*.
 
@@ -31,8 +32,9 @@ specification* and the design is described in *Gromwell-L2 architecture*.
 - Two AXI4 masters with a 16-line writeback buffer per bank, same-line order of refills and writebacks, and a token-bucket bandwidth regulator per partition.
 - An I/O-coherent AXI4 slave with 128-bit data and 16 read and 16 write bursts outstanding, split into line operations that run in all four banks at once.
 - Stashing of I/O writes into a target core's L1 by a StashHint on fwd, enabled per core in STASH_CTRL and counted in STASH_SENT and STASH_DROPPED.
-- A maintenance engine for Clean, Invalidate and Flush over an address range, a set and way range or the whole cache, alongside traffic.
-- APB registers for the partition map, way masks, slot quotas, bandwidth budgets, tracker timeout and stash targets, with counters, error logs and an interrupt.
+- Way locking for real-time partitions. No miss places a line in the ways named in WAY_LOCK, and the Load maintenance operation moves or reads a range of lines into the locked ways of a partition, so they stay in the L2 until maintenance removes them. LOCK_REPLACED counts lines a later Load displaces, and MNT_STATUS.LOAD_SHORT reports lines that found no locked way.
+- A maintenance engine for Clean, Invalidate, Flush and Load over an address range, and the first three over a set and way range or the whole cache, alongside traffic.
+- APB registers for the partition map, way masks, locked ways, slot quotas, bandwidth budgets, tracker timeout and stash targets, with counters, error logs and an interrupt.
 
 ## Running
 
