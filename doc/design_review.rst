@@ -951,9 +951,9 @@ the plan and is built as stated, except where the row says otherwise.
        replay, the fill), within the eight of the progress section.
      - ``top_lock_over_capacity``, ``bank_load_capacity`` and
        ``bank_load_victim_steal``. The tracker proofs of ``make formal``
-       admit a Load's displacement, its replay and its steal. A Load can
-       make eight passes, not seven (see the review of the built design
-       below).
+       admit a Load's displacement, its replay and its steal, at two and
+       three entries. A Load can make eight passes, not seven (see the
+       review of the built design below).
    * - 3
      - Line C is dirty in unlocked way 4 with a double-bit error in one
        64-bit word, and a Load moves it to a locked way. A copy through the
@@ -1065,10 +1065,13 @@ simulation. Each is fixed.
        harness never produced a displacement, so the proofs did not see it.
      - High
      - The rule admits a Load that holds a claim while it displaces, in
-       simulation and in the proofs, and the proof harness admits the
-       displacement, the replay and the steal.
-     - ``top_lock_over_capacity``, ``bank_load_capacity``, ``make formal``
-       (tracker tasks).
+       the same form in simulation and in the proofs, and the proof harness
+       admits the displacement, the replay and the steal of a displacing
+       Load.
+     - ``top_lock_over_capacity``, ``bank_load_capacity``, and the tracker
+       tasks of ``make formal``, which prove the rule with displacements at
+       two and three entries and without them at four. The four-entry proof
+       with displacements (``make formal_full``) has not closed.
    * - L2
      - WAY_LOCK is 0x0001 and core 0 holds line A in M in locked way 0. A
        Load of an absent line of the set displaces A, and software writes
