@@ -1224,7 +1224,8 @@ data bits and 32 check bits (SECDED per 64-bit word) addressed by set, way
 and beat. A line moves in two consecutive cycles, so the bank reads or writes
 32 bytes per cycle and data operations issue at most every other cycle on
 average, with tag-only operations in between. The data command queue serves
-six kinds of command.
+six kinds of command for the protocol, besides the I/O commands and the copy
+described below.
 
 * Array to response slot, for a hit.
 * Array to writeback slot, for a dirty victim.
@@ -1269,6 +1270,19 @@ poison bit per word for this, which computes the check bits over the data
 with two bits flipped while the data itself is stored unchanged. When the
 command's ``clean_base`` flag is set and either beat keeps such a word, the
 merge reports its done with the error flag.
+
+A copy (``DC_COPY``) moves a line from way ``src_way`` to way ``way`` of the
+same set for a Load. It runs through the merge stage with every byte strobe
+clear, so it costs two reads, two writes and one idle cycle like a merge.
+A word read with a single-bit error is written corrected, and one read with a
+double-bit error is written with uncorrectable check bits. Each beat read
+with an error is logged with the Load's line address, and the done report
+comes with the second write and never carries the error flag. The source
+way is not rewritten, because the move leaves it invalid. A copy writes its
+target five cycles after reading its source, and the next command can issue
+three cycles after the copy's first read, so the queue holds back any
+command that reads or writes the copy's source or target line until the
+target is written.
 
 Open points
 -----------
