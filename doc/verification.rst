@@ -447,8 +447,13 @@ age_arbiter n4_prove, n10_prove       Grant rules and wait bound of           Un
                                       ``gw_age_arbiter`` at 4 and 10 sources
 age_arbiter n4_cover                  A steal and a hand-off                  Cover, 12
 tracker n2_prove, n3_prove, n4_prove  One owner per line at two, three and    Unbounded
-                                      four entries                            (k-induction, 3)
-tracker n3_cover                      Covers of the one-owner harness         Cover, 14
+                                      four entries, with a Load's             (k-induction, 3)
+                                      displacement, replay and steal at two
+                                      and three entries (``n4_prove`` runs
+                                      without the displacement)
+tracker n3_cover                      Covers of the one-owner harness,        Cover, 14
+                                      a displacement, its steal and the
+                                      replay among them
 tracker_life n2_step_bmc              Every entry that no other entry holds   Bounded, 24
                                       up steps within 8 cycles, and some
                                       live entry always does
@@ -480,11 +485,28 @@ owner per line with stronger invariants at three, four and five entries
 (about 13 minutes), checks it at the shipped 32 entries to a depth of 10
 (task ``n32_bmc``, about 22 minutes), and then attempts the unbounded proof
 at 32 entries (task ``n32_prove``), which is undecided at its limit of
-3,600 s, so the target fails.
+3,600 s, so the target fails. It ends with ``n4_load_prove``, the
+four-entry one-owner proof with a Load's displacement, whose induction step
+did not finish within 900 s in two runs and which has not been run to its
+limit of 3,600 s.
+
+The tracker harness admits Loads as the pipeline produces them. A Load's
+committed request pass ends it, refills into a claimed way, or displaces a
+valid line (``NX_DISP``) when the entry holds no claim yet, and a replay
+commits only its end or a refill into its claimed way. The steal of a
+displacing Load needs a third line, so the proof tasks use a four-line
+address space. The rule that only a miss evicts is stated once, in
+``gw_trk_props``, for simulation and the proofs alike, and admits a Load that
+holds a claim while it displaces.
 
 Limits of the proofs
 --------------------
 
+* A Load's displacement is proved at two and three entries only. At four
+  entries ``make formal`` proves the rule without displacements.
+* ``make formal_progress`` was not run again after its harness began to
+  admit Loads, so its unbounded step proof is shown only for the design
+  before way locking. ``tracker_life n2_step_bmc`` covers Loads to its depth.
 * No unbounded one-owner proof has closed at six entries or more. The depth
   of 10 at 32 entries reaches at most eight live entries. The claim of a way
   by at most one entry is checked only in simulation, because it rests on
@@ -620,6 +642,27 @@ Stashing
   read and a snoop behind a hint, but not a dropped hint or a hint held back
   by a waiting snoop (*Gromwell-L2 protocol models*). Those are shown only in
   simulation.
+
+Way locking
+-----------
+
+* Which way a miss fills and which locked way a Load chooses are not
+  visible at the ports. The lock model marks a line that was in the L2 before
+  a WAY_LOCK write as possibly locked, and the directed cases accept every
+  displacement that such lines and the loaded lines allow, while requiring a
+  displacement where the known loaded lines fill the locked ways. Each
+  displaced line must be recalled from its holders, written to memory when
+  dirty and missed on its next read. In its run, ``top_lock_stream``
+  displaced only lines from before the lock, never a loaded line.
+* ``top_lock_write_in_flight`` takes the WAY_LOCK write's cycle from its
+  readback, a few cycles after the access phase, so misses sent in that gap
+  count as possible fills of the newly locked ways. The check is looser than
+  the specification by those cycles.
+* ``top_lock_quota`` sees a bank's Load entries only through their memory
+  reads, so its limit of five per bank is checked on a lower bound of the
+  entries held.
+* No test changes WAY_LOCK or WAY_MASK during a Load's displacement at the
+  top level. The bank's unit test ``bank_load_replay_lock`` does.
 
 Performance not measured
 ------------------------

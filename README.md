@@ -95,6 +95,12 @@ A test that fails is listed here as "- `name`: reason" (or "- `name` in the cove
 
 Limits of the design and its checks:
 
+- A Load's displacement and replay are proved in the tracker harness at two and three entries only, and `make formal_full`'s four-entry proof with them has not closed, because its induction step ran past 900 s (*Gromwell-L2 verification guide*, Limits of the proofs).
+- `make formal_progress` admits Loads in its harness but was not run again after they were added, so the unbounded step proof is shown only for the design before way locking (*Gromwell-L2 verification guide*, Limits of the proofs).
+- A Load of an absent line that displaces a line takes its memory token at the displacement, so a replay that then ends short (its way unlocked or taken out of the mask meanwhile) has spent a token for nothing (*Gromwell-L2 architecture*, Way locking).
+- Which locked way a Load displaces is not visible at the ports, so the directed cases accept any displacement the pseudo-LRU order allows, and `top_lock_stream` never displaced a loaded line in its run (*Gromwell-L2 verification guide*, Way locking).
+- `top_lock_quota` sees a bank's Load entries only through their memory reads, so its quota check is a lower bound on the entries a bank holds (*Gromwell-L2 verification guide*, Way locking).
+- The pipeline model's `pipe_load` configuration leaves the four hand-off covers to `pipe_bank` and `pipe_drain`, because two Loads without Evicts cannot reach them (*Gromwell-L2 protocol models*).
 - A StashHint waits while any bank has a snoop queued for its core, so under steady snoops its hints can wait without limit and later ones are dropped. Hints are advisory, so only the stash is lost (*Gromwell-L2 architecture*, Core ingress and egress).
 - The full design meets 480 MHz only by the layout estimate, because synthesis leaves wide nets such as `merge_copy_r` and the tracker's `issue_r` for layout to buffer (*Gromwell-L2 architecture*, Budgets).
 - One bank after layout has +4.07 ps of setup slack, far below the spread between runs, because hold buffers on the port paths lie on the long paths too (*Gromwell-L2 architecture*, Budgets).
