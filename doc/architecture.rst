@@ -1912,38 +1912,34 @@ Timing at sign-off
 ------------------
 
 The full design meets 480 MHz in ``make synth`` only by the layout estimate,
-which places the netlist and buffers its wide nets (+41.0 ps, 28 cells from
-the tracker's allocation register ``alloc_r``, which selects the new state of
-an entry's 213 bits, into the issue register ``issue_r``). With an ideal
-clock and wide nets unbuffered it misses by 986 ps. The table gives the worst
-slack by unit in that view, from the run that the README's results name. A
-path between two units counts for both.
+which places the netlist and buffers its wide nets (+30.0 ps, from bit 17 to
+bit 31 of a tracker entry's state register ``s_r``). With an ideal clock and
+wide nets unbuffered it misses by 970 ps. The table gives the worst slack by
+unit in that view, from the run that the README's results name. A path
+between two units counts for both.
 
 ==================== ======== ========== ===============================================
 Unit                 Ending   Starting   Worst path ending in the unit
 ==================== ======== ========== ===============================================
-Data array           -986 ps  -986 ps    ``merge_copy_r`` to a data macro's write data,
-                                         2.24 ns in one inverter driving 64 pins
-Lookup pipeline      -429 ps  -236 ps    the tracker's ``issue_r`` to ``s2_rel_r``,
-                                         1.71 ns in one inverter driving 53 pins
-Tracker              -290 ps  -429 ps    ``issue_r`` back to itself, through the same
-                                         inverter driving 52 pins
-I/O port             -261 ps  -261 ps    read side ``split_active_r`` to ``split_line_r``
-Egress               -225 ps  -225 ps    ``cut_valid_r`` to ``rspdn_data_r``
-Memory interface     -217 ps  -217 ps    a refill queue's ``rd_ptr_r`` to another
-                                         bank's queue's ``empty_r``
-Bandwidth regulator  -161 ps  -161 ps    ``over_r`` to ``level_r``
-Core ingress         -97 ps   -43 ps     the I/O port's write queue ``rd_ptr_r`` to a
-                                         PutM job queue's ``mem``
-Maintenance engine   +23 ps   +344 ps    the I/O port's write queue ``rd_ptr_r`` to
+Data array           -970 ps  -970 ps    ``merge_copy_r`` to a data macro's write data
+Lookup pipeline      -429 ps  -264 ps    the tracker's ``issue_r`` to ``s2_rel_r``
+Tracker              -328 ps  -429 ps    ``issue_r`` back to itself
+I/O port             -310 ps  -310 ps    read side ``split_active_r`` to ``split_line_r``
+Core ingress         -214 ps  -214 ps    an rsp up slice's ``rd_ptr_r`` to a core's
+                                         ``wb_owed_r``
+Egress               -191 ps  -191 ps    ``rspdn_last_r`` to ``rspdn_data_r``
+Bandwidth regulator  -134 ps  -134 ps    ``over_r`` to ``level_r``
+Memory interface     -83 ps   -83 ps     a refill queue's ``rd_ptr_r`` to its
+                                         ``empty_r``
+Maintenance engine   -36 ps   +339 ps    the I/O port's write queue ``rd_ptr_r`` to
                                          ``valid_r``
-Control block        +55 ps   +55 ps     ``occ_inc_part_r`` to ``miss_count_r``
+Control block        -24 ps   -24 ps     ``evt_valid_r`` to ``tag_corr_count_r``
 ==================== ======== ========== ===============================================
 
 No path from the commit result register ``s6_res_r`` is the worst of any
 unit. The worst path from that register was -157 ps with an ideal clock
 before the set reservation was added, and the worst path starting in the
-lookup pipeline is -236 ps now, so the commit stage is not shown to be as
+lookup pipeline is -264 ps now, so the commit stage is not shown to be as
 short as it was.
 
 One bank after ``make pnr`` meets 480 MHz at both corners with the least
@@ -1951,11 +1947,12 @@ margin on paths from its ports. The ports carry an input budget of 625 ps
 and a minimum input delay of 5% of the period, while the clock reaches the
 registers several hundred ps after the edge, so every short path from a port
 needs hold buffers, and where the port's net also starts a long path those
-buffers lie on it. The run inserted 17,934 hold buffers (9,023 at clock tree
-synthesis and 8,911 after global routing) in 145,355 cells. All 20 worst
-setup paths at the slow corner run from the rsp up ports ``i_rspup`` and
-``i_rspup_core`` into the line buffer's write data registers
-``lb_wr_data_r`` (+4.07 to +28.8 ps). That margin is far below the spread
+buffers lie on it. The run inserted 18,250 hold buffers (12,787 at clock tree
+synthesis and 5,463 after global routing) in 146,875 cells. The worst setup
+path at the slow corner runs from ``i_adm_core_valid`` into the admission
+quota register ``quota_ok_r`` (+8.22 ps), and the next 19 run from the rsp
+up port ``i_rspup`` into the line buffer's write data registers
+``lb_wr_data_r`` (+14.8 to +42.3 ps). That margin is far below the spread
 seen between runs, so a run with no change to the design could miss.
 
 

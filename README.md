@@ -68,11 +68,11 @@ Each figure was measured on this machine by the make target named, on the commit
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) | 5a09aff |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) | 5a09aff |
 | Fairness, random misses of eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make test` (`top_fairness`) | 5a09aff |
-| Clock of the full design (`SETS=512`, 1,076,282 cells), slow corner | 480 MHz, no negative slack | +41.0 ps by the layout estimate, met, from the tracker's `alloc_r` into `issue_r`, and -985.8 ps with an ideal clock and wide nets unbuffered | `make synth` | 85f316a |
-| One bank (`SETS=64`, 145,355 cells and 26 macros) after layout, slow corner setup | no negative slack | +4.07 ps, met, from `i_rspup[256]` into the line buffer's `lb_wr_data_r` | `make pnr` | 6121cff |
-| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +41.5, +423.5 and +8.4 ps | `make pnr` | 6121cff |
-| One bank after layout, routing | every net routed, no DRC | met | `make pnr` | 6121cff |
-| Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 6121cff |
+| Clock of the full design (`SETS=512`, 1,092,687 cells), slow corner | 480 MHz, no negative slack | +30.0 ps by the layout estimate, met, within a tracker entry's state register `s_r`, and -970.0 ps with an ideal clock and wide nets unbuffered | `make synth` | 0625eaf |
+| One bank (`SETS=64`, 146,875 cells and 26 macros) after layout, slow corner setup | no negative slack | +8.22 ps, met, from `i_adm_core_valid[2]` into the admission's `quota_ok_r` | `make pnr` | 0625eaf |
+| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +41.58, +436.78 and +7.39 ps | `make pnr` | 0625eaf |
+| One bank after layout, routing | every net routed, no DRC | met | `make pnr` | 0625eaf |
+| Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 0625eaf |
 | Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke`, `io_random` (seed 1) and `stash_burst` passed | `make gls` | 85f316a |
 | Stashed line at its target, full-line stash write hit | none stated | 15 cycles from the B handshake to the first DataE beat, for each of 8 lines | `make test` (`top_stash_measure`) | 6121cff |
 | Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.6% of lines (3,698 of 3,714), 99.4% of branches (1,064 of 1,070), 87 of 87 cover points | `make coverage` | 5a09aff |
@@ -103,7 +103,7 @@ Limits of the design and its checks:
 - The pipeline model's `pipe_load` configuration leaves the four hand-off covers to `pipe_bank` and `pipe_drain`, because two Loads without Evicts cannot reach them (*Gromwell-L2 protocol models*).
 - A StashHint waits while any bank has a snoop queued for its core, so under steady snoops its hints can wait without limit and later ones are dropped. Hints are advisory, so only the stash is lost (*Gromwell-L2 architecture*, Core ingress and egress).
 - The full design meets 480 MHz only by the layout estimate, because synthesis leaves wide nets such as `merge_copy_r` and the tracker's `issue_r` for layout to buffer (*Gromwell-L2 architecture*, Budgets).
-- One bank after layout has +4.07 ps of setup slack, far below the spread between runs, because hold buffers on the port paths lie on the long paths too (*Gromwell-L2 architecture*, Budgets).
+- One bank after layout has +8.22 ps of setup slack, far below the spread between runs, because hold buffers on the port paths lie on the long paths too (*Gromwell-L2 architecture*, Budgets).
 - The one-owner rule is proved unbounded at two to five tracker entries only, because larger proofs have not closed, and `make formal_full` fails on its undecided 32-entry proof (*Gromwell-L2 verification guide*, Limits of the proofs).
 - No bound on a tracker entry's life is proved, because only its step properties close, at two entries (*Gromwell-L2 verification guide*, Limits of the proofs).
 - The memory interface and I/O port checks are bounded at 10, 14 and 11 cycles, because deeper or unbounded runs did not finish (*Gromwell-L2 verification guide*, Limits of the proofs).
