@@ -63,35 +63,38 @@ Each figure was measured on this machine by the make target named, on the commit
 
 | Measurement | Target | Result | Make target (test) | Commit |
 |---|---|---|---|---|
-| Unloaded hit latency, request accepted to first data beat | at most 14 cycles | 14 cycles | `make test` (`top_latency`) | 5a09aff |
-| Hit bandwidth, eight cores, random hits, 20% rsp down backpressure | at least 85% of 128 bytes per cycle | 95.1% | `make test` (`top_bandwidth`) | 5a09aff |
-| Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make test` (`top_isolation`) | 5a09aff |
-| Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make test` (`top_isolation`) | 5a09aff |
-| Fairness, random misses of eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make test` (`top_fairness`) | 5a09aff |
+| Unloaded hit latency, request accepted to first data beat | at most 14 cycles | 14 cycles | `make regress` (`top_latency`) | 8a3f4b1 |
+| Hit bandwidth, eight cores, random hits, 20% rsp down backpressure | at least 85% of 128 bytes per cycle | 95.1% | `make regress` (`top_bandwidth`) | 8a3f4b1 |
+| Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make regress` (`top_isolation`) | 8a3f4b1 |
+| Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make regress` (`top_isolation`) | 8a3f4b1 |
+| Fairness, random misses of eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make regress` (`top_fairness`) | 8a3f4b1 |
 | Clock of the full design (`SETS=512`, 1,092,687 cells), slow corner | 480 MHz, no negative slack | +30.0 ps by the layout estimate, met, within a tracker entry's state register `s_r`, and -970.0 ps with an ideal clock and wide nets unbuffered | `make synth` | 0625eaf |
 | One bank (`SETS=64`, 146,875 cells and 26 macros) after layout, slow corner setup | no negative slack | +8.22 ps, met, from `i_adm_core_valid[2]` into the admission's `quota_ok_r` | `make pnr` | 0625eaf |
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +41.58, +436.78 and +7.39 ps | `make pnr` | 0625eaf |
 | One bank after layout, routing | every net routed, no DRC | met | `make pnr` | 0625eaf |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 0625eaf |
-| Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke`, `io_random` (seed 1) and `stash_burst` passed | `make gls` | 85f316a |
+| Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke` passed | `make gls` | 0625eaf |
 | Stashed line at its target, full-line stash write hit | none stated | 15 cycles from the B handshake to the first DataE beat, for each of 8 lines | `make test` (`top_stash_measure`) | 6121cff |
-| Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.6% of lines (3,698 of 3,714), 99.4% of branches (1,064 of 1,070), 87 of 87 cover points | `make coverage` | 5a09aff |
+| Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.6% of lines (3,838 of 3,854), 99.6% of branches (1,102 of 1,106), 94 of 94 cover points, from the tests that passed | `make regress` (coverage part) | 8a3f4b1 |
 | I/O partition at 16 lines per 1,024 cycles (BURST 4), full-line write misses | within the budget | 16 lines in each window after the first | `make test` (`top_io_write_budget_s1`) | eb3f9bf |
 | I/O port alone, 256-byte INCR bursts over four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 | `make test` (`top_io_throughput`) | 78188c4 |
-| Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own in the set of each line ahead of its read | 100% | 100% (256 of 256 L2 reads hit, no line of the working set read from memory after the Load) | `make test` (`top_lock_measure`) | e6b982d |
-| I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make test` (`top_lock_quota`) | e6b982d |
+| Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own | 100% | 100% (256 of 256 L2 reads of the 1,024 loaded lines hit, no line of the working set read from memory after the Load) | `make regress` (`top_lock_measure`) | 8a3f4b1 |
+| I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | 8a3f4b1 |
 | `.ci/run` on two cores | passes | passed in 27.4 minutes, 108 tests passed, 52 mutants killed and row 46 waived | `make ci` | 5a09aff |
-| Every test in both builds | passes | 170 of 170 passed in the simulator and 170 of 170 in the coverage build | `make regress` | efb331c |
+| Every test in both builds | passes | 195 of 195 passed in the simulator, 193 of 195 in the coverage build (two known issues below), in 75 minutes at five jobs beside layout, synthesis and a two-core CI run | `make regress` | 8a3f4b1 |
 
-The RTL is the same at 85f316a, efb331c and 5a09aff. The bank measured at 6121cff has the same RTL as at 85f316a, whose hint slots changed only the core egress. The stash latency, I/O budget and I/O throughput rows were not read again after the commit named. Later commits changed the RTL, and no figure above was measured on them. The memory model behind the measurements has a fixed 60-cycle read latency. The worst slack of each unit is given in *Gromwell-L2 architecture*, Budgets.
+The RTL is the same at 0625eaf and 8a3f4b1. The stash latency, I/O budget and I/O throughput rows were not measured again on the design with way locking, and the two-core `.ci/run` figure is of the design before it. The memory model behind the measurements has a fixed 60-cycle read latency. The worst slack of each unit is given in *Gromwell-L2 architecture*, Budgets.
 
 ## Release status
 
-This is release 1.0 with stashing of I/O writes. Every feature of the requirements is built and tested at the top level. In the last `make regress` every test passed in both builds. One bank meets 480 MHz after layout at both corners, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
+This is release 1.0 with stashing of I/O writes and way locking. Every feature of the requirements is built and tested at the top level. Of their later work, stashing and way locking are built, and the prefetcher, far atomics and the coherent uplink are not. In the last `make regress` every test passed in the simulator, and two seeds of the combined random test failed in the coverage build, one of them with a Clean that left memory without a line's dirty data, which is not yet traced (see the known issues). One bank meets 480 MHz after layout at both corners, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
 
 ## Known issues
 
-A test that fails is listed here as "- `name`: reason" (or "- `name` in the coverage build: reason"), stays in the suite, and is reported by the test runner as a known issue without failing the run. No test of the list fails today.
+A test that fails is listed here as "- `name`: reason" (or "- `name` in the coverage build: reason"), stays in the suite, and is reported by the test runner as a known issue without failing the run.
+
+- `top_all_mix_s1` in the coverage build: a Clean of lines 0x4801 to 0x481d completed at cycle 17144 with memory lacking the dirty data of line 0x4808, stored at cycle 16592 during the whole-cache Flush before it. It passes in the simulator, and whether the design or the scoreboard is wrong is not yet traced, so it must be taken as a possible data fault of a Clean.
+- `top_all_mix_s5` in the coverage build: the run made no refused WAY_LOCK write and two WAY_MASK writes, below the test's own minimums of one and three, because the random register writes of that build's stimulus did not reach them.
 
 Limits of the design and its checks:
 
