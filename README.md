@@ -87,13 +87,13 @@ The RTL is the same at 0625eaf and 8a3f4b1. The stash latency, I/O budget and I/
 
 ## Release status
 
-This is release 1.0 with stashing of I/O writes and way locking. Every feature of the requirements is built and tested at the top level. Of their later work, stashing and way locking are built, and the prefetcher, far atomics and the coherent uplink are not. In the last `make regress` every test passed in the simulator, and two seeds of the combined random test failed in the coverage build, one of them with a Clean that left memory without a line's dirty data, which is not yet traced (see the known issues). One bank meets 480 MHz after layout at both corners, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
+This is release 1.0 with stashing of I/O writes and way locking. Every feature of the requirements is built and tested at the top level. Of their later work, stashing and way locking are built, and the prefetcher, far atomics and the coherent uplink are not. In the last `make regress` every test passed in the simulator, and two seeds of the combined random test failed in the coverage build, both for faults of the testbench (see the known issues). One bank meets 480 MHz after layout at both corners, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
 
 ## Known issues
 
 A test that fails is listed here as "- `name`: reason" (or "- `name` in the coverage build: reason"), stays in the suite, and is reported by the test runner as a known issue without failing the run.
 
-- `top_all_mix_s1` in the coverage build: a Clean of lines 0x4801 to 0x481d completed at cycle 17144 with memory lacking the dirty data of line 0x4808, stored at cycle 16592 during the whole-cache Flush before it. It passes in the simulator, and whether the design or the scoreboard is wrong is not yet traced, so it must be taken as a possible data fault of a Clean.
+- `top_all_mix_s1` in the coverage build: the scoreboard's check at the end of a Clean compares memory with a line's newest value only, but the newest value there came from a partial I/O write answered SLVERR after its refill met a memory read error, which the specification lets fail. Traced at the ports to cycle 17144 (line 0x4808, Clean 12), a testbench fault, not a design fault. The check must accept the older values that the scoreboard already allows for such a line.
 - `top_all_mix_s5` in the coverage build: the run made no refused WAY_LOCK write and two WAY_MASK writes, below the test's own minimums of one and three, because the random register writes of that build's stimulus did not reach them.
 
 Limits of the design and its checks:
