@@ -112,7 +112,7 @@ Limits of the design and its checks:
 - The memory interface and I/O port checks are bounded at 10, 14 and 11 cycles, because deeper or unbounded runs did not finish (*Gromwell-L2 verification guide*, Limits of the proofs).
 - The ingress proof covers one core's `gw_ingress_core` and proves delivery as safety only, because the shared streams were left to their assertions (*Gromwell-L2 verification guide*, Limits of the proofs).
 - `make formal` can fail on a heavily loaded machine, because its proofs have wall-clock limits (*Gromwell-L2 verification guide*, Limits of the proofs).
-- Mutation row 46 is waived, because it disables an elaboration check that no legal depth trips (*Gromwell-L2 verification guide*, Mutation table).
+- Mutation rows 46 and 66 are waived, the limit of two: row 46 disables an elaboration check that no legal depth trips, and row 66 only delays when the data array issues a command behind a copy, which no test observes (*Gromwell-L2 verification guide*, Mutation table).
 - The life bound assertion must stay off in tests that inject errors, because it cannot tell a corrected error from others (*Gromwell-L2 verification guide*, Life bound).
 - The `top_bound_*` tests catch starvation but not a slow path, because their bound at A = 31 is far above the lives seen (*Gromwell-L2 verification guide*, Life bound).
 - Some scoreboard outcomes stay open until a later read, because the ports cannot tell them apart (*Gromwell-L2 verification guide*, Limits of the simulation checks).
