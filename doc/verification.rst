@@ -418,7 +418,8 @@ from control logic. The fault is the first operator of the script's fixed
 list that applies to the line. Rows 52 to 61 were drawn with ``--since``
 from the lines that stashing added. Rows 54 and 55 named lines that the hint
 slots replaced, so they left the table, and rows 60 and 61 were drawn on the
-new lines. The table is committed before any run, later draws only add
+new lines. Rows 62 to 69 were drawn with ``--since`` from the lines that
+way locking added. The table is committed before any run, later draws only add
 rows, and a row leaves the table only if it does not build or its line is
 gone.
 
@@ -430,7 +431,13 @@ equivalence. At most two rows may be waived, each with its reason in the
 table. Row 46 is waived. It is the elaboration check of the data command
 queue's depth, drawn before such checks were left out of the draw, and it
 only disables a parameter check that no legal depth trips. Its equivalence
-is argued, not proved.
+is argued, not proved. Row 66 is waived too, so the limit is reached. It widens the
+data array's hold of a command behind a copy, so commands issue later but
+read and write the same rows in the same order, and it survived
+``data_array``, ``bank_load_random`` and eight way locking tests that
+copy lines. Its equivalence is argued, not proved. Row 64 survived
+``bank_load_random``, its first test, and names ``top_lock_load_absent``,
+which kills it.
 
 
 Formal
