@@ -103,6 +103,7 @@ Limits of the design and its checks:
 - A Load of an absent line that displaces a line takes its memory token at the displacement, so a replay that then ends short (its way unlocked or taken out of the mask meanwhile) has spent a token for nothing (*Gromwell-L2 architecture*, Way locking).
 - Which locked way a Load displaces is not visible at the ports, so the directed cases accept any displacement the pseudo-LRU order allows, and `top_lock_stream` never displaced a loaded line in its run (*Gromwell-L2 verification guide*, Way locking).
 - `top_lock_quota` sees a bank's Load entries only through their memory reads, so its quota check is a lower bound on the entries a bank holds (*Gromwell-L2 verification guide*, Way locking).
+- `make model` fails on time: on the loaded machine `pipe_drain` and `pipe_load` ran past the five-minute limit in their liveness checks after every invariant and cover had passed, and `pipe_load` has passed only in a run by hand without the limit (489 s), so neither is cut down yet (*Gromwell-L2 protocol models*).
 - The pipeline model's `pipe_load` configuration leaves the four hand-off covers to `pipe_bank` and `pipe_drain`, because two Loads without Evicts cannot reach them (*Gromwell-L2 protocol models*).
 - A StashHint waits while any bank has a snoop queued for its core, so under steady snoops its hints can wait without limit and later ones are dropped. Hints are advisory, so only the stash is lost (*Gromwell-L2 architecture*, Core ingress and egress).
 - The full design meets 480 MHz only by the layout estimate, because synthesis leaves wide nets such as `merge_copy_r` and the tracker's `issue_r` for layout to buffer (*Gromwell-L2 architecture*, Budgets).
