@@ -502,6 +502,19 @@ Load and a miss in one set                  The miss never takes a locked way, a
                                             never choose the same way.
 Loads of more lines of one set than the     Each later Load displaces an earlier loaded line,
 locked ways of the partition's mask         counted in LOCK_REPLACED.
+A core request for a line whose prefetch    It waits until the prefetch ends. After the fill
+is in flight                                it hits and is a first use. After a refill error
+                                            it misses and reads the line itself.
+Prefetch for a line that another            The prefetch is dropped when it is admitted.
+transaction holds
+Prefetch and an I/O access, stash write,    Serialized like two requests. The order is free.
+Load or maintenance operation on one line   A prefetch that comes second finds the line
+                                            held or present and is dropped.
+Prefetch whose partition is at its slot     The prefetch is dropped at the head of its queue,
+quota in the bank                           so the prefetches of other partitions behind it
+                                            go on.
+PF_CTRL written while streams run           See Writes under traffic. Every stream goes on
+                                            under the new values from its next event.
 Evicts from several sharers of one line     Decided in turn, each removing its sender.
 A request sent right after the CompAck for  It waits, if it arrives first, until the CompAck
 the same line                               is in. It never sees the earlier transaction
@@ -575,7 +588,9 @@ set wait between them gives up its token reservation), a refusal for a
 writeback slot, the displacement of a valid locked line, the replay that
 moves its line or reads it from memory, and the fill. A Load of an absent
 line takes its token at the displacement, so its replay is never refused
-one. A stash line operation of
+one. A prefetch line operation makes at most three passes: its request
+pass, the end of its victim's recalls and its fill. It is never refused or
+replayed, because each refusal drops it. A stash line operation of
 the I/O port (see the I/O port) makes no more passes than a partial write
 miss, because a full-line stash write miss follows that path without its
 refill, and its StashHint is sent from its done report without a pass of
@@ -966,6 +981,142 @@ and only a Load fills it again. Clearing a WAY_LOCK bit unlocks the way. Its
 line stays and becomes an ordinary victim.
 
 
+Prefetching
+===========
+
+The L2 can fetch lines ahead of a core that reads sequentially, so that its
+later reads hit. Prefetching is set per partition in PF_CTRLp and is off
+after reset. A partition's prefetches use only that partition's ways, shared
+tracker entries and memory tokens, and they give way to every other request,
+so they never take a guarantee from another partition.
+
+Training
+--------
+
+Each bank reports a training event for two kinds of work of a core:
+
+* a demand miss: a ReadShared, ReadUnique or Upgrade of a core that finds
+  its line absent and commits its refill (an error grant is no miss);
+* a first use: a ReadShared, ReadUnique or Upgrade of a core that finds its
+  line present with its prefetched bit set (below) and is granted.
+
+I/O operations, maintenance operations and prefetches never train. A bank
+reports at most one event per cycle, and the prefetcher keeps a queue of
+four events per bank and drops an event that finds its queue full, so
+training can lose events.
+
+An event trains only while PF_CTRL.EN of its core's partition (CORE_PART at
+the time the prefetcher takes the event) is set, and then runs under that
+partition's DEGREE and distance. Each core has two streams of its own. A
+stream covers one 4 KiB page (PA[39:12]) and holds the last line index it
+has seen in the page, a direction, whether it is confirmed, and the next
+line it will ask for. An event at line index i of page G from core c acts
+as follows.
+
+* No stream of c covers G: the older stream of c (an unused one first) is
+  replaced by an unconfirmed stream of G with last index i.
+* An unconfirmed stream covers G: an event at i = last + 1 confirms it
+  upwards and an event at i = last - 1 downwards, with the next line set to
+  i + 1 or i - 1. Any other event sets last to i.
+* A confirmed stream covers G: an event at or ahead of last in the stream's
+  direction moves last to i. An event behind last changes nothing.
+
+A stream that is confirmed after the event then asks for lines from its next
+line onwards in its direction, at most DEGREE of them, only lines no further
+than the distance in use (below) from last, and never past either end of
+the page. The next line moves past every line asked for and never moves
+back, so a stream never asks for a line twice. If the next line has fallen
+behind last, it first moves to the line after last. Every stream is used
+the newest of its core when it takes an event.
+
+Each line asked for goes to the prefetch queue of its bank, four entries per
+bank, with the partition of the event. A line that finds its queue full is
+dropped. The lines of one event lie in different banks.
+
+Prefetch line operation
+-----------------------
+
+A bank admits the head of its prefetch queue only in a cycle in which no
+core, the I/O port or the maintenance engine has an admissible message for
+it, into a shared tracker entry, while its partition is below SLOT_QUOTA in
+that bank (a prefetch counts against the quota like a core request), while
+at least four shared entries stay free after it, and while at most 8 of the
+bank's last 16 cycles started a pass through its lookup pipeline. A head
+whose partition is at its quota in the bank is dropped, so one partition's
+limits never hold back another partition's prefetches. A prefetch therefore
+never delays the grant of another source, and the wait bound of nine grants
+(see Meeting requests) is unchanged.
+
+A prefetch never waits. It is dropped, freeing its entry with nothing
+changed, in each of these cases:
+
+* its line is held by another transaction when the prefetch is admitted;
+* its line is present in the L2;
+* its partition has no memory token in the bank, or another miss of its
+  partition is waiting for one there;
+* no way of WAY_MASKp that is not locked can be claimed in its set, or the
+  set is reserved for a waiting miss, or its pass would be held back by a
+  withheld way;
+* no writeback slot is free when its victim needs one, or another entry is
+  waiting for one;
+* the set holds a retired way.
+
+Otherwise it commits as a miss does. It spends one token of its partition
+(so BW_RATE and BW_BURST count prefetches with the partition's misses),
+never marks its partition as waiting and never draws on the spare pool. It
+chooses its victim among the ways of WAY_MASKp that are not locked, like any
+miss, evicts the victim with its recalls and writeback, and reads the line
+from memory. The fill installs the line clean, with directory I, tagged with
+partition p and with its prefetched bit set, and sends nothing to any core.
+It leaves the set's pseudo-LRU order as it was, so a prefetched line that
+took its way by that order is the next victim of its set until an access
+moves the order. A refill error installs nothing and logs MEM_READ with the
+line's address, as for any refill. The memory read of a prefetch is not
+counted in MISS_COUNT, and its installed fill is counted in PF_FILLSp.
+
+The prefetched bit of a way is set only by a prefetch fill. A first use
+clears it and is counted in PF_USEFULq, where q is the partition tag of the
+line. Every other operation that writes the way's state (an eviction, an
+I/O write, a stash write, a PutM, a maintenance operation, a Load moving the
+line) clears it without counting. A line whose bit is set is an ordinary
+line for every other purpose: it hits for every partition and agent, and an
+I/O read of it leaves the bit set.
+
+Accuracy throttle
+-----------------
+
+Each partition has a distance in use, read in PF_CTRLp.CUR_DISTANCE. A write
+of PF_CTRLp sets it to DISTANCE. With ADAPT clear it stays there. With ADAPT
+set, the partition counts its prefetch fills (PF_FILLS events) and first
+uses (PF_USEFUL events) over a window that ends at its 256th fill. At the
+end of a window with fewer than 64 first uses the distance in use is halved
+(down to 1), and at the end of a window with at least 192 it is doubled (up
+to DISTANCE). Both counts then restart at zero. A write of PF_CTRLp also
+restarts them.
+
+Registers
+---------
+
+================= ============ ======= ================================================
+Register          Field        Bits    Description
+================= ============ ======= ================================================
+PF_CTRLp          EN           [0]     Prefetching on for partition p
+PF_CTRLp          ADAPT        [1]     Accuracy throttle on
+PF_CTRLp          DEGREE       [6:4]   Lines asked for per event, 1 to 4
+PF_CTRLp          DISTANCE     [13:8]  Lines ahead of the last line seen, 1 to 32
+PF_CTRLp          CUR_DISTANCE [21:16] RO. Distance in use. Writes are ignored.
+PF_FILLSp         COUNT        [31:0]  Lines installed by prefetches of partition p
+PF_USEFULp        COUNT        [31:0]  First uses of lines prefetched for partition p
+================= ============ ======= ================================================
+
+A write of PF_CTRLp with EN set and DEGREE outside 1 to 4 or DISTANCE
+outside 1 to 32 is refused. A write with EN clear is taken as written. The
+two counters follow the rules of the correctable error counters: they
+count every event, up to four in one cycle, saturate at 0xFFFFFFFF and are
+cleared by any write, and events of the cycle of that write are counted
+after the clear.
+
+
 Registers
 =========
 
@@ -988,7 +1139,7 @@ Register map
 ====== ==================== ====== ============ ===============================
 Offset Name                 Access Reset        Description
 ====== ==================== ====== ============ ===============================
-0x000  ID                   RO     0x47570003   Block identifier and version
+0x000  ID                   RO     0x47570004   Block identifier and version
 0x004  CONFIG               RO     see below    Geometry
 0x008  INIT_STATUS          RO     0x00000000   Initialization sweep status
 0x010  IRQ_STATUS           W1C    0x00000000   Event status
@@ -1006,6 +1157,8 @@ Offset Name                 Access Reset        Description
                                                 partition p at 0x140 + 4p
 0x160  BW_BURST0..7         RW     0x00000040   Token bucket size of
                                                 partition p at 0x160 + 4p
+0x180  PF_CTRL0..7          RW     0x00000000   Prefetch control of
+                                                partition p at 0x180 + 4p
 0x200  MNT_CTRL             RW     0x00000000   Maintenance command
 0x204  MNT_ADDR_START_LO    RW     0x00000000   Start address PA[31:6]
 0x208  MNT_ADDR_START_HI    RW     0x00000000   Start address PA[39:32]
@@ -1023,6 +1176,10 @@ Offset Name                 Access Reset        Description
 0x340  STASH_SENT           WC     0x00000000   StashHints taken for a core
 0x344  STASH_DROPPED        WC     0x00000000   StashHints dropped
 0x348  LOCK_REPLACED        WC     0x00000000   Lines displaced from locked ways
+0x360  PF_FILLS0..7         WC     0x00000000   Prefetch fills of partition p
+                                                at 0x360 + 4p
+0x380  PF_USEFUL0..7        WC     0x00000000   First uses of prefetched lines
+                                                of partition p at 0x380 + 4p
 0x400  ERR_TAG_CORR_COUNT   WC     0x00000000   Corrected tag errors
 0x404  ERR_DATA_CORR_COUNT  WC     0x00000000   Corrected data errors
 0x408  ERR_DATA_CORR_LO     RO     0x00000000   Logged address PA[31:6]
@@ -1050,7 +1207,7 @@ Identification and status
 Register    Field     Bits    Description
 =========== ========= ======= ======================================================
 ID          PART      [31:16] 0x4757
-ID          VERSION   [15:0]  0x0003
+ID          VERSION   [15:0]  0x0004
 CONFIG      SETS      [15:0]  Sets per bank (the ``SETS`` parameter, 512 by default,
                               so the reset value is 0x04100200)
 CONFIG      WAYS      [23:16] Ways per set, 16
@@ -1142,7 +1299,8 @@ BW_RATEp    UNLIMITED [31]      The partition is not regulated. A write with
 BW_BURSTp   BURST     [15:0]    Bucket size in lines. A write of zero is refused.
 OCCUPANCYp  COUNT     [31:0]    Valid lines in the L2 tagged with partition p
 MISS_COUNTp COUNT     [31:0]    Lines read from memory for requests of partition p,
-                                wrapping
+                                wrapping. Reads of Loads and prefetches are not
+                                counted.
 =========== ========= ========= =======================================================
 
 Stashing registers
@@ -1273,6 +1431,10 @@ STASH_CTRL           Applies to write line operations that the I/O port queues
                      from the third cycle after the write. A line operation
                      queued earlier keeps the value it was queued with, for
                      both its allocation and its hint.
+PF_CTRLp             Applies to training events that the prefetcher takes
+                     from the third cycle after the write. Streams keep
+                     their state, and prefetches already queued or
+                     admitted go on.
 IRQ_ENABLE           Applies at once.
 ==================== ===========================================================
 

@@ -43,6 +43,9 @@ package gw_pkg;
   localparam int ADM_SRC_IO = NUM_CORES;
   localparam int ADM_SRC_MAINT = NUM_CORES + 1;
 
+  // The prefetch queue is granted outside the arbiter, after every other source
+  localparam int ADM_SRC_PF = NUM_CORES + 2;
+
   // Credit buffers in the L2
   localparam int REQ_CREDITS = 8;
   localparam int WB_CREDITS = 4;
@@ -190,7 +193,8 @@ package gw_pkg;
     OP_MNT_INVAL = 4'd9,
     OP_MNT_FLUSH = 4'd10,
     OP_IO_STASH_FULL = 4'd11,
-    OP_MNT_LOAD = 4'd12
+    OP_MNT_LOAD = 4'd12,
+    OP_PREFETCH = 4'd13
   } bank_op_e;
 
   // Admission message. A set and way maintenance operation names its way in
@@ -202,6 +206,50 @@ package gw_pkg;
     logic by_way;
     logic [WAY_ID_WIDTH-1:0] way;
   } adm_msg_t;
+
+  // Prefetcher
+  localparam int PF_STREAMS_PER_CORE = 2;
+  localparam int PF_TRAIN_DEPTH = 4;
+  localparam int PF_QUEUE_DEPTH = 4;
+  localparam int PF_DEGREE_MAX = 4;
+  localparam int PF_DISTANCE_MAX = 32;
+  localparam int PF_DISTANCE_WIDTH = 6;
+  localparam int PF_WINDOW_FILLS = 256;
+  localparam int PF_WINDOW_LOW = 64;
+  localparam int PF_WINDOW_HIGH = 192;
+  localparam int PF_FREE_AFTER = 4;
+  localparam int PF_LOAD_CYCLES = 16;
+  localparam int PF_LOAD_LIMIT = 8;
+
+  // PF_CTRLp as written
+  typedef struct packed {
+    logic [PF_DISTANCE_WIDTH-1:0] distance;
+    logic [2:0] degree;
+    logic adapt;
+    logic en;
+  } pf_ctrl_t;
+
+  // Prefetch queue entry of a bank
+  typedef struct packed {
+    line_addr_t addr;
+    part_t part;
+  } pf_req_t;
+
+  // Training and counting event from a bank's commit stage. A miss names the
+  // requester's partition, a first use the line's tag and a fill the
+  // prefetch's partition.
+  typedef enum logic [1:0] {
+    PF_EV_MISS = 2'd0,
+    PF_EV_USE = 2'd1,
+    PF_EV_FILL = 2'd2
+  } pf_event_e;
+
+  typedef struct packed {
+    pf_event_e kind;
+    line_addr_t addr;
+    logic [CORE_ID_WIDTH-1:0] core;
+    part_t part;
+  } pf_event_t;
 
   // Directory state per way
   typedef enum logic [1:0] {

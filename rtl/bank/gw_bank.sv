@@ -40,6 +40,11 @@ module gw_bank
     input  adm_msg_t i_adm_maint,
     output logic     o_adm_maint_grant,
 
+    // Head of the bank's prefetch queue, taken when granted or dropped
+    input  logic    i_adm_pf_valid,
+    input  pf_req_t i_adm_pf,
+    output logic    o_adm_pf_take,
+
     // Entry allocated with any grant of this cycle
     output trk_id_t o_adm_entry,
 
@@ -150,7 +155,11 @@ module gw_bank
     output logic                 o_mnt_done,
     output logic                 o_mnt_short,
     // A Load displaced a line from a locked way
-    output logic                 o_lock_replaced
+    output logic                 o_lock_replaced,
+
+    // Prefetch training and counting event
+    output logic      o_pf_event_valid,
+    output pf_event_t o_pf_event
 );
 
   // Configuration registers
@@ -259,6 +268,9 @@ module gw_bank
       .i_adm_maint_valid(i_adm_maint_valid),
       .i_adm_maint      (i_adm_maint),
       .o_adm_maint_grant(o_adm_maint_grant),
+      .i_adm_pf_valid   (i_adm_pf_valid),
+      .i_adm_pf         (i_adm_pf),
+      .o_adm_pf_take    (o_adm_pf_take),
       .o_adm_entry      (o_adm_entry),
       .i_putm_take      (i_putm_valid && o_putm_ready),
       .i_putm_entry     (i_putm_entry),
@@ -387,7 +399,9 @@ module gw_bank
       .o_occ_dec_part  (o_occ_dec_part),
       .o_miss          (o_miss),
       .o_miss_part     (o_miss_part),
-      .o_lock_replaced (o_lock_replaced)
+      .o_lock_replaced (o_lock_replaced),
+      .o_pf_event_valid(o_pf_event_valid),
+      .o_pf_event      (o_pf_event)
   );
 
   gw_data_array #(

@@ -8,6 +8,7 @@ rtl/top/gw_ctrl_counters.sv
 rtl/top/gw_ctrl_regs.sv
 rtl/top/gw_bw_regulator.sv
 rtl/top/gw_maint.sv
+rtl/top/gw_prefetch.sv
 rtl/top/gw_l2.sv
 rtl/top/gw_io_rd.sv
 rtl/top/gw_io_wr.sv
