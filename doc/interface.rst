@@ -660,7 +660,8 @@ waits on its set therefore frees within
 The bound assumes the following:
 
 * The cores obey the core rules and the memory returns every response.
-* No configuration register is written during the entry's life.
+* No configuration register is written during the entry's life. PF_CTRLp
+  is the exception, because it reaches no bank.
 * No error is logged during the entry's life, and TRK_TIMEOUT is 0 or at
   least L.
 
