@@ -1026,8 +1026,8 @@ A stream that is confirmed after the event then asks for lines from its next
 line onwards in its direction, at most DEGREE of them, only lines no further
 than the distance in use (below) from last, and never past either end of
 the page. The next line moves past every line asked for and never moves
-back, so a stream never asks for a line twice. If the next line has fallen
-behind last, it first moves to the line after last. Every stream is used
+back, so a stream never asks for a line twice. If the next line is not
+ahead of last, it first moves to the line after last. Every stream is used
 the newest of its core when it takes an event.
 
 Each line asked for goes to the prefetch queue of its bank, four entries per
