@@ -1031,7 +1031,7 @@ ahead of last, it first moves to the line after last. Every stream is used
 the newest of its core when it takes an event.
 
 Each line asked for goes to the prefetch queue of its bank, four entries per
-bank, with the partition of the event. A line that finds its queue full is
+bank, with the partition of its core as the prefetcher took the event. A line that finds its queue full is
 dropped. The lines of one event lie in different banks.
 
 Prefetch line operation
@@ -1090,10 +1090,12 @@ Each partition has a distance in use, read in PF_CTRLp.CUR_DISTANCE. A write
 of PF_CTRLp sets it to DISTANCE. With ADAPT clear it stays there. With ADAPT
 set, the partition counts its prefetch fills (PF_FILLS events) and first
 uses (PF_USEFUL events) over a window that ends at its 256th fill. At the
-end of a window with fewer than 64 first uses the distance in use is halved
-(down to 1), and at the end of a window with at least 192 it is doubled (up
-to DISTANCE). Both counts then restart at zero. A write of PF_CTRLp also
-restarts them.
+end of a window with fewer than 64 first uses the distance in use is halved,
+rounding down, to no less than 1, and at the end of a window with at least
+192 it is doubled, to no more than DISTANCE. Both counts then restart at
+zero, and fills after the 256th in the same cycle count in the next window.
+A write of PF_CTRLp also restarts them. The counts run while ADAPT is set,
+whatever EN holds.
 
 Registers
 ---------
