@@ -588,9 +588,9 @@ set wait between them gives up its token reservation), a refusal for a
 writeback slot, the displacement of a valid locked line, the replay that
 moves its line or reads it from memory, and the fill. A Load of an absent
 line takes its token at the displacement, so its replay is never refused
-one. A prefetch line operation makes at most three passes: its request
-pass, the end of its victim's recalls and its fill. It is never refused or
-replayed, because each refusal drops it. A stash line operation of
+one. A prefetch line operation makes at most two passes, its request pass
+and its fill, because the end of its victim's recalls takes no pass, as for
+a core miss. It is never refused or replayed, because each refusal drops it. A stash line operation of
 the I/O port (see the I/O port) makes no more passes than a partial write
 miss, because a full-line stash write miss follows that path without its
 refill, and its StashHint is sent from its done report without a pass of
