@@ -1045,16 +1045,19 @@ at least four shared entries stay free after it, and while at most 8 of the
 bank's last 16 cycles started a pass through its lookup pipeline. A head
 whose partition is at its quota in the bank is dropped, so one partition's
 limits never hold back another partition's prefetches. A prefetch therefore
-never delays the grant of another source, and the wait bound of nine grants
-(see Meeting requests) is unchanged.
+never delays the grant of a source of another partition, and the wait bound
+of nine grants (see Meeting requests) is unchanged. Like a core request of
+its partition, it can hold the last entry of the partition's quota, so a
+core of that partition can wait for it to free.
 
 A prefetch never waits. It is dropped, freeing its entry with nothing
 changed, in each of these cases:
 
 * its line is held by another transaction when the prefetch is admitted;
 * its line is present in the L2;
-* its partition has no memory token in the bank, or another miss of its
-  partition is waiting for one there;
+* its partition has no memory token of its own in the bank (a token lent
+  from the spare pool does not count), or a waiting miss of its partition
+  holds the bank's token reservation;
 * no way of WAY_MASKp that is not locked can be claimed in its set, or the
   set is reserved for a waiting miss, or its pass would be held back by a
   withheld way;
@@ -1434,10 +1437,10 @@ STASH_CTRL           Applies to write line operations that the I/O port queues
                      from the third cycle after the write. A line operation
                      queued earlier keeps the value it was queued with, for
                      both its allocation and its hint.
-PF_CTRLp             Applies to training events that the prefetcher takes
-                     from the third cycle after the write. Streams keep
-                     their state, and prefetches already queued or
-                     admitted go on.
+PF_CTRLp             Applies, with all its fields, to training events that
+                     the prefetcher takes from the first cycle after the
+                     access phase of the write. Streams keep their state,
+                     and prefetches already queued or admitted go on.
 IRQ_ENABLE           Applies at once.
 ==================== ===========================================================
 
