@@ -56,6 +56,7 @@ Control block             ``gw_ctrl_regs``, ``gw_ctrl_errors``,                 
                           ``gw_ctrl_counters``
 I/O-coherent port         ``gw_io_port``, ``gw_io_rd``, ``gw_io_wr``             in the design
 Maintenance engine        ``gw_maint``                                           in the design
+Prefetcher                ``gw_prefetch``                                        in the design
 Common blocks             ``gw_pkg``, ``gw_ram_pkg``, ``gw_ram_1p``,             in the design
                           ``gw_ram_2p``, ``gw_regfile``, ``gw_fifo``,
                           ``gw_secded_enc``, ``gw_secded_dec``,
@@ -1374,6 +1375,132 @@ token, and the regulator lends spare tokens only to partitions with a miss
 waiting in some bank.
 
 
+Prefetcher
+==========
+
+The prefetcher fetches lines ahead of a core that reads sequentially. It has
+three parts: training in ``gw_prefetch`` at the top level, the admission of
+prefetches in each bank's tracker, and the prefetch line operation in each
+bank's pipeline. Every part gives way to demand work, so a partition that
+prefetches never takes another partition's guarantees.
+
+Training and streams
+--------------------
+
+Each bank's write stage reports at most one event per cycle from a register,
+two cycles after the commit decision: a demand miss (``PF_EV_MISS``, with the
+requester's partition), a first use (``PF_EV_USE``, with the partition of the
+line's tag) or an installing prefetch fill (``PF_EV_FILL``, with the
+prefetch's partition). Misses and first uses enter that bank's training
+queue in ``gw_prefetch``, four entries of line address and core (37 bits),
+and an event that finds its queue full is dropped. The throttle and the
+counters take fills and first uses straight from the event ports, so none of
+them is lost to a full queue.
+
+Training runs in two registered stages. The take stage picks the head of one
+training queue by a round-robin pointer, reads the core's partition, its EN
+and DEGREE and its distance in use (the written DISTANCE in the cycle a
+PF_CTRL write arrives), and compares the event's page with the core's two
+streams. The page, valid bit and age of the event in the second stage are
+forwarded into that compare, so events of one core can follow each other in
+every cycle. The update stage applies the event to its stream, bounds the
+lines by DEGREE, the distance in use and the page end, writes the stream back
+and appends at most one line to each bank's prefetch queue (four entries of
+line address and partition, 37 bits). With empty queues a line is at the head
+of its queue three cycles after its event was at the port. The 16 streams
+hold 45 bits each (page 28, last index 6, next line 8, valid, direction,
+confirmed) with one age bit per core. The next line is a signed position, so
+it can stand one line past either end of the page. Both kinds of queue shift
+towards entry 0, so the heads leave the unit from flops.
+
+The throttle keeps, per partition, the distance in use (6 bits), the fills of
+the window (8 bits) and its first uses (8 bits, held at 192). It counts the
+events of one cycle in bank order, so fills after a window's 256th fill open
+the next window.
+
+Admission
+---------
+
+The head of a bank's prefetch queue is admitted outside the age arbiter, so
+the arbiter's wait bound and its proof are unchanged. It is granted only in a
+cycle in which no other source asks with an entry it may take, into the
+lowest free shared entry, and counts against its partition's slot quota like
+a core request. Three registered flags gate the grant: its partition is below
+its quota, at least five shared entries are free (four stay free after it),
+and at most 8 of the last 16 cycles started a pass, counted in a shift
+register. A head whose partition is at its quota is taken and dropped, so the
+heads behind it go on.
+
+The grant depends only on whether any source asks and on those registers, so
+it is known before the arbiter's. Its count increment is folded into the base
+count ahead of the per-partition mux that the arbiter's grant selects, and the
+allocation fields are an OR of the arbiter's choice and the prefetch, which is
+chosen only when there is no grant. The path from the core valids through the
+arbiter into the quota registers passes through the same logic as before.
+
+A prefetch is never linked. Where the CAM would link a request behind a tail
+or a victim holder, the prefetch is marked done outside every chain and frees
+with no pass. A prefetch head whose line later becomes another entry's victim
+is not taken over. It records the holder, so that its successors go there
+when it frees, and is marked stolen, so that the pipeline drops its request
+pass. A prefetch never waits or sends to a core, so its source indexes no
+per-core reservation, slot or CompAck wait.
+
+Prefetch line operation
+-----------------------
+
+A prefetch entry (``OP_PREFETCH``) runs the passes of a core read miss with
+no requester. A hit, or a retired way in the set, makes its request pass
+decide nothing, and the pass commits and frees the entry. A miss is checked
+at the commit stage for a token, a victim and a writeback slot as a core miss
+is. A prefetch holds no reservation, so a stock, set or slot kept for a
+waiting entry refuses it, and every refusal, replay or relink of a prefetch
+is a drop. The commit stage treats a dropped pass as refused, so nothing is
+claimed, spent or written, and the write stage hands the result to the
+tracker as a commit with ``NX_FREE``. Otherwise the prefetch commits as a
+miss. It spends a token of its partition, chooses its victim among
+``WAY_MASK[p] & ~WAY_LOCK``, evicts it and sends the refill read, which
+``o_miss`` leaves out. As for a core miss, no pass runs at the end of the
+recalls. The fill pass writes the line from the line buffer (``DC_WRITE``),
+clean in directory state I with partition p in its tag, and leaves the
+pseudo-LRU bits alone. A refill error installs nothing and logs MEM_READ.
+
+A prefetch spends only a token of its partition's own. The regulator sends
+each bank, beside its stock, the stock less the tokens it lent from the spare
+pool, and the commit stage's registered token refusal includes a prefetch
+whose partition has no own token. The refusal is registered a stage ahead,
+which is exact, because a token cannot be spent and lent again between the
+two stages.
+
+The state row holds a prefetched bit per way above the pseudo-LRU bits. At 95
+bits it still fits the eight 128 x 64 register file macros at 512 sets, and
+the initialization sweep clears it with the rest of the row. A prefetch fill
+sets the bit, and every other write of the way's state clears it, a first use
+included. A first use is a core's ReadShared, ReadUnique or Upgrade granted on
+a hit of a way with the bit set.
+
+Victim choice and the commit decision are unchanged. The prefetch decode
+comes from the operation registered for the commit stage, and the drop flag
+is loaded beside the commit flag from the same decision. The drop costs one
+AND gate on six result fields between the result register and the tracker.
+The prefetched bits are read only in the write stage, so the wider row adds
+flops but no logic to the decision.
+
+Control block
+-------------
+
+PF_CTRLp, PF_FILLSp and PF_USEFULp sit beside the other per-partition
+registers in ``gw_ctrl_regs`` and ``gw_ctrl_counters``. A PF_CTRLp write with
+EN set is refused in the setup phase when DEGREE is outside 1 to 4 or
+DISTANCE outside 1 to 32. The register drives ``i_ctrl[p]`` of
+``gw_prefetch``, and a taken write raises ``i_ctrl_write[p]`` for the one
+cycle after the access phase, in which the new value first reaches the
+prefetcher. Reads of CUR_DISTANCE take ``o_cur_distance[p]`` as it stands.
+Each bank's event is sorted by kind and partition on its way into a register
+of ``gw_ctrl_counters``, so the adds behind it are as short as those of the
+StashHint counters.
+
+
 I/O-coherent port
 =================
 
@@ -1861,8 +1988,8 @@ Response buffer       2 x 16 x 256  1R1W   2 ``gw_regfile`` flop arrays
 ===================== ============= ====== =======================================
 
 A tag row holds 16 ways of 32 bits (23 tag, 3 partition, 6 check). A state
-row holds 16 ways of 4 bits (valid, dirty, directory state) and the 15
-pseudo-LRU bits. A sharer row holds 16 vectors of 8 bits. The ingress credit
+row holds 16 ways of 4 bits (valid, dirty, directory state), the 15
+pseudo-LRU bits and 16 prefetched bits. A sharer row holds 16 vectors of 8 bits. The ingress credit
 buffers and the other small queues are flops.
 
 
