@@ -5,6 +5,7 @@ typedef struct {
   line_addr_t addr;
   longint due;
   bit err;
+  int pf_serial;
 } gw_mem_read_t;
 
 typedef struct {
@@ -37,6 +38,11 @@ class gw_tb_mem;
 
   // Lines whose write responses are held back, set by directed tests
   static bit hold_b[line_addr_t];
+
+  // Lines whose read data is held back, and ports whose write addresses
+  // are not taken, set by directed tests
+  static bit hold_r[line_addr_t];
+  static bit hold_aw[NUM_MEM_PORTS];
 
   // Lines answered with an error, and the cycle of each write response
   line_addr_t read_error_lines[$];
@@ -183,6 +189,7 @@ class gw_tb_mem;
         model.fail($sformatf("memory port %0d: read id %0d reused while outstanding", port, vif.arid));
       read_ids[int'(vif.arid)] = 1;
       model.note_mem_read(a);
+      rd.pf_serial = model.pf.read_start(a, port);
       rd.id = vif.arid;
       rd.addr = a;
       rd.due = model.cycle + longint'(cfg.mem_latency);
@@ -305,10 +312,17 @@ class gw_tb_mem;
         r_busy = 0;
         read_ids.delete(int'(r_cur.id));
         reads_done++;
+        model.pf.read_end(r_cur.pf_serial, r_cur.err);
+
+        // A read that only a prefetch explains owes no error grant, and one
+        // that a prefetch or a request explains may owe none
         if (r_cur.err) begin
           read_errors++;
           read_error_lines.push_back(r_cur.addr);
-          model.note_read_error(r_cur.addr);
+          if (model.pf.error_owed(r_cur.pf_serial)) begin
+            model.note_read_error(r_cur.addr);
+            if (model.pf.error_maybe_prefetch(r_cur.pf_serial)) model.pf_errors_max++;
+          end
         end
       end
     end
@@ -335,7 +349,7 @@ class gw_tb_mem;
 
     // Ready signals
     vif.arready <= ($urandom_range(99) < cfg.mem_ready_pct);
-    vif.awready <= ($urandom_range(99) < cfg.mem_ready_pct);
+    vif.awready <= ($urandom_range(99) < cfg.mem_ready_pct) && !hold_aw[port];
     vif.wready <= ($urandom_range(99) < cfg.mem_ready_pct);
 
     // Pick a due read, oldest first within an id, any order across ids
@@ -344,7 +358,7 @@ class gw_tb_mem;
       bit [(1 << MEM_ID_WIDTH)-1:0] id_seen;
       id_seen = '0;
       foreach (reads[i]) begin
-        if (!id_seen[reads[i].id] && reads[i].due <= model.cycle) pick.push_back(i);
+        if (!id_seen[reads[i].id] && reads[i].due <= model.cycle && !hold_r.exists(reads[i].addr)) pick.push_back(i);
         id_seen[reads[i].id] = 1'b1;
       end
       if (pick.size() > 0) begin

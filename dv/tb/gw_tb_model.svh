@@ -141,8 +141,19 @@ class gw_tb_model;
   // Residency and way locking, kept by the directed lock cases
   gw_tb_lock_model lock;
 
+  // Prefetch checks
+  gw_tb_pf pf;
+
+  // Creating an object draws on the thread's random state, so restore it
+  // to keep the stimulus of every test as it was before the prefetch checks
   function new(gw_tb_cfg cfg);
+    process self;
+    string state;
     this.cfg = cfg;
+    self = process::self();
+    state = self.get_randstate();
+    pf = new(this);
+    self.set_randstate(state);
   endfunction
 
   function void hint_seen(int core, line_addr_t a);
@@ -613,6 +624,8 @@ class gw_tb_model;
     claims_min = 0;
     claims_max = 0;
     poisoned.delete();
+    pf_errors_max = 0;
+    pf.reset(cycle);
     last_progress = cycle;
   endfunction
 
@@ -758,6 +771,9 @@ class gw_tb_model;
   // Read errors that a Load's refills may have met, which no grant answers
   longint load_errors_max;
 
+  // Read errors of reads that a prefetch may have made, which no grant answers
+  longint pf_errors_max;
+
   function bit read_error_open(line_addr_t a);
     return read_err_open.exists(a) && read_err_open[a] > 0;
   endfunction
@@ -774,9 +790,9 @@ class gw_tb_model;
     if (!strict_errors) return;
     left = 0;
     foreach (read_err_open[a]) left += read_err_open[a];
-    if (left < claims_min || left > claims_max + load_errors_max) begin
-      fail($sformatf("%0d memory read errors left unanswered by an error grant or SLVERR, writes answered SLVERR account for %0d to %0d of them and short Loads for up to %0d",
-                     left, claims_min, claims_max, load_errors_max));
+    if (left < claims_min || left > claims_max + load_errors_max + pf_errors_max) begin
+      fail($sformatf("%0d memory read errors left unanswered by an error grant or SLVERR, writes answered SLVERR account for %0d to %0d of them, short Loads for up to %0d and prefetches for up to %0d",
+                     left, claims_min, claims_max, load_errors_max, pf_errors_max));
       foreach (read_err_open[a]) $display("model:   line 0x%0h, %0d memory read errors unanswered", a, read_err_open[a]);
     end
   endfunction
@@ -801,6 +817,7 @@ class gw_tb_model;
     line_data_t exp;
     exp = value_of(a);
     data_checks++;
+    pf.grant_data(core, a);
     if (seen === exp) saw_latest(a);
     else if (io_explain(a, seen) >= 0) exp = seen;
     if (seen !== exp) begin
@@ -858,6 +875,7 @@ class gw_tb_model;
     int owners, sharers;
     string who;
     l1_state_e states[NUM_CORES];
+    pf.sample();
     foreach (touched[i]) begin
       line_addr_t a;
       a = touched[i];
@@ -900,6 +918,7 @@ class gw_tb_model;
              loads_checked, stores, data_checks, swmr_checks);
     $display("model: responses down:%s, error grants %0d, lines written %0d",
              s, error_grants, store_count.num());
+    if (pf.enabled() || pf.ctrl_taken + pf.ctrl_refused > 0) pf.summary();
     if (io_track)
       $display("model: I/O write line operations taken into the line values %0d, of them seen leaving the L2 before their response %0d, undecidable observations %0d, memory writes of an older value %0d, of a value older than the latest by a Clean %0d",
                io_commits, io_seen_early, io_ambiguous, io_old_writebacks, clean_old_writebacks);

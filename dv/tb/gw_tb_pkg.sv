@@ -124,6 +124,7 @@ package gw_tb_pkg;
   `define GW_TB_NOTE(MODEL, MSG) if ((MODEL).cfg.verbose) (MODEL).note(MSG)
 
   `include "gw_tb_cfg.svh"
+  `include "gw_tb_pf.svh"
   `include "gw_tb_lock_model.svh"
   `include "gw_tb_model.svh"
   `include "gw_tb_mem.svh"
