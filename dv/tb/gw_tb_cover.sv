@@ -96,6 +96,9 @@ module gw_tb_cover
   localparam logic [APB_ADDR_WIDTH-1:0] MNT_END_HI_ADDR = 12'h210;
   localparam logic [APB_ADDR_WIDTH-1:0] MNT_STATUS_ADDR = 12'h220;
   localparam logic [APB_ADDR_WIDTH-1:0] LOCK_REPLACED_ADDR = 12'h348;
+  localparam logic [APB_ADDR_WIDTH-1:0] PF_CTRL_ADDR = 12'h180;
+  localparam logic [APB_ADDR_WIDTH-1:0] PF_FILLS_ADDR = 12'h360;
+  localparam logic [APB_ADDR_WIDTH-1:0] PF_USEFUL_ADDR = 12'h380;
   localparam int MNT_OP_LOAD = 4;
 
   // Events, one bit per cover point
@@ -194,6 +197,10 @@ module gw_tb_cover
     H_LOCK_LOAD_MOVE,
     H_LOCK_LOAD_DISPLACE,
     H_LOCK_LOAD_SHORT,
+    H_PF_CTRL_TAKEN,
+    H_PF_CTRL_REFUSED,
+    H_PF_FILLS_READ,
+    H_PF_USEFUL_READ,
     H_COUNT
   } hit_e;
 
@@ -250,6 +257,11 @@ module gw_tb_cover
   line_addr_t               load_first;
   line_addr_t               load_last;
   int unsigned              lock_events_seen [gw_tb_pkg::LOCK_COVER_KINDS];
+
+  // A word of the eight registers of one prefetch register group
+  function automatic bit in_pf_range(logic [APB_ADDR_WIDTH-1:0] addr, logic [APB_ADDR_WIDTH-1:0] base);
+    return addr >= base && addr < base + APB_ADDR_WIDTH'(4 * NUM_PARTS) && addr[1:0] == 2'b00;
+  endfunction
 
   // Line spans of a burst
   function automatic io_burst_t io_burst(logic [IO_ID_WIDTH-1:0] id, logic [PA_WIDTH-1:0] addr,
@@ -665,6 +677,10 @@ module gw_tb_cover
           end
           if (i_apb_paddr == LOCK_REPLACED_ADDR && !o_apb_pslverr && o_apb_prdata != 0)
             hit[H_LOCK_LOAD_DISPLACE] = 1'b1;
+          if (in_pf_range(i_apb_paddr, PF_FILLS_ADDR) && !o_apb_pslverr && o_apb_prdata != 0)
+            hit[H_PF_FILLS_READ] = 1'b1;
+          if (in_pf_range(i_apb_paddr, PF_USEFUL_ADDR) && !o_apb_pslverr && o_apb_prdata != 0)
+            hit[H_PF_USEFUL_READ] = 1'b1;
           if (i_apb_paddr == IRQ_STATUS_ADDR && !o_apb_pslverr) begin
             for (int b = 0; b <= H_STATUS_MNT_DONE - H_STATUS_TAG_CORR; b++) begin
               if (o_apb_prdata[b]) hit[H_STATUS_TAG_CORR+b] = 1'b1;
@@ -673,6 +689,8 @@ module gw_tb_cover
         end else begin
           hit[H_APB_WRITE] = 1'b1;
           if (o_apb_pslverr && i_apb_paddr == WAY_LOCK_ADDR) hit[H_LOCK_WAY_LOCK_REFUSED] = 1'b1;
+          if (in_pf_range(i_apb_paddr, PF_CTRL_ADDR))
+            hit[o_apb_pslverr ? H_PF_CTRL_REFUSED : H_PF_CTRL_TAKEN] = 1'b1;
           if (!o_apb_pslverr) begin
             if (i_apb_paddr == MNT_START_LO_ADDR) mnt_start_lo = i_apb_pwdata;
             if (i_apb_paddr == MNT_START_HI_ADDR) mnt_start_hi = i_apb_pwdata;
@@ -837,5 +855,11 @@ module gw_tb_cover
   c_lock_load_move : cover property (@(posedge i_clk) hit_r[H_LOCK_LOAD_MOVE]);
   c_lock_load_displace : cover property (@(posedge i_clk) hit_r[H_LOCK_LOAD_DISPLACE]);
   c_lock_load_short : cover property (@(posedge i_clk) hit_r[H_LOCK_LOAD_SHORT]);
+
+  // Prefetch registers
+  c_pf_ctrl_taken : cover property (@(posedge i_clk) hit_r[H_PF_CTRL_TAKEN]);
+  c_pf_ctrl_refused : cover property (@(posedge i_clk) hit_r[H_PF_CTRL_REFUSED]);
+  c_pf_fills_read : cover property (@(posedge i_clk) hit_r[H_PF_FILLS_READ]);
+  c_pf_useful_read : cover property (@(posedge i_clk) hit_r[H_PF_USEFUL_READ]);
 
 endmodule
