@@ -794,10 +794,12 @@ class gw_tb_pf;
       model.fail($sformatf("PF_CTRL%0d reads 0x%08h, expected %s (%s)", p, rdata, expected, what));
   endtask
 
-  // Clear every counter the checks compare, with nothing in flight
+  // Clear every counter the checks compare, with nothing in flight, so
+  // that the sums of two counters can be checked
   task automatic counters_clear(gw_tb_apb apb);
     logic [APB_DATA_WIDTH-1:0] rdata;
     bit ready, slverr;
+    wait_quiet(100);
     for (int k = 0; k < PF_KINDS; k++)
       for (int p = 0; p < NUM_PARTS; p++) begin
         apb.transfer(1, counter_reg(k, p), 32'h0, rdata, ready, slverr);
