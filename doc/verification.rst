@@ -112,6 +112,8 @@ Class or module          Role
 ``gw_tb_io_scoreboard``  I/O checks against the cluster model.
 ``gw_tb_apb``            APB driver for the registers and maintenance commands.
 ``gw_tb_stash``          StashHint checks and the stash counters.
+``gw_tb_pf``             Port monitor for the prefetch rules, the PF_CTRL
+                         register model and the counter check.
 ``gw_tb_model``          Reference model and scoreboard of line values, L1
                          states, snoops and memory errors.
 ``gw_tb_cover``          Cover points of the test plan on the ports of
@@ -262,6 +264,41 @@ explains.
 After every cycle the scoreboard checks each line whose L1 state changed for
 one writer or many readers.
 
+Memory reads
+------------
+
+Every memory read must be explained by something open at its AR handshake:
+a read request of a core for the line (from the request to its grant), an
+I/O burst over the line (from its address handshake to its last read beat
+or write response), or a Load whose range holds the line (until a read of
+MNT_STATUS or IRQ_STATUS shows the command ended). The testbench takes all
+of these from the ports, so reads of requests driven outside the L1 agents
+are explained too.
+
+Once any partition has had PF_CTRL.EN set since reset, a read that nothing
+else explains is accepted as a prefetch where the specification allows one.
+Some core must have sent read requests in the line's 4 KiB page at two
+adjacent indices, and a later one at index L with the line ahead of L in
+the direction of that pair, within the largest DISTANCE taken with EN set
+for a partition the core has belonged to. The rule follows from the
+streams (Interface specification, Prefetching). A stream is confirmed only
+by events at adjacent indices, its last line only moves forward after that,
+it asks only for lines ahead of its last line within the distance in use,
+and every event is a core's read request. The rule holds in whatever order
+the prefetcher takes the events, because the pair can be read in either
+direction. It counts neither DEGREE nor lost events, so it is looser than
+the streams, and the directed cases check those exactly. A read that no
+request explains when prefetching has been off since reset fails.
+
+A memory read error of a read that only a prefetch explains is answered by
+no grant, so it is not owed one. One of a read that a request and a prefetch
+can both explain is owed as before, but may be left unanswered at the end.
+After a read error of a read that a prefetch may have made, the next data
+grant of the line without the error flag needs a memory read of the line
+after the error (or an I/O write of the line in between, which can install
+it), because a failed prefetch installs nothing (Errors). The counter check
+below also checks the log of such an error.
+
 Stash hints
 -----------
 
@@ -284,6 +321,150 @@ hint-caused read is checked as any read. ``random_mix``, ``io_random``,
 ``all_mix`` and the ``top_bound_*`` tests send stash writes, and
 ``random_mix`` and ``io_random`` withhold one target's fwd credits now and
 then, so that hints are dropped.
+
+
+Prefetching
+===========
+
+Counter check
+-------------
+
+A test calls ``pf_counters_check`` (``counters_check`` of ``gw_tb_pf``) at
+its end. It waits until no memory read has started for 200 cycles, so that
+queued prefetches have been issued, then reads PF_FILLSp, PF_USEFULp and
+MISS_COUNTp of every partition and PF_CTRLp of every partition against the
+register model. ``pf_counters_clear`` clears the 24 counters once memory
+reads have been quiet for 100 cycles.
+
+The check works from units that the ports show since each register's last
+write (or reset). A memory read that a core request explains counts as a
+miss of that request's partition. A read that only a prefetch explains
+counts as a fill of the prefetch's partition. A read that both explain is
+either, and if it was a fill, the core request that waited for it is a first
+use, so it adds one to MISS_COUNT or one to PF_FILLS and one to PF_USEFUL.
+A core read granted with no memory read of its line since the request is a
+first use when the line's last read was one that only a prefetch explains
+and nothing has used the line since. A read error adds nothing to PF_FILLS,
+and one to MISS_COUNT when a request explains it. Which of these a unit is
+cannot always be told at the ports, so the check is exact or a bound as
+follows:
+
+* Each of the 24 registers must lie between the least and the greatest
+  count its units allow. It is exact when every unit is unambiguous.
+* For each partition and over all partitions, MISS_COUNT plus PF_FILLS and
+  PF_FILLS less PF_USEFUL must lie within the bounds their units allow.
+  These sums are exact whenever every read has a known partition and no
+  prefetch error or Load read is involved, whatever mix of misses and
+  prefetches the ambiguous reads were. They are checked only when the two
+  registers were cleared with no read or first use between the clears, and
+  the run says so when they are not.
+* A partition of a core request is any that CORE_PART can have given it
+  between its request and its grant (with three cycles for a write to
+  apply), and that of a prefetch is any partition that had EN set and to
+  which a core whose requests allow the read has belonged.
+* A unit that lies within 48 cycles before or 24 cycles after a register's
+  clear may or may not be counted after the clear.
+* A read error that a prefetch may have caused, since MEM_READ was last
+  cleared, requires IRQ_STATUS.MEM_READ, ERR_MEM_READ holding the first
+  error's line (any of those within 16 cycles of the first) and
+  ERR_OVERFLOW bit 4 exactly when a second error came. Errors within 64
+  cycles of the clear relax these checks to the lines that may have been
+  logged.
+
+A miss whose memory read met an error is counted in MISS_COUNT, because the
+line was read from memory for the request (Registers, MISS_COUNTp).
+
+``pf_ctrl_write`` writes PF_CTRLp and checks PSLVERR against the refusal
+rule (EN set with DEGREE outside 1 to 4 or DISTANCE outside 1 to 32) and the
+value read back. The model expects the fields as taken, reserved bits zero
+and CUR_DISTANCE equal to DISTANCE, or, with ADAPT set once 256 fills of
+the partition can have happened since the write, a value that halving and
+doubling reach from DISTANCE.
+
+Directed cases
+--------------
+
+The ``top_pf_*`` tests run with 16 sets per bank and one core in each
+stream, which reads one line at a time and waits 100 cycles after each
+grant. A reference of the streams (``gw_tb_pf_streams``) takes the events
+the case expects, and after each read every line of the case's pages and
+the lines just past their ends must have been read from memory exactly as
+often as the reference and the case's drops say. At the end each case
+checks its own expected PF_FILLS, PF_USEFUL and MISS_COUNT of every
+partition exactly, then runs the counter check.
+
+======================== ==============================================================
+Test                     Stimulus and expected outcome
+======================== ==============================================================
+``top_pf_stream_up``     24 reads upwards (DEGREE 2, DISTANCE 6). Nothing is read
+                         after the first read, and each event asks for the lines the
+                         reference gives, at most DEGREE, up to DISTANCE ahead.
+``top_pf_stream_down``   24 reads downwards (DEGREE 3, DISTANCE 5).
+``top_pf_page_end``      Streams up to index 63 and down to index 0 (DEGREE 4,
+                         DISTANCE 8). No line of the next or previous page is read.
+``top_pf_drop_busy``     The prefetch's line is held by core 1's miss, whose read is
+                         held, and then by an I/O partial write miss whose refill is
+                         held. The line is read once, by its holder.
+``top_pf_drop_hit``      The line is already in the L2. It is not read again, and
+                         reading it later is no first use.
+``top_pf_drop_token``    BW_BURST0 1 and BW_RATE0 1. The event comes from a miss that
+                         took the partition's token while younger misses of the
+                         partition wait in the banks of both lines asked for, which
+                         are never read. With the budget lifted the stream goes on
+                         from its next line.
+``top_pf_drop_victim``   WAY_MASK0 with one way, held by core 1's miss in the set.
+``top_pf_drop_wb``       WAY_MASK0 with one way holding a dirty line, and 17 full-line
+                         I/O write misses in the bank while write addresses on its
+                         memory port are not taken.
+``top_pf_drop_retired``  Two bits of a dirty line's tag entry flipped, and a hit in the
+                         set retires the way (TAG_FATAL checked). The prefetch into the
+                         set is dropped.
+``top_pf_drop_queue``    Cores 1 to 7 hold 14 shared entries of bank 3 with misses
+                         whose reads are held. The bank keeps the first four lines
+                         asked for, drops the fifth and sixth, and fetches the four
+                         once its misses end.
+``top_pf_quota``         Partition 3 (cores 3 and 4) prefetches at SLOT_QUOTA3 0, then
+                         at 2 with core 3 holding two shared entries of bank 0. Its
+                         prefetches there are dropped, while partition 0's stream in
+                         the same banks fetches every line and hits on every read
+                         after its first two (design review P4). The partitions'
+                         PF_FILLS are exact.
+``top_pf_evict_unused``  WAY_MASK0 with two ways. The prefetched line takes the older
+                         line's way, and the next miss in the set evicts it unused:
+                         the other line still hits, and the prefetched and the older
+                         line are read again.
+``top_pf_meet_inflight`` Core 0 reads a line whose prefetch read is held. No grant
+                         comes while the read is held, the line is read once, and the
+                         grant is a first use.
+``top_pf_fill_error``    A prefetch read with SLVERR: MEM_READ logged with the line,
+                         no error grant, and the line's read then misses. Then the same
+                         while core 0 waits for the prefetch: the request reads the
+                         line itself and gets it without the error flag, ERR_OVERFLOW
+                         bit 4 is set and the log keeps the first line.
+``top_pf_ctrl_live``     Reset values, ID, refused and taken PF_CTRL writes with the
+                         values read back, then a stream under writes: new DEGREE and
+                         DISTANCE from the next event, refused writes changing
+                         nothing, EN clear training nothing while first uses still
+                         count, and EN set again continuing the stream's state.
+                         PF_FILLS and PF_USEFUL clear on any write.
+``top_pf_lock``          WAY_LOCK 0x0003 and WAY_MASK0 0x000F. A Load of 128 lines into
+                         partition 0 runs beside three streams of 64 lines (DEGREE 4,
+                         DISTANCE 16), and three more streams follow. No loaded line is
+                         read from memory after the Load, and each still hits. Its
+                         counters get the general check only.
+``top_pf_throttle``      ADAPT with DEGREE 4 and DISTANCE 32. Four cores each touch two
+                         lines of fresh pages until at least 256 fills came, none used,
+                         then one core reads whole pages until 544 fills. CUR_DISTANCE
+                         must match a window count of the fills and first uses seen at
+                         the ports (16 after the unused window, 32 again after the used
+                         one). A window that ends within four first uses of 64 or 192,
+                         or a fill that may have been a demand read, fails the case as
+                         undecidable.
+======================== ==============================================================
+
+The cover points ``c_pf_ctrl_taken``, ``c_pf_ctrl_refused``,
+``c_pf_fills_read`` and ``c_pf_useful_read`` record a PF_CTRL write taken and
+refused and a non-zero read of PF_FILLS and of PF_USEFUL.
 
 
 Test list and CI
@@ -365,7 +546,7 @@ line, branch and cover-point coverage, runs the tests ``JOBS`` at a time and
 merges the data of the tests that pass. It fails below 90% of the lines or
 branches of the RTL, and on a cover point of the test plan that no test
 reaches and that ``dv/coverage_exclusions.txt`` does not list with its
-reason. The 87 cover points are SystemVerilog cover properties in
+reason. The 98 cover points are SystemVerilog cover properties in
 ``dv/tb/gw_tb_cover.sv`` on the ports of ``gw_l2``. Each testbench is built
 once, one at a time on every job, and its tests start as soon as it is
 built.
@@ -670,6 +851,24 @@ Way locking
   entries held.
 * No test changes WAY_LOCK or WAY_MASK during a Load's displacement at the
   top level. The bank's unit test ``bank_load_replay_lock`` does.
+
+Prefetching
+-----------
+
+* Training events, prefetch queues and drops are not visible at the ports.
+  The scoreboard's rule for prefetch reads ignores DEGREE, lost events and
+  stream replacement, and the counter check gives bounds where a read can
+  be a miss or a prefetch. Only the directed cases, which run one read at a
+  time, check DEGREE and the lines asked for exactly.
+* The drop for a full prefetch queue is shown in one bank held by misses;
+  a queue held by the load limit of 8 passes in 16 cycles is not.
+* The token drop is shown with younger misses of the partition waiting in
+  the prefetches' banks. A drop with no token in a bank and no miss waiting
+  there depends on how tokens are handed to banks, which the specification
+  does not state, so it has no case.
+* ``top_pf_quota`` holds partition 3's shared entries with misses whose
+  memory reads are held, not with misses waiting for tokens as the review
+  case P4 describes. The effect on the bank's queue is the same.
 
 Performance not measured
 ------------------------
