@@ -188,9 +188,15 @@
     pf_prefetched.delete(a);
   endfunction
 
+  // Wait for one core only, because other cores or the I/O master may be
+  // held on purpose
+  task automatic pf_wait_core(int core);
+    do next_cycle(); while (!l1[core].idle());
+  endtask
+
   task automatic pf_read(int core, line_addr_t a, int settle = 100);
     op(core, OP_LOAD, a);
-    wait_idle();
+    pf_wait_core(core);
     pf_note(core, a);
     wait_cycles(settle);
   endtask
@@ -198,7 +204,7 @@
   task automatic pf_read_evict(int core, line_addr_t a);
     pf_read(core, a, 0);
     op(core, OP_EVICT, a);
-    wait_idle();
+    pf_wait_core(core);
   endtask
 
   // Wait for the first memory read of a line since the case began, and for
@@ -944,9 +950,9 @@
       base = pf_new_page();
       i0 = (int'(base[15:11]) * 6) % 56;
       op(core, OP_LOAD, base + line_addr_t'(i0));
-      do next_cycle(); while (!l1[core].idle());
+      pf_wait_core(core);
       op(core, OP_LOAD, base + line_addr_t'(i0 + 1));
-      do next_cycle(); while (!l1[core].idle());
+      pf_wait_core(core);
     end
   endtask
 
