@@ -329,12 +329,14 @@
     gw_tb_mem::hold_r[t] = 1;
     op(1, OP_LOAD, t);
     pf_wait_read(t, 0, "drop_busy, core 1's miss");
-    pf_drop[t] = 1;
+    pf_expect[t] = 1;
+    pf_present[t] = 1;
+    pf_misses[0]++;
+    pf_train(1, t);
     pf_read(0, base + 41);
     pf_check_reads("drop_busy, prefetch of a line under a core's miss");
     gw_tb_mem::hold_r.delete(t);
     wait_idle();
-    pf_note(1, t);
     wait_cycles(200);
     pf_check_reads("drop_busy, after core 1's miss ended");
     pf_read(0, t);
