@@ -28,6 +28,7 @@ module gw_prefetch
   localparam int SLOT_BITS = $clog2(PF_STREAMS_PER_CORE);
   localparam int FILL_WIDTH = $clog2(PF_WINDOW_FILLS);
   localparam int USE_WIDTH = $clog2(PF_WINDOW_HIGH + 1);
+  localparam int EVENT_COUNT_WIDTH = $clog2(NUM_BANKS + 1);
 
   typedef logic [PAGE_WIDTH-1:0] page_t;
   typedef logic [INDEX_BITS-1:0] index_t;
@@ -37,6 +38,7 @@ module gw_prefetch
   typedef logic [PF_DISTANCE_WIDTH-1:0] distance_t;
   typedef logic [FILL_WIDTH-1:0] fills_t;
   typedef logic [USE_WIDTH-1:0] uses_t;
+  typedef logic [EVENT_COUNT_WIDTH-1:0] event_count_t;
 
   // A position in a page, signed so that the next line of a stream can stand
   // one past either end (-1 or 64) and the distance arithmetic cannot wrap
@@ -441,39 +443,58 @@ module gw_prefetch
   logic      [NUM_PARTS-1:0] window_many;
 
   // Count the events of the cycle in bank order, so that the fills after a
-  // window's last one open the next window. A write clears the counts
-  // before the events of its own cycle are counted.
+  // window's last one open the next window. Counts over the banks find the
+  // use events ahead of that fill, which keeps the bank chain to three-bit
+  // adders. A write clears the counts before its own cycle's events count.
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      fills_t fills;
-      uses_t  uses;
+      fills_t                 fills;
+      uses_t                  uses;
+      event_count_t           fills_needed;
+      event_count_t           fills_seen;
+      event_count_t           uses_seen;
+      event_count_t           uses_ahead;
+      logic [FILL_WIDTH:0]    fill_sum;
+      logic [USE_WIDTH:0]     use_sum;
+      logic [USE_WIDTH:0]     window_uses;
 
       fills = i_ctrl_write[p] ? '0 : fills_r[p];
-      uses = i_ctrl_write[p] ? '0 : uses_r[p];
-      window_end[p] = 1'b0;
-      window_few[p] = 1'b0;
-      window_many[p] = 1'b0;
+      uses  = i_ctrl_write[p] ? '0 : uses_r[p];
+
+      // Find the fill that would end the window, counting in bank order
+      fills_needed = event_count_t'(PF_WINDOW_FILLS - int'(fills));
+      fills_seen   = '0;
+      uses_seen    = '0;
+      uses_ahead   = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (i_event_valid[b] && i_event[b].part == part_t'(p)) begin
           if (i_event[b].kind == PF_EV_FILL) begin
-            if (fills == fills_t'(PF_WINDOW_FILLS - 1)) begin
-              window_end[p]  = 1'b1;
-              window_few[p]  = uses < uses_t'(PF_WINDOW_LOW);
-              window_many[p] = uses >= uses_t'(PF_WINDOW_HIGH);
-              fills = '0;
-              uses = '0;
-            end else begin
-              fills = fills + 1'b1;
+            fills_seen = fills_seen + 1'b1;
+            if (fills_seen == fills_needed) begin
+              uses_ahead = uses_seen;
             end
-          end else if (i_event[b].kind == PF_EV_USE && uses != uses_t'(PF_WINDOW_HIGH)) begin
-            uses = uses + 1'b1;
+          end else if (i_event[b].kind == PF_EV_USE) begin
+            uses_seen = uses_seen + 1'b1;
           end
         end
       end
 
+      // Judge the window and open the next with the events after its end
+      fill_sum       = {1'b0, fills} + (FILL_WIDTH + 1)'(fills_seen);
+      window_uses    = {1'b0, uses} + (USE_WIDTH + 1)'(uses_ahead);
+      window_end[p]  = fill_sum[FILL_WIDTH];
+      window_few[p]  = window_end[p] && window_uses < (USE_WIDTH + 1)'(PF_WINDOW_LOW);
+      window_many[p] = window_end[p] && window_uses >= (USE_WIDTH + 1)'(PF_WINDOW_HIGH);
+      use_sum        = {1'b0, uses} + (USE_WIDTH + 1)'(uses_seen);
+      if (window_end[p]) begin
+        use_sum = (USE_WIDTH + 1)'(uses_seen - uses_ahead);
+      end else if (use_sum > (USE_WIDTH + 1)'(PF_WINDOW_HIGH)) begin
+        use_sum = (USE_WIDTH + 1)'(PF_WINDOW_HIGH);
+      end
+
       // Count only under the throttle
-      fills_nxt[p] = i_ctrl[p].adapt ? fills : '0;
-      uses_nxt[p]  = i_ctrl[p].adapt ? uses : '0;
+      fills_nxt[p] = i_ctrl[p].adapt ? fill_sum[FILL_WIDTH-1:0] : '0;
+      uses_nxt[p]  = i_ctrl[p].adapt ? use_sum[USE_WIDTH-1:0] : '0;
     end
   end
 
