@@ -8,10 +8,10 @@ module gw_prefetch
 
     // Configuration from the control block. i_ctrl_write pulses in the cycle
     // a write of PF_CTRLp reaches i_ctrl.
-    input part_t    [NUM_CORES-1:0]                        i_core_part,
-    input pf_ctrl_t [NUM_PARTS-1:0]                        i_ctrl,
-    input logic     [NUM_PARTS-1:0]                        i_ctrl_write,
-    output logic    [NUM_PARTS-1:0][PF_DISTANCE_WIDTH-1:0] o_cur_distance,
+    input  part_t    [NUM_CORES-1:0]                        i_core_part,
+    input  pf_ctrl_t [NUM_PARTS-1:0]                        i_ctrl,
+    input  logic     [NUM_PARTS-1:0]                        i_ctrl_write,
+    output logic     [NUM_PARTS-1:0][PF_DISTANCE_WIDTH-1:0] o_cur_distance,
 
     // Training and counting events, one per bank
     input logic      [NUM_BANKS-1:0] i_event_valid,
@@ -36,6 +36,7 @@ module gw_prefetch
   typedef logic [CORE_ID_WIDTH-1:0] core_id_t;
   typedef logic [SLOT_BITS-1:0] slot_t;
   typedef logic [PF_DISTANCE_WIDTH-1:0] distance_t;
+  typedef logic [2:0] degree_t;
   typedef logic [FILL_WIDTH-1:0] fills_t;
   typedef logic [USE_WIDTH-1:0] uses_t;
   typedef logic [EVENT_COUNT_WIDTH-1:0] event_count_t;
@@ -128,44 +129,44 @@ module gw_prefetch
   // ---------------------------------------------------------------------
   // Stream table
 
-  stream_t [NUM_CORES-1:0][PF_STREAMS_PER_CORE-1:0] streams_r;
-  slot_t   [NUM_CORES-1:0]                          older_r;
+  stream_t   [NUM_CORES-1:0][PF_STREAMS_PER_CORE-1:0] streams_r;
+  slot_t     [NUM_CORES-1:0]                          older_r;
 
   // Distance in use of each partition
-  distance_t [NUM_PARTS-1:0] distance_r;
+  distance_t [NUM_PARTS-1:0]                          distance_r;
 
   // ---------------------------------------------------------------------
   // Take stage
 
-  bank_id_t take_ptr_r;
-  bank_id_t take_bank;
-  logic     take_any;
-  train_t   take_event;
-  page_t    take_page;
-  part_t    take_part;
-  logic     take_en;
-  logic [2:0] take_degree;
-  slot_t    take_slot;
-  logic     take_hit;
+  bank_id_t                                           take_ptr_r;
+  bank_id_t                                           take_bank;
+  logic                                               take_any;
+  train_t                                             take_event;
+  page_t                                              take_page;
+  part_t                                              take_part;
+  logic                                               take_en;
+  degree_t                                            take_degree;
+  slot_t                                              take_slot;
+  logic                                               take_hit;
 
   // Stage 2 of the previous event, which writes its stream at the end of
   // this cycle
-  logic      update_valid_r;
-  core_id_t  update_core_r;
-  slot_t     update_slot_r;
-  logic      update_hit_r;
-  page_t     update_page_r;
-  index_t    update_index_r;
-  part_t     update_part_r;
-  logic [2:0] update_degree_r;
-  distance_t update_distance_r;
+  logic                                               update_valid_r;
+  core_id_t                                           update_core_r;
+  slot_t                                              update_slot_r;
+  logic                                               update_hit_r;
+  page_t                                              update_page_r;
+  index_t                                             update_index_r;
+  part_t                                              update_part_r;
+  degree_t                                            update_degree_r;
+  distance_t                                          update_distance_r;
 
   // Pick the first queue with an event at or after the pointer
   always_comb begin
     take_any  = 1'b0;
     take_bank = '0;
     for (int step = NUM_BANKS - 1; step >= 0; step--) begin
-      if (train_held_r[BANK_ID_WIDTH'(32'(take_ptr_r) + step)][0]) begin
+      if (train_held_r[BANK_ID_WIDTH'(32'(take_ptr_r)+step)][0]) begin
         take_any  = 1'b1;
         take_bank = BANK_ID_WIDTH'(32'(take_ptr_r) + step);
       end
@@ -186,9 +187,9 @@ module gw_prefetch
     end
   end
 
-  assign take_event = train_r[take_bank][0];
-  assign take_page  = take_event.addr[LINE_ADDR_WIDTH-1:INDEX_BITS];
-  assign take_part  = i_core_part[take_event.core];
+  assign take_event  = train_r[take_bank][0];
+  assign take_page   = take_event.addr[LINE_ADDR_WIDTH-1:INDEX_BITS];
+  assign take_part   = i_core_part[take_event.core];
   assign take_en     = i_ctrl[take_part].en;
   assign take_degree = i_ctrl[take_part].degree;
 
@@ -199,7 +200,7 @@ module gw_prefetch
     logic [PF_STREAMS_PER_CORE-1:0] used;
     logic [PF_STREAMS_PER_CORE-1:0] hit;
     slot_t older;
-    logic  same_core;
+    logic same_core;
 
     same_core = update_valid_r && update_core_r == take_event.core;
     older     = same_core ? ~update_slot_r : older_r[take_event.core];
@@ -256,17 +257,17 @@ module gw_prefetch
   // ---------------------------------------------------------------------
   // Stream update stage
 
-  stream_t  stream_old;
-  stream_t  stream_new;
-  stream_t  stream_store;
-  logic     confirm_up;
-  logic     confirm_down;
-  pos_t     ask_start;
-  pos_t     ask_count;
-  pos_t     room_dist;
-  pos_t     room_page;
-  pos_t     degree;
-  logic     page_stop;
+  stream_t stream_old;
+  stream_t stream_new;
+  stream_t stream_store;
+  logic    confirm_up;
+  logic    confirm_down;
+  pos_t    ask_start;
+  pos_t    ask_count;
+  pos_t    room_dist;
+  pos_t    room_page;
+  pos_t    degree;
+  logic    page_stop;
 
   assign stream_old = streams_r[update_core_r][update_slot_r];
 
@@ -391,7 +392,7 @@ module gw_prefetch
       logic [PF_QUEUE_DEPTH-1:0] held;
 
       pf_push[b] = line_ask[b] && !pf_held_r[b][PF_QUEUE_DEPTH-1];
-      pf_pop[b]  = i_pf_take[b] && pf_held_r[b][0];
+      pf_pop[b] = i_pf_take[b] && pf_held_r[b][0];
 
       // Shift out the head
       pf_nxt[b] = pf_r[b];
@@ -448,15 +449,15 @@ module gw_prefetch
   // adders. A write clears the counts before its own cycle's events count.
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      fills_t                 fills;
-      uses_t                  uses;
-      event_count_t           fills_needed;
-      event_count_t           fills_seen;
-      event_count_t           uses_seen;
-      event_count_t           uses_ahead;
-      logic [FILL_WIDTH:0]    fill_sum;
-      logic [USE_WIDTH:0]     use_sum;
-      logic [USE_WIDTH:0]     window_uses;
+      fills_t                      fills;
+      uses_t                       uses;
+      event_count_t                fills_needed;
+      event_count_t                fills_seen;
+      event_count_t                uses_seen;
+      event_count_t                uses_ahead;
+      logic         [FILL_WIDTH:0] fill_sum;
+      logic         [ USE_WIDTH:0] use_sum;
+      logic         [ USE_WIDTH:0] window_uses;
 
       fills = i_ctrl_write[p] ? '0 : fills_r[p];
       uses  = i_ctrl_write[p] ? '0 : uses_r[p];
@@ -596,8 +597,10 @@ module gw_prefetch
           asked_any_r[update_core_r][update_slot_r] |->
           (stream_new.down ? ask_start < asked_edge_r[update_core_r][update_slot_r]
                            : ask_start > asked_edge_r[update_core_r][update_slot_r]))
-  else $error("stream %0d of core %0d asked for line %0d again", update_slot_r, update_core_r,
-              ask_start);
+  else
+    $error(
+        "stream %0d of core %0d asked for line %0d again", update_slot_r, update_core_r, ask_start
+    );
 
   a_lines_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -636,8 +639,13 @@ module gw_prefetch
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_ctrl[p].en && i_ctrl[p].adapt && !i_ctrl_write[p] |->
             distance_r[p] >= distance_t'(1) && distance_r[p] <= i_ctrl[p].distance)
-    else $error("distance in use %0d of partition %0d outside 1 to %0d", distance_r[p], p,
-                i_ctrl[p].distance);
+    else
+      $error(
+          "distance in use %0d of partition %0d outside 1 to %0d",
+          distance_r[p],
+          p,
+          i_ctrl[p].distance
+      );
   end
 `endif
 

@@ -10,17 +10,17 @@ module tb;
   typedef logic [CORE_ID_WIDTH-1:0] core_id_t;
   typedef logic [PF_DISTANCE_WIDTH-1:0] distance_t;
 
-  logic                                         clk;
-  logic                                         rst_n;
-  part_t     [NUM_CORES-1:0]                    core_part;
-  pf_ctrl_t  [NUM_PARTS-1:0]                    ctrl;
-  logic      [NUM_PARTS-1:0]                    ctrl_write;
+  logic                                             clk;
+  logic                                             rst_n;
+  part_t     [NUM_CORES-1:0]                        core_part;
+  pf_ctrl_t  [NUM_PARTS-1:0]                        ctrl;
+  logic      [NUM_PARTS-1:0]                        ctrl_write;
   logic      [NUM_PARTS-1:0][PF_DISTANCE_WIDTH-1:0] cur_distance;
-  logic      [NUM_BANKS-1:0]                    event_valid;
-  pf_event_t [NUM_BANKS-1:0]                    pf_event;
-  logic      [NUM_BANKS-1:0]                    pf_valid;
-  pf_req_t   [NUM_BANKS-1:0]                    pf;
-  logic      [NUM_BANKS-1:0]                    pf_take;
+  logic      [NUM_BANKS-1:0]                        event_valid;
+  pf_event_t [NUM_BANKS-1:0]                        pf_event;
+  logic      [NUM_BANKS-1:0]                        pf_valid;
+  pf_req_t   [NUM_BANKS-1:0]                        pf;
+  logic      [NUM_BANKS-1:0]                        pf_take;
 
   gw_prefetch dut (
       .i_clk         (clk),
@@ -68,11 +68,11 @@ module tb;
     core_id_t   core;
   } train_m;
 
-  stream_m   streams  [NUM_CORES][2];
+  stream_m   streams  [NUM_CORES] [2];
   int        older    [NUM_CORES];
-  train_m    train_q  [NUM_BANKS][$];
-  pf_req_t   pf_q     [NUM_BANKS][$];
-  pf_req_t   push_now [NUM_BANKS][$];
+  train_m    train_q  [NUM_BANKS] [$];
+  pf_req_t   pf_q     [NUM_BANKS] [$];
+  pf_req_t   push_now [NUM_BANKS] [$];
   int        take_ptr;
   int        fills    [NUM_PARTS];
   int        uses     [NUM_PARTS];
@@ -115,7 +115,14 @@ module tb;
     end
     if (s < 0) begin
       s = !streams[e.core][0].valid ? 0 : !streams[e.core][1].valid ? 1 : older[e.core];
-      streams[e.core][s] = '{valid: 1, page: page, last: index, down: 0, confirmed: 0, next: 0};
+      streams[e.core][s] = '{
+          valid: 1,
+          page: page,
+          last: index,
+          down: 0,
+          confirmed: 0,
+          next: 0
+      };
       older[e.core] = 1 - s;
       return;
     end
@@ -156,8 +163,8 @@ module tb;
   endfunction
 
   always @(posedge clk) begin
-    pf_req_t push_next[NUM_BANKS][$];
-    int      size_before[NUM_BANKS];
+    pf_req_t push_next   [NUM_BANKS] [$];
+    int      size_before [NUM_BANKS];
     int      train_before[NUM_BANKS];
 
     if (!rst_n) begin
@@ -166,8 +173,7 @@ module tb;
       // Compare the outputs of this cycle
       if (checking) begin
         for (int b = 0; b < NUM_BANKS; b++) begin
-          if (pf_valid[b] != (pf_q[b].size() != 0) ||
-              (pf_valid[b] && pf[b] != pf_q[b][0])) begin
+          if (pf_valid[b] != (pf_q[b].size() != 0) || (pf_valid[b] && pf[b] != pf_q[b][0])) begin
             $error("prefetch_smoke: bank %0d head %0b %h, model %0d entries, head %h", b,
                    pf_valid[b], pf[b], pf_q[b].size(), pf_q[b].size() ? pf_q[b][0] : '0);
             errors++;
@@ -244,7 +250,7 @@ module tb;
                   end
                 end
                 fills[p] = 0;
-                uses[p] = 0;
+                uses[p]  = 0;
               end
             end else if (pf_event[b].kind == PF_EV_USE) begin
               uses[p]++;
@@ -253,7 +259,7 @@ module tb;
         end
         if (!ctrl[p].adapt) begin
           fills[p] = 0;
-          uses[p] = 0;
+          uses[p]  = 0;
         end
       end
     end
@@ -262,10 +268,10 @@ module tb;
   // ---------------------------------------------------------------------
   // Stimulus
 
-  bit [27:0] pages       [PAGES];
-  int        walk_page   [NUM_CORES];
-  int        walk_index  [NUM_CORES];
-  int        walk_down   [NUM_CORES];
+  bit [27:0] pages        [    PAGES];
+  int        walk_page    [NUM_CORES];
+  int        walk_index   [NUM_CORES];
+  int        walk_down    [NUM_CORES];
   int        take_percent;
   int        fill_percent;
   int        use_percent;
@@ -291,20 +297,20 @@ module tb;
 
   task automatic write_ctrl(int part, bit en, bit adapt, int degree, int reach);
     @(posedge clk);
-    event_valid          <= '0;
-    ctrl[part]           <= '{distance: distance_t'(reach), degree: 3'(degree), adapt: adapt, en: en};
-    ctrl_write           <= '0;
-    ctrl_write[part]     <= 1'b1;
+    event_valid      <= '0;
+    ctrl[part]       <= '{distance: distance_t'(reach), degree: 3'(degree), adapt: adapt, en: en};
+    ctrl_write       <= '0;
+    ctrl_write[part] <= 1'b1;
     @(posedge clk);
-    ctrl_write           <= '0;
+    ctrl_write <= '0;
   endtask
 
   task automatic send(int bank, pf_event_e kind, line_addr_t addr, int core, int part);
     @(posedge clk);
-    ctrl_write           <= '0;
-    event_valid          <= '0;
-    event_valid[bank]    <= 1'b1;
-    pf_event[bank]       <= '{kind: kind, addr: addr, core: core_id_t'(core), part: part_t'(part)};
+    ctrl_write        <= '0;
+    event_valid       <= '0;
+    event_valid[bank] <= 1'b1;
+    pf_event[bank]    <= '{kind: kind, addr: addr, core: core_id_t'(core), part: part_t'(part)};
   endtask
 
   // Take every head, or a share of them
@@ -424,8 +430,12 @@ module tb;
       @(posedge clk);
       for (int b = 0; b < NUM_BANKS; b++) begin
         event_valid[b] <= 1'b1;
-        pf_event[b] <= '{kind: PF_EV_MISS, addr: {28'h777_0000 + 28'(b), 6'(i)},
-                         core: core_id_t'(b), part: '0};
+        pf_event[b] <= '{
+            kind: PF_EV_MISS,
+            addr: {28'h777_0000 + 28'(b), 6'(i)},
+            core: core_id_t'(b),
+            part: '0
+        };
       end
     end
     idle(8);
@@ -442,8 +452,8 @@ module tb;
       walk_down[c]  = $urandom_range(1);
     end
     for (int p = 0; p < NUM_PARTS; p++) begin
-      write_ctrl(p, $urandom_range(3) != 0, $urandom_range(1), $urandom_range(1, 4),
-                 $urandom_range(1, 32));
+      write_ctrl(p, $urandom_range(3) != 0, $urandom_range(1), $urandom_range(1, 4), $urandom_range(
+                 1, 32));
     end
     for (int n = 0; n < RANDOM_CYCLES; n++) begin
       @(posedge clk);
@@ -452,12 +462,16 @@ module tb;
       if ($urandom_range(7999) == 0) begin
         int p;
         p = $urandom_range(NUM_PARTS - 1);
-        ctrl[p] <= '{distance: distance_t'($urandom_range(1, 32)), degree: 3'($urandom_range(1, 4)),
-                     adapt: 1'($urandom_range(1)), en: $urandom_range(3) != 0};
+        ctrl[p] <= '{
+            distance: distance_t'($urandom_range(1, 32)),
+            degree: 3'($urandom_range(1, 4)),
+            adapt: 1'($urandom_range(1)),
+            en: $urandom_range(3) != 0
+        };
         ctrl_write[p] <= 1'b1;
       end
       if ($urandom_range(999) == 0) begin
-        core_part[$urandom_range(NUM_CORES - 1)] <= part_t'($urandom_range(NUM_PARTS - 1));
+        core_part[$urandom_range(NUM_CORES-1)] <= part_t'($urandom_range(NUM_PARTS - 1));
       end
       if (n % 5000 == 0) begin
         take_percent = $urandom_range(3) == 0 ? 30 : 100;
@@ -471,12 +485,20 @@ module tb;
         r = $urandom_range(99);
         if (r < fill_percent) begin
           event_valid[b] <= 1'b1;
-          pf_event[b] <= '{kind: PF_EV_FILL, addr: line_addr_t'($urandom()), core: '0,
-                           part: part_t'($urandom_range(NUM_PARTS - 1))};
+          pf_event[b] <= '{
+              kind: PF_EV_FILL,
+              addr: line_addr_t'($urandom()),
+              core: '0,
+              part: part_t'($urandom_range(NUM_PARTS - 1))
+          };
         end else if (r < fill_percent + use_percent) begin
           event_valid[b] <= 1'b1;
-          pf_event[b] <= '{kind: PF_EV_USE, addr: line_addr_t'($urandom()), core: core_id_t'(c),
-                           part: part_t'($urandom_range(NUM_PARTS - 1))};
+          pf_event[b] <= '{
+              kind: PF_EV_USE,
+              addr: line_addr_t'($urandom()),
+              core: core_id_t'(c),
+              part: part_t'($urandom_range(NUM_PARTS - 1))
+          };
         end else if (r < fill_percent + use_percent + 20) begin
           int move;
           move = $urandom_range(99);
@@ -494,9 +516,12 @@ module tb;
             walk_page[c]  = $urandom_range(PAGES - 1);
           end
           event_valid[b] <= 1'b1;
-          pf_event[b] <= '{kind: $urandom_range(99) < use_percent * 8 ? PF_EV_USE : PF_EV_MISS,
-                           addr: {pages[walk_page[c]], 6'(walk_index[c])},
-                           core: core_id_t'(c), part: part_t'($urandom_range(NUM_PARTS - 1))};
+          pf_event[b] <= '{
+              kind: $urandom_range(99) < use_percent * 8 ? PF_EV_USE : PF_EV_MISS,
+              addr: {pages[walk_page[c]], 6'(walk_index[c])},
+              core: core_id_t'(c),
+              part: part_t'($urandom_range(NUM_PARTS - 1))
+          };
         end
       end
       if (n % 10000 == 0) begin
@@ -526,8 +551,9 @@ module tb;
     reset_all();
     $display("prefetch_smoke: random");
     random_case();
-    $display("prefetch_smoke: %0d events taken, %0d lines asked, %0d windows, %0d halvings, %0d doublings",
-             taken, asked, windows, halved, doubled);
+    $display(
+        "prefetch_smoke: %0d events taken, %0d lines asked, %0d windows, %0d halvings, %0d doublings",
+        taken, asked, windows, halved, doubled);
     if (errors == 0) begin
       $display("prefetch_smoke: TEST PASSED");
     end else begin
