@@ -318,11 +318,11 @@ module gw_prefetch
     end
 
     if (!stream_new.down) begin
-      ask_start = stream_new.next < last ? last + POS_ONE : stream_new.next;
+      ask_start = stream_new.next <= last ? last + POS_ONE : stream_new.next;
       room_dist = last + distance - ask_start + POS_ONE;
       room_page = PAGE_LINES - ask_start;
     end else begin
-      ask_start = stream_new.next > last ? last - POS_ONE : stream_new.next;
+      ask_start = stream_new.next >= last ? last - POS_ONE : stream_new.next;
       room_dist = ask_start - last + distance + POS_ONE;
       room_page = ask_start + POS_ONE;
     end

@@ -144,10 +144,10 @@ module tb;
     end
     if (!streams[e.core][s].confirmed) return;
 
-    if (!streams[e.core][s].down && streams[e.core][s].next < streams[e.core][s].last) begin
+    if (!streams[e.core][s].down && streams[e.core][s].next <= streams[e.core][s].last) begin
       streams[e.core][s].next = streams[e.core][s].last + 1;
     end
-    if (streams[e.core][s].down && streams[e.core][s].next > streams[e.core][s].last) begin
+    if (streams[e.core][s].down && streams[e.core][s].next >= streams[e.core][s].last) begin
       streams[e.core][s].next = streams[e.core][s].last - 1;
     end
     for (int k = 0; k < degree; k++) begin
