@@ -1,4 +1,4 @@
-// Partition and stash counters
+// Partition, stash and prefetch counters
 
 module gw_ctrl_counters
   import gw_pkg::*;
@@ -23,18 +23,26 @@ module gw_ctrl_counters
     // Lines displaced from a locked way by a Load in each bank
     input logic [NUM_BANKS-1:0] i_lock_replaced,
 
-    // Writes to MISS_COUNTp, STASH_SENT, STASH_DROPPED and LOCK_REPLACED
+    // Prefetch events of each bank
+    input logic      [NUM_BANKS-1:0] i_pf_event_valid,
+    input pf_event_t [NUM_BANKS-1:0] i_pf_event,
+
+    // Writes to the counter registers
     input logic [NUM_PARTS-1:0] i_miss_clear,
     input logic                 i_stash_sent_clear,
     input logic                 i_stash_dropped_clear,
     input logic                 i_lock_replaced_clear,
+    input logic [NUM_PARTS-1:0] i_pf_fills_clear,
+    input logic [NUM_PARTS-1:0] i_pf_useful_clear,
 
     // Register views
     output logic [NUM_PARTS-1:0][APB_DATA_WIDTH-1:0] o_occupancy,
     output logic [NUM_PARTS-1:0][APB_DATA_WIDTH-1:0] o_miss_count,
     output logic [APB_DATA_WIDTH-1:0]                o_stash_sent,
     output logic [APB_DATA_WIDTH-1:0]                o_stash_dropped,
-    output logic [APB_DATA_WIDTH-1:0]                o_lock_replaced
+    output logic [APB_DATA_WIDTH-1:0]                o_lock_replaced,
+    output logic [NUM_PARTS-1:0][APB_DATA_WIDTH-1:0] o_pf_fills,
+    output logic [NUM_PARTS-1:0][APB_DATA_WIDTH-1:0] o_pf_useful
 );
 
   localparam int DATA_WIDTH = APB_DATA_WIDTH;
@@ -151,6 +159,57 @@ module gw_ctrl_counters
   assign o_stash_sent    = stash_sent_count_r;
   assign o_stash_dropped = stash_dropped_count_r;
   assign o_lock_replaced = lock_replaced_count_r;
+
+  // ---------------------------------------------------------------------
+  // Prefetch fill and first use counters
+
+  // The counters need only the kind and partition of an event
+  /* verilator lint_off UNUSEDSIGNAL */
+  pf_event_t [NUM_BANKS-1:0] pf_event_unused;
+  assign pf_event_unused = i_pf_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [NUM_PARTS-1:0][NUM_BANKS-1:0] pf_fill_r;
+  logic [NUM_PARTS-1:0][NUM_BANKS-1:0] pf_use_r;
+  logic [NUM_PARTS-1:0][DATA_WIDTH-1:0] pf_fills_count_r;
+  logic [NUM_PARTS-1:0][DATA_WIDTH-1:0] pf_useful_count_r;
+
+  // Sort the events by partition and kind on the way into the register,
+  // which leaves the counter adds the depth of the stash counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_fill_r <= '0;
+      pf_use_r  <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          pf_fill_r[p][b] <= i_pf_event_valid[b] && i_pf_event[b].kind == PF_EV_FILL &&
+              i_pf_event[b].part == part_t'(p);
+          pf_use_r[p][b] <= i_pf_event_valid[b] && i_pf_event[b].kind == PF_EV_USE &&
+              i_pf_event[b].part == part_t'(p);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_fills_count_r  <= '0;
+      pf_useful_count_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        pf_fills_count_r[p] <= count_saturate(
+            pf_fills_count_r[p], i_pf_fills_clear[p], bank_events(pf_fill_r[p])
+        );
+        pf_useful_count_r[p] <= count_saturate(
+            pf_useful_count_r[p], i_pf_useful_clear[p], bank_events(pf_use_r[p])
+        );
+      end
+    end
+  end
+
+  assign o_pf_fills  = pf_fills_count_r;
+  assign o_pf_useful = pf_useful_count_r;
 
   // Assertions
 

@@ -78,6 +78,13 @@ module gw_ctrl_regs
     // Lines displaced from a locked way
     input logic [NUM_BANKS-1:0] i_lock_replaced,
 
+    // Prefetcher control and the banks' prefetch events
+    output pf_ctrl_t  [NUM_PARTS-1:0]                        o_pf_ctrl,
+    output logic      [NUM_PARTS-1:0]                        o_pf_ctrl_write,
+    input  logic      [NUM_PARTS-1:0][PF_DISTANCE_WIDTH-1:0] i_pf_cur_distance,
+    input  logic      [NUM_BANKS-1:0]                        i_pf_event_valid,
+    input  pf_event_t [NUM_BANKS-1:0]                        i_pf_event,
+
     output logic o_irq
 );
 
@@ -134,11 +141,14 @@ module gw_ctrl_regs
   localparam logic [BLOCK_WIDTH-1:0] BLK_SLOT_QUOTA = 7'(12'h120 >> BLOCK_LSB);
   localparam logic [BLOCK_WIDTH-1:0] BLK_BW_RATE = 7'(12'h140 >> BLOCK_LSB);
   localparam logic [BLOCK_WIDTH-1:0] BLK_BW_BURST = 7'(12'h160 >> BLOCK_LSB);
+  localparam logic [BLOCK_WIDTH-1:0] BLK_PF_CTRL = 7'(12'h180 >> BLOCK_LSB);
   localparam logic [BLOCK_WIDTH-1:0] BLK_OCCUPANCY = 7'(12'h300 >> BLOCK_LSB);
   localparam logic [BLOCK_WIDTH-1:0] BLK_MISS_COUNT = 7'(12'h320 >> BLOCK_LSB);
+  localparam logic [BLOCK_WIDTH-1:0] BLK_PF_FILLS = 7'(12'h360 >> BLOCK_LSB);
+  localparam logic [BLOCK_WIDTH-1:0] BLK_PF_USEFUL = 7'(12'h380 >> BLOCK_LSB);
 
   // Register values and fields
-  localparam logic [DATA_WIDTH-1:0] ID_VALUE = 32'h4757_0003;
+  localparam logic [DATA_WIDTH-1:0] ID_VALUE = 32'h4757_0004;
   localparam logic [DATA_WIDTH-1:0] CONFIG_VALUE = {8'(NUM_BANKS), 8'(WAYS), 16'(SETS)};
   localparam logic [QUOTA_WIDTH-1:0] QUOTA_MAX = QUOTA_WIDTH'(TRK_POOL_SIZE);
   localparam logic [QUOTA_WIDTH-1:0] QUOTA_RESET = QUOTA_WIDTH'(TRK_POOL_SIZE);
@@ -151,6 +161,11 @@ module gw_ctrl_regs
   localparam logic [1:0] MNT_RANGE_ADDRESS = 2'd0;
   localparam logic [1:0] MNT_RANGE_SET_WAY = 2'd1;
   localparam logic [1:0] MNT_RANGE_INVALID = 2'd3;
+  localparam int PF_EN_BIT = 0;
+  localparam int PF_ADAPT_BIT = 1;
+  localparam int PF_DEGREE_LSB = 4;
+  localparam int PF_DISTANCE_LSB = 8;
+  localparam int PF_CUR_DISTANCE_LSB = 16;
 
   localparam int PROTOCOL_INFO_WIDTH = 14;
 
@@ -196,6 +211,8 @@ module gw_ctrl_regs
   logic       [          NUM_PARTS-1:0][   BW_WIDTH-1:0] bw_burst_r;
   logic       [          NUM_CORES-1:0]                  stash_ctrl_r;
   way_mask_t                                             way_lock_r;
+  pf_ctrl_t   [          NUM_PARTS-1:0]                  pf_ctrl_r;
+  logic       [          NUM_PARTS-1:0]                  pf_ctrl_write_r;
 
   logic       [       MNT_OP_WIDTH-1:0]                  mnt_op_r;
   logic       [                    1:0]                  mnt_range_r;
@@ -226,6 +243,10 @@ module gw_ctrl_regs
   logic       [         DATA_WIDTH-1:0]                  stash_sent_count;
   logic       [         DATA_WIDTH-1:0]                  stash_dropped_count;
   logic       [         DATA_WIDTH-1:0]                  lock_replaced_count;
+  logic       [          NUM_PARTS-1:0][ DATA_WIDTH-1:0] pf_fills;
+  logic       [          NUM_PARTS-1:0][ DATA_WIDTH-1:0] pf_useful;
+  logic       [          NUM_PARTS-1:0]                  pf_fills_clear;
+  logic       [          NUM_PARTS-1:0]                  pf_useful_clear;
   line_addr_t                                            data_corr_addr;
   line_addr_t                                            data_uncorr_addr;
   line_addr_t                                            mem_read_addr;
@@ -257,6 +278,7 @@ module gw_ctrl_regs
   logic  mnt_start_bad;
   logic  lock_starves;
   logic  mask_all_locked;
+  logic  pf_ctrl_bad;
 
   // Check a command before START is accepted
   always_comb begin
@@ -289,6 +311,16 @@ module gw_ctrl_regs
       end
     end
     mask_all_locked = (i_apb_pwdata[WAYS-1:0] & ~way_lock_r) == '0;
+  end
+
+  // Refuse prefetching turned on with a degree or distance out of range
+  always_comb begin
+    logic [2:0] degree;
+    logic [PF_DISTANCE_WIDTH-1:0] distance;
+    degree      = i_apb_pwdata[PF_DEGREE_LSB+:3];
+    distance    = i_apb_pwdata[PF_DISTANCE_LSB+:PF_DISTANCE_WIDTH];
+    pf_ctrl_bad = i_apb_pwdata[PF_EN_BIT] && (degree == '0 || 32'(degree) > PF_DEGREE_MAX ||
+                                              distance == '0 || 32'(distance) > PF_DISTANCE_MAX);
   end
 
   // Read value, map and write rules of the addressed register
@@ -431,9 +463,26 @@ module gw_ctrl_regs
             writable = 1'b1;
             refused  = i_apb_pwdata[BW_WIDTH-1:0] == '0;
           end
+          BLK_PF_CTRL: begin
+            rd_value[PF_EN_BIT]                              = pf_ctrl_r[index].en;
+            rd_value[PF_ADAPT_BIT]                           = pf_ctrl_r[index].adapt;
+            rd_value[PF_DEGREE_LSB+:3]                       = pf_ctrl_r[index].degree;
+            rd_value[PF_DISTANCE_LSB+:PF_DISTANCE_WIDTH]     = pf_ctrl_r[index].distance;
+            rd_value[PF_CUR_DISTANCE_LSB+:PF_DISTANCE_WIDTH] = i_pf_cur_distance[index];
+            writable                                         = 1'b1;
+            refused                                          = pf_ctrl_bad;
+          end
           BLK_OCCUPANCY: rd_value = occupancy[index];
           BLK_MISS_COUNT: begin
             rd_value = miss_count[index];
+            writable = 1'b1;
+          end
+          BLK_PF_FILLS: begin
+            rd_value = pf_fills[index];
+            writable = 1'b1;
+          end
+          BLK_PF_USEFUL: begin
+            rd_value = pf_useful[index];
             writable = 1'b1;
           end
           default: mapped = 1'b0;
@@ -506,6 +555,7 @@ module gw_ctrl_regs
       trk_timeout_r    <= '0;
       stash_ctrl_r     <= '0;
       way_lock_r       <= '0;
+      pf_ctrl_r        <= '0;
       way_mask_r       <= '1;
       slot_quota_r     <= {NUM_PARTS{QUOTA_RESET}};
       bw_unlimited_r   <= '1;
@@ -561,6 +611,12 @@ module gw_ctrl_regs
               bw_rate_r[wr_index]      <= i_apb_pwdata[BW_WIDTH-1:0];
             end
             BLK_BW_BURST:   bw_burst_r[wr_index] <= i_apb_pwdata[BW_WIDTH-1:0];
+            BLK_PF_CTRL: begin
+              pf_ctrl_r[wr_index].en       <= i_apb_pwdata[PF_EN_BIT];
+              pf_ctrl_r[wr_index].adapt    <= i_apb_pwdata[PF_ADAPT_BIT];
+              pf_ctrl_r[wr_index].degree   <= i_apb_pwdata[PF_DEGREE_LSB+:3];
+              pf_ctrl_r[wr_index].distance <= i_apb_pwdata[PF_DISTANCE_LSB+:PF_DISTANCE_WIDTH];
+            end
             default:        ;
           endcase
         end
@@ -568,16 +624,29 @@ module gw_ctrl_regs
     end
   end
 
-  assign o_core_part    = core_part_r;
-  assign o_io_part      = io_part_r;
-  assign o_way_mask     = way_mask_r;
-  assign o_slot_quota   = slot_quota_r;
-  assign o_bw_unlimited = bw_unlimited_r;
-  assign o_bw_rate      = bw_rate_r;
-  assign o_bw_burst     = bw_burst_r;
-  assign o_trk_timeout  = trk_timeout_r;
-  assign o_stash_ctrl   = stash_ctrl_r;
-  assign o_way_lock     = way_lock_r;
+  // Pulse the write of PF_CTRLp with its new value
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_ctrl_write_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        pf_ctrl_write_r[p] <= wr_commit && wr_block == BLK_PF_CTRL && wr_index == 3'(p);
+      end
+    end
+  end
+
+  assign o_core_part     = core_part_r;
+  assign o_io_part       = io_part_r;
+  assign o_way_mask      = way_mask_r;
+  assign o_slot_quota    = slot_quota_r;
+  assign o_bw_unlimited  = bw_unlimited_r;
+  assign o_bw_rate       = bw_rate_r;
+  assign o_bw_burst      = bw_burst_r;
+  assign o_trk_timeout   = trk_timeout_r;
+  assign o_stash_ctrl    = stash_ctrl_r;
+  assign o_way_lock      = way_lock_r;
+  assign o_pf_ctrl       = pf_ctrl_r;
+  assign o_pf_ctrl_write = pf_ctrl_write_r;
 
   // ---------------------------------------------------------------------
   // Maintenance command and status
@@ -680,10 +749,12 @@ module gw_ctrl_regs
   // ---------------------------------------------------------------------
   // Partition and stash counters
 
-  // Clear a miss count on its write
+  // Clear a partition's counter on its write
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      miss_clear[p] = wr_commit && wr_block == BLK_MISS_COUNT && wr_index == 3'(p);
+      miss_clear[p]      = wr_commit && wr_block == BLK_MISS_COUNT && wr_index == 3'(p);
+      pf_fills_clear[p]  = wr_commit && wr_block == BLK_PF_FILLS && wr_index == 3'(p);
+      pf_useful_clear[p] = wr_commit && wr_block == BLK_PF_USEFUL && wr_index == 3'(p);
     end
   end
 
@@ -701,15 +772,21 @@ module gw_ctrl_regs
       .i_stash_sent         (i_stash_sent),
       .i_stash_dropped      (i_stash_dropped),
       .i_lock_replaced      (i_lock_replaced),
+      .i_pf_event_valid     (i_pf_event_valid),
+      .i_pf_event           (i_pf_event),
       .i_miss_clear         (miss_clear),
       .i_stash_sent_clear   (wr_commit && wr_addr == REG_STASH_SENT),
       .i_stash_dropped_clear(wr_commit && wr_addr == REG_STASH_DROPPED),
       .i_lock_replaced_clear(wr_commit && wr_addr == REG_LOCK_REPLACED),
+      .i_pf_fills_clear     (pf_fills_clear),
+      .i_pf_useful_clear    (pf_useful_clear),
       .o_occupancy          (occupancy),
       .o_miss_count         (miss_count),
       .o_stash_sent         (stash_sent_count),
       .o_stash_dropped      (stash_dropped_count),
-      .o_lock_replaced      (lock_replaced_count)
+      .o_lock_replaced      (lock_replaced_count),
+      .o_pf_fills           (pf_fills),
+      .o_pf_useful          (pf_useful)
   );
 
   // ---------------------------------------------------------------------
@@ -774,6 +851,12 @@ module gw_ctrl_regs
     a_quota_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_quota_r[p] <= QUOTA_MAX)
     else $error("slot quota of partition %0d above the pool", p);
+
+    a_pf_ctrl_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pf_ctrl_r[p].en |->
+        pf_ctrl_r[p].degree != '0 && 32'(pf_ctrl_r[p].degree) <= PF_DEGREE_MAX &&
+        pf_ctrl_r[p].distance != '0 && 32'(pf_ctrl_r[p].distance) <= PF_DISTANCE_MAX)
+    else $error("prefetching of partition %0d on with a degree or distance out of range", p);
   end
 
   initial begin

@@ -280,6 +280,16 @@ module gw_l2
   logic       [         NUM_BANKS-1:0]                     wb_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Prefetching
+  pf_ctrl_t   [         NUM_PARTS-1:0]                     pf_ctrl;
+  logic       [         NUM_PARTS-1:0]                     pf_ctrl_write;
+  logic       [         NUM_PARTS-1:0][PF_DISTANCE_WIDTH-1:0] pf_cur_distance;
+  logic       [         NUM_BANKS-1:0]                     pf_event_valid;
+  pf_event_t  [         NUM_BANKS-1:0]                     pf_event;
+  logic       [         NUM_BANKS-1:0]                     pf_valid;
+  pf_req_t    [         NUM_BANKS-1:0]                     pf_req;
+  logic       [         NUM_BANKS-1:0]                     pf_take;
+
   // Banks
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     gw_bank #(
@@ -308,6 +318,9 @@ module gw_l2
         .i_adm_maint_valid(adm_maint_valid[b]),
         .i_adm_maint      (adm_maint),
         .o_adm_maint_grant(adm_maint_grant[b]),
+        .i_adm_pf_valid   (pf_valid[b]),
+        .i_adm_pf         (pf_req[b]),
+        .o_adm_pf_take    (pf_take[b]),
         .o_adm_entry      (adm_entry[b]),
         .i_putm_valid     (putm_valid[b]),
         .i_putm_entry     (putm_entry[b]),
@@ -386,7 +399,9 @@ module gw_l2
         .o_tok_wait       (tok_wait[b]),
         .o_mnt_done       (mnt_line_done[b]),
         .o_mnt_short      (mnt_line_short[b]),
-        .o_lock_replaced  (lock_replaced[b])
+        .o_lock_replaced  (lock_replaced[b]),
+        .o_pf_event_valid (pf_event_valid[b]),
+        .o_pf_event       (pf_event[b])
     );
   end
 
@@ -647,7 +662,27 @@ module gw_l2
       .i_stash_sent       (stash_sent),
       .i_stash_dropped    (stash_dropped),
       .i_lock_replaced    (lock_replaced),
+      .o_pf_ctrl          (pf_ctrl),
+      .o_pf_ctrl_write    (pf_ctrl_write),
+      .i_pf_cur_distance  (pf_cur_distance),
+      .i_pf_event_valid   (pf_event_valid),
+      .i_pf_event         (pf_event),
       .o_irq              (o_irq)
+  );
+
+  // Prefetcher
+  gw_prefetch u_prefetch (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_core_part   (core_part),
+      .i_ctrl        (pf_ctrl),
+      .i_ctrl_write  (pf_ctrl_write),
+      .o_cur_distance(pf_cur_distance),
+      .i_event_valid (pf_event_valid),
+      .i_event       (pf_event),
+      .o_pf_valid    (pf_valid),
+      .o_pf          (pf_req),
+      .i_pf_take     (pf_take)
   );
 
   // Route each write response to the bank and slot of its write id, as the
