@@ -17,7 +17,7 @@
 
 /* Identification */
 #define GW_L2_ID_OFFSET 0x000u
-#define GW_L2_ID_RESET 0x47570003u
+#define GW_L2_ID_RESET 0x47570004u
 #define GW_L2_ID_PART_SHIFT 16u
 #define GW_L2_ID_PART_MASK 0xFFFF0000u
 #define GW_L2_ID_VERSION_SHIFT 0u
@@ -122,6 +122,25 @@
 #define GW_L2_BW_BURST_BURST_SHIFT 0u
 #define GW_L2_BW_BURST_BURST_MASK 0x0000FFFFu
 
+/* Prefetch control per partition; with EN set, a DEGREE outside 1 to 4 or a
+   DISTANCE outside 1 to 32 is refused. CUR_DISTANCE is read-only. */
+#define GW_L2_PF_CTRL_OFFSET(part) (0x180u + 4u * (uint32_t)(part))
+#define GW_L2_PF_CTRL_RESET 0x00000000u
+#define GW_L2_PF_CTRL_EN_SHIFT 0u
+#define GW_L2_PF_CTRL_EN_MASK 0x00000001u
+#define GW_L2_PF_CTRL_ADAPT_SHIFT 1u
+#define GW_L2_PF_CTRL_ADAPT_MASK 0x00000002u
+#define GW_L2_PF_CTRL_DEGREE_SHIFT 4u
+#define GW_L2_PF_CTRL_DEGREE_MASK 0x00000070u
+#define GW_L2_PF_CTRL_DISTANCE_SHIFT 8u
+#define GW_L2_PF_CTRL_DISTANCE_MASK 0x00003F00u
+#define GW_L2_PF_CTRL_CUR_DISTANCE_SHIFT 16u
+#define GW_L2_PF_CTRL_CUR_DISTANCE_MASK 0x003F0000u
+#define GW_L2_PF_CTRL_DEGREE_MIN 1u
+#define GW_L2_PF_CTRL_DEGREE_MAX 4u
+#define GW_L2_PF_CTRL_DISTANCE_MIN 1u
+#define GW_L2_PF_CTRL_DISTANCE_MAX 32u
+
 /* Maintenance command */
 #define GW_L2_MNT_CTRL_OFFSET 0x200u
 #define GW_L2_MNT_CTRL_RESET 0x00000000u
@@ -204,6 +223,17 @@
 /* Lines displaced from a locked way by a Load, cleared by any write */
 #define GW_L2_LOCK_REPLACED_OFFSET 0x348u
 #define GW_L2_LOCK_REPLACED_RESET 0x00000000u
+
+/* Prefetch fills and first uses of prefetched lines per partition,
+   saturating, cleared by any write */
+#define GW_L2_PF_FILLS_OFFSET(part) (0x360u + 4u * (uint32_t)(part))
+#define GW_L2_PF_FILLS_RESET 0x00000000u
+#define GW_L2_PF_FILLS_COUNT_SHIFT 0u
+#define GW_L2_PF_FILLS_COUNT_MASK 0xFFFFFFFFu
+#define GW_L2_PF_USEFUL_OFFSET(part) (0x380u + 4u * (uint32_t)(part))
+#define GW_L2_PF_USEFUL_RESET 0x00000000u
+#define GW_L2_PF_USEFUL_COUNT_SHIFT 0u
+#define GW_L2_PF_USEFUL_COUNT_MASK 0xFFFFFFFFu
 
 /* Corrected error counters, cleared by any write */
 #define GW_L2_ERR_TAG_CORR_COUNT_OFFSET 0x400u
