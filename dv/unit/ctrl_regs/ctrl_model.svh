@@ -35,6 +35,16 @@ class ctrl_model;
   logic   [ 7:0] stash_ctrl;
   logic   [15:0] way_lock;
 
+  // Prefetching
+  logic          pf_en           [NUM_PARTS];
+  logic          pf_adapt        [NUM_PARTS];
+  logic   [ 2:0] pf_degree       [NUM_PARTS];
+  logic   [ 5:0] pf_distance     [NUM_PARTS];
+  logic   [ 5:0] cur_distance    [NUM_PARTS];
+  word_t         pf_fills        [NUM_PARTS];
+  word_t         pf_useful       [NUM_PARTS];
+  int            pf_writes       [NUM_PARTS];
+
   // Interrupts and logs
   logic   [ 8:0] irq_status;
   logic   [ 8:0] irq_enable;
@@ -71,6 +81,7 @@ class ctrl_model;
 
   function new(int sets);
     this.sets = sets;
+    foreach (cur_distance[p]) cur_distance[p] = '0;
     reset();
   endfunction
 
@@ -88,6 +99,13 @@ class ctrl_model;
       bw_burst[p]     = 16'd64;
       occupancy[p]    = 0;
       miss[p]         = '0;
+      pf_en[p]        = 1'b0;
+      pf_adapt[p]     = 1'b0;
+      pf_degree[p]    = '0;
+      pf_distance[p]  = '0;
+      pf_fills[p]     = '0;
+      pf_useful[p]    = '0;
+      pf_writes[p]    = 0;
     end
     irq_status      = '0;
     irq_enable      = '0;
@@ -182,6 +200,25 @@ class ctrl_model;
     lock_replaced = saturate(lock_replaced, replaced);
   endfunction
 
+  // Count the prefetch fills and first uses of one cycle by partition
+  function void pf_events(int fills[NUM_PARTS], int uses[NUM_PARTS]);
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      pf_fills[p]  = saturate(pf_fills[p], fills[p]);
+      pf_useful[p] = saturate(pf_useful[p], uses[p]);
+    end
+  endfunction
+
+  // A PF_CTRL write with EN set needs DEGREE 1 to 4 and DISTANCE 1 to 32
+  static function bit pf_ctrl_refused(word_t data);
+    if (!data[0]) return 0;
+    return data[6:4] == 0 || data[6:4] > 4 || data[13:8] == 0 || data[13:8] > 32;
+  endfunction
+
+  function word_t pf_ctrl_word(int p);
+    return {10'b0, cur_distance[p], 2'b0, pf_distance[p], 1'b0, pf_degree[p], 2'b0, pf_adapt[p],
+            pf_en[p]};
+  endfunction
+
   // A lock write is refused when any partition, used or not, would have no
   // unlocked way left
   function bit lock_starves(logic [15:0] lock);
@@ -207,9 +244,10 @@ class ctrl_model;
     if (word inside {12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028,
                      12'h02C, 12'h030})
       return 1;
-    if (word >= 12'h100 && word < 12'h180) return 1;
+    if (word >= 12'h100 && word < 12'h1A0) return 1;
     if (word >= 12'h200 && word <= 12'h224) return 1;
     if (word >= 12'h300 && word <= 12'h348) return 1;
+    if (word >= 12'h360 && word < 12'h3A0) return 1;
     if (word >= 12'h400 && word <= 12'h43C) return 1;
     return 0;
   endfunction
@@ -352,10 +390,30 @@ class ctrl_model;
       bw_burst[p] = data[15:0];
       return 0;
     end
+    p = part_index(addr, 12'h180);
+    if (p >= 0) begin
+      if (pf_ctrl_refused(data)) return 1;
+      pf_en[p]       = data[0];
+      pf_adapt[p]    = data[1];
+      pf_degree[p]   = data[6:4];
+      pf_distance[p] = data[13:8];
+      pf_writes[p]++;
+      return 0;
+    end
     if (part_index(addr, 12'h300) >= 0) return 1;
     p = part_index(addr, 12'h320);
     if (p >= 0) begin
       miss[p] = '0;
+      return 0;
+    end
+    p = part_index(addr, 12'h360);
+    if (p >= 0) begin
+      pf_fills[p] = '0;
+      return 0;
+    end
+    p = part_index(addr, 12'h380);
+    if (p >= 0) begin
+      pf_useful[p] = '0;
       return 0;
     end
     return 1;
@@ -430,7 +488,7 @@ class ctrl_model;
 
     exp = '0;
     case (addr)
-      12'h000: exp = 32'h4757_0003;
+      12'h000: exp = 32'h4757_0004;
       12'h004: exp = {8'd4, 8'd16, 16'(sets)};
       12'h008: exp = {24'b0, init_done, 3'b0, &init_done};
       12'h010: exp = 32'(irq_status);
@@ -463,8 +521,11 @@ class ctrl_model;
           7'h09:   exp = 32'(slot_quota[p]);
           7'h0A:   exp = {bw_unlimited[p], 15'b0, bw_rate[p]};
           7'h0B:   exp = 32'(bw_burst[p]);
+          7'h0C:   exp = pf_ctrl_word(p);
           7'h18:   exp = word_t'(occupancy[p]);
           7'h19:   exp = miss[p];
+          7'h1B:   exp = pf_fills[p];
+          7'h1C:   exp = pf_useful[p];
           default: ;
         endcase
       end

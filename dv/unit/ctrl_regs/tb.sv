@@ -44,6 +44,9 @@ module tb;
   logic       [     NUM_BANKS-1:0]                                      stash_sent;
   logic       [     NUM_BANKS-1:0]                                      stash_dropped;
   logic       [     NUM_BANKS-1:0]                                      lock_replaced;
+  logic       [     NUM_PARTS-1:0][PF_DISTANCE_WIDTH-1:0]                  pf_cur_distance;
+  logic       [     NUM_BANKS-1:0]                                      pf_event_valid;
+  pf_event_t  [     NUM_BANKS-1:0]                                      pf_event;
 
   // Outputs of each instance
   logic       [          DUTS-1:0][APB_DATA_WIDTH-1:0]                  prdata;
@@ -72,6 +75,8 @@ module tb;
   logic       [          DUTS-1:0][              15:0]                  mnt_interval;
   logic       [          DUTS-1:0][     NUM_CORES-1:0]                  stash_ctrl;
   logic       [          DUTS-1:0]                                      irq;
+  pf_ctrl_t   [          DUTS-1:0][     NUM_PARTS-1:0]                  pf_ctrl;
+  logic       [          DUTS-1:0][     NUM_PARTS-1:0]                  pf_ctrl_write;
 
   // One instance at the full size and one small, for the set range check
   for (genvar d = 0; d < DUTS; d++) begin : g_dut
@@ -131,6 +136,11 @@ module tb;
         .i_stash_sent       (stash_sent),
         .i_stash_dropped    (stash_dropped),
         .i_lock_replaced    (lock_replaced),
+        .o_pf_ctrl          (pf_ctrl[d]),
+        .o_pf_ctrl_write    (pf_ctrl_write[d]),
+        .i_pf_cur_distance  (pf_cur_distance),
+        .i_pf_event_valid   (pf_event_valid),
+        .i_pf_event         (pf_event),
         .o_irq              (irq[d])
     );
   end
@@ -140,6 +150,7 @@ module tb;
   int        cycle;
   int        irq_hold;
   int        start_pulses[DUTS];
+  int        pf_pulses   [DUTS] [NUM_PARTS];
   logic      rst_sampled;
 
   // Clock, watchdog and per-cycle checks
@@ -165,12 +176,26 @@ module tb;
                  model[d].irq(), model[d].irq_status, model[d].irq_enable);
         end
         if (mnt_start[d] === 1'b1) start_pulses[d]++;
+
+        // A PF_CTRL write pulse comes with the new value
+        for (int p = 0; p < NUM_PARTS; p++) begin
+          if (pf_ctrl_write[d][p] === 1'b1) begin
+            pf_pulses[d][p]++;
+            if (pf_ctrl[d][p] !== model_pf_ctrl(d, p)) begin
+              errors++;
+              $error("ctrl_regs: dut %0d PF_CTRL%0d write pulse with value %h, expected %h", d, p,
+                     pf_ctrl[d][p], model_pf_ctrl(d, p));
+            end
+          end
+        end
       end
     end else if (!rst_sampled) begin
       for (int d = 0; d < DUTS; d++) begin
-        if (pready[d] !== 1'b0 || irq[d] !== 1'b0 || mnt_start[d] !== 1'b0) begin
+        if (pready[d] !== 1'b0 || irq[d] !== 1'b0 || mnt_start[d] !== 1'b0 ||
+            pf_ctrl_write[d] !== '0) begin
           errors++;
-          $error("ctrl_regs: dut %0d PREADY, o_irq or start high in reset", d);
+          $error("ctrl_regs: dut %0d PREADY, o_irq, start or a PF_CTRL write pulse high in reset",
+                 d);
         end
       end
     end
@@ -178,6 +203,16 @@ module tb;
 
   function automatic void model_changed();
     irq_hold = IRQ_SETTLE;
+  endfunction
+
+  // PF_CTRLp of the model in the form of the control output
+  function automatic pf_ctrl_t model_pf_ctrl(int d, int p);
+    return '{
+        distance: model[d].pf_distance[p],
+        degree: model[d].pf_degree[p],
+        adapt: model[d].pf_adapt[p],
+        en: model[d].pf_en[p]
+    };
   endfunction
 
   // ---------------------------------------------------------------------
@@ -260,6 +295,7 @@ module tb;
           stash_ctrl[d] == model[d].stash_ctrl;
       for (int c = 0; c < NUM_CORES; c++) ok &= core_part[d][c] == model[d].core_part[c];
       for (int p = 0; p < NUM_PARTS; p++) begin
+        ok &= pf_ctrl[d][p] == model_pf_ctrl(d, p);
         ok &= way_mask[d][p] == model[d].way_mask[p];
         ok &= slot_quota[d][p] == model[d].slot_quota[p];
         ok &= bw_unlimited[d][p] == model[d].bw_unlimited[p];
@@ -286,6 +322,7 @@ module tb;
     stash_sent        = '0;
     stash_dropped     = '0;
     lock_replaced     = '0;
+    pf_event_valid    = '0;
     mnt_issue         = '0;
     mnt_done          = '0;
     mnt_short         = '0;
@@ -381,6 +418,7 @@ module tb;
       2: return 32'($urandom_range(0, 20));
       3: return 32'h8000_0000 | 32'($urandom_range(0, 3));
       4: return {$urandom_range(0, 1) == 1, 15'b0, 16'($urandom_range(0, 3))};
+      5: return {18'b0, 6'($urandom_range(0, 33)), 1'b0, 3'($urandom_range(0, 5)), 3'b0, 1'($urandom)};
       default: return $urandom;
     endcase
   endfunction
@@ -398,6 +436,7 @@ module tb;
     idle_inputs();
     init_done = '0;
     for (int d = 0; d < DUTS; d++) model[d].reset();
+    foreach (pf_pulses[d, p]) pf_pulses[d][p] = 0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
     model_changed();
@@ -1194,6 +1233,365 @@ module tb;
 `endif
   endtask
 
+  // ---------------------------------------------------------------------
+  // Prefetch control and counters
+
+  // Counter values to force, static because a force takes no automatic
+  // variable
+  logic [NUM_PARTS-1:0][31:0] fills_near_top;
+  logic [NUM_PARTS-1:0][31:0] useful_near_top;
+
+  function automatic logic [31:0] pf_value(int en, int adapt, int degree, int distance);
+    return {18'b0, 6'(distance), 1'b0, 3'(degree), 2'b0, 1'(adapt), 1'(en)};
+  endfunction
+
+  // Give each partition a new distance in use from the prefetcher
+  task automatic set_cur_distance();
+    @(negedge clk);
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      pf_cur_distance[p] = 6'($urandom);
+      for (int d = 0; d < DUTS; d++) model[d].cur_distance[p] = pf_cur_distance[p];
+    end
+  endtask
+
+  task automatic check_pf_pulses();
+    for (int d = 0; d < DUTS; d++) begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        if (pf_pulses[d][p] != model[d].pf_writes[p]) begin
+          errors++;
+          $error("ctrl_regs: dut %0d gave %0d PF_CTRL%0d write pulses, expected %0d", d,
+                 pf_pulses[d][p], p, model[d].pf_writes[p]);
+        end
+        pf_pulses[d][p] = 0;
+        model[d].pf_writes[p] = 0;
+      end
+    end
+  endtask
+
+  // Write PF_CTRLp and check its output and write pulse around the edge
+  // that ends the access phase and one cycle later
+  task automatic pf_ctrl_at_edge(int part, logic [31:0] value);
+    logic     [         11:0] addr;
+    pf_ctrl_t [NUM_PARTS-1:0] prior  [DUTS];
+    bit                       exp_err[DUTS];
+    addr = 12'h180 + 12'(4 * part);
+    for (int d = 0; d < DUTS; d++) begin
+      prior[d]   = pf_ctrl[d];
+      exp_err[d] = model[d].write(addr, value, 4'hF);
+    end
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = addr;
+    pwdata  = value;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    #4;
+    for (int d = 0; d < DUTS; d++) begin
+      if (pf_ctrl[d] !== prior[d] || pf_ctrl_write[d] !== '0) begin
+        errors++;
+        $error("ctrl_regs: dut %0d PF_CTRL output or write pulse changed before the access edge",
+               d);
+      end
+    end
+    @(posedge clk);
+    for (int d = 0; d < DUTS; d++) begin
+      if (pslverr[d] !== exp_err[d]) begin
+        errors++;
+        $error("ctrl_regs: dut %0d write %h to PF_CTRL%0d: PSLVERR %b, expected %b", d, value,
+               part, pslverr[d], exp_err[d]);
+      end
+    end
+    #1;
+    for (int d = 0; d < DUTS; d++) begin
+      logic [NUM_PARTS-1:0] pulse;
+      pulse = exp_err[d] ? '0 : NUM_PARTS'(1) << part;
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        if (pf_ctrl[d][p] !== model_pf_ctrl(d, p)) begin
+          errors++;
+          $error("ctrl_regs: dut %0d PF_CTRL%0d output %h after the access edge, expected %h", d,
+                 p, pf_ctrl[d][p], model_pf_ctrl(d, p));
+        end
+      end
+      if (pf_ctrl_write[d] !== pulse) begin
+        errors++;
+        $error("ctrl_regs: dut %0d PF_CTRL write pulses %b after the access edge, expected %b", d,
+               pf_ctrl_write[d], pulse);
+      end
+    end
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    @(posedge clk);
+    #1;
+    for (int d = 0; d < DUTS; d++) begin
+      if (pf_ctrl_write[d] !== '0) begin
+        errors++;
+        $error("ctrl_regs: dut %0d PF_CTRL write pulse longer than one cycle", d);
+      end
+    end
+    check_outputs();
+  endtask
+
+  // Drive one cycle of prefetch events from the next falling edge. A
+  // partition or kind of -1 is drawn at random, and with both given every
+  // bank reports.
+  task automatic pf_event_cycle(int part = -1, int kind = -1);
+    @(negedge clk);
+    pf_drive(part, kind);
+  endtask
+
+  task automatic pf_drive(int part, int kind);
+    int fills[NUM_PARTS];
+    int uses [NUM_PARTS];
+    foreach (fills[p]) begin
+      fills[p] = 0;
+      uses[p]  = 0;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      pf_event_valid[b] = (part >= 0 && kind >= 0) || $urandom_range(0, 3) != 0;
+      pf_event[b].kind  = pf_event_e'(kind >= 0 ? kind : $urandom_range(0, 2));
+      pf_event[b].addr  = {2'($urandom), $urandom};
+      pf_event[b].core  = 3'($urandom);
+      pf_event[b].part  = part_t'(part >= 0 ? part : $urandom_range(0, NUM_PARTS - 1));
+      if (pf_event_valid[b] && pf_event[b].kind == PF_EV_FILL) fills[pf_event[b].part]++;
+      if (pf_event_valid[b] && pf_event[b].kind == PF_EV_USE) uses[pf_event[b].part]++;
+    end
+    for (int d = 0; d < DUTS; d++) model[d].pf_events(fills, uses);
+  endtask
+
+  task automatic pf_burst(int cycles);
+    for (int i = 0; i < cycles; i++) pf_event_cycle();
+    @(negedge clk);
+    idle_inputs();
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic read_pf();
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      reg_read(12'h180 + 12'(4 * p));
+      reg_read(12'h360 + 12'(4 * p));
+      reg_read(12'h380 + 12'(4 * p));
+    end
+  endtask
+
+  // Clear PF_FILLSp or PF_USEFULp by a write whose access cycle carries
+  // events. Those of the cleared counter are counted after the clear, and
+  // with mixed set the last bank reports for another partition and kind.
+  // Four events of the cleared counter in the setup cycle and random events
+  // in the cycle after are counted after the clear too, because the
+  // counters take each event a cycle late.
+  task automatic pf_clear_race(logic [11:0] base, int part, bit mixed);
+    int fills[NUM_PARTS];
+    int uses [NUM_PARTS];
+    logic [11:0] addr;
+    pf_event_e kind;
+    addr = base + 12'(4 * part);
+    kind = base == 12'h360 ? PF_EV_FILL : PF_EV_USE;
+    for (int d = 0; d < DUTS; d++) void'(model[d].write(addr, $urandom, 4'hF));
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = addr;
+    pwdata  = $urandom;
+    pstrb   = 4'hF;
+    pf_drive(part, int'(kind));
+    @(negedge clk);
+    penable = 1'b1;
+    foreach (fills[p]) begin
+      fills[p] = 0;
+      uses[p]  = 0;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      pf_event_valid[b] = 1'b1;
+      pf_event[b].kind  = kind;
+      pf_event[b].part  = part_t'(part);
+      pf_event[b].addr  = {2'($urandom), $urandom};
+      pf_event[b].core  = 3'($urandom);
+      if (mixed && b == NUM_BANKS - 1) begin
+        pf_event[b].kind = kind == PF_EV_FILL ? PF_EV_USE : PF_EV_FILL;
+        pf_event[b].part = part_t'((part + 1) % NUM_PARTS);
+      end
+      if (pf_event[b].kind == PF_EV_FILL) fills[pf_event[b].part]++;
+      else uses[pf_event[b].part]++;
+    end
+    for (int d = 0; d < DUTS; d++) model[d].pf_events(fills, uses);
+    @(posedge clk);
+    for (int d = 0; d < DUTS; d++) begin
+      if (pslverr[d] !== 1'b0) begin
+        errors++;
+        $error("ctrl_regs: dut %0d refused the write to %h", d, addr);
+      end
+    end
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    pf_drive(-1, -1);
+    @(negedge clk);
+    idle_inputs();
+    repeat (3) @(negedge clk);
+    read_pf();
+  endtask
+
+  // PF_CTRL fields, refusals, CUR_DISTANCE and the write pulse, then the
+  // fill and first use counters
+  task automatic test_prefetch();
+    $display("ctrl_regs: PF_CTRL and its write pulse");
+    read_pf();
+    for (int i = 0; i < 4; i++) begin
+      set_cur_distance();
+      for (int p = 0; p < NUM_PARTS; p++) reg_read(12'h180 + 12'(4 * p));
+    end
+
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      logic [11:0] addr;
+      addr = 12'h180 + 12'(4 * p);
+
+      // Ends of the ranges, then reserved and CUR_DISTANCE bits, which are
+      // ignored
+      pf_ctrl_at_edge(p, pf_value(1, p % 2, 1, 1));
+      reg_read(addr);
+      pf_ctrl_at_edge(p, pf_value(1, 1, 4, 32));
+      reg_read(addr);
+      pf_ctrl_at_edge(p, pf_value(1, 0, 3, 17) | 32'hFFFF_C08C);
+      reg_read(addr);
+
+      // Refused with EN set
+      pf_ctrl_at_edge(p, pf_value(1, 0, 0, 8));
+      pf_ctrl_at_edge(p, pf_value(1, 1, 5, 8));
+      pf_ctrl_at_edge(p, pf_value(1, 0, 2, 0));
+      pf_ctrl_at_edge(p, pf_value(1, 1, 2, 33));
+      pf_ctrl_at_edge(p, pf_value(1, 0, 7, 63));
+      reg_read(addr);
+
+      // The same values taken with EN clear
+      pf_ctrl_at_edge(p, pf_value(0, 0, 0, 8));
+      reg_read(addr);
+      pf_ctrl_at_edge(p, pf_value(0, 1, 5, 8));
+      reg_read(addr);
+      pf_ctrl_at_edge(p, pf_value(0, 0, 2, 0));
+      reg_read(addr);
+      pf_ctrl_at_edge(p, pf_value(0, 1, 2, 33));
+      reg_read(addr);
+
+      // Partial strobes
+      reg_write(addr, pf_value(1, 0, 2, 8), 4'h7);
+      reg_write(addr, pf_value(0, 0, 0, 0), 4'h1);
+      reg_read(addr);
+    end
+    set_cur_distance();
+    read_pf();
+    check_pf_pulses();
+
+    // Random values, several partitions written back to back
+    for (int i = 0; i < 300; i++) begin
+      int p;
+      p = $urandom_range(0, NUM_PARTS - 1);
+      if ($urandom_range(0, 1) == 1) begin
+        pf_ctrl_at_edge(p, pf_value($urandom_range(0, 1), $urandom_range(0, 1),
+                                    $urandom_range(0, 7), $urandom_range(0, 63)));
+      end else begin
+        pf_ctrl_at_edge(p, $urandom);
+      end
+      if (i % 4 == 0) reg_read(12'h180 + 12'(4 * p));
+      if (i % 50 == 49) set_cur_distance();
+    end
+    for (int i = 0; i < 40; i++) begin
+      reg_write(12'h180 + 12'(4 * $urandom_range(0, NUM_PARTS - 1)),
+                pf_value(1, $urandom_range(0, 1), $urandom_range(1, 4), $urandom_range(1, 32)));
+    end
+    read_pf();
+    check_pf_pulses();
+
+    $display("ctrl_regs: PF_FILLS and PF_USEFUL");
+
+    // Four events of one kind and partition in one cycle
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      pf_event_cycle(p, int'(PF_EV_FILL));
+      pf_event_cycle(p, int'(PF_EV_USE));
+      pf_event_cycle(p, int'(PF_EV_FILL));
+      pf_event_cycle(p, int'(PF_EV_MISS));
+      @(negedge clk);
+      idle_inputs();
+      repeat (3) @(negedge clk);
+      reg_read(12'h360 + 12'(4 * p));
+      reg_read(12'h380 + 12'(4 * p));
+    end
+
+    // Events without their valid count nowhere
+    for (int i = 0; i < 20; i++) begin
+      @(negedge clk);
+      pf_event_valid = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        pf_event[b].kind = pf_event_e'($urandom_range(1, 2));
+        pf_event[b].part = part_t'($urandom);
+      end
+    end
+    @(negedge clk);
+    idle_inputs();
+    repeat (3) @(negedge clk);
+    read_pf();
+
+    // Random bursts with clears
+    for (int i = 0; i < 20; i++) begin
+      pf_burst($urandom_range(1, 200));
+      read_pf();
+      if (i % 3 == 1) reg_write(12'h360 + 12'(4 * $urandom_range(0, NUM_PARTS - 1)), $urandom);
+      if (i % 4 == 2) reg_write(12'h380 + 12'(4 * $urandom_range(0, NUM_PARTS - 1)), $urandom);
+      if (i % 5 == 3) reg_write(12'h360 + 12'(4 * $urandom_range(0, NUM_PARTS - 1)), $urandom, 4'h3);
+    end
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      pf_burst(10);
+      pf_clear_race(12'h360, p, p % 2 == 1);
+      pf_burst(10);
+      pf_clear_race(12'h380, p, p % 2 == 0);
+    end
+
+    // Saturate from just below the top. Verilator takes a forced register as
+    // driven twice, so this step runs in the event-driven simulator only.
+`ifndef VERILATOR
+    begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        fills_near_top[p]  = 32'hFFFF_FFF0 + 32'(p);
+        useful_near_top[p] = 32'hFFFF_FFF8 - 32'(p);
+        for (int d = 0; d < DUTS; d++) begin
+          model[d].pf_fills[p]  = fills_near_top[p];
+          model[d].pf_useful[p] = useful_near_top[p];
+        end
+      end
+      @(negedge clk);
+      force g_dut[0].dut.u_counters.pf_fills_count_r = fills_near_top;
+      force g_dut[0].dut.u_counters.pf_useful_count_r = useful_near_top;
+      force g_dut[1].dut.u_counters.pf_fills_count_r = fills_near_top;
+      force g_dut[1].dut.u_counters.pf_useful_count_r = useful_near_top;
+      @(negedge clk);
+      release g_dut[0].dut.u_counters.pf_fills_count_r;
+      release g_dut[0].dut.u_counters.pf_useful_count_r;
+      release g_dut[1].dut.u_counters.pf_fills_count_r;
+      release g_dut[1].dut.u_counters.pf_useful_count_r;
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        pf_event_cycle(p, int'(PF_EV_FILL));
+        pf_event_cycle(p, int'(PF_EV_USE));
+      end
+      @(negedge clk);
+      idle_inputs();
+      repeat (3) @(negedge clk);
+      read_pf();
+      pf_burst(100);
+      read_pf();
+      pf_clear_race(12'h360, 3, 1'b1);
+      pf_clear_race(12'h380, 6, 1'b0);
+    end
+`else
+    $display("ctrl_regs: PF_FILLS and PF_USEFUL saturation skipped under Verilator");
+`endif
+  endtask
+
   // Initialization status as banks finish their sweep
   task automatic test_init_status();
     $display("ctrl_regs: initialization status");
@@ -1226,6 +1624,7 @@ module tb;
     pstrb = 4'hF;
     bank_err_valid = '1;
     occ_inc = '1;
+    pf_event_valid = '1;
     @(negedge clk);
     penable = 1'b1;
     rst_n   = 1'b0;
@@ -1291,6 +1690,8 @@ module tb;
     occ_inc_part = '0;
     occ_dec_part = '0;
     miss_part    = '0;
+    pf_event     = '0;
+    pf_cur_distance = '0;
     idle_inputs();
     apply_reset(4);
 
@@ -1305,11 +1706,14 @@ module tb;
     test_way_lock();
     test_load_short();
     test_lock_replaced();
+    test_prefetch();
     test_random_traffic();
+    check_pf_pulses();
     test_reset_mid_traffic();
 
     repeat (4) @(negedge clk);
     check_start_pulses('{0, 0});
+    check_pf_pulses();
     if (errors != 0) $fatal(1, "ctrl_regs: TEST FAILED with %0d errors", errors);
     $display("ctrl_regs: TEST PASSED");
     $finish;
