@@ -122,7 +122,7 @@
 #define GW_L2_BW_BURST_BURST_SHIFT 0u
 #define GW_L2_BW_BURST_BURST_MASK 0x0000FFFFu
 
-/* Prefetch control per partition; with EN set, a DEGREE outside 1 to 4 or a
+/* Prefetch control per partition. With EN set, a DEGREE outside 1 to 4 or a
    DISTANCE outside 1 to 32 is refused. CUR_DISTANCE is read-only. */
 #define GW_L2_PF_CTRL_OFFSET(part) (0x180u + 4u * (uint32_t)(part))
 #define GW_L2_PF_CTRL_RESET 0x00000000u
