@@ -192,6 +192,7 @@ module gw_ctrl_counters
     end
   end
 
+  // Add each partition's events after a clear of the same cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pf_fills_count_r  <= '0;
