@@ -8,7 +8,8 @@ module gw_tracker
     parameter int BANK_ID    = 0,
     parameter int FREE_BOUND = 100000,
     parameter int ENTRIES    = TRK_ENTRIES,
-    parameter int RESERVED   = TRK_RESERVED_PER_CORE
+    parameter int RESERVED   = TRK_RESERVED_PER_CORE,
+    parameter int PF_FREE    = PF_FREE_AFTER
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -31,6 +32,9 @@ module gw_tracker
     input  logic                     i_adm_maint_valid,
     input  adm_msg_t                 i_adm_maint,
     output logic                     o_adm_maint_grant,
+    input  logic                     i_adm_pf_valid,
+    input  pf_req_t                  i_adm_pf,
+    output logic                     o_adm_pf_take,
     output trk_id_t                  o_adm_entry,
 
     // PutM and refill beats taken by the line buffer
@@ -157,6 +161,13 @@ module gw_tracker
   adm_msg_t                        adm_msg;
   part_t                           adm_part;
   logic                            adm_quota;
+  logic                            adm_pf;
+  // Read only by the simulation checks
+  // verilator lint_off UNUSEDSIGNAL
+  logic                            pf_drop;
+  logic                            pf_load_block;
+  logic                            req_any;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Line CAM and chains
   trk_id_t                         cam_id;
@@ -166,6 +177,7 @@ module gw_tracker
   part_t                           cam_part;
   logic                            cam_chain;
   logic                            cam_head;
+  logic                            cam_drop;
   logic        [      ENTRIES-1:0] link_req;
   logic        [      ENTRIES-1:0] link_vic_cam;
   logic        [      ENTRIES-1:0] steal;
@@ -219,7 +231,8 @@ module gw_tracker
 
   gw_trk_admit #(
       .ENTRIES (ENTRIES),
-      .RESERVED(RESERVED)
+      .RESERVED(RESERVED),
+      .PF_FREE (PF_FREE)
   ) u_admit (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -237,19 +250,28 @@ module gw_tracker
       .i_adm_maint_valid(i_adm_maint_valid),
       .i_adm_maint      (i_adm_maint),
       .o_adm_maint_grant(o_adm_maint_grant),
+      .i_adm_pf_valid   (i_adm_pf_valid),
+      .i_adm_pf         (i_adm_pf),
+      .o_adm_pf_take    (o_adm_pf_take),
+      .i_pass_start     (o_issue_valid && i_issue_take),
       .i_valid          (entry_valid),
       .i_free           (free_go),
       .i_free_quota     (free_quota),
       .i_free_part      (free_part),
       .i_free_io        (free_io),
       .i_free_maint     (free_maint),
+      .i_free_sel       (free_sel),
       .o_go             (adm_go),
       .o_entry          (adm_entry),
       .o_onehot         (adm_onehot),
       .o_src            (adm_src),
       .o_msg            (adm_msg),
       .o_part           (adm_part),
-      .o_quota          (adm_quota)
+      .o_quota          (adm_quota),
+      .o_pf_go          (adm_pf),
+      .o_pf_drop        (pf_drop),
+      .o_pf_load_block  (pf_load_block),
+      .o_req_any        (req_any)
   );
 
   assign o_adm_entry = adm_entry;
@@ -278,6 +300,7 @@ module gw_tracker
       .i_adm_msg       (adm_msg),
       .i_adm_src       (adm_src),
       .i_adm_part      (adm_part),
+      .i_adm_pf        (adm_pf),
       .i_state         (state),
       .i_cond          (cond),
       .i_free_sel      (free_sel),
@@ -290,6 +313,7 @@ module gw_tracker
       .o_cam_part      (cam_part),
       .o_cam_chain     (cam_chain),
       .o_cam_head      (cam_head),
+      .o_cam_drop      (cam_drop),
       .o_link_req      (link_req),
       .o_link_vic_cam  (link_vic_cam),
       .o_steal         (steal),
@@ -467,6 +491,7 @@ module gw_tracker
       evt[e].alloc          = alloc_r[e];
       evt[e].cam_chain      = cam_chain && cam_onehot[e];
       evt[e].cam_head       = cam_head && cam_onehot[e];
+      evt[e].cam_drop       = cam_drop && cam_onehot[e];
       evt[e].link_req       = link_req[e];
       evt[e].link_vic_cam   = link_vic_cam[e];
       evt[e].link_vic_steal = link_vic_steal[e];
@@ -540,7 +565,9 @@ module gw_tracker
 `ifndef SYNTHESIS
   gw_trk_checks #(
       .FREE_BOUND(FREE_BOUND),
-      .ENTRIES   (ENTRIES)
+      .ENTRIES   (ENTRIES),
+      .RESERVED  (RESERVED),
+      .PF_FREE   (PF_FREE)
   ) u_checks (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -548,6 +575,11 @@ module gw_tracker
       .i_cond         (cond),
       .i_adm_go       (adm_go),
       .i_adm_entry    (adm_entry),
+      .i_pf_go        (adm_pf),
+      .i_pf_drop      (pf_drop),
+      .i_pf_load_block(pf_load_block),
+      .i_req_any      (req_any),
+      .i_cam_drop     (cam_drop),
       .i_cam_chain    (cam_chain),
       .i_cam_head     (cam_head),
       .i_cam_id       (cam_id),

@@ -17,6 +17,7 @@ module gw_trk_chain
     input adm_msg_t                     i_adm_msg,
     input logic     [ADM_SRC_WIDTH-1:0] i_adm_src,
     input part_t                        i_adm_part,
+    input logic                         i_adm_pf,
 
     // Entries
     // verilator lint_off UNUSEDSIGNAL
@@ -39,6 +40,7 @@ module gw_trk_chain
     output part_t                        o_cam_part,
     output logic                         o_cam_chain,
     output logic                         o_cam_head,
+    output logic                         o_cam_drop,
     output logic     [      ENTRIES-1:0] o_link_req,
     output logic     [      ENTRIES-1:0] o_link_vic_cam,
 
@@ -73,6 +75,8 @@ module gw_trk_chain
   adm_msg_t                     cam_msg_r;
   logic     [ADM_SRC_WIDTH-1:0] cam_src_r;
   part_t                        cam_part_r;
+  logic                         cam_pf_r;
+  logic                         cam_busy;
 
   logic     [      ENTRIES-1:0] vic_release;
   logic     [      ENTRIES-1:0] match_req;
@@ -85,6 +89,7 @@ module gw_trk_chain
   logic     [      ENTRIES-1:0] reg_same_r;
   logic                         reg_act;
   logic     [      ENTRIES-1:0] steal;
+  logic     [      ENTRIES-1:0] is_pf;
 
   // verilator lint_off UNUSEDSIGNAL
   entry_t                       free_state;
@@ -114,6 +119,7 @@ module gw_trk_chain
     cam_msg_r    <= i_adm_msg;
     cam_src_r    <= i_adm_src;
     cam_part_r   <= i_adm_part;
+    cam_pf_r     <= i_adm_pf;
   end
 
   assign o_cam_id = cam_id_r;
@@ -136,11 +142,13 @@ module gw_trk_chain
 
   // Link behind a request tail first, then behind a victim holder. A new
   // entry of a victim line that registers in this cycle becomes a head, and
-  // the holder takes it over in the next cycle.
+  // the holder takes it over in the next cycle. A prefetch is never linked.
+  // Where it would be, it is done at once and frees with no pass.
   always_comb begin
     o_link_req     = '0;
     o_link_vic_cam = '0;
-    if (cam_valid_r) begin
+    cam_busy       = (match_req | match_vic) != '0;
+    if (cam_valid_r && !cam_pf_r) begin
       if (match_req != '0) begin
         o_link_req = match_req;
       end else if (match_vic != '0) begin
@@ -148,7 +156,8 @@ module gw_trk_chain
       end
     end
     o_cam_chain = (o_link_req | o_link_vic_cam) != '0;
-    o_cam_head  = cam_valid_r && !o_cam_chain;
+    o_cam_drop  = cam_valid_r && cam_pf_r && cam_busy;
+    o_cam_head  = cam_valid_r && !cam_busy;
   end
 
   // Register the entries of a newly held victim line
@@ -169,10 +178,15 @@ module gw_trk_chain
   // Act on them unless the holder already lets the line go
   assign reg_act = reg_pend_r && (reg_holder_r & vic_release) == '0;
 
+  // Take over an uncommitted head, except a prefetch. A prefetch head only
+  // records the holder, so that its successors go to the holder when it
+  // frees, and gives up its pass.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      steal[e]      = reg_act && reg_same_r[e] && i_cond[e].open_head;
-      o_hand_rec[e] = reg_act && reg_same_r[e] && i_cond[e].head && !i_cond[e].open_head;
+      is_pf[e]      = i_state[e].op == OP_PREFETCH;
+      steal[e]      = reg_act && reg_same_r[e] && i_cond[e].open_head && !is_pf[e];
+      o_hand_rec[e] = reg_act && reg_same_r[e] && i_cond[e].head &&
+          (!i_cond[e].open_head || is_pf[e]);
     end
     o_steal          = steal;
     o_steal_id       = encode(entry_vec_t'(steal));

@@ -6,7 +6,9 @@ module gw_trk_checks
   import gw_trk_pkg::*;
 #(
     parameter int FREE_BOUND = 100000,
-    parameter int ENTRIES    = TRK_ENTRIES
+    parameter int ENTRIES    = TRK_ENTRIES,
+    parameter int RESERVED   = TRK_RESERVED_PER_CORE,
+    parameter int PF_FREE    = PF_FREE_AFTER
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,6 +22,14 @@ module gw_trk_checks
     // Allocation
     input logic    i_adm_go,
     input trk_id_t i_adm_entry,
+
+    // Prefetch head granted, dropped at its quota or held back by the load
+    // flag, and whether another source was admissible
+    input logic i_pf_go,
+    input logic i_pf_drop,
+    input logic i_pf_load_block,
+    input logic i_req_any,
+    input logic i_cam_drop,
 
     // Line CAM, links, steals and hand-offs
     input logic                   i_cam_chain,
@@ -275,6 +285,93 @@ module gw_trk_checks
       end
     end
   end
+
+  // ---------------------------------------------------------------------
+  // Prefetches
+
+  localparam int POOL_BASE = NUM_CORES * RESERVED;
+  localparam int unsigned PF_PASSES = 3;
+
+  int unsigned pf_passes[ENTRIES];
+  int          pool_free_now;
+  logic        pf_res;
+  logic        pf_linked;
+
+  always_comb begin
+    pool_free_now = 0;
+    for (int e = POOL_BASE; e < ENTRIES; e++) begin
+      pool_free_now += int'(!i_state[e].valid);
+    end
+    pf_res = i_res_valid && i_state[i_res.entry].op == OP_PREFETCH;
+    pf_linked = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (i_state[e].valid && i_state[e].op == OP_PREFETCH &&
+          (i_state[e].phase == PH_CHAIN || i_steal[e])) begin
+        pf_linked = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!i_rst_n || (i_adm_go && i_adm_entry == trk_id_t'(e))) begin
+        pf_passes[e] <= 0;
+      end else if (pf_res && i_res.entry == trk_id_t'(e)) begin
+        pf_passes[e] <= pf_passes[e] + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        a_pf_passes :
+        assert (!i_state[e].valid || i_state[e].op != OP_PREFETCH || pf_passes[e] <= PF_PASSES)
+        else $error("prefetch entry %0d made %0d passes", e, pf_passes[e]);
+      end
+    end
+  end
+
+  a_pf_grant_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pf_go |-> !i_req_any)
+  else $error("prefetch granted while another source was admissible");
+
+  a_pf_free_after :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pf_go |-> pool_free_now - 1 >= PF_FREE)
+  else $error("prefetch granted with %0d shared entries free", pool_free_now);
+
+  a_pf_quota_drop_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_pf_go && i_pf_drop));
+
+  a_pf_never_linked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !pf_linked && !(i_cam_chain && i_state[i_cam_id].op == OP_PREFETCH))
+  else $error("prefetch entry linked on a chain");
+
+  // The pipeline drops a prefetch instead of refusing or replaying it, and
+  // it sends nothing to a core
+  a_pf_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pf_res |-> i_res.kind == RES_COMMIT && i_res.next inside {NX_FREE, NX_MISS} &&
+    !i_res.nodata && i_res.snoop_mask == '0)
+  else $error("prefetch entry %0d got result %0d next %0d", i_res.entry, i_res.kind, i_res.next);
+
+  a_pf_miss_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pf_res && i_res.next == NX_MISS |-> i_state[i_res.entry].pass == PASS_REQ && i_res.claim &&
+    i_res.refill && !i_res.no_fetch);
+
+  c_pf_grant :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pf_go);
+
+  c_pf_quota_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pf_drop);
+
+  c_pf_busy_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cam_drop);
+
+  c_pf_load_block :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pf_load_block);
 
   a_result_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -31,6 +31,7 @@ module gw_trk_entry
   logic   set_wake;
   logic   in_flight;
   logic   vic_release;
+  logic   pf_cut;
 
   // Load a new entry from the admission of the previous cycle. The register
   // takes it at the end of this cycle, and until then the entry's outputs and
@@ -76,6 +77,11 @@ module gw_trk_entry
   assign in_flight = !((s_cur.phase == PH_WAIT || s_cur.phase == PH_DISP || s_cur.fu_pend) &&
                        !i_evt.issue_load) &&
       !(i_evt.res && i_bus.res.kind != RES_COMMIT);
+
+  // A prefetch head whose line becomes another entry's victim gives up its
+  // request pass. Its result decides instead when one comes in this cycle.
+  assign pf_cut = i_evt.hand_rec && s_cur.op == OP_PREFETCH && s_cur.pass == PASS_REQ &&
+      (s_cur.phase == PH_READY || s_cur.phase == PH_WAIT || s_cur.phase == PH_DISP) && !i_evt.res;
 
   // Next state
   always_comb begin
@@ -137,6 +143,8 @@ module gw_trk_entry
             s_nxt.nodata_pend = 1'b1;
             s_nxt.nodata_op   = i_bus.res.nodata_op;
           end
+          // Only a prefetch commits while stolen, as its drop
+          s_nxt.stolen    = 1'b0;
           s_nxt.err_grant = i_bus.res.err_grant;
           s_nxt.load_short = s_cur.load_short || i_bus.res.load_short;
           s_nxt.tok_taken  = s_cur.op == OP_MNT_LOAD && i_bus.res.next == NX_DISP &&
@@ -206,6 +214,9 @@ module gw_trk_entry
         s_nxt.fu_pend = 1'b1;
       end
     end
+    if (i_evt.cam_drop) begin
+      s_nxt.phase = PH_DONE;
+    end
 
     // Take successors
     if (i_evt.link_req) begin
@@ -229,6 +240,17 @@ module gw_trk_entry
       s_nxt.hand   = i_bus.holder_id;
     end else if (s_cur.hand_v && i_vic_release[s_cur.hand]) begin
       s_nxt.hand_v = 1'b0;
+    end
+
+    // Drop a prefetch that loses its line. A pass already queued or in
+    // flight is marked stolen, so the pipeline drops it.
+    if (pf_cut) begin
+      if (in_flight) begin
+        s_nxt.stolen = 1'b1;
+      end else begin
+        s_nxt.phase   = PH_DONE;
+        s_nxt.fu_pend = 1'b0;
+      end
     end
 
     // Count data commands

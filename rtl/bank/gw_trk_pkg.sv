@@ -103,6 +103,7 @@ package gw_trk_pkg;
     logic alloc;
     logic cam_chain;
     logic cam_head;
+    logic cam_drop;
     logic link_req;
     logic link_vic_cam;
     logic link_vic_steal;

@@ -69,6 +69,9 @@ module tb;
   logic adm_maint_valid;
   adm_msg_t adm_maint;
   logic adm_maint_grant;
+  logic adm_pf_valid;
+  pf_req_t adm_pf;
+  logic adm_pf_take;
   trk_id_t adm_entry;
 
   logic putm_take;
@@ -176,6 +179,9 @@ module tb;
       .i_adm_maint_valid(adm_maint_valid),
       .i_adm_maint(adm_maint),
       .o_adm_maint_grant(adm_maint_grant),
+      .i_adm_pf_valid(adm_pf_valid),
+      .i_adm_pf(adm_pf),
+      .o_adm_pf_take(adm_pf_take),
       .o_adm_entry(adm_entry),
       .i_putm_take(putm_take),
       .i_putm_entry(putm_entry),
@@ -1788,6 +1794,8 @@ module tb;
     adm_io = src_valid[ADM_SRC_IO] ? src_msg[ADM_SRC_IO] : adm_msg_t'($urandom);
     adm_maint_valid = src_valid[ADM_SRC_MAINT];
     adm_maint = src_valid[ADM_SRC_MAINT] ? src_msg[ADM_SRC_MAINT] : adm_msg_t'($urandom);
+    adm_pf_valid = 1'b0;
+    adm_pf = pf_req_t'({$urandom, $urandom});
 
     // PutM beats follow the grant
     putm_take = 1'b0;
