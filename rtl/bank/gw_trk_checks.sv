@@ -83,6 +83,8 @@ module gw_trk_checks
   logic                     tail_vic;
   trk_id_t                  tail;
   logic                     cam_to_victim;
+  logic                     pf_busy_drop;
+  trk_id_t                  pf_busy_entry;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
@@ -109,6 +111,8 @@ module gw_trk_checks
     tail_vic      = i_link_vic_cam != '0;
     tail          = encode(entry_vec_t'(i_link_req | i_link_vic_cam));
     cam_to_victim = 1'b0;
+    pf_busy_drop  = i_cam_drop;
+    pf_busy_entry = i_cam_id;
   end
 
   // ---------------------------------------------------------------------

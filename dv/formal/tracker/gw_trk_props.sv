@@ -31,6 +31,23 @@ module gw_trk_props
     return int'(id) < ENTRIES;
   endfunction
 
+  // A prefetch head that gave up its pass to a victim holder and waits for
+  // the pipeline to drop it
+  function automatic logic pf_cut(int f);
+    return state[f].op == OP_PREFETCH && state[f].stolen && cond[f].open_head &&
+        state[f].phase == PH_READY && !state[f].fu_pend;
+  endfunction
+
+  // A prefetch done at its CAM, outside every chain, waiting to free
+  function automatic logic pf_dropped(int f);
+    entry_t s;
+    s = state[f];
+    return s.valid && s.op == OP_PREFETCH && !s.in_chain && s.phase == PH_DONE &&
+        s.pass == PASS_REQ && !s.req_succ_v && !s.hand_v && !s.vic_hold && !s.evicting &&
+        !s.stolen && !s.fu_pend && !s.claim && s.dc_pend == '0 && !s.nodata_pend &&
+        !s.wbc_pend && s.snp_pend == '0 && s.snp_wait == '0;
+  endfunction
+
   // Head f of the line that entry h holds as its victim
   function automatic logic vic_head_fits(int h, int f);
     if (!(state[h].vic_hold && cond[f].head && state[f].addr == state[h].vic_addr)) begin
@@ -39,7 +56,7 @@ module gw_trk_props
     return (u_chain.reg_pend_r && int'(u_chain.reg_holder_id_r) == h && u_chain.reg_same_r[f] &&
             (cond[f].open_head || (state[f].phase == PH_DONE && !state[f].claim))) ||
         (state[f].stolen && state[h].vic_succ_v && int'(state[h].vic_succ) == f) ||
-        (state[f].phase == PH_DONE && !state[f].claim && state[f].hand_v &&
+        ((state[f].phase == PH_DONE && !state[f].claim || pf_cut(f)) && state[f].hand_v &&
          int'(state[f].hand) == h);
   endfunction
 
@@ -177,10 +194,11 @@ module gw_trk_props
         end
       end
 
-      // A hand record names the victim holder of a done head's line
+      // A hand record names the victim holder of a done head's line, or of a
+      // prefetch that gave up its pass
       if (s.hand_v) begin
-        if (!live_id(s.hand) || int'(s.hand) == e || !cond[e].head || s.phase != PH_DONE ||
-            s.claim) begin
+        if (!live_id(s.hand) || int'(s.hand) == e || !cond[e].head ||
+            !(s.phase == PH_DONE && !s.claim || pf_cut(e))) begin
           hand_ok = 1'b0;
         end else if (!state[s.hand].vic_hold || state[s.hand].vic_addr != s.addr ||
                      state[s.hand].vic_succ_v) begin
@@ -198,7 +216,8 @@ module gw_trk_props
             named = 1'b1;
           end
         end
-        if (!named || !cond[e].open_head || s.phase != PH_READY || s.fu_pend) begin
+        if (!(named || s.op == OP_PREFETCH) || !cond[e].open_head || s.phase != PH_READY ||
+            s.fu_pend) begin
           stolen_ok = 1'b0;
         end
       end
@@ -217,8 +236,10 @@ module gw_trk_props
         issue_ok = 1'b0;
       end
 
-      // An entry outside every chain is the one in the CAM stage
-      if (s.valid && !s.in_chain) begin
+      // An entry outside every chain is the one in the CAM stage, or a
+      // prefetch done there
+      if (s.valid && !s.in_chain && !(pf_dropped(e) && !in_queue[e] && !in_issue[e] &&
+                                      !(u_chain.cam_valid_r && int'(u_chain.cam_id_r) == e))) begin
         if (!u_chain.cam_valid_r || int'(u_chain.cam_id_r) != e ||
             u_chain.cam_msg_r.addr != s.addr || u_chain.cam_msg_r.op != s.op ||
             u_chain.cam_onehot_r != ENTRIES'(1) << e || s.phase != PH_READY ||
@@ -244,7 +265,8 @@ module gw_trk_props
       end
 
       // The registered free pick is still ready
-      if (u_wait.free_sel_r[e] && (!cond[e].free_ready || !cond[e].head || s.vic_hold)) begin
+      if (u_wait.free_sel_r[e] && (!cond[e].free_ready || !(cond[e].head || pf_dropped(e)) ||
+                                   s.vic_hold)) begin
         free_ok = 1'b0;
       end
     end

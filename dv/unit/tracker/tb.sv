@@ -28,6 +28,7 @@ module tb;
   localparam int FREE_LAG = 8;
   localparam int TOKEN_WAIT_SLACK = 4;
   localparam int MNT_DONE_SLACK = 8;
+  localparam int PF = ADM_SRC_PF;
 
   // Entry phases of the reference model
   typedef enum int {
@@ -276,6 +277,13 @@ module tb;
   int max_wait_grants;
   int grant_count[SRC];
 
+  // Prefetch queue head, and the pass starts of the last cycles
+  logic pf_valid;
+  pf_req_t pf_head;
+  int pf_gap;
+  logic pass_start_hist[PF_LOAD_CYCLES];
+  int line_busy_cycle[NLINES];
+
   // Entries
   mphase_e ph[N];
   mwait_e wt[N];
@@ -292,6 +300,7 @@ module tb;
   logic e_holds[N];
   logic e_displaced[N];
   logic e_stolen_seen[N];
+  logic e_pf_cut[N];
   int e_conflict[N];
   pass_e e_pass[N];
   int e_wake_deadline[N];
@@ -438,6 +447,15 @@ module tb;
   int n_unlist;
   int n_set_wakes;
   int n_io_over_quota;
+  int n_pf_grant;
+  int n_pf_quota_drop;
+  int n_pf_busy_drop;
+  int n_pf_cut;
+  int n_pf_pass_drop;
+  int n_pf_miss;
+  int n_pf_fill;
+  int n_pf_load_block;
+  int n_pf_stolen;
   int pool_free_hist[3][TRK_POOL_SIZE+1];
   int max_occupancy;
   int occupancy;
@@ -622,6 +640,35 @@ module tb;
     return value;
   endfunction
 
+  // Shared entries of a partition not yet settled free, the most the
+  // tracker can still count against its quota
+  function automatic int pool_held_upper(part_t p);
+    int count;
+    count = 0;
+    for (int e = TRK_POOL_BASE; e < N; e++) begin
+      if ((!settled_free(e) || cycle - e_free_cycle[e] <= FREE_LAG) && e_src[e] != ADM_SRC_MAINT &&
+          e_part[e] == p)
+        count++;
+    end
+    return count;
+  endfunction
+
+  // Passes started over the last PF_LOAD_CYCLES cycles, this one left out
+  function automatic int recent_passes();
+    int count;
+    count = 0;
+    for (int h = 0; h < PF_LOAD_CYCLES; h++) count += int'(pass_start_hist[h]);
+    return count;
+  endfunction
+
+  // Any source that the tracker must see as admissible now
+  function automatic int admissible_source(logic adm_now[SRC]);
+    for (int s = 0; s < SRC; s++) begin
+      if (src_valid[s] && adm_now[s] && src_adm_prev[s]) return s;
+    end
+    return -1;
+  endfunction
+
   function automatic logic is_core_read(bank_op_e op);
     return op == OP_READ_SHARED || op == OP_READ_UNIQUE || op == OP_UPGRADE;
   endfunction
@@ -634,7 +681,12 @@ module tb;
       holder_vic[e_vic_line[e]] = -1;
     end
     if (e_claim[e]) begin
-      release_due[e_claim_set[e]] = (release_due[e_claim_set[e]] < 0) ? cycle : release_due[e_claim_set[e]];
+      // An entry at the timeout may owe a log, and the tracker frees it, and
+      // releases its way, only once the log is out
+      int base;
+      base = (trk_timeout != 0 && cycle - e_alloc[e] + FREE_LAG >= int'(trk_timeout)) ?
+          cycle + SLOW_LOG_BOUND : cycle;
+      release_due[e_claim_set[e]] = (release_due[e_claim_set[e]] < 0) ? base : release_due[e_claim_set[e]];
       for (int k = 0; k < N; k++) begin
         if (ph[k] != M_FREE && wt[k] == W_SET && e_wait_set[k] == e_claim_set[k] &&
             e_wake_deadline[k] < 0)
@@ -681,7 +733,10 @@ module tb;
     if (z < 0) return;
     holder_req[index] = -1;
     e_holds[z] = 1'b0;
-    if (ph[z] == M_FLIGHT) begin
+    if (e_src[z] == PF && ph[z] == M_QUEUED) begin
+      e_pf_cut[z] = 1'b1;
+      n_pf_cut++;
+    end else if (ph[z] == M_FLIGHT) begin
       e_displaced[z] = 1'b1;
     end else if (ph[z] == M_QUEUED) begin
       wt[z] = W_LINK;
@@ -713,6 +768,13 @@ module tb;
     r.snoop_op = FWD_SNP_SHARED;
     r.nodata_op = RSPDN_DATA_S;
     pick = $urandom_range(99);
+
+    // A prefetch is dropped wherever another operation would be refused,
+    // relinked or replayed, and otherwise misses as a read does
+    if (src == PF) begin
+      make_prefetch_result(e, pass, pick, r);
+      return;
+    end
 
     if (pass == PASS_REQ) begin
       // A hit on a way that an operation ahead has since claimed is
@@ -786,67 +848,7 @@ module tb;
         r.refill = 1'b1;
         return;
       end
-      begin
-        int cand[$];
-        int way;
-        int victim;
-        for (int w = 0; w < VIC_WAYS; w++) begin
-          if (claimer(set, w) < 0 && !recently_claimed(set, w) &&
-              !(avoid_same_edge && issue_valid && content[set][w] >= 0 &&
-                issue.addr == mk_line(content[set][w])))
-            cand.push_back(w);
-        end
-        if (cand.size() == 0) begin
-          r.kind = RES_WAIT_SET;
-          return;
-        end
-        way = cand[$urandom_range(cand.size() - 1)];
-        victim = content[set][way];
-        r.next = NX_MISS;
-        r.claim = 1'b1;
-        r.way = WAY_ID_WIDTH'(way);
-        r.refill = 1'b1;
-        r.no_fetch = e_msg[e].op == OP_IO_STASH_FULL;
-        if (victim >= 0) begin
-          int kind;
-          kind = $urandom_range(3);
-          // 0 clean, no L1 copy; 1 dirty; 2 sharers; 3 owner
-          if (kind != 0 && !wb_slot_avail && kind != 2) begin
-            r = '0;
-            r.entry = trk_id_t'(e);
-            r.set = MAX_SET_BITS'(set);
-            r.kind = RES_WAIT_WB;
-            return;
-          end
-          if (kind != 0) begin
-            r.vic_valid = 1'b1;
-            r.vic_hold = 1'b1;
-            r.vic_addr = mk_line(victim);
-            r.vic_part = part_t'($urandom_range(NUM_PARTS - 1));
-            begin
-              int slots[$];
-              for (int w = 0; w < WB_BUF_LINES; w++) begin
-                logic used;
-                used = 1'b0;
-                for (int k = 0; k < N; k++) used |= ph[k] != M_FREE && e_vic[k] && e_vic_wb[k] && e_wb_slot[k] == w;
-                if (!used) slots.push_back(w);
-              end
-              r.wb_slot = WB_SLOT_WIDTH'(slots[$urandom_range(slots.size() - 1)]);
-            end
-            if (kind == 1) begin
-              // Assumed: the victim read is a data command of the entry
-              r.data_cmd = 1'b1;
-              r.vic_read = 1'b1;
-              r.vic_wb = 1'b1;
-            end else if (kind == 2) begin
-              r.recall_mask = NUM_CORES'($urandom_range(1, 255));
-            end else begin
-              r.recall_mask = NUM_CORES'(1) << $urandom_range(NUM_CORES - 1);
-              r.vic_wb = 1'b1;
-            end
-          end
-        end
-      end
+      choose_victim(e, set, r);
       return;
     end
 
@@ -888,6 +890,110 @@ module tb;
     r.way = WAY_ID_WIDTH'(e_claim_way[e]);
   endtask
 
+  // Choose the victim of a miss, or return a wait when there is none
+  task automatic choose_victim(int e, int set, inout result_t r);
+    int cand[$];
+    int way;
+    int victim;
+    for (int w = 0; w < VIC_WAYS; w++) begin
+      if (claimer(set, w) < 0 && !recently_claimed(set, w) &&
+          !(avoid_same_edge && issue_valid && content[set][w] >= 0 &&
+            issue.addr == mk_line(content[set][w])))
+        cand.push_back(w);
+    end
+    if (cand.size() == 0) begin
+      r.kind = RES_WAIT_SET;
+      return;
+    end
+    way = cand[$urandom_range(cand.size() - 1)];
+    // Often take the line of a prefetch that has not run yet, so that the
+    // prefetch loses its line to the victim
+    if ($urandom_range(3) != 0) begin
+      foreach (cand[i]) begin
+        for (int k = 0; k < N; k++) begin
+          if (k != e && ph[k] != M_FREE && e_src[k] == PF && e_pass[k] == PASS_REQ &&
+              (ph[k] == M_QUEUED || ph[k] == M_FLIGHT) && content[set][cand[i]] == e_line[k])
+            way = cand[i];
+        end
+      end
+    end
+    victim = content[set][way];
+    r.next = NX_MISS;
+    r.claim = 1'b1;
+    r.way = WAY_ID_WIDTH'(way);
+    r.refill = 1'b1;
+    r.no_fetch = e_msg[e].op == OP_IO_STASH_FULL;
+    if (victim >= 0) begin
+      int kind;
+      kind = $urandom_range(3);
+      // 0 clean, no L1 copy; 1 dirty; 2 sharers; 3 owner
+      if (kind != 0 && !wb_slot_avail && kind != 2) begin
+        r = '0;
+        r.entry = trk_id_t'(e);
+        r.set = MAX_SET_BITS'(set);
+        r.kind = RES_WAIT_WB;
+        return;
+      end
+      if (kind != 0) begin
+        r.vic_valid = 1'b1;
+        r.vic_hold = 1'b1;
+        r.vic_addr = mk_line(victim);
+        r.vic_part = part_t'($urandom_range(NUM_PARTS - 1));
+        begin
+          int slots[$];
+          for (int w = 0; w < WB_BUF_LINES; w++) begin
+            logic used;
+            used = 1'b0;
+            for (int k = 0; k < N; k++) used |= ph[k] != M_FREE && e_vic[k] && e_vic_wb[k] && e_wb_slot[k] == w;
+            if (!used) slots.push_back(w);
+          end
+          r.wb_slot = WB_SLOT_WIDTH'(slots[$urandom_range(slots.size() - 1)]);
+        end
+        if (kind == 1) begin
+          // Assumed: the victim read is a data command of the entry
+          r.data_cmd = 1'b1;
+          r.vic_read = 1'b1;
+          r.vic_wb = 1'b1;
+        end else if (kind == 2) begin
+          r.recall_mask = NUM_CORES'($urandom_range(1, 255));
+        end else begin
+          r.recall_mask = NUM_CORES'(1) << $urandom_range(NUM_CORES - 1);
+          r.vic_wb = 1'b1;
+        end
+      end
+    end
+  endtask
+
+  // Result of a prefetch pass: a drop, a miss or its fill
+  task automatic make_prefetch_result(int e, pass_e pass, int pick, inout result_t r);
+    int set;
+    set = set_of(e_line[e]);
+    if (pass == PASS_FILL) begin
+      r.claim = e_claim[e];
+      r.way = WAY_ID_WIDTH'(e_claim_way[e]);
+      r.data_cmd = 1'b1;
+      return;
+    end
+    if (pass != PASS_REQ) begin
+      fail($sformatf("prefetch entry %0d issued pass %0d", e, pass));
+      return;
+    end
+    if (e_displaced[e] || e_stolen_seen[e] || e_pf_cut[e] || e_hit[e] || pick < 5 ||
+        !tok_avail[e_part[e]]) begin
+      return;
+    end
+    choose_victim(e, set, r);
+    if (r.kind != RES_COMMIT) begin
+      r = '0;
+      r.entry = trk_id_t'(e);
+      r.set = MAX_SET_BITS'(set);
+      r.kind = RES_COMMIT;
+      r.next = NX_FREE;
+      r.snoop_op = FWD_SNP_SHARED;
+      r.nodata_op = RSPDN_DATA_S;
+    end
+  endtask
+
   // Apply a result to the model
   task automatic apply_result(int e, pass_e pass, result_t r);
     int index;
@@ -920,6 +1026,12 @@ module tb;
 
     n_commits++;
     wt[e] = W_NONE;
+    if (e_src[e] == PF) begin
+      if (pass == PASS_REQ && e_stolen_seen[e]) n_pf_stolen++;
+      if (pass == PASS_FILL) n_pf_fill++;
+      else if (r.next == NX_MISS) n_pf_miss++;
+      else n_pf_pass_drop++;
+    end
     if (r.claim) begin
       claim_pulse[set][int'(r.way)] = 1'b1;
       claim_owner_pulse[set][int'(r.way)][e] = 1'b1;
@@ -1361,6 +1473,25 @@ module tb;
       end
     end
 
+    // A prefetch whose line another entry holds is done at its CAM, with no
+    // pass. The line must have been held within the free lag, since the
+    // model lets entries go a few cycles ahead of the tracker.
+    if (u_dut.u_checks.pf_busy_drop) begin
+      e = int'(u_dut.u_checks.pf_busy_entry);
+      n_pf_busy_drop++;
+      if (trace) $display("%0d prefetch e%0d dropped at its CAM, line %0d", cycle, e, e_line[e]);
+      if (e_src[e] != PF || ph[e] != M_QUEUED || e_pass[e] != PASS_REQ) begin
+        fail($sformatf("busy drop of entry %0d, source %0d phase %0d", e, e_src[e], ph[e]));
+      end else begin
+        logic held;
+        held = cycle - line_busy_cycle[e_line[e]] <= FREE_LAG || holder_vic[e_line[e]] >= 0;
+        for (int k = 0; k < N; k++) held |= k != e && ph[k] != M_FREE && e_line[k] == e_line[e];
+        if (!held) fail($sformatf("prefetch entry %0d dropped on line %0d, which nothing held", e, e_line[e]));
+        ph[e] = M_DONE;
+        try_complete(e);
+      end
+    end
+
     // Admission, against the state the tracker saw at the clock edge
     for (int s = 0; s < SRC; s++) adm_now[s] = src_valid[s] && src_adm_start[s] && cycle - config_changed > 2;
     gsrc = -1;
@@ -1454,6 +1585,79 @@ module tb;
       src_valid[gsrc] = 1'b0;
       src_gap[gsrc] = $urandom_range(0, 12);
     end
+
+    // Prefetch head. It is granted only in a cycle with no other grant and
+    // then names its shared entry on the entry port, while a drop allocates
+    // nothing.
+    if (adm_pf_take) begin
+      part_t p;
+      int other;
+      p = pf_head.part;
+      if (!pf_valid) fail("prefetch head taken with none offered");
+      if (!init_done) fail("prefetch head taken before initialization ends");
+      if (gsrc < 0 && is_pool(int'(adm_entry))) begin
+        e = int'(adm_entry);
+        n_pf_grant++;
+        if (trace)
+          $display("%0d prefetch grant entry %0d line %0d part %0d pool free %0d passes %0d", cycle,
+                   e, line_index(pf_head.addr), p, pool_free_count(), recent_passes());
+        other = admissible_source(adm_now);
+        if (other >= 0) fail($sformatf("prefetch granted while source %0d was admissible", other));
+        if (ph[e] != M_FREE) fail($sformatf("prefetch got entry %0d, which is in use", e));
+        if (pool_count(p) >= int'(slot_quota[p]) && cycle - config_changed > 2)
+          fail($sformatf("prefetch over the quota of partition %0d", p));
+        if (pool_free_count() - 1 < PF_FREE_AFTER)
+          fail($sformatf("prefetch granted with %0d shared entries free", pool_free_count()));
+        if (recent_passes() > PF_LOAD_LIMIT)
+          fail($sformatf("prefetch granted after %0d passes in %0d cycles", recent_passes(),
+                         PF_LOAD_CYCLES));
+        n_admitted++;
+        occupancy++;
+        if (occupancy > max_occupancy) max_occupancy = occupancy;
+        ph[e] = M_QUEUED;
+        wt[e] = W_NONE;
+        e_pass[e] = PASS_REQ;
+        e_src[e] = PF;
+        e_msg[e] = '0;
+        e_msg[e].op = OP_PREFETCH;
+        e_msg[e].addr = pf_head.addr;
+        e_part[e] = p;
+        e_line[e] = line_index(pf_head.addr);
+        e_alloc[e] = cycle;
+        e_timeout_seen[e] = 1'b0;
+        e_to_made[e] = 1'b0;
+        e_tok_seen[e] = 1'b0;
+        e_holds[e] = 1'b0;
+        e_displaced[e] = 1'b0;
+        e_stolen_seen[e] = 1'b0;
+        e_pf_cut[e] = 1'b0;
+        e_wake_deadline[e] = -1;
+        e_claim[e] = 1'b0;
+        e_vic[e] = 1'b0;
+        e_err_grant[e] = 1'b0;
+        e_done_pend[e] = 0;
+        e_nodata_pend[e] = 0;
+        e_ack_due[e] = 1'b0;
+      end else begin
+        n_pf_quota_drop++;
+        if (trace) $display("%0d prefetch dropped at the quota of partition %0d", cycle, p);
+        if (pool_held_upper(p) < int'(slot_quota[p]) && cycle - config_changed > 2)
+          fail($sformatf("prefetch of partition %0d dropped with %0d of its quota of %0d held", p,
+                         pool_held_upper(p), slot_quota[p]));
+      end
+      pf_valid = 1'b0;
+      pf_gap = $urandom_range(0, 6);
+    end
+
+    // The load flag holds a prefetch back only after more than PF_LOAD_LIMIT
+    // passes in the last PF_LOAD_CYCLES cycles
+    if (u_dut.u_checks.i_pf_load_block) begin
+      n_pf_load_block++;
+      if (recent_passes() <= PF_LOAD_LIMIT)
+        fail($sformatf("prefetch held back by the load after %0d passes", recent_passes()));
+    end
+    for (int h = PF_LOAD_CYCLES - 1; h > 0; h--) pass_start_hist[h] = pass_start_hist[h-1];
+    pass_start_hist[0] = issue_valid && issue_take;
     for (int s = 0; s < SRC; s++) begin
       if (!src_valid[s]) for (int t = 0; t < SRC; t++) passed[s][t] = 0;
       src_adm_prev[s] = adm_now[s];
@@ -1673,6 +1877,14 @@ module tb;
       end
     end
 
+    // Record the lines held in this cycle
+    for (int k = 0; k < N; k++) begin
+      if (ph[k] != M_FREE) line_busy_cycle[e_line[k]] = cycle;
+    end
+    for (int i = 0; i < NLINES; i++) begin
+      if (holder_vic[i] >= 0) line_busy_cycle[i] = cycle;
+    end
+
     // Check the token waits. The output must be high when a miss of the
     // partition has waited over the whole window with no token offered since
     // it started, and low when none waited in the window. A miss that saw a
@@ -1770,6 +1982,12 @@ module tb;
     return report_slow || cycle - report_slow_end <= SLOW_LOG_BOUND;
   endfunction
 
+  // Windows in which only the prefetch queue sends, so that the bank goes
+  // idle and prefetches are granted
+  function automatic logic quiet();
+    return cycle % 2000 >= 1800;
+  endfunction
+
   task automatic drive();
     init_done = rst_n && cycle > 20;
     // Take timeout reports in one cycle of four while other errors flood the
@@ -1777,7 +1995,7 @@ module tb;
     report_ready = !report_slow || cycle % REPORT_SLOWDOWN == 0;
     // Sources
     for (int s = 0; s < SRC; s++) begin
-      if (!src_valid[s] && traffic_on) begin
+      if (!src_valid[s] && traffic_on && !quiet()) begin
         if (src_gap[s] > 0) src_gap[s]--;
         else begin
           src_valid[s] = 1'b1;
@@ -1794,8 +2012,16 @@ module tb;
     adm_io = src_valid[ADM_SRC_IO] ? src_msg[ADM_SRC_IO] : adm_msg_t'($urandom);
     adm_maint_valid = src_valid[ADM_SRC_MAINT];
     adm_maint = src_valid[ADM_SRC_MAINT] ? src_msg[ADM_SRC_MAINT] : adm_msg_t'($urandom);
-    adm_pf_valid = 1'b0;
-    adm_pf = pf_req_t'({$urandom, $urandom});
+    if (!pf_valid && traffic_on) begin
+      if (pf_gap > 0) pf_gap--;
+      else begin
+        pf_valid = 1'b1;
+        pf_head.addr = mk_line($urandom_range(NLINES - 1));
+        pf_head.part = part_t'($urandom_range(NUM_PARTS - 1));
+      end
+    end
+    adm_pf_valid = pf_valid;
+    adm_pf = pf_valid ? pf_head : pf_req_t'({$urandom, $urandom});
 
     // PutM beats follow the grant
     putm_take = 1'b0;
@@ -2011,6 +2237,20 @@ module tb;
     max_entry_age = 0;
     n_admitted = 0;
     n_completed = 0;
+    pf_valid = 1'b0;
+    pf_gap = 0;
+    pf_head = '0;
+    for (int h = 0; h < PF_LOAD_CYCLES; h++) pass_start_hist[h] = 1'b0;
+    for (int i = 0; i < NLINES; i++) line_busy_cycle[i] = -1000;
+    n_pf_grant = 0;
+    n_pf_quota_drop = 0;
+    n_pf_busy_drop = 0;
+    n_pf_cut = 0;
+    n_pf_pass_drop = 0;
+    n_pf_miss = 0;
+    n_pf_fill = 0;
+    n_pf_load_block = 0;
+    n_pf_stolen = 0;
     for (int s = 0; s < SRC; s++) begin
       src_valid[s] = 1'b0;
       src_gap[s] = $urandom_range(3);
@@ -2030,6 +2270,8 @@ module tb;
       e_timeout_seen[e] = 1'b0;
       e_to_made[e] = 1'b0;
       e_conflict[e] = -1;
+      e_pf_cut[e] = 1'b0;
+      e_src[e] = 0;
       ph[e] = M_FREE;
       wt[e] = W_NONE;
       e_claim[e] = 1'b0;
@@ -2129,6 +2371,7 @@ module tb;
       sample();
       busy = 1'b0;
       for (int s = 0; s < SRC; s++) busy |= src_valid[s];
+      busy |= pf_valid;
       for (int e = 0; e < N; e++) busy |= ph[e] != M_FREE;
       busy |= rsp_q.size() > 0;
       busy |= nd_entry.size() > 0;
@@ -2137,6 +2380,7 @@ module tb;
       if (errors > 20) break;
     end
     for (int s = 0; s < SRC; s++) if (src_valid[s]) fail($sformatf("source %0d never granted", s));
+    if (pf_valid) fail("prefetch head never taken");
     // Fail timeout logs never sent, unless already failed as late
     for (int i = 0; i < to_entry.size(); i++) begin
       if (!to_late[i])
@@ -2161,6 +2405,9 @@ module tb;
       fail($sformatf("%0d messages admitted, %0d completed", n_admitted, n_completed));
     if (n_snp_by_way == 0) fail("no set and way entry snooped");
     if (n_stash_fill == 0) fail("no stash miss filled from the port");
+    if (n_pf_grant == 0 || n_pf_quota_drop == 0 || n_pf_busy_drop == 0 || n_pf_fill == 0 ||
+        n_pf_load_block == 0)
+      fail("prefetch grants, quota drops, busy drops, fills or load holds not reached");
 
     $display("tracker: %0d admitted, %0d completed, %0d issues, %0d commits, %0d snoops, %0d snoop answers",
              n_admitted, n_completed, n_issue, n_commits, n_fwd, n_snoop_resp);
@@ -2175,6 +2422,11 @@ module tb;
              n_mnt_done, n_io_done, n_tok_wait_cycles, n_tok_wait_held);
     $display("tracker: set and way entries snooping with their way's line %0d", n_snp_by_way);
     $display("tracker: stash misses filled from the port %0d", n_stash_fill);
+    $display("tracker: prefetches granted %0d, dropped at quota %0d, dropped at the CAM %0d, cut by a victim %0d",
+             n_pf_grant, n_pf_quota_drop, n_pf_busy_drop, n_pf_cut);
+    $display("tracker: prefetch passes dropped %0d (%0d stolen), misses %0d, fills %0d",
+             n_pf_pass_drop, n_pf_stolen, n_pf_miss, n_pf_fill);
+    $display("tracker: cycles in which the load flag held a prefetch back %0d", n_pf_load_block);
     for (int k = 0; k < 3; k++) begin
       string line;
       line = "";
