@@ -621,12 +621,14 @@ module gw_tracker
   end
 
   // The pipeline relinks a first pass on a line held as another entry's
-  // victim, since that way is claimed, and chooses no victim that an entry owns
+  // victim, since that way is claimed, and chooses no victim that an entry owns.
+  // It drops a prefetch there instead, which takes nothing.
   logic res_first_commit;
   logic res_vic_reg;
 
   assign res_first_commit = i_res_valid && i_res.kind == RES_COMMIT &&
-      state[i_res.entry].pass == PASS_REQ;
+      state[i_res.entry].pass == PASS_REQ &&
+      !(state[i_res.entry].op == OP_PREFETCH && i_res.next == NX_FREE && !i_res.claim);
   assign res_vic_reg = i_res_valid && i_res.kind == RES_COMMIT && i_res.vic_valid;
 
   always_comb begin

@@ -120,6 +120,7 @@ module gw_trk_props
   logic cam_ok;
   logic reg_ok;
   logic free_ok;
+  logic pf_ok;
   logic load_evict;
 
   `GW_TRK_PROPS_EVAL begin
@@ -135,6 +136,7 @@ module gw_trk_props
     cam_ok        = 1'b1;
     reg_ok        = 1'b1;
     free_ok       = 1'b1;
+    pf_ok         = 1'b1;
 
     for (int e = 0; e < ENTRIES; e++) begin
       // verilator lint_off UNUSEDSIGNAL
@@ -260,6 +262,29 @@ module gw_trk_props
         for (int f = 0; f < ENTRIES; f++) begin
           if (u_chain.reg_same_r[f] && state[f].valid && state[f].addr != s.vic_addr) begin
             reg_ok = 1'b0;
+          end
+        end
+      end
+
+      // A prefetch is never chained, snoops or waits, and holds nothing
+      // before its miss commits. It is nobody's successor.
+      if (s.valid && s.op == OP_PREFETCH) begin
+        if (!(s.phase inside {PH_READY, PH_MISS, PH_DONE}) || !(s.pass inside {PASS_REQ, PASS_FILL}) ||
+            int'(s.src) != ADM_SRC_PF || !s.quota || s.by_way || s.withhold || s.nodata_pend ||
+            (s.snp_pend != '0 || s.snp_wait != '0) && !s.evicting) begin
+          pf_ok = 1'b0;
+        end
+        if (s.pass == PASS_REQ && s.phase == PH_READY &&
+            (s.claim || s.vic_hold || s.evicting || s.dc_pend != '0 || s.fu_pend)) begin
+          pf_ok = 1'b0;
+        end
+        if (s.stolen && !pf_cut(e)) begin
+          pf_ok = 1'b0;
+        end
+        for (int f = 0; f < ENTRIES; f++) begin
+          if ((state[f].req_succ_v && int'(state[f].req_succ) == e) ||
+              (state[f].vic_succ_v && int'(state[f].vic_succ) == e)) begin
+            pf_ok = 1'b0;
           end
         end
       end
@@ -430,6 +455,9 @@ module gw_trk_props
 
   a_free_pick_ready :
   assert property (@(posedge i_clk) !i_rst_n || free_ok);
+
+  a_prefetch_state :
+  assert property (@(posedge i_clk) !i_rst_n || pf_ok);
 
   a_one_head_per_line :
   assert property (@(posedge i_clk) !i_rst_n || head_ok);

@@ -24,6 +24,11 @@ module tracker_formal
     // the invariants inductive in one step
     parameter bit ONE_STEP = 1'b0,
 
+    // Admit prefetch heads. At these sizes a prefetch needs only its own free
+    // shared entry, since the shipped four free after it would leave none.
+    parameter bit PREFETCH = 1'b1,
+    parameter int PF_FREE  = 0,
+
     // Progress checks, the most cycles each wait on the environment lasts,
     // and the bounds of the checks (0 leaves a check out)
     parameter bit PROGRESS      = 1'b0,
@@ -50,6 +55,8 @@ module tracker_formal
     input adm_msg_t i_adm_io,
     input logic i_adm_maint_valid,
     input adm_msg_t i_adm_maint,
+    input logic i_adm_pf_valid,
+    input pf_req_t i_adm_pf,
 
     input logic i_putm_take,
     input trk_id_t i_putm_entry,
@@ -98,6 +105,7 @@ module tracker_formal
   logic [NUM_CORES-1:0] core_grant;
   logic io_grant;
   logic maint_grant;
+  logic pf_take;
   trk_id_t adm_entry;
   logic rspup_ready;
   logic lb_snp_valid;
@@ -145,7 +153,8 @@ module tracker_formal
 
   gw_tracker #(
       .ENTRIES (ENTRIES),
-      .RESERVED(RESERVED)
+      .RESERVED(RESERVED),
+      .PF_FREE (PF_FREE)
   ) u_dut (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -164,6 +173,9 @@ module tracker_formal
       .i_adm_maint_valid(i_adm_maint_valid),
       .i_adm_maint      (i_adm_maint),
       .o_adm_maint_grant(maint_grant),
+      .i_adm_pf_valid   (PREFETCH && i_adm_pf_valid),
+      .i_adm_pf         (i_adm_pf),
+      .o_adm_pf_take    (pf_take),
       .o_adm_entry      (adm_entry),
       .i_putm_take      (i_putm_take),
       .i_putm_entry     (i_putm_entry),
@@ -256,12 +268,18 @@ module tracker_formal
     end
     assume (i_adm_io.addr[LINE_ADDR_WIDTH-1:LINE_BITS] == '0);
     assume (i_adm_maint.addr[LINE_ADDR_WIDTH-1:LINE_BITS] == '0);
+    assume (i_adm_pf.addr[LINE_ADDR_WIDTH-1:LINE_BITS] == '0);
     assume (i_res.vic_addr[LINE_ADDR_WIDTH-1:LINE_BITS] == '0);
   end
 
-  // Take a Load by address only
+  // Take a Load by address only, and a prefetch only from its own port
   always_comb begin
     assume (!(i_adm_maint.op == OP_MNT_LOAD && i_adm_maint.by_way));
+    for (int c = 0; c < NUM_CORES; c++) begin
+      assume (i_adm_core[c].op != OP_PREFETCH);
+    end
+    assume (i_adm_io.op != OP_PREFETCH);
+    assume (i_adm_maint.op != OP_PREFETCH);
   end
 
   // Track the passes in the pipeline and the data commands of each entry
@@ -299,7 +317,20 @@ module tracker_formal
       assume (!i_res_valid || !i_res.vic_valid ||
               (i_res.next inside {NX_MISS, NX_EVICT, NX_DISP} && pass_r[i_res.entry] == PASS_REQ));
       assume (!i_res_valid || !(pass_r[i_res.entry] == PASS_REQ && stolen[i_res.entry]) ||
-              i_res.kind == RES_RELINK);
+              i_res.kind == RES_RELINK || u_dut.state[i_res.entry].op == OP_PREFETCH);
+
+      // A prefetch is never refused, relinked or replayed. A first pass is
+      // dropped (always when stolen) or misses with a victim way it claims,
+      // and the fill pass ends it. It sends nothing to a core.
+      if (i_res_valid && u_dut.state[i_res.entry].op == OP_PREFETCH) begin
+        assume (i_res.kind == RES_COMMIT && i_res.next inside {NX_FREE, NX_MISS} && !i_res.nodata &&
+                i_res.snoop_mask == '0);
+        assume (i_res.next != NX_MISS || (pass_r[i_res.entry] == PASS_REQ &&
+                                          !stolen[i_res.entry] && i_res.claim && i_res.refill));
+        assume (!(pass_r[i_res.entry] == PASS_REQ && i_res.next == NX_FREE) ||
+                (!i_res.claim && !i_res.data_cmd && !i_res.vic_valid));
+        assume (pass_r[i_res.entry] != PASS_SNOOP_DONE && pass_r[i_res.entry] != PASS_UNLIST);
+      end
       // Exactly the miss of a full-line stash fills without a memory read
       assume (!(i_res_valid && i_res.kind == RES_COMMIT && i_res.next == NX_MISS) ||
               i_res.no_fetch == (u_dut.state[i_res.entry].op == OP_IO_STASH_FULL));
@@ -990,6 +1021,34 @@ module tracker_formal
 
   c_load_disp :
   cover property (@(posedge i_clk) started_r && i_rst_n && load_disp);
+
+  // Reach a prefetch dropped at its CAM, one that gives up its pass to a
+  // victim holder, and a prefetch fill
+  logic pf_cut;
+  logic pf_fill;
+
+  always_comb begin
+    pf_cut = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (u_dut.state[e].valid && u_dut.state[e].op == OP_PREFETCH && u_dut.hand_rec[e] &&
+          u_dut.cond[e].open_head) begin
+        pf_cut = 1'b1;
+      end
+    end
+    pf_fill = i_res_valid && i_res.kind == RES_COMMIT && pass_r[i_res.entry] == PASS_FILL &&
+        u_dut.state[i_res.entry].op == OP_PREFETCH;
+  end
+
+  if (PREFETCH) begin : g_pf_cover
+    c_pf_busy_drop :
+    cover property (@(posedge i_clk) started_r && i_rst_n && u_dut.cam_drop);
+
+    c_pf_cut :
+    cover property (@(posedge i_clk) started_r && i_rst_n && pf_cut);
+
+    c_pf_fill :
+    cover property (@(posedge i_clk) started_r && i_rst_n && pf_fill);
+  end
 
   c_load_disp_stolen :
   cover property (@(posedge i_clk) started_r && i_rst_n && load_disp_stolen);
