@@ -78,7 +78,11 @@ module gw_bank_pipe
     output part_t    o_occ_dec_part,
     output logic     o_miss,
     output part_t    o_miss_part,
-    output logic     o_lock_replaced
+    output logic     o_lock_replaced,
+
+    // Prefetch training and counting event
+    output logic      o_pf_event_valid,
+    output pf_event_t o_pf_event
 );
 
   localparam int SET_BITS = $clog2(SETS);
@@ -88,7 +92,7 @@ module gw_bank_pipe
   localparam int WAY_TAG_WIDTH = TAG_DATA_WIDTH + TAG_CHECK_WIDTH;
   localparam int NODES = WAYS - 1;
   localparam int STATE_WIDTH = $bits(way_state_t);
-  localparam int STATE_ROW_WIDTH = WAYS * STATE_WIDTH + NODES;
+  localparam int STATE_ROW_WIDTH = WAYS * STATE_WIDTH + NODES + WAYS;
   localparam int SHARER_ROW_WIDTH = WAYS * NUM_CORES;
 
   typedef logic [SET_BITS-1:0] set_t;
@@ -105,6 +109,7 @@ module gw_bank_pipe
     tags_t       tags;
     states_t     states;
     plru_t       plru;
+    way_mask_t   prefetched;
     sharer_row_t sharers;
   } row_t;
 
@@ -193,6 +198,7 @@ module gw_bank_pipe
   way_mask_t                      s5_claim_mask;
   logic                           s6_valid;
   logic                           s6_commit;
+  logic                           s6_drop;
   logic                           s6_claim;
   way_mask_t                      s6_claim_mask;
   set_t                           s6_set;
@@ -250,7 +256,7 @@ module gw_bank_pipe
   set_t rd_set;
 
   assign rd_set         = addr_set(i_issue.addr);
-  assign wr_state_data  = {wr_row.plru, wr_row.states};
+  assign wr_state_data  = {wr_row.prefetched, wr_row.plru, wr_row.states};
   assign wr_sharer_data = wr_row.sharers;
 
   gw_ram_2p #(
@@ -317,11 +323,12 @@ module gw_bank_pipe
 
   // Take rows written since the read
   always_comb begin
-    s2_tag_row     = ram_tag_rd;
-    s2_row         = '0;
-    s2_row.states  = ram_state_rd[WAYS*STATE_WIDTH-1:0];
-    s2_row.plru    = ram_state_rd[STATE_ROW_WIDTH-1-:NODES];
-    s2_row.sharers = ram_sharer_rd;
+    s2_tag_row        = ram_tag_rd;
+    s2_row            = '0;
+    s2_row.states     = ram_state_rd[WAYS*STATE_WIDTH-1:0];
+    s2_row.plru       = ram_state_rd[WAYS*STATE_WIDTH+:NODES];
+    s2_row.prefetched = ram_state_rd[STATE_ROW_WIDTH-1-:WAYS];
+    s2_row.sharers    = ram_sharer_rd;
     if (byp_valid && byp_set == s2_set) begin
       s2_tag_row = wr_tag_row;
       s2_row     = wr_row;
@@ -537,6 +544,7 @@ module gw_bank_pipe
       .o_wb_slot_alloc  (o_wb_slot_alloc),
       .o_s6_valid       (s6_valid),
       .o_s6_commit      (s6_commit),
+      .o_s6_drop        (s6_drop),
       .o_s6_claim       (s6_claim),
       .o_s6_claim_mask  (s6_claim_mask),
       .o_s6_set         (s6_set),
@@ -569,62 +577,65 @@ module gw_bank_pipe
       .SETS   (SETS),
       .BANK_ID(BANK_ID)
   ) u_write (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_init_done    (init_done_r),
-      .i_init_set     (init_set_r),
-      .i_next_set     (s5_set),
-      .i_valid        (s6_valid),
-      .i_commit       (s6_commit),
-      .i_set          (s6_set),
-      .i_op           (s6_op),
-      .i_act          (s6_act),
-      .i_res          (s6_res),
-      .i_row          (s6_row),
-      .i_tag_row      (s6_tag_row),
-      .i_new_tag      (s6_new_tag),
-      .i_upd          (s6_upd),
-      .i_upd_way      (s6_upd_way),
-      .i_upd_state    (s6_upd_state),
-      .i_upd_sharers  (s6_upd_sharers),
-      .i_install      (s6_install),
-      .i_ded_inval    (s6_ded_inval),
-      .i_ded_retire   (s6_ded_retire),
-      .i_poison       (s6_poison),
-      .i_single       (s6_single),
-      .i_occ_dec      (s6_occ_dec),
-      .i_occ_dec_part (s6_occ_dec_part),
-      .i_move         (s6_move),
-      .i_move_way     (s6_move_way),
-      .i_touched_plru (touched_plru),
-      .o_wr_valid     (wr_valid),
-      .o_wr_tag_set   (wr_tag_set),
-      .o_wr_state_set (wr_state_set),
-      .o_wr_sharer_set(wr_sharer_set),
-      .o_wr_row       (wr_row),
-      .o_wr_tag_row   (wr_tag_row),
-      .o_wr_poison    (wr_poison),
-      .o_byp_valid    (byp_valid),
-      .o_byp_set      (byp_set),
-      .o_prev_valid   (wr_prev_valid),
-      .o_prev_set     (wr_prev_set),
-      .o_prev_row     (wr_prev_row),
-      .o_prev_tag_row (wr_prev_tag_row),
-      .o_res_valid    (o_res_valid),
-      .o_res          (o_res),
-      .o_rd_valid     (o_rd_valid),
-      .o_rd_entry     (o_rd_entry),
-      .o_rd_addr      (o_rd_addr),
-      .o_rd_part      (o_rd_part),
-      .o_err_valid    (o_err_valid),
-      .o_err          (o_err),
-      .o_occ_inc      (o_occ_inc),
-      .o_occ_inc_part (o_occ_inc_part),
-      .o_occ_dec      (o_occ_dec),
-      .o_occ_dec_part (o_occ_dec_part),
-      .o_miss         (o_miss),
-      .o_miss_part    (o_miss_part),
-      .o_lock_replaced(o_lock_replaced)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_init_done     (init_done_r),
+      .i_init_set      (init_set_r),
+      .i_next_set      (s5_set),
+      .i_valid         (s6_valid),
+      .i_commit        (s6_commit),
+      .i_drop          (s6_drop),
+      .i_set           (s6_set),
+      .i_op            (s6_op),
+      .i_act           (s6_act),
+      .i_res           (s6_res),
+      .i_row           (s6_row),
+      .i_tag_row       (s6_tag_row),
+      .i_new_tag       (s6_new_tag),
+      .i_upd           (s6_upd),
+      .i_upd_way       (s6_upd_way),
+      .i_upd_state     (s6_upd_state),
+      .i_upd_sharers   (s6_upd_sharers),
+      .i_install       (s6_install),
+      .i_ded_inval     (s6_ded_inval),
+      .i_ded_retire    (s6_ded_retire),
+      .i_poison        (s6_poison),
+      .i_single        (s6_single),
+      .i_occ_dec       (s6_occ_dec),
+      .i_occ_dec_part  (s6_occ_dec_part),
+      .i_move          (s6_move),
+      .i_move_way      (s6_move_way),
+      .i_touched_plru  (touched_plru),
+      .o_wr_valid      (wr_valid),
+      .o_wr_tag_set    (wr_tag_set),
+      .o_wr_state_set  (wr_state_set),
+      .o_wr_sharer_set (wr_sharer_set),
+      .o_wr_row        (wr_row),
+      .o_wr_tag_row    (wr_tag_row),
+      .o_wr_poison     (wr_poison),
+      .o_byp_valid     (byp_valid),
+      .o_byp_set       (byp_set),
+      .o_prev_valid    (wr_prev_valid),
+      .o_prev_set      (wr_prev_set),
+      .o_prev_row      (wr_prev_row),
+      .o_prev_tag_row  (wr_prev_tag_row),
+      .o_res_valid     (o_res_valid),
+      .o_res           (o_res),
+      .o_rd_valid      (o_rd_valid),
+      .o_rd_entry      (o_rd_entry),
+      .o_rd_addr       (o_rd_addr),
+      .o_rd_part       (o_rd_part),
+      .o_err_valid     (o_err_valid),
+      .o_err           (o_err),
+      .o_occ_inc       (o_occ_inc),
+      .o_occ_inc_part  (o_occ_inc_part),
+      .o_occ_dec       (o_occ_dec),
+      .o_occ_dec_part  (o_occ_dec_part),
+      .o_miss          (o_miss),
+      .o_miss_part     (o_miss_part),
+      .o_lock_replaced (o_lock_replaced),
+      .o_pf_event_valid(o_pf_event_valid),
+      .o_pf_event      (o_pf_event)
   );
 
   // ---------------------------------------------------------------------

@@ -114,6 +114,7 @@ package gw_bank_pkg;
     way_state_t upd_state;
     sharers_t upd_sharers;
     logic install;
+    logic prefetched;
     logic touch;
     logic [NUM_CORES-1:0] snoop_mask;
     fwd_op_e snoop_op;

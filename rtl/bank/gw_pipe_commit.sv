@@ -12,7 +12,7 @@ module gw_pipe_commit
     localparam int TAG_CHECK_WIDTH = secded_check_bits(TAG_DATA_WIDTH),
     localparam int WAY_TAG_WIDTH = TAG_DATA_WIDTH + TAG_CHECK_WIDTH,
     localparam int NODES = WAYS - 1,
-    localparam int ROW_WIDTH = WAYS * (TAG_DATA_WIDTH + $bits(way_state_t) + NUM_CORES) + NODES,
+    localparam int ROW_WIDTH = WAYS * (TAG_DATA_WIDTH + $bits(way_state_t) + NUM_CORES + 1) + NODES,
     localparam int TAG_ROW_WIDTH = WAYS * WAY_TAG_WIDTH
 ) (
     input logic i_clk,
@@ -85,6 +85,7 @@ module gw_pipe_commit
     // Pass in the write stage
     output logic                           o_s6_valid,
     output logic                           o_s6_commit,
+    output logic                           o_s6_drop,
     output logic                           o_s6_claim,
     output way_mask_t                      o_s6_claim_mask,
     output logic       [     SET_BITS-1:0] o_s6_set,
@@ -124,6 +125,7 @@ module gw_pipe_commit
     tags_t       tags;
     states_t     states;
     plru_t       plru;
+    way_mask_t   prefetched;
     sharer_row_t sharers;
   } row_t;
 
@@ -184,6 +186,7 @@ module gw_pipe_commit
   way_mask_t                      s5_withheld_r;
   logic                           s5_reserved_r;
   logic                           s5_closed_r;
+  logic                           s5_prefetch_r;
   logic                           s5_rsp_blocked_r;
   logic       [    NUM_CORES-1:0] s5_rsp_ahead_r;
   logic                           s5_tok_blocked_r;
@@ -197,6 +200,7 @@ module gw_pipe_commit
 
   logic                           s6_valid_r;
   logic                           s6_commit_r;
+  logic                           s6_drop_r;
   logic                           s6_claim_r;
   way_mask_t                      s6_claim_mask_r;
   issue_t                         s6_op_r;
@@ -314,6 +318,7 @@ module gw_pipe_commit
     s5_withheld_r <= i_withheld;
     s5_reserved_r <= i_reserved;
     s5_closed_r <= i_closed;
+    s5_prefetch_r <= i_op.op == OP_PREFETCH;
     s5_rsp_blocked_r <= !i_op.resv_rsp && i_rsp_block[i_op.src[CORE_ID_WIDTH-1:0]];
     s5_rsp_ahead_r <= i_rsp_ahead[i_op.src[CORE_ID_WIDTH-1:0]];
     s5_tok_blocked_r <= !i_op.resv_tok && i_tok_block[i_op.part];
@@ -580,17 +585,22 @@ module gw_pipe_commit
       .o_check(new_check)
   );
 
-  // Row change carried to the write stage
+  // Row change carried to the write stage. A prefetch that would be refused
+  // or replayed is dropped instead. It commits nothing here, and the write
+  // stage turns its result into a free, so that no path from this stage's
+  // decision to the tracker grows.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s6_valid_r      <= 1'b0;
       s6_commit_r     <= 1'b0;
+      s6_drop_r       <= 1'b0;
       s6_move_r       <= 1'b0;
       s6_claim_r      <= 1'b0;
       s6_claim_mask_r <= '0;
     end else begin
       s6_valid_r      <= s5_valid_r;
       s6_commit_r     <= s5_commit;
+      s6_drop_r       <= s5_valid_r && s5_prefetch_r && s5_kind != RES_COMMIT;
       s6_claim_r      <= s5_claim;
       s6_claim_mask_r <= s5_claim_mask;
       s6_move_r       <= s5_commit && ld_copy;
@@ -644,6 +654,7 @@ module gw_pipe_commit
   assign o_s5_claim_mask   = s5_claim_mask;
   assign o_s6_valid        = s6_valid_r;
   assign o_s6_commit       = s6_commit_r;
+  assign o_s6_drop         = s6_drop_r;
   assign o_s6_claim        = s6_claim_r;
   assign o_s6_claim_mask   = s6_claim_mask_r;
   assign o_s6_set          = s6_set;
@@ -776,6 +787,46 @@ module gw_pipe_commit
   a_load_replay_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s5_commit && ld_go && s5_op_r.claimed |-> s5_lock_r[vic_way] && s5_part_mask_r[vic_way]);
+
+  // Prefetches
+  a_prefetch_no_core :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_valid_r && s5_prefetch_r |->
+    !s5_act_r.rsp && !s5_act_r.nodata && !s5_act_r.touch && !o_rsp_slot_alloc &&
+    !s5_op_r.resv_rsp && !s5_op_r.resv_tok && !s5_op_r.resv_wb);
+
+  a_prefetch_victim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_commit && s5_prefetch_r && s5_op_r.pass == PASS_REQ && s5_act_r.miss |->
+    o_tok_spend && s5_way_mask_r[vic_way] && !s5_lock_r[vic_way]);
+
+  c_prefetch_drop_hit :
+  cover property (@(posedge i_clk) i_rst_n && s5_valid_r && s5_prefetch_r &&
+    s5_op_r.pass == PASS_REQ && s5_act_r.uses_way);
+
+  c_prefetch_drop_retired :
+  cover property (@(posedge i_clk) i_rst_n && s5_valid_r && s5_prefetch_r &&
+    s5_op_r.pass == PASS_REQ && !s5_act_r.uses_way && !s5_act_r.miss);
+
+  c_prefetch_drop_token :
+  cover property (@(posedge i_clk) i_rst_n && s5_valid_r && s5_prefetch_r &&
+    s5_kind == RES_WAIT_TOKEN);
+
+  c_prefetch_drop_set :
+  cover property (@(posedge i_clk) i_rst_n && s5_valid_r && s5_prefetch_r &&
+    s5_kind == RES_WAIT_SET);
+
+  c_prefetch_drop_wb :
+  cover property (@(posedge i_clk) i_rst_n && s5_valid_r && s5_prefetch_r &&
+    s5_kind == RES_WAIT_WB);
+
+  c_prefetch_drop_replay :
+  cover property (@(posedge i_clk) i_rst_n && s5_valid_r && s5_prefetch_r &&
+    (s5_kind == RES_RELINK || s5_kind == RES_REPLAY));
+
+  c_prefetch_recall :
+  cover property (@(posedge i_clk) i_rst_n && s5_commit && s5_prefetch_r &&
+    s5_act_r.miss && vic_recall != '0);
 
   a_io_miss_no_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,7 +11,7 @@ module gw_pipe_write
     localparam int TAG_DATA_WIDTH = TAG_WIDTH + PART_WIDTH,
     localparam int WAY_TAG_WIDTH = TAG_DATA_WIDTH + secded_check_bits(TAG_DATA_WIDTH),
     localparam int NODES = WAYS - 1,
-    localparam int ROW_WIDTH = WAYS * (TAG_DATA_WIDTH + $bits(way_state_t) + NUM_CORES) + NODES,
+    localparam int ROW_WIDTH = WAYS * (TAG_DATA_WIDTH + $bits(way_state_t) + NUM_CORES + 1) + NODES,
     localparam int TAG_ROW_WIDTH = WAYS * WAY_TAG_WIDTH
 ) (
     input logic i_clk,
@@ -25,6 +25,7 @@ module gw_pipe_write
     // Pass in the write stage
     input logic                           i_valid,
     input logic                           i_commit,
+    input logic                           i_drop,
     input logic       [     SET_BITS-1:0] i_set,
     // verilator lint_off UNUSEDSIGNAL
     input issue_t                         i_op,
@@ -83,7 +84,11 @@ module gw_pipe_write
     output part_t    o_occ_dec_part,
     output logic     o_miss,
     output part_t    o_miss_part,
-    output logic     o_lock_replaced
+    output logic     o_lock_replaced,
+
+    // Prefetch training and counting event
+    output logic      o_pf_event_valid,
+    output pf_event_t o_pf_event
 );
 
   typedef logic [SET_BITS-1:0] set_t;
@@ -100,6 +105,7 @@ module gw_pipe_write
     tags_t       tags;
     states_t     states;
     plru_t       plru;
+    way_mask_t   prefetched;
     sharer_row_t sharers;
   } row_t;
 
@@ -139,10 +145,11 @@ module gw_pipe_write
 
   // Apply the pass to its row
   always_comb begin
-    wr_row.tags    = s6_row.tags;
-    wr_row.plru    = i_touched_plru;
-    wr_row.states  = s6_row.states;
-    wr_row.sharers = s6_row.sharers;
+    wr_row.tags       = s6_row.tags;
+    wr_row.plru       = i_touched_plru;
+    wr_row.prefetched = s6_row.prefetched;
+    wr_row.states     = s6_row.states;
+    wr_row.sharers    = s6_row.sharers;
     for (int w = 0; w < WAYS; w++) begin
       if (i_ded_inval[w]) begin
         wr_row.states[w] = '0;
@@ -153,9 +160,15 @@ module gw_pipe_write
         wr_row.sharers[w]      = '0;
       end
     end
+    for (int w = 0; w < WAYS; w++) begin
+      if (i_ded_inval[w] || i_ded_retire[w]) begin
+        wr_row.prefetched[w] = 1'b0;
+      end
+    end
     if (i_upd) begin
-      wr_row.states[i_upd_way]  = i_upd_state;
-      wr_row.sharers[i_upd_way] = i_upd_sharers;
+      wr_row.states[i_upd_way]     = i_upd_state;
+      wr_row.sharers[i_upd_way]    = i_upd_sharers;
+      wr_row.prefetched[i_upd_way] = i_act.prefetched;
     end
     if (i_install) begin
       wr_row.tags[i_upd_way] = {i_op.part, addr_tag(i_op.addr)};
@@ -163,14 +176,16 @@ module gw_pipe_write
 
     // Empty the source way of a move
     if (i_move) begin
-      wr_row.states[i_move_way]  = '0;
-      wr_row.sharers[i_move_way] = '0;
+      wr_row.states[i_move_way]     = '0;
+      wr_row.sharers[i_move_way]    = '0;
+      wr_row.prefetched[i_move_way] = 1'b0;
     end
     if (!i_init_done) begin
-      wr_row.tags    = '0;
-      wr_row.plru    = '0;
-      wr_row.states  = '0;
-      wr_row.sharers = '0;
+      wr_row.tags       = '0;
+      wr_row.plru       = '0;
+      wr_row.prefetched = '0;
+      wr_row.states     = '0;
+      wr_row.sharers    = '0;
     end
   end
 
@@ -227,15 +242,27 @@ module gw_pipe_write
     wr_prev_tag_row_r <= wr_tag_row;
   end
 
-  // Results and refill reads
-  assign o_res_valid    = i_valid;
-  assign o_res          = i_res;
+  // Results and refill reads. A dropped prefetch leaves as a commit that
+  // frees its entry with nothing claimed.
+  assign o_res_valid = i_valid;
+
+  always_comb begin
+    o_res = i_res;
+    if (i_drop) begin
+      o_res.kind      = RES_COMMIT;
+      o_res.next      = NX_FREE;
+      o_res.claim     = 1'b0;
+      o_res.vic_valid = 1'b0;
+      o_res.vic_hold  = 1'b0;
+      o_res.refill    = 1'b0;
+    end
+  end
 
   assign o_rd_valid     = i_commit && i_res.refill && !i_res.no_fetch;
   assign o_rd_entry     = i_op.entry;
   assign o_rd_addr      = i_op.addr;
   assign o_rd_part      = i_op.part;
-  assign o_miss         = o_rd_valid && i_op.op != OP_MNT_LOAD;
+  assign o_miss         = o_rd_valid && i_op.op != OP_MNT_LOAD && i_op.op != OP_PREFETCH;
   assign o_miss_part    = i_op.part;
 
   assign o_occ_inc      = i_commit && i_install;
@@ -277,6 +304,47 @@ module gw_pipe_write
     end
   end
 
+  // Training and counting events. A miss names the requester's partition,
+  // a first use the partition in the line's tag.
+  logic          demand;
+  logic          first_use;
+  logic          pf_fill;
+  pf_event_t     pf_event;
+  logic          pf_event_valid_r;
+  pf_event_t     pf_event_r;
+
+  assign demand = i_op.pass == PASS_REQ && int'(i_op.src) < NUM_CORES &&
+      (i_op.op == OP_READ_SHARED || i_op.op == OP_READ_UNIQUE || i_op.op == OP_UPGRADE);
+  assign first_use = i_commit && demand && !i_act.miss && i_upd && s6_row.prefetched[i_upd_way];
+  assign pf_fill = i_commit && i_op.op == OP_PREFETCH && i_install;
+
+  always_comb begin
+    pf_event      = '0;
+    pf_event.kind = PF_EV_MISS;
+    pf_event.addr = i_op.addr;
+    pf_event.core = i_op.src[CORE_ID_WIDTH-1:0];
+    pf_event.part = i_op.part;
+    if (first_use) begin
+      pf_event.kind = PF_EV_USE;
+      pf_event.part = s6_row.tags[i_upd_way][TAG_DATA_WIDTH-1-:PART_WIDTH];
+    end else if (pf_fill) begin
+      pf_event.kind = PF_EV_FILL;
+      pf_event.core = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_event_valid_r <= 1'b0;
+    end else begin
+      pf_event_valid_r <= (i_commit && demand && i_act.miss) || first_use || pf_fill;
+    end
+    pf_event_r <= pf_event;
+  end
+
+  assign o_pf_event_valid = pf_event_valid_r;
+  assign o_pf_event       = pf_event_r;
+
   assign o_wr_valid      = wr_valid;
   assign o_wr_tag_set    = wr_tag_set_r;
   assign o_wr_state_set  = wr_state_set_r;
@@ -295,6 +363,32 @@ module gw_pipe_write
   // Assertions
 
 `ifndef SYNTHESIS
+
+  // Prefetches
+  a_prefetch_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_drop |-> i_valid && !i_commit && i_op.op == OP_PREFETCH && i_op.pass == PASS_REQ);
+
+  a_prefetch_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_commit && i_act.prefetched |->
+    i_op.op == OP_PREFETCH && i_op.pass == PASS_FILL && i_install && i_upd &&
+    !i_act.touch && !i_act.rsp && i_upd_state == '{valid: 1'b1, dirty: 1'b0, dir: DIR_I} &&
+    i_upd_sharers == '0);
+
+  a_prefetch_no_miss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_op.op == OP_PREFETCH |-> !o_miss);
+
+  c_prefetch_fill :
+  cover property (@(posedge i_clk) i_rst_n && pf_fill);
+
+  c_prefetch_fill_error :
+  cover property (@(posedge i_clk) i_rst_n && i_commit && i_op.op == OP_PREFETCH &&
+    i_op.pass == PASS_FILL && i_act.mem_err);
+
+  c_prefetch_first_use :
+  cover property (@(posedge i_clk) i_rst_n && first_use);
 
   a_stash_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -322,6 +416,10 @@ module gw_pipe_write
         assert (!(wr_row.states[w].valid && wr_row.states[w].dir == DIR_I) ||
                 wr_row.sharers[w] == '0)
         else $error("set %0d way %0d in I with sharers", wr_set, w);
+        a_prefetched_clean :
+        assert (!wr_row.prefetched[w] || (wr_row.states[w].valid && !wr_row.states[w].dirty &&
+                                          wr_row.states[w].dir == DIR_I))
+        else $error("set %0d way %0d prefetched but not clean in I", wr_set, w);
         a_dir_s_sharers :
         assert (!(wr_row.states[w].valid && wr_row.states[w].dir == DIR_S) ||
                 wr_row.sharers[w] != '0)

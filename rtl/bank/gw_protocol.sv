@@ -268,6 +268,15 @@ module gw_protocol
             end
           end
 
+          // A prefetch never waits. A hit or a retired way in the set drops
+          // it here, and the commit stage drops it for every refusal.
+          OP_PREFETCH: begin
+            if (!i_hit && !i_set_retired) begin
+              o_act.miss = 1'b1;
+              o_act.next = NX_MISS;
+            end
+          end
+
           // A Load leaves a line in a locked way alone. The commit stage
           // chooses the locked way for a move or a refill, or ends the Load
           // short when the set has none.
@@ -377,6 +386,25 @@ module gw_protocol
           OP_IO_STASH_FULL: begin
             o_act         = io_write(o_act, DC_IO_WRITE);
             o_act.install = 1'b1;
+          end
+
+          // Install the line clean for no core, leaving the pseudo-LRU order
+          // as it was. A refill error leaves the victim's way invalid.
+          OP_PREFETCH: begin
+            o_act.claim = 1'b1;
+            if (i_fill_err) begin
+              o_act.mem_err = 1'b1;
+            end else begin
+              o_act.dc              = 1'b1;
+              o_act.dc_kind         = DC_WRITE;
+              o_act.install         = 1'b1;
+              o_act.prefetched      = 1'b1;
+              o_act.upd             = 1'b1;
+              o_act.upd_state.valid = 1'b1;
+              o_act.upd_state.dirty = 1'b0;
+              o_act.upd_state.dir   = DIR_I;
+              o_act.upd_sharers     = '0;
+            end
           end
 
           // A refill error leaves the locked way invalid
