@@ -373,7 +373,7 @@ module gw_pipe_write
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_commit && i_act.prefetched |->
     i_op.op == OP_PREFETCH && i_op.pass == PASS_FILL && i_install && i_upd &&
-    !i_act.touch && !i_act.rsp && i_upd_state == '{valid: 1'b1, dirty: 1'b0, dir: DIR_I} &&
+    !i_act.touch && !i_act.rsp && i_upd_state == way_state_t'{valid: 1'b1, dirty: 1'b0, dir: DIR_I} &&
     i_upd_sharers == '0);
 
   a_prefetch_no_miss :
