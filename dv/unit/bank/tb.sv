@@ -129,6 +129,11 @@ module tb;
   logic                                  mnt_done;
   logic                                  mnt_short;
   logic                                  lock_replaced;
+  logic                                  adm_pf_valid;
+  pf_req_t                               adm_pf;
+  logic                                  adm_pf_take;
+  logic                                  pf_event_valid;
+  pf_event_t                             pf_event;
 
   gw_bank #(
     .SETS   (SETS),
@@ -156,6 +161,9 @@ module tb;
     .i_adm_maint_valid(adm_maint_valid),
     .i_adm_maint      (adm_maint),
     .o_adm_maint_grant(adm_maint_grant),
+    .i_adm_pf_valid   (adm_pf_valid),
+    .i_adm_pf         (adm_pf),
+    .o_adm_pf_take    (adm_pf_take),
     .o_adm_entry      (adm_entry),
     .i_putm_valid     (putm_valid),
     .i_putm_entry     (putm_entry),
@@ -232,7 +240,9 @@ module tb;
     .o_tok_wait       (),
     .o_mnt_done       (mnt_done),
     .o_mnt_short      (mnt_short),
-    .o_lock_replaced  (lock_replaced)
+    .o_lock_replaced  (lock_replaced),
+    .o_pf_event_valid (pf_event_valid),
+    .o_pf_event       (pf_event)
   );
 
   // ---------------------------------------------------------------------
@@ -346,6 +356,20 @@ module tb;
   line_addr_t mnt_q[$];
   int      load_pct;
   line_t   io_last_data;
+
+  // Prefetch heads offered to the bank, and the events it reports. A line
+  // stays in pf_filled from its fill event until its first use.
+  pf_req_t    pf_q[$];
+  part_t      pf_sent  [line_addr_t];
+  part_t      pf_filled[line_addr_t];
+  pf_event_t  pf_events[$];
+  int         pf_ev_n  [3];
+  int         pf_take_n;
+  int         pf_pct;
+  bit         rd_demand;
+  line_addr_t rd_demand_addr;
+  int         pf_drop_kind[gw_bank_pkg::res_e];
+  int         pf_free_n;
 
   // Counters and settings
   int    errors;
@@ -699,6 +723,8 @@ module tb;
       adm_io.op   = io_q[0].op;
       adm_io.addr = io_q[0].addr;
     end
+    adm_pf_valid = init_done && pf_q.size() != 0;
+    adm_pf       = (pf_q.size() != 0) ? pf_q[0] : '0;
     if (mnt_auto) begin
       adm_maint_valid = init_done && mnt_q.size() != 0;
       adm_maint       = '0;
@@ -918,6 +944,27 @@ module tb;
       if (mnt_short) mnt_short_n++;
       if (lock_replaced) lock_rep_n++;
       if (mnt_short && !mnt_done) fail("short report without a done");
+
+      // Prefetch heads taken, and the events of the cycle after each pass.
+      // A demand miss reports its event one cycle after its refill read.
+      if (adm_pf_valid && adm_pf_take) begin
+        pf_sent[pf_q[0].addr] = pf_q[0].part;
+        void'(pf_q.pop_front());
+        pf_take_n++;
+        last_activity = cyc;
+      end
+      if (pf_event_valid) begin
+        pf_events.push_back(pf_event);
+        if (int'(pf_event.kind) < 3) pf_ev_n[int'(pf_event.kind)]++;
+        check_pf_event(pf_event);
+      end else if (rd_demand) begin
+        fail($sformatf("demand miss of %h without a training event", rd_demand_addr));
+      end
+      rd_demand      = rd_valid && miss && !io_busy[rd_entry];
+      rd_demand_addr = rd_addr;
+      if (rd_valid && miss && !io_busy[rd_entry] && !txn_pending(rd_addr)) begin
+        fail($sformatf("refill of %h counted as a miss with no core reading it", rd_addr));
+      end
 
       // Misses, tokens and occupancy per partition
       if (miss) miss_n[miss_part]++;
@@ -1156,6 +1203,111 @@ module tb;
     return err_events.exists(ERR_TAG_FATAL) ? err_events[ERR_TAG_FATAL] : 0;
   endfunction
 
+  function automatic bit dir_prefetched(int set, int way);
+    return u_dut.u_pipe.u_state_ram.g_flop.mem[set][WAYS*STATE_WIDTH+WAYS-1+way];
+  endfunction
+
+  function automatic logic [WAYS-2:0] dir_plru(int set);
+    return u_dut.u_pipe.u_state_ram.g_flop.mem[set][WAYS*STATE_WIDTH+:WAYS-1];
+  endfunction
+
+  function automatic bit txn_pending(line_addr_t addr);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (pend[c].exists(addr) && pend[c][addr]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Check one event against the requests and prefetches in flight
+  function automatic void check_pf_event(pf_event_t ev);
+    int c;
+    c = int'(ev.core);
+    case (ev.kind)
+      PF_EV_MISS: begin
+        if (!rd_demand || rd_demand_addr != ev.addr) begin
+          fail($sformatf("miss event for %h without its refill read", ev.addr));
+        end
+        if (!(pend[c].exists(ev.addr) && pend[c][ev.addr])) begin
+          fail($sformatf("miss event for %h names core %0d, which is not reading it", ev.addr, c));
+        end else if (ev.part != core_part[c]) begin
+          fail($sformatf("miss event of core %0d names partition %0d", c, ev.part));
+        end
+      end
+      PF_EV_USE: begin
+        if (rd_demand) fail($sformatf("demand miss of %h without a training event", rd_demand_addr));
+        if (!pf_filled.exists(ev.addr)) begin
+          fail($sformatf("first use of %h, which no prefetch filled since its last use", ev.addr));
+        end else if (pf_filled[ev.addr] != ev.part) begin
+          fail($sformatf("first use of %h names partition %0d, its prefetch %0d", ev.addr, ev.part,
+                         pf_filled[ev.addr]));
+        end
+        if (!(pend[c].exists(ev.addr) && pend[c][ev.addr])) begin
+          fail($sformatf("first use of %h names core %0d, which is not reading it", ev.addr, c));
+        end
+        pf_filled.delete(ev.addr);
+      end
+      PF_EV_FILL: begin
+        if (rd_demand) fail($sformatf("demand miss of %h without a training event", rd_demand_addr));
+        if (!pf_sent.exists(ev.addr)) begin
+          fail($sformatf("prefetch fill of %h, which was never prefetched", ev.addr));
+        end else if (pf_sent[ev.addr] != ev.part) begin
+          fail($sformatf("prefetch fill of %h names partition %0d, its prefetch %0d", ev.addr,
+                         ev.part, pf_sent[ev.addr]));
+        end
+        if (ev.core != '0) fail($sformatf("prefetch fill of %h names core %0d", ev.addr, c));
+        pf_filled[ev.addr] = ev.part;
+      end
+      default: fail($sformatf("event of unknown kind %0d", ev.kind));
+    endcase
+  endfunction
+
+  // Every way whose prefetched bit is set holds a clean line in directory
+  // state I that a prefetch filled and no core has used
+  task automatic check_prefetched();
+    for (int s = 0; s < SETS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        line_addr_t a;
+        if (!dir_prefetched(s, w)) continue;
+        a = line_addr_t'({dir_tag(s, w), SET_BITS'(s), 2'b00});
+        if (!dir_state(s, w).valid || dir_state(s, w).dirty || dir_state(s, w).dir != DIR_I ||
+            dir_sharers(s, w) != '0) begin
+          fail($sformatf("set %0d way %0d prefetched with state %p sharers %b", s, w,
+                         dir_state(s, w), dir_sharers(s, w)));
+        end
+        if (!pf_filled.exists(a)) begin
+          fail($sformatf("set %0d way %0d (%h) prefetched, but no unused fill of it was reported",
+                         s, w, a));
+        end else if (dir_part(s, w) != pf_filled[a]) begin
+          fail($sformatf("prefetched %h tagged %0d, its prefetch %0d", a, dir_part(s, w),
+                         pf_filled[a]));
+        end
+      end
+    end
+  endtask
+
+  // Take the next reported event and compare it
+  task automatic expect_pf_event(pf_event_e kind, line_addr_t a, int c, part_t p, string what);
+    if (pf_events.size() == 0) begin
+      fail($sformatf("%s: no event, expected %s of %h", what, kind.name(), a));
+      return;
+    end
+    if (pf_events[0].kind != kind || pf_events[0].addr != a || int'(pf_events[0].core) != c ||
+        pf_events[0].part != p) begin
+      fail($sformatf("%s: event %s of %h core %0d part %0d, expected %s of %h core %0d part %0d",
+                     what, pf_events[0].kind.name(), pf_events[0].addr, pf_events[0].core,
+                     pf_events[0].part, kind.name(), a, c, p));
+    end
+    void'(pf_events.pop_front());
+  endtask
+
+  task automatic expect_no_pf_event(string what);
+    if (pf_events.size() != 0) begin
+      fail($sformatf("%s: %0d unexpected events, the first %s of %h", what, pf_events.size(),
+                     pf_events[0].kind.name(), pf_events[0].addr));
+      pf_events.delete();
+    end
+  endtask
+
   // Compare the directory with the L1 models once the bank is idle
   task automatic check_directory();
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -1244,6 +1396,17 @@ module tb;
     lock_rep_n      = 0;
     mnt_auto        = 0;
     mnt_q.delete();
+    pf_q.delete();
+    pf_sent.delete();
+    pf_filled.delete();
+    pf_events.delete();
+    pf_drop_kind.delete();
+    pf_free_n       = 0;
+    for (int k = 0; k < 3; k++) pf_ev_n[k] = 0;
+    pf_take_n       = 0;
+    rd_demand       = 0;
+    adm_pf_valid    = 1'b0;
+    adm_pf          = '0;
     io_err_n        = 0;
     paid_n          = 0;
     io_tok_wait_n   = 0;
@@ -1268,7 +1431,7 @@ module tb;
 
   function automatic bit idle();
     if (putm_q.size() != 0 || rspup_q.size() != 0 || fill_q.size() != 0) return 0;
-    if (io_q.size() != 0 || mnt_q.size() != 0) return 0;
+    if (io_q.size() != 0 || mnt_q.size() != 0 || pf_q.size() != 0) return 0;
     for (int e = 0; e < TRK_ENTRIES; e++) if (io_busy[e]) return 0;
     for (int c = 0; c < NUM_CORES; c++) begin
       if (core_q[c].size() != 0) return 0;
@@ -1326,6 +1489,7 @@ module tb;
   task automatic finish_test();
     wait_idle();
     check_directory();
+    check_prefetched();
     $display("[%0d] %s: done, %0d grants, %0d snoops, %0d I/O line operations (%0d failed), %0d errors so far",
              cyc, test_name, grants, snoops_seen, io_done_n, io_err_n, errors);
   endtask
@@ -3206,6 +3370,455 @@ module tb;
     end
   endtask
 
+  // ---------------------------------------------------------------------
+  // Prefetches
+
+  // Offer one prefetch head and wait until the bank takes it
+  task automatic prefetch(line_addr_t a, part_t p);
+    pf_req_t head;
+    head.addr = a;
+    head.part = p;
+    pf_q.push_back(head);
+    while (pf_q.size() != 0) @(posedge clk);
+  endtask
+
+  // Check a line that a prefetch filled and no core has used
+  task automatic expect_prefetched(line_addr_t a, part_t p, string what);
+    int set;
+    int way;
+    set = int'(a[2+:SET_BITS]);
+    way = find_way(a);
+    if (way < 0) begin
+      fail($sformatf("%s: %h not installed", what, a));
+      return;
+    end
+    if (!dir_prefetched(set, way)) fail($sformatf("%s: %h without its prefetched bit", what, a));
+    if (dir_part(set, way) != p) fail($sformatf("%s: %h tagged %0d", what, a, dir_part(set, way)));
+    if (dir_state(set, way).dirty || dir_state(set, way).dir != DIR_I || dir_sharers(set, way) != '0)
+      fail($sformatf("%s: %h installed with state %p sharers %b", what, a, dir_state(set, way),
+                     dir_sharers(set, way)));
+    $display("[%0d] %s: %s, %h in way %0d", cyc, test_name, what, a, way);
+  endtask
+
+  // Count the request passes that dropped a prefetch, and those among them
+  // that a refusal dropped, by refusal. A prefetch leaves the pipeline as a
+  // commit in every case.
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_pipe.o_res_valid &&
+        u_dut.u_pipe.u_commit.s6_op_r.op == OP_PREFETCH) begin
+      if (u_dut.u_pipe.o_res.kind != gw_bank_pkg::RES_COMMIT) begin
+        fail($sformatf("prefetch of %h got result %s", u_dut.u_pipe.u_commit.s6_op_r.addr,
+                       u_dut.u_pipe.o_res.kind.name()));
+      end
+      if (u_dut.u_pipe.u_commit.s6_op_r.pass == gw_bank_pkg::PASS_REQ &&
+          u_dut.u_pipe.o_res.next == gw_bank_pkg::NX_FREE) begin
+        pf_free_n++;
+      end
+    end
+    if (rst_n && u_dut.u_pipe.u_commit.s6_valid_r && u_dut.u_pipe.u_commit.s6_drop_r) begin
+      gw_bank_pkg::res_e k;
+      k = u_dut.u_pipe.u_commit.s6_res_r.kind;
+      pf_drop_kind[k] = pf_drop_kind.exists(k) ? pf_drop_kind[k] + 1 : 1;
+    end
+  end
+
+  function automatic int pf_drops(gw_bank_pkg::res_e k);
+    return pf_drop_kind.exists(k) ? pf_drop_kind[k] : 0;
+  endfunction
+
+  function automatic int pf_refusals();
+    int n;
+    n = 0;
+    foreach (pf_drop_kind[k]) n += pf_drop_kind[k];
+    return n;
+  endfunction
+
+  // A prefetch installs a clean line with its prefetched bit for partition
+  // 2, sends nothing to a core and counts no miss. A core's first read of it
+  // is a first use, and a second read is not. An I/O read keeps the bit, and
+  // a refill error installs nothing.
+  task automatic t_pf_fill();
+    line_addr_t a, b, c, e;
+    int reads;
+    int tokens;
+    int misses;
+    int grants_before;
+    int way;
+    int mem_errs;
+    test_name = "pf_fill";
+    reset_env();
+    way_mask[2] = 16'h00f0;
+    repeat (3) @(posedge clk);
+    a = line(1, 900);
+    b = line(2, 901);
+    c = line(3, 902);
+    e = line(0, 903);
+
+    // Fill and ReadShared first use
+    reads  = rd_n;
+    tokens = tok_n[2];
+    misses = miss_n[0] + miss_n[2];
+    grants_before = grants;
+    prefetch(a, 2);
+    wait_idle();
+    expect_prefetched(a, 2, "line prefetched");
+    way = find_way(a);
+    if (way >= 0 && !way_mask[2][way]) fail($sformatf("prefetch filled way %0d outside its mask", way));
+    if (rd_n != reads + 1) fail($sformatf("%0d memory reads for one prefetch", rd_n - reads));
+    if (tok_n[2] != tokens + 1) fail("the prefetch spent no token of partition 2");
+    if (miss_n[0] + miss_n[2] != misses) fail("the prefetch was counted as a miss");
+    if (grants != grants_before) fail("the prefetch sent a grant");
+    expect_pf_event(PF_EV_FILL, a, 0, 2, "prefetch fill");
+    expect_no_pf_event("prefetch fill");
+    check_occupancy();
+    load(0, a);
+    wait_idle();
+    expect_grant(0, RSPDN_DATA_E);
+    if (rd_n != reads + 1) fail("the first use read memory");
+    expect_pf_event(PF_EV_USE, a, 0, 2, "ReadShared first use");
+    if (dir_prefetched(1, way)) fail("first use left the prefetched bit");
+    load(1, a);
+    wait_idle();
+    expect_grant(1, RSPDN_DATA_S);
+    expect_no_pf_event("second read");
+
+    // ReadUnique first use by a core of another partition
+    core_part[3] = 4;
+    repeat (3) @(posedge clk);
+    prefetch(b, 2);
+    wait_idle();
+    expect_prefetched(b, 2, "second line prefetched");
+    expect_pf_event(PF_EV_FILL, b, 0, 2, "second prefetch fill");
+    req(3, REQ_READ_UNIQUE, b);
+    wait_idle();
+    expect_grant(3, RSPDN_DATA_M);
+    expect_pf_event(PF_EV_USE, b, 3, 2, "ReadUnique first use");
+    expect_no_pf_event("ReadUnique first use");
+
+    // An I/O read keeps the bit
+    prefetch(c, 2);
+    wait_idle();
+    expect_pf_event(PF_EV_FILL, c, 0, 2, "third prefetch fill");
+    io_op(OP_IO_READ, c, '0, '0);
+    wait_idle();
+    expect_prefetched(c, 2, "prefetched line after an I/O read");
+    expect_no_pf_event("I/O read");
+    load(5, c);
+    wait_idle();
+    expect_pf_event(PF_EV_USE, c, 5, 2, "first use after the I/O read");
+
+    // Refill error: logged, nothing installed, no fill event
+    mem_errs = err_events.exists(ERR_MEM_READ) ? err_events[ERR_MEM_READ] : 0;
+    fill_err_next = 1;
+    prefetch(e, 2);
+    wait_idle();
+    if (find_way(e) >= 0) fail("a prefetch with a refill error installed its line");
+    if (!err_events.exists(ERR_MEM_READ) || err_events[ERR_MEM_READ] != mem_errs + 1)
+      fail("the prefetch's refill error was not logged");
+    expect_no_pf_event("prefetch refill error");
+    load(2, e);
+    wait_idle();
+    expect_grant(2, RSPDN_DATA_E);
+    expect_pf_event(PF_EV_MISS, e, 2, 0, "miss after the refill error");
+    if (pf_ev_n[PF_EV_FILL] != 3 || pf_ev_n[PF_EV_USE] != 3)
+      fail($sformatf("%0d fill and %0d use events", pf_ev_n[PF_EV_FILL], pf_ev_n[PF_EV_USE]));
+    check_occupancy();
+    finish_test();
+  endtask
+
+  // Prefetches dropped on a hit, on a line that a miss holds, without a
+  // token, with the token stock kept for a waiting miss, with no victim
+  // way, with no writeback slot and beside a retired way. None reads
+  // memory or changes the set.
+  task automatic t_pf_drops();
+    line_addr_t a, b, d, f, g, h, i, j, k, x, y;
+    int token_drops;
+    int jw;
+    logic [STATE_WIDTH*WAYS-1:0] states;
+    logic [WAYS-2:0] plru;
+    int reads;
+    int tokens;
+    int fatal;
+    test_name = "pf_drops";
+    reset_env();
+    a = line(0, 920);
+    b = line(0, 921);
+    d = line(1, 922);
+    f = line(2, 923);
+    g = line(2, 924);
+    h = line(3, 925);
+    i = line(3, 926);
+    j = line(1, 927);
+    k = line(1, 928);
+    x = line(0, 929);
+    y = line(1, 930);
+
+    // Hit: nothing changes
+    load(0, a);
+    wait_idle();
+    void'(send_req(0, REQ_EVICT, a));
+    wait_idle();
+    expect_pf_event(PF_EV_MISS, a, 0, 0, "miss before the hit");
+    states = u_dut.u_pipe.u_state_ram.g_flop.mem[0][STATE_WIDTH*WAYS-1:0];
+    plru   = dir_plru(0);
+    reads  = rd_n;
+    tokens = tok_n[0];
+    prefetch(a, 0);
+    wait_idle();
+    if (u_dut.u_pipe.u_state_ram.g_flop.mem[0][STATE_WIDTH*WAYS-1:0] != states || dir_plru(0) != plru)
+      fail("a prefetch hit changed the set");
+    if (rd_n != reads || tok_n[0] != tokens) fail("a prefetch hit read memory or spent a token");
+    if (dir_prefetched(0, find_way(a))) fail("a prefetch hit set the prefetched bit");
+    if (pf_free_n != 1 || pf_refusals() != 0) fail("the prefetch hit was not dropped by its pass");
+    expect_no_pf_event("prefetch hit");
+
+    // Held by a miss in flight: dropped at admission, one memory read
+    reads = rd_n;
+    load(1, b);
+    while (core_q[1].size() != 0) @(posedge clk);
+    prefetch(b, 0);
+    wait_idle();
+    if (rd_n != reads + 1) fail($sformatf("%0d memory reads for a line a miss held", rd_n - reads));
+    expect_grant(1, RSPDN_DATA_E);
+    expect_pf_event(PF_EV_MISS, b, 1, 0, "miss holding the line");
+    expect_no_pf_event("prefetch of a held line");
+
+    // No token of partition 3
+    reads = rd_n;
+    tok_avail[3] = 1'b0;
+    prefetch(d, 3);
+    wait_idle();
+    if (rd_n != reads || tok_n[3] != 0 || find_way(d) >= 0) fail("prefetch without a token went ahead");
+    if (pf_drops(gw_bank_pkg::RES_WAIT_TOKEN) != 1) fail("prefetch without a token not dropped for it");
+    token_drops = pf_drops(gw_bank_pkg::RES_WAIT_TOKEN);
+
+    // Token stock kept for a waiting miss of partition 3. The stock returns
+    // in the cycle the prefetch is offered, so the woken miss and the
+    // prefetch meet at the commit stage.
+    core_part[4] = 3;
+    load(4, x);
+    repeat (60) @(posedge clk);
+    if (last_grant_cyc[4] != 0) fail("the miss did not wait for its token");
+    begin
+      pf_req_t head;
+      head.addr = y;
+      head.part = 3;
+      @(negedge clk);
+      tok_avail[3] = 1'b1;
+      pf_q.push_back(head);
+    end
+    wait_idle();
+    expect_grant(4, RSPDN_DATA_E);
+    expect_pf_event(PF_EV_MISS, x, 4, 3, "miss that waited for its token");
+    if (find_way(y) >= 0) fail("the prefetch took the token stock kept for the waiting miss");
+    if (pf_drops(gw_bank_pkg::RES_WAIT_TOKEN) != token_drops + 1)
+      fail("the prefetch beside the waiting miss was not dropped for its token");
+
+    // No victim: the only way of partition 3 is claimed by a miss in flight
+    way_mask[3] = 16'h0100;
+    repeat (3) @(posedge clk);
+    reads = rd_n;
+    load(4, f);
+    while (core_q[4].size() != 0) @(posedge clk);
+    prefetch(g, 3);
+    wait_idle();
+    if (rd_n != reads + 1 || find_way(g) >= 0) fail("prefetch without a victim went ahead");
+    if (find_way(f) != 8) fail($sformatf("miss of partition 3 in way %0d", find_way(f)));
+    expect_pf_event(PF_EV_MISS, f, 4, 3, "miss claiming the only way");
+    if (pf_drops(gw_bank_pkg::RES_WAIT_SET) < 1) fail("no prefetch dropped for its set");
+
+    // Every way of the mask locked: no victim
+    way_lock = 16'h0100;
+    repeat (3) @(posedge clk);
+    reads = rd_n;
+    prefetch(k, 3);
+    wait_idle();
+    if (rd_n != reads || find_way(k) >= 0) fail("prefetch into a locked way went ahead");
+    way_lock = '0;
+    repeat (3) @(posedge clk);
+
+    // No writeback slot for a victim owned in M
+    way_mask[3] = 16'h0200;
+    repeat (3) @(posedge clk);
+    req(4, REQ_READ_UNIQUE, h);
+    wait_idle();
+    expect_pf_event(PF_EV_MISS, h, 4, 3, "miss of the owned victim");
+    if (find_way(h) != 9) fail($sformatf("owned line in way %0d", find_way(h)));
+    reads = rd_n;
+    wb_block = 200;
+    prefetch(i, 3);
+    wait_idle();
+    if (rd_n != reads || find_way(i) >= 0) fail("prefetch without a writeback slot went ahead");
+    expect_state(4, h, L_M);
+    if (pf_drops(gw_bank_pkg::RES_WAIT_WB) < 1) fail("no prefetch dropped for a writeback slot");
+    while (wb_block > 0) @(posedge clk);
+
+    check_occupancy();
+
+    // Retired way in the set: dropped, and the pass retires the way
+    req(0, REQ_READ_UNIQUE, j);
+    wait_idle();
+    expect_pf_event(PF_EV_MISS, j, 0, 0, "miss of the line to retire");
+    send_putm(0, j);
+    wait_idle();
+    no_check[j] = 1;
+    jw = find_way(j);
+    fatal = fatal_count();
+    inject_tag_error(j, 2);
+    reads = rd_n;
+    prefetch(k, 0);
+    wait_idle();
+    if (fatal_count() != fatal + 1) fail("the prefetch's pass did not retire the way");
+    prefetch(k, 0);
+    wait_idle();
+    if (rd_n != reads || find_way(k) >= 0) fail("prefetch beside a retired way went ahead");
+    if (pf_free_n - pf_refusals() != 3)
+      fail($sformatf("%0d prefetches dropped on a hit or a retired way, expected 3",
+                     pf_free_n - pf_refusals()));
+    mnt_by_way(OP_MNT_INVAL, 1, jw);
+    wait_idle();
+
+    expect_no_pf_event("drops");
+    if (pf_ev_n[PF_EV_FILL] != 0) fail("a fill event for a dropped prefetch");
+    $display("[%0d] %s: drops by result: %p", cyc, test_name, pf_drop_kind);
+    finish_test();
+  endtask
+
+  // A prefetch into a full set takes the way that pseudo-LRU points at and
+  // leaves the order as it was, so the next miss in the set evicts it
+  task automatic t_pf_lru_victim();
+    line_addr_t lines[WAYS];
+    line_addr_t p;
+    line_addr_t m;
+    logic [WAYS-2:0] plru;
+    test_name = "pf_lru_victim";
+    reset_env();
+    for (int w = 0; w < WAYS; w++) begin
+      lines[w] = line(1, 940 + w);
+      load(0, lines[w]);
+      wait_idle();
+      void'(send_req(0, REQ_EVICT, lines[w]));
+      wait_idle();
+    end
+    point_lru(lines, 6);
+    pf_events.delete();
+    p = line(1, 960);
+    m = line(1, 961);
+    plru = dir_plru(1);
+    prefetch(p, 0);
+    wait_idle();
+    expect_prefetched(p, 0, "prefetch into the full set");
+    if (find_way(p) != 6) fail($sformatf("prefetch took way %0d, not the LRU way 6", find_way(p)));
+    if (find_way(lines[6]) >= 0) fail("the LRU line was not evicted");
+    if (dir_plru(1) != plru) fail($sformatf("prefetch moved the order from %b to %b", plru, dir_plru(1)));
+    expect_pf_event(PF_EV_FILL, p, 0, 0, "prefetch into the full set");
+    load(2, m);
+    wait_idle();
+    expect_pf_event(PF_EV_MISS, m, 2, 0, "miss after the prefetch");
+    if (find_way(m) != 6) fail($sformatf("the next miss took way %0d, not the prefetched way 6", find_way(m)));
+    if (find_way(p) >= 0) fail("the prefetched line survived the next miss");
+    expect_no_pf_event("LRU victim");
+    finish_test();
+  endtask
+
+  // Prefetches whose victims L1s hold: the victim is recalled, and written
+  // back when modified, before the fill installs the prefetched line. The
+  // first prefetched line is used, which moves the order to the other way.
+  task automatic t_pf_recall();
+    line_addr_t x0, x1, p0, p1;
+    int snoops;
+    int wbs;
+    test_name = "pf_recall";
+    reset_env();
+    way_mask[0] = 16'h0003;
+    way_mask[2] = 16'h0003;
+    repeat (3) @(posedge clk);
+    x0 = line(2, 980);
+    x1 = line(2, 981);
+    p0 = line(2, 982);
+    p1 = line(2, 983);
+    req(0, REQ_READ_UNIQUE, x0);
+    wait_idle();
+    load(1, x1);
+    wait_idle();
+    load(2, x1);
+    wait_idle();
+    pf_events.delete();
+
+    // Modified victim in core 0
+    snoops = snoops_seen;
+    wbs = wbc_n;
+    fwd_block = 40;
+    prefetch(p0, 2);
+    wait_idle();
+    expect_prefetched(p0, 2, "prefetch over a modified L1 copy");
+    expect_pf_event(PF_EV_FILL, p0, 0, 2, "fill over a modified L1 copy");
+    if (snoops_seen - snoops != 1) fail($sformatf("%0d recalls, expected 1", snoops_seen - snoops));
+    if (wbc_n - wbs != 1) fail($sformatf("%0d writebacks, expected 1", wbc_n - wbs));
+    if (memory[x0] != gold_value(x0)) fail("the modified victim was not written back");
+    expect_state(0, x0, L_I);
+    load(3, p0);
+    wait_idle();
+    expect_grant(3, RSPDN_DATA_E);
+    expect_pf_event(PF_EV_USE, p0, 3, 2, "use of the first prefetched line");
+
+    // Victim shared by cores 1 and 2
+    snoops = snoops_seen;
+    wbs = wbc_n;
+    fwd_block = 40;
+    prefetch(p1, 2);
+    wait_idle();
+    expect_prefetched(p1, 2, "prefetch over shared L1 copies");
+    expect_pf_event(PF_EV_FILL, p1, 0, 2, "fill over shared L1 copies");
+    if (snoops_seen - snoops != 2) fail($sformatf("%0d recalls, expected 2", snoops_seen - snoops));
+    if (wbc_n != wbs) fail("a clean shared victim was written back");
+    expect_state(1, x1, L_I);
+    expect_state(2, x1, L_I);
+    expect_state(3, p0, L_E);
+    expect_no_pf_event("recalls");
+    load(4, x0);
+    wait_idle();
+    expect_grant(4, RSPDN_DATA_E);
+    finish_test();
+  endtask
+
+  // A prefetch of a line that a miss one pass ahead takes as its victim.
+  // The prefetch is offered at each delay from 0 to 11 cycles after the
+  // miss's request, and a pass that runs into the miss's claim or is taken
+  // over must be dropped. The line stays out of the bank in every case.
+  task automatic t_pf_replay();
+    line_addr_t a;
+    line_addr_t m;
+    int replays;
+    test_name = "pf_replay";
+    replays = 0;
+    for (int d = 0; d < 12; d++) begin
+      reset_env();
+      way_mask[0] = 16'h0001;
+      repeat (3) @(posedge clk);
+      a = line(3, 1000 + d);
+      m = line(3, 1020 + d);
+      load(0, a);
+      wait_idle();
+      void'(send_req(0, REQ_EVICT, a));
+      wait_idle();
+      pf_events.delete();
+      load(1, m);
+      while (core_q[1].size() != 0) @(posedge clk);
+      repeat (d) @(posedge clk);
+      prefetch(a, 0);
+      wait_idle();
+      replays += pf_drops(gw_bank_pkg::RES_RELINK) + pf_drops(gw_bank_pkg::RES_REPLAY);
+      $display("[%0d] %s: delay %0d, drops by result %p", cyc, test_name, d, pf_drop_kind);
+      if (find_way(m) != 0) fail($sformatf("delay %0d: miss in way %0d", d, find_way(m)));
+      if (find_way(a) >= 0 && pf_events.size() < 2)
+        fail($sformatf("delay %0d: the victim line is present without a fill", d));
+      pf_events.delete();
+      finish_test();
+    end
+    if (replays == 0) fail("no prefetch pass ran into the miss's claim");
+  endtask
+
   // Random mix on a few lines
   task automatic t_random(int seed, int ops, int lines, int io_pct = 0, int stash_pct = 0);
     int done;
@@ -3221,6 +3834,12 @@ module tb;
     if (load_pct != 0) begin
       lock_setup(16'h0006, 16'h000e);
       mnt_auto = 1;
+    end
+    // Prefetch for partitions 0 to 2, the last two with ways of their own
+    if (pf_pct != 0) begin
+      way_mask[1] = 16'h0ff0;
+      way_mask[2] = 16'h000f;
+      repeat (3) @(posedge clk);
     end
     rng = seed;
     done = 0;
@@ -3281,6 +3900,14 @@ module tb;
         else if (r == 1) io_op(OP_IO_WRITE_FULL, a, io_data(), '1);
         else io_op(OP_IO_WRITE_PART, a, io_data(), strb);
       end
+      if (pf_pct != 0 && pf_q.size() < 4 && $urandom(rng) % 100 < pf_pct) begin
+        pf_req_t head;
+        head.addr = line(($urandom(rng) >> 3) % SETS, 100 + ($urandom(rng) >> 5) % lines);
+        head.part = part_t'($urandom(rng) % 3);
+        pf_q.push_back(head);
+      end
+      if (pf_pct != 0 && $urandom(rng) % 64 == 9) tok_avail[2] = !tok_avail[2];
+      if (pf_pct != 0 && $urandom(rng) % 64 == 10) wb_block = 6;
       if (io_pct != 0 && $urandom(rng) % 32 == 3) wb_block = 4;
       if (io_pct != 0 && $urandom(rng) % 32 == 4) tok_block = 5;
       if (io_pct != 0 && $urandom(rng) % 128 == 5) fill_err_next = 1;
@@ -3288,7 +3915,16 @@ module tb;
       if ($urandom(rng) % 16 == 1) fwd_block = 2;
       if ($urandom(rng) % 16 == 2) nodata_block = 2;
     end
+    tok_avail[2] = 1'b1;
     finish_test();
+    if (pf_pct != 0) begin
+      $display("[%0d] %s: %0d prefetches taken, %0d dropped by their pass (%0d refused), events %0d miss %0d use %0d fill",
+               cyc, test_name, pf_take_n, pf_free_n, pf_refusals(), pf_ev_n[PF_EV_MISS],
+               pf_ev_n[PF_EV_USE], pf_ev_n[PF_EV_FILL]);
+      if (pf_ev_n[PF_EV_FILL] == 0 || pf_ev_n[PF_EV_USE] == 0 || pf_free_n == 0)
+        fail("no prefetch fill, first use or drop");
+      if (io_pct == 0 && load_pct == 0) check_occupancy();
+    end
     if (load_pct != 0) begin
       $display("[%0d] %s: %0d Loads done, %0d short, %0d lock replacements", cyc, test_name,
                mnt_done_n, mnt_short_n, lock_rep_n);
@@ -3312,6 +3948,7 @@ module tb;
     errors = 0;
     io_pct_part = 0;
     load_pct = 0;
+    pf_pct = 0;
     grants = 0;
     snoops_seen = 0;
     value_seq = 0;
@@ -3350,6 +3987,11 @@ module tb;
     if (which == "all" || which == "load_move_race") t_load_move_race();
     if (which == "all" || which == "load_victim_steal") t_load_victim_steal();
     if (which == "all" || which == "load_replay_lock") t_load_replay_lock();
+    if (which == "all" || which == "pf_fill") t_pf_fill();
+    if (which == "all" || which == "pf_drops") t_pf_drops();
+    if (which == "all" || which == "pf_lru_victim") t_pf_lru_victim();
+    if (which == "all" || which == "pf_recall") t_pf_recall();
+    if (which == "all" || which == "pf_replay") t_pf_replay();
     if (which == "seed") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 4;
@@ -3382,6 +4024,14 @@ module tb;
       t_random(seed, 3000, 12);
       t_random(seed + 1, 3000, 24, 20);
       load_pct = 0;
+    end
+    if (which == "pf_random") begin
+      int seed;
+      if (!$value$plusargs("RSEED=%d", seed)) seed = 21;
+      pf_pct = 20;
+      t_random(seed, 3000, 16);
+      t_random(seed + 1, 3000, 40, 15);
+      pf_pct = 0;
     end
     if (which == "io_stash_random") begin
       io_pct_part = 1;
