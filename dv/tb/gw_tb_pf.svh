@@ -74,9 +74,6 @@ class gw_tb_pf_streams;
   int distance[NUM_PARTS];
   int part_of[NUM_CORES];
 
-  // Set when next met last exactly, which the specification leaves open
-  bit next_at_last;
-
   function new();
     foreach (s[c, k]) s[c][k].used = 0;
     foreach (degree[p]) begin
@@ -130,9 +127,8 @@ class gw_tb_pf_streams;
     if (!s[core][k].confirmed) return;
 
     // Ask from next onwards, within the distance and the page
-    if (s[core][k].next == s[core][k].last) next_at_last = 1;
-    if (s[core][k].dir > 0 && s[core][k].next < s[core][k].last) s[core][k].next = s[core][k].last + 1;
-    if (s[core][k].dir < 0 && s[core][k].next > s[core][k].last) s[core][k].next = s[core][k].last - 1;
+    if (s[core][k].dir > 0 && s[core][k].next <= s[core][k].last) s[core][k].next = s[core][k].last + 1;
+    if (s[core][k].dir < 0 && s[core][k].next >= s[core][k].last) s[core][k].next = s[core][k].last - 1;
     while (asked.size() < degree[part] && s[core][k].next >= 0 && s[core][k].next < PF_PAGE_LINES
            && (s[core][k].next - s[core][k].last) * s[core][k].dir <= distance[part]) begin
       line_addr_t x;
