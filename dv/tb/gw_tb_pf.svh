@@ -525,12 +525,18 @@ class gw_tb_pf;
     end
   endfunction
 
+  function void count_down(ref int counts[line_addr_t], input line_addr_t a);
+    if (!counts.exists(a)) return;
+    counts[a] = counts[a] - 1;
+    if (counts[a] <= 0) counts.delete(a);
+  endfunction
+
   function void burst_close(pf_burst_t b, bit write);
     for (int i = 0; i < b.count; i++) begin
       line_addr_t a;
       a = b.first + line_addr_t'(i);
-      if (io_lines.exists(a) && --io_lines[a] <= 0) io_lines.delete(a);
-      if (write && io_write_lines.exists(a) && --io_write_lines[a] <= 0) io_write_lines.delete(a);
+      count_down(io_lines, a);
+      if (write) count_down(io_write_lines, a);
     end
   endfunction
 
@@ -542,7 +548,7 @@ class gw_tb_pf;
     q = reqs[core][txn];
     reqs[core][txn].open = 0;
     a = q.addr;
-    if (core_reads_open.exists(a) && --core_reads_open[a] <= 0) core_reads_open.delete(a);
+    count_down(core_reads_open, a);
     if (line_reads.exists(a))
       foreach (line_reads[a][i])
         if (reads.exists(line_reads[a][i]) && reads[line_reads[a][i]].ar >= q.sent) in_window.push_back(line_reads[a][i]);
@@ -585,9 +591,7 @@ class gw_tb_pf;
           int t;
           logic [27:0] page;
           t = int'(m.txn);
-          if (reqs[c][t].open && core_reads_open.exists(reqs[c][t].addr)
-              && --core_reads_open[reqs[c][t].addr] <= 0)
-            core_reads_open.delete(reqs[c][t].addr);
+          if (reqs[c][t].open) count_down(core_reads_open, reqs[c][t].addr);
           reqs[c][t].open = 1;
           reqs[c][t].addr = m.addr;
           reqs[c][t].op = int'(m.op);
