@@ -983,13 +983,15 @@
     end while (v < PF_TB_WINDOW && rounds < 12);
     pf_throttle_check("after unused fills");
 
-    // One core reads whole pages, using every fill
+    // One core reads whole pages one line at a time, using every fill
     rounds = 0;
     do begin
       line_addr_t base;
       base = pf_new_page();
-      for (int k = 0; k < PF_PAGE_LINES; k++) op(0, OP_LOAD, base + line_addr_t'(k));
-      wait_idle();
+      for (int k = 0; k < PF_PAGE_LINES; k++) begin
+        op(0, OP_LOAD, base + line_addr_t'(k));
+        pf_wait_core(0);
+      end
       model.pf.wait_quiet();
       rd(PF_REG_FILLS, v);
       rounds++;
