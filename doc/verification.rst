@@ -278,9 +278,10 @@ are explained too.
 Once any partition has had PF_CTRL.EN set since reset, a read that nothing
 else explains is accepted as a prefetch where the specification allows one.
 Some core must have sent read requests in the line's 4 KiB page at two
-adjacent indices, and a later one at index L with the line ahead of L in
-the direction of that pair, within the largest DISTANCE taken with EN set
-for a partition the core has belonged to. The rule follows from the
+adjacent indices, and one at an index L at or past the second of them in
+their direction, with the line ahead of L in that direction and no further
+from it than the largest DISTANCE taken with EN set for a partition the
+core has belonged to. The rule follows from the
 streams (Interface specification, Prefetching). A stream is confirmed only
 by events at adjacent indices, its last line only moves forward after that,
 it asks only for lines ahead of its last line within the distance in use,
