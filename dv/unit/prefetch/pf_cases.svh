@@ -651,16 +651,41 @@ int      hot_part;
 bit      core_active   [NUM_CORES];
 longint  events_sent;
 
+// Ordered traffic: the model trains on every event, so each core's events
+// are spaced, nothing is held, no event depends on an open reading, and no
+// window ends near a training event of its partition
+localparam int ORDER_GAP = 16;
+localparam int WINDOW_MARGIN = 16;
+bit      ordered;
+longint  last_train    [NUM_PARTS];
+longint  window_block  [NUM_PARTS];
+page_t   shared_pages  [16];
+page_t   old_pages     [NUM_CORES][$];
+
 function automatic page_t fresh_page(int core);
   page_serial++;
   return {4'($urandom), 3'(core), 21'(page_serial)};
+endfunction
+
+// Pages of an episode. Ordered traffic also goes back to earlier pages of
+// the core and to pages that every core shares.
+function automatic page_t episode_page(int core);
+  int r;
+  r = $urandom_range(9);
+  if (ordered && r < 3) return shared_pages[$urandom_range(15)];
+  if (ordered && r < 5 && old_pages[core].size() != 0) begin
+    return old_pages[core][$urandom_range(old_pages[core].size() - 1)];
+  end
+  old_pages[core].push_back(fresh_page(core));
+  if (old_pages[core].size() > 6) void'(old_pages[core].pop_front());
+  return old_pages[core][$];
 endfunction
 
 function automatic void new_episode(int core, longint start);
   walker_t w;
   w.count = $urandom_range(2, 1);
   for (int k = 0; k < 2; k++) begin
-    w.pages[k] = fresh_page(core);
+    w.pages[k] = episode_page(core);
     case ($urandom_range(3))
       0: w.index[k] = $urandom_range(5);
       1: w.index[k] = $urandom_range(63, 58);
@@ -692,8 +717,9 @@ task automatic random_cycle();
   for (int c = 0; c < NUM_CORES; c++) order.push_back(c);
   order.shuffle();
   foreach (order[i]) begin
-    int c, k, index, dir, r;
+    int c, k, index, dir, r, p;
     line_addr_t addr;
+    pf_event_t ev;
     c = order[i];
     if (!core_active[c] || cycle < walkers[c].idle_until) continue;
     if ($urandom_range(99) >= fire_percent) continue;
@@ -715,15 +741,19 @@ task automatic random_cycle();
     end
     addr = line_of(walkers[c].pages[k], index);
     if (used[bank_of(addr)]) continue;
+    if ($urandom_range(99) < use_percent) ev = make_event(PF_EV_USE, c, addr, random_part());
+    else ev = make_event(PF_EV_MISS, c, addr, int'(model.core_part[c]));
+    if (ordered) begin
+      p = int'(model.core_part[c]);
+      if (model.is_open(ev) || cycle < window_block[p]) continue;
+      last_train[p] = cycle;
+      walkers[c].idle_until = cycle + ORDER_GAP + $urandom_range(16);
+    end
     used[bank_of(addr)] = 1'b1;
     walkers[c].index[k] = index;
     walkers[c].dir[k] = dir;
     walkers[c].left--;
-    if ($urandom_range(99) < use_percent) begin
-      list.push_back(make_event(PF_EV_USE, c, addr, random_part()));
-    end else begin
-      list.push_back(make_event(PF_EV_MISS, c, addr, int'(model.core_part[c])));
-    end
+    list.push_back(ev);
   end
   for (int b = 0; b < NUM_BANKS; b++) begin
     if (!used[b] && $urandom_range(99) < fill_percent) begin
@@ -746,7 +776,8 @@ task automatic random_cycle();
     room = PF_WINDOW_FILLS - model.fills[p];
     if (model.ctrl[p].adapt && fills[p] >= room) begin
       int keep;
-      keep = uses[p] > 0 ? room - 1 : room;
+      keep = uses[p] > 0 || (ordered && cycle - last_train[p] <= WINDOW_MARGIN) ? room - 1 : room;
+      if (ordered && keep == room) window_block[p] = cycle + WINDOW_MARGIN;
       for (int i = list.size() - 1; i >= 0; i--) begin
         if (list[i].kind == PF_EV_FILL && int'(list[i].part) == p) begin
           if (keep > 0) keep--;
@@ -756,7 +787,7 @@ task automatic random_cycle();
     end
   end
   events_sent += list.size();
-  drive_events(list, 0);
+  drive_events(list, ordered);
 endtask
 
 // Rewrite some partitions, so that the others' windows run on
@@ -796,6 +827,7 @@ task automatic random_phase();
   fill_percent = $urandom_range(3) * 20;
   use_percent = $urandom_range(4) * 20;
   hot_part = $urandom_range(NUM_PARTS - 1);
+  if (ordered) take_all(100);
 endtask
 
 // Stop the traffic, let the queues empty and compare every CUR_DISTANCE
@@ -875,6 +907,34 @@ task automatic test_random();
            cycle, case_name, events_sent, lines_taken - lines_before, halvings, doublings);
   if (lines_taken == lines_before) fail("no line was asked for");
   end_case();
+endtask
+
+// The model follows every line, in any order across the cores in each
+// bank's queue
+task automatic test_ordered();
+  longint cycles, lines_before;
+  if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 60000;
+  begin_case("ordered", "spaced random traffic that the model follows line by line");
+  ordered = 1;
+  any_order = 1;
+  model.no_drop = 1;
+  model.lenient_tag = 1;
+  events_sent = 0;
+  lines_before = lines_taken;
+  for (int p = 0; p < NUM_PARTS; p++) begin
+    last_train[p] = -WINDOW_MARGIN - 1;
+    window_block[p] = 0;
+  end
+  foreach (shared_pages[i]) shared_pages[i] = {4'hF, 3'($urandom), 21'(i)};
+  for (int c = 0; c < NUM_CORES; c++) core_active[c] = 1;
+  random_config(1);
+  random_traffic(cycles, 1);
+  quiet_check();
+  $display("prefetch: [%0d] %s: %0d events, %0d lines taken", cycle, case_name, events_sent,
+           lines_taken - lines_before);
+  if (lines_taken == lines_before) fail("no line was asked for");
+  end_case();
+  ordered = 0;
 endtask
 
 // -----------------------------------------------------------------------

@@ -51,6 +51,7 @@ class pf_model;
   int       asked     [$];
   int       dropped;
   bit       lenient_tag;
+  bit       no_drop;
 
   // Events whose lines depend on a reading that the specification leaves
   // open: a next line equal to last, or lines asked for on an event behind
@@ -65,7 +66,6 @@ class pf_model;
     uses_made = 0;
     dropped = 0;
     open_readings = 0;
-    lenient_tag = 0;
     asked.delete();
     for (int p = 0; p < NUM_PARTS; p++) begin
       ctrl[p] = '0;
@@ -125,7 +125,7 @@ class pf_model;
     entry.lenient = lenient_tag;
     b = bank_of(entry.addr);
     asked.push_back(index);
-    if (expected[b].size() >= PF_QUEUE_DEPTH) dropped++;
+    if (expected[b].size() >= PF_QUEUE_DEPTH && !no_drop) dropped++;
     else expected[b].push_back(entry);
   endfunction
 
@@ -191,6 +191,30 @@ class pf_model;
       streams[c][s].next = line + streams[c][s].dir;
     end
     if (behind && asked.size() != 0) open_readings++;
+  endfunction
+
+  // Whether an event would count in open_readings
+  function bit is_open(pf_event_t ev);
+    int c, p, index, next, last, dir;
+    page_t page;
+    if (ev.kind == PF_EV_FILL) return 0;
+    c = int'(ev.core);
+    p = int'(core_part[c]);
+    if (!ctrl[p].en) return 0;
+    page  = ev.addr[LINE_ADDR_WIDTH-1:6];
+    index = int'(ev.addr[5:0]);
+    for (int s = 0; s < PF_STREAMS_PER_CORE; s++) begin
+      if (streams[c][s].valid && streams[c][s].page == page && streams[c][s].confirmed) begin
+        last = streams[c][s].last;
+        dir  = streams[c][s].dir;
+        next = streams[c][s].next;
+        if ((index - last) * dir >= 0) return next == index;
+        if (next == last) return 1;
+        if ((next - last) * dir < 0) next = last + dir;
+        return next >= 0 && next < PAGE_LINES && (next - last) * dir <= cur[p];
+      end
+    end
+    return 0;
   endfunction
 
   function int pending();

@@ -96,6 +96,7 @@ module tb;
   } capture_t;
 
   check_e                         check_mode;
+  bit                             any_order;
   capture_t                       captured     [$];
   int                             take_percent [NUM_BANKS];
   longint                         lines_taken;
@@ -126,6 +127,12 @@ module tb;
     expect_t e;
     k = -1;
     for (int i = 0; i < model.expected[b].size(); i++) begin
+      if (k < 0 && model.expected[b][i].addr == req.addr &&
+          (!any_order || model.expected[b][i].part == req.part)) begin
+        k = i;
+      end
+    end
+    for (int i = 0; i < model.expected[b].size(); i++) begin
       if (k < 0 && model.expected[b][i].addr == req.addr) k = i;
     end
     if (k < 0) begin
@@ -134,12 +141,13 @@ module tb;
                      $sformatf(" (next expected %s)", show(model.expected[b][0].addr))));
       return;
     end
-    for (int i = 0; i < k; i++) begin
+    for (int i = 0; i < k && !any_order; i++) begin
       e = model.expected[b].pop_front();
       fail($sformatf("bank %0d: line %s tagged %0d is missing before line %s", b, show(e.addr),
                      e.part, show(req.addr)));
     end
-    e = model.expected[b].pop_front();
+    e = model.expected[b][any_order ? k : 0];
+    model.expected[b].delete(any_order ? k : 0);
     if (req.part != e.part && !(e.lenient && req.part == e.alt_part)) begin
       fail($sformatf("bank %0d: line %s tagged %0d, expected %0d", b, show(req.addr), req.part,
                      e.part));
@@ -191,11 +199,13 @@ module tb;
     end
     page_mask[page][ev.addr[5:0]] = 1'b1;
     page_parts[page][p] = 1'b1;
+    page_parts[page][ev.part] = 1'b1;
   endfunction
 
   // A line that the random traffic may have asked for: a page with two
-  // neighbouring trained lines, a partition it was trained under, within
-  // the distance of one of its events, and asked for once
+  // neighbouring trained lines, a tag that is the partition it was trained
+  // under or one that its events named, within the distance of one of its
+  // events, and asked for once
   function automatic void check_loose(int b, pf_req_t req);
     page_t page;
     logic [PAGE_LINES-1:0] mask;
@@ -450,6 +460,9 @@ endfunction
     errors_at_start = errors;
     $display("prefetch: [%0d] %s: %s", cycle, name, what);
     check_mode = CHECK_EXACT;
+    any_order = 0;
+    model.no_drop = 0;
+    model.lenient_tag = 0;
     take_all(100);
     apply_reset();
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -521,6 +534,7 @@ endfunction
     if (selected("throttle_four_banks", "throttle")) test_throttle_four_banks();
     if (selected("reset_traffic", "reset")) test_reset_traffic();
     if (selected("random", "random")) test_random();
+    if (selected("ordered", "ordered")) test_ordered();
     if (selected("readings", "readings")) test_readings();
 
     if (case_name == "") $fatal(1, "prefetch: TEST FAILED: no case is named %s", test);
