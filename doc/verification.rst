@@ -84,7 +84,49 @@ maint        Maintenance engine
 bank         One bank, with directed cases selected by ``+TEST``
 tracker      Transaction tracker
 io_port      I/O port
+prefetch     Prefetcher, with groups of cases selected by ``+TEST``
 ============ ===================================================================
+
+The prefetcher testbench compares the unit with a reference model written
+from the interface specification, Prefetching. The unit may take any number
+of cycles from an event to its lines, so the directed cases leave twelve
+idle cycles after each training event and compare the lines that enter
+each bank's queue, in order and with their tags, and every change of
+CUR_DISTANCE. ``+TEST`` names one case or a group: ``train``, ``control``,
+``queues``, ``throttle``, ``reset``, ``random``, ``ordered`` and
+``readings``.
+
+A few checks are looser, because the specification leaves the unit's
+timing open:
+
+* ``train_full`` drives an event into every bank in each of 13 cycles. It
+  checks that the first four events of every bank are taken, that the
+  taken ones keep their order, and that at least one is dropped. The queue
+  is bounded from above only through the latency of an idle unit, which
+  the case measures first: an event must not be kept while four earlier
+  events of its bank came out later than that latency after its arrival.
+* ``random`` holds the queues at random and checks each line only for
+  what it may be: its page had two neighbouring training events, its tag
+  is a partition that trained the page or that an event named, it lies
+  within the largest distance in use since 64 cycles before the page's
+  first event, and it is asked for once. A core moves to new pages only
+  after 64 idle cycles and never returns, so a line asked for twice means
+  that a stream asked twice. CUR_DISTANCE is followed exactly, because no
+  first use shares a cycle with the fill that ends its partition's window.
+* ``ordered`` spaces each core's events by at least 16 cycles and never
+  holds a queue, so that the model follows every line. It assumes that the
+  unit takes each event within 16 cycles and keeps a window's end 16
+  cycles away from the training events of its partition. Lines of
+  different cores may enter a queue in either order.
+
+``readings`` holds the cases that depend on a reading the specification
+leaves open, so that the other tests pass under either reading. It expects
+a line's tag to be the partition of CORE_PART when the event is taken, a
+next line equal to last to be asked for (it is not behind last), an event
+behind last to ask for the lines that are still within the distance, an
+odd distance to be halved downwards, fills after the 256th of a cycle to
+count in the next window, ADAPT to count while EN is clear, and a write
+with EN clear to set CUR_DISTANCE to DISTANCE as written.
 
 Top-level testbench
 -------------------
