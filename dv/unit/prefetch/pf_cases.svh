@@ -117,7 +117,6 @@ task automatic test_page_end();
 endtask
 
 task automatic test_degree_distance();
-  int distances[10] = '{1, 2, 3, 4, 5, 7, 8, 16, 31, 32};
   int steps[8] = '{1, 3, 1, 0, 6, 1, 2, 9};
   int lines[$];
   int seen[$];
@@ -125,9 +124,7 @@ task automatic test_degree_distance();
   begin_case("degree_distance", "every DEGREE with DISTANCE from 1 to 32");
   count = 0;
   for (int degree = 1; degree <= PF_DEGREE_MAX; degree++) begin
-    foreach (distances[d]) begin
-      int distance;
-      distance = distances[d];
+    for (int distance = 1; distance <= PF_DISTANCE_MAX; distance++) begin
       write_ctrl(6, 1, 0, degree, distance);
       for (int dir = 1; dir >= -1; dir -= 2) begin
         page_t page;
@@ -425,6 +422,36 @@ task automatic test_train_full();
   // Every stream still works. The model missed the burst, and its streams
   // still ask for the line after last.
   for (int c = 0; c < NUM_BANKS; c++) train(c, pg(60 + c), 62, '{63});
+  end_case();
+endtask
+
+// Fills are no training events. Every bank carries a fill in each cycle
+// between training events that come every eighth cycle, and no training
+// event may be lost.
+task automatic test_fills_beside_training();
+  pf_event_t list[$];
+  begin_case("fills_beside_training", "fills take no place in the training queues");
+  write_ctrl(0, 1, 0, 1, 1);
+  write_ctrl(1, 1, 1, 4, 32);
+  for (int c = 0; c < NUM_BANKS; c++) set_core_part(c, 0);
+  for (int c = 0; c < NUM_BANKS; c++) begin
+    train(c, pg(64 + c), 0, none);
+    train(c, pg(64 + c), 1, '{2});
+  end
+  for (int k = 0; k < 13 * 8; k++) begin
+    list.delete();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (k % 8 == 0) begin
+        list.push_back(make_event(PF_EV_MISS, b, line_of(pg(64 + b), 8 + b + k / 2), 0));
+      end else begin
+        list.push_back(make_event(PF_EV_FILL, 0, {PAGE_WIDTH'($urandom), 4'($urandom), 2'(b)},
+                                  1));
+      end
+    end
+    drive_events(list, 1);
+  end
+  idle(4);
+  expect_cur(1, 32 >> ((13 * 8 - 13) * NUM_BANKS / PF_WINDOW_FILLS));
   end_case();
 endtask
 

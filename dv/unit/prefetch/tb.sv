@@ -526,6 +526,7 @@ endfunction
     if (selected("core_part", "control")) test_core_part();
     if (selected("train_full", "queues")) test_train_full();
     if (selected("queue_full", "queues")) test_queue_full();
+    if (selected("fills_beside_training", "queues")) test_fills_beside_training();
     if (selected("throttle_halve", "throttle")) test_throttle_halve();
     if (selected("throttle_floor_ceiling", "throttle")) test_throttle_floor_ceiling();
     if (selected("throttle_distance", "throttle")) test_throttle_distance();
