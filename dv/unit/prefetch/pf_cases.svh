@@ -201,7 +201,7 @@ task automatic test_two_streams();
   train(0, pg(21), 23, none);
   train(0, pg(21), 24, '{25});
 
-  // pg(20) is now the older and goes; its new stream asks for 16 again
+  // pg(20) is now the older and goes, and its new stream asks for 16 again
   train(0, pg(22), 31, none);
   train(0, pg(20), 14, none);
   train(0, pg(20), 15, '{16});
@@ -425,7 +425,7 @@ task automatic test_train_full();
   end_case();
 endtask
 
-// Fills are no training events. Every bank carries a fill in each cycle
+// Fills are not training events. Every bank carries a fill in each cycle
 // between training events that come every eighth cycle, and no training
 // event may be lost.
 task automatic test_fills_beside_training();
