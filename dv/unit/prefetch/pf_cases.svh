@@ -1028,11 +1028,11 @@ task automatic test_readings();
   train(3, pg(200), 12, '{13}, PF_EV_USE, 6);
   end_case();
 
-  begin_case("readings_next_at_last", "a next line equal to last is not behind it");
+  begin_case("readings_next_at_last", "a next line equal to last moves past it");
   write_ctrl(0, 1, 0, 2, 2);
   train(0, pg(201), 10, none);
   train(0, pg(201), 11, '{12, 13});
-  train(0, pg(201), 14, '{14, 15});
+  train(0, pg(201), 14, '{15, 16});
   end_case();
 
   begin_case("readings_behind_asks", "an event behind last still asks within the distance");

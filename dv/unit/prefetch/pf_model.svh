@@ -54,8 +54,7 @@ class pf_model;
   bit       no_drop;
 
   // Events whose lines depend on a reading that the specification leaves
-  // open: a next line equal to last, or lines asked for on an event behind
-  // last
+  // open: lines asked for on an event behind last
   int       open_readings;
 
   function new();
@@ -178,8 +177,7 @@ class pf_model;
     if (!streams[c][s].confirmed) return;
 
     // Ask for lines ahead of last
-    if (streams[c][s].next == streams[c][s].last) open_readings++;
-    if ((streams[c][s].next - streams[c][s].last) * streams[c][s].dir < 0) begin
+    if ((streams[c][s].next - streams[c][s].last) * streams[c][s].dir <= 0) begin
       streams[c][s].next = streams[c][s].last + streams[c][s].dir;
     end
     for (int k = 0; k < int'(ctrl[p].degree); k++) begin
@@ -208,9 +206,8 @@ class pf_model;
         last = streams[c][s].last;
         dir  = streams[c][s].dir;
         next = streams[c][s].next;
-        if ((index - last) * dir >= 0) return next == index;
-        if (next == last) return 1;
-        if ((next - last) * dir < 0) next = last + dir;
+        if ((index - last) * dir >= 0) return 0;
+        if ((next - last) * dir <= 0) next = last + dir;
         return next >= 0 && next < PAGE_LINES && (next - last) * dir <= cur[p];
       end
     end
