@@ -360,7 +360,7 @@ module tb;
   // Prefetch heads offered to the bank, and the events it reports. A line
   // stays in pf_filled from its fill event until its first use.
   pf_req_t    pf_q[$];
-  part_t      pf_sent  [line_addr_t];
+  bit         pf_sent  [pf_req_t];
   part_t      pf_filled[line_addr_t];
   pf_event_t  pf_events[$];
   int         pf_ev_n  [3];
@@ -948,7 +948,7 @@ module tb;
       // Prefetch heads taken, and the events of the cycle after each pass.
       // A demand miss reports its event one cycle after its refill read.
       if (adm_pf_valid && adm_pf_take) begin
-        pf_sent[pf_q[0].addr] = pf_q[0].part;
+        pf_sent[pf_q[0]] = 1;
         void'(pf_q.pop_front());
         pf_take_n++;
         last_activity = cyc;
@@ -1248,11 +1248,9 @@ module tb;
       end
       PF_EV_FILL: begin
         if (rd_demand) fail($sformatf("demand miss of %h without a training event", rd_demand_addr));
-        if (!pf_sent.exists(ev.addr)) begin
-          fail($sformatf("prefetch fill of %h, which was never prefetched", ev.addr));
-        end else if (pf_sent[ev.addr] != ev.part) begin
-          fail($sformatf("prefetch fill of %h names partition %0d, its prefetch %0d", ev.addr,
-                         ev.part, pf_sent[ev.addr]));
+        if (!pf_sent.exists(pf_req_t'{addr: ev.addr, part: ev.part})) begin
+          fail($sformatf("prefetch fill of %h for partition %0d, which was never prefetched",
+                         ev.addr, ev.part));
         end
         if (ev.core != '0) fail($sformatf("prefetch fill of %h names core %0d", ev.addr, c));
         pf_filled[ev.addr] = ev.part;
@@ -3857,6 +3855,8 @@ module tb;
         r = $urandom(rng) % 100;
         rng = rng * 1103515245 + 12345;
         if (core_q[c].size() > 2 || r > 30) continue;
+        // Send less, with quiet stretches, so that the bank admits prefetches
+        if (pf_pct != 0 && (r > 4 || cyc % 512 < 160)) continue;
         a = line(($urandom(rng) >> 3) % SETS, 100 + ($urandom(rng) >> 5) % lines);
         rng = rng + c * 7 + 1;
         if ((pend[c].exists(a) && pend[c][a]) || (putm_pend[c].exists(a) && putm_pend[c][a])) begin
@@ -3911,7 +3911,7 @@ module tb;
       if (io_pct != 0 && $urandom(rng) % 32 == 3) wb_block = 4;
       if (io_pct != 0 && $urandom(rng) % 32 == 4) tok_block = 5;
       if (io_pct != 0 && $urandom(rng) % 128 == 5) fill_err_next = 1;
-      if ($urandom(rng) % 16 == 0) slot_block = 3;
+      if ($urandom(rng) % (pf_pct != 0 ? 128 : 16) == 0) slot_block = 3;
       if ($urandom(rng) % 16 == 1) fwd_block = 2;
       if ($urandom(rng) % 16 == 2) nodata_block = 2;
     end
@@ -4029,8 +4029,8 @@ module tb;
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 21;
       pf_pct = 20;
-      t_random(seed, 3000, 16);
-      t_random(seed + 1, 3000, 40, 15);
+      t_random(seed, 3000, 48);
+      t_random(seed + 1, 3000, 64, 5);
       pf_pct = 0;
     end
     if (which == "io_stash_random") begin
