@@ -259,7 +259,8 @@ module gw_trk_admit
     o_part   = grant_part | (pf_go ? i_adm_pf.part : '0);
     o_onehot = grant_onehot | (pf_go ? ENTRIES'(pool_onehot) << POOL_BASE : '0);
     o_quota  = grant_quota || pf_go;
-    o_entry  = encode(entry_vec_t'(o_onehot));
+    o_entry  = encode(entry_vec_t'(grant_onehot)) |
+        (pf_go ? encode(entry_vec_t'(ENTRIES'(pool_onehot) << POOL_BASE)) : '0);
   end
 
   // Count shared entries per partition and those of the I/O port and of
@@ -276,7 +277,7 @@ module gw_trk_admit
       pf_inc[p] = pf_go && i_adm_pf.part == part_t'(p);
       pool_base[p] = pf_inc[p] ? count_more[p] : count_left[p];
       pool_inc[p] = grant_go && grant_quota && grant_part == part_t'(p);
-      pool_count_nxt[p] = pool_base[p] + QUOTA_WIDTH'(pool_inc[p]);
+      pool_count_nxt[p] = pool_inc[p] ? count_more[p] : pool_base[p];
       under_quota[p] = pool_inc[p] ? count_more[p] < i_slot_quota[p] :
           pf_inc[p] ? count_more[p] < i_slot_quota[p] : count_left[p] < i_slot_quota[p];
     end
