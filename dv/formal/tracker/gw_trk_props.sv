@@ -31,6 +31,23 @@ module gw_trk_props
     return int'(id) < ENTRIES;
   endfunction
 
+  // A prefetch head that gave up its pass to a victim holder and waits for
+  // the pipeline to drop it
+  function automatic logic pf_cut(int f);
+    return state[f].op == OP_PREFETCH && state[f].stolen && cond[f].open_head &&
+        state[f].phase == PH_READY && !state[f].fu_pend;
+  endfunction
+
+  // A prefetch done at its CAM, outside every chain, waiting to free
+  function automatic logic pf_dropped(int f);
+    entry_t s;
+    s = state[f];
+    return s.valid && s.op == OP_PREFETCH && !s.in_chain && s.phase == PH_DONE &&
+        s.pass == PASS_REQ && !s.req_succ_v && !s.hand_v && !s.vic_hold && !s.evicting &&
+        !s.stolen && !s.fu_pend && !s.claim && s.dc_pend == '0 && !s.nodata_pend &&
+        !s.wbc_pend && s.snp_pend == '0 && s.snp_wait == '0;
+  endfunction
+
   // Head f of the line that entry h holds as its victim
   function automatic logic vic_head_fits(int h, int f);
     if (!(state[h].vic_hold && cond[f].head && state[f].addr == state[h].vic_addr)) begin
@@ -39,7 +56,7 @@ module gw_trk_props
     return (u_chain.reg_pend_r && int'(u_chain.reg_holder_id_r) == h && u_chain.reg_same_r[f] &&
             (cond[f].open_head || (state[f].phase == PH_DONE && !state[f].claim))) ||
         (state[f].stolen && state[h].vic_succ_v && int'(state[h].vic_succ) == f) ||
-        (state[f].phase == PH_DONE && !state[f].claim && state[f].hand_v &&
+        ((state[f].phase == PH_DONE && !state[f].claim || pf_cut(f)) && state[f].hand_v &&
          int'(state[f].hand) == h);
   endfunction
 
@@ -103,6 +120,7 @@ module gw_trk_props
   logic cam_ok;
   logic reg_ok;
   logic free_ok;
+  logic pf_ok;
   logic load_evict;
 
   `GW_TRK_PROPS_EVAL begin
@@ -118,6 +136,7 @@ module gw_trk_props
     cam_ok        = 1'b1;
     reg_ok        = 1'b1;
     free_ok       = 1'b1;
+    pf_ok         = 1'b1;
 
     for (int e = 0; e < ENTRIES; e++) begin
       // verilator lint_off UNUSEDSIGNAL
@@ -177,10 +196,11 @@ module gw_trk_props
         end
       end
 
-      // A hand record names the victim holder of a done head's line
+      // A hand record names the victim holder of a done head's line, or of a
+      // prefetch that gave up its pass
       if (s.hand_v) begin
-        if (!live_id(s.hand) || int'(s.hand) == e || !cond[e].head || s.phase != PH_DONE ||
-            s.claim) begin
+        if (!live_id(s.hand) || int'(s.hand) == e || !cond[e].head ||
+            !(s.phase == PH_DONE && !s.claim || pf_cut(e))) begin
           hand_ok = 1'b0;
         end else if (!state[s.hand].vic_hold || state[s.hand].vic_addr != s.addr ||
                      state[s.hand].vic_succ_v) begin
@@ -198,7 +218,8 @@ module gw_trk_props
             named = 1'b1;
           end
         end
-        if (!named || !cond[e].open_head || s.phase != PH_READY || s.fu_pend) begin
+        if (!(named || s.op == OP_PREFETCH) || !cond[e].open_head || s.phase != PH_READY ||
+            s.fu_pend) begin
           stolen_ok = 1'b0;
         end
       end
@@ -217,8 +238,10 @@ module gw_trk_props
         issue_ok = 1'b0;
       end
 
-      // An entry outside every chain is the one in the CAM stage
-      if (s.valid && !s.in_chain) begin
+      // An entry outside every chain is the one in the CAM stage, or a
+      // prefetch done there
+      if (s.valid && !s.in_chain && !(pf_dropped(e) && !in_queue[e] && !in_issue[e] &&
+                                      !(u_chain.cam_valid_r && int'(u_chain.cam_id_r) == e))) begin
         if (!u_chain.cam_valid_r || int'(u_chain.cam_id_r) != e ||
             u_chain.cam_msg_r.addr != s.addr || u_chain.cam_msg_r.op != s.op ||
             u_chain.cam_onehot_r != ENTRIES'(1) << e || s.phase != PH_READY ||
@@ -243,8 +266,32 @@ module gw_trk_props
         end
       end
 
+      // A prefetch is never chained, snoops or waits, and holds nothing
+      // before its miss commits. It is nobody's successor.
+      if (s.valid && s.op == OP_PREFETCH) begin
+        if (!(s.phase inside {PH_READY, PH_MISS, PH_DONE}) || !(s.pass inside {PASS_REQ, PASS_FILL}) ||
+            int'(s.src) != ADM_SRC_PF || !s.quota || s.by_way || s.withhold || s.nodata_pend ||
+            (s.snp_pend != '0 || s.snp_wait != '0) && !s.evicting) begin
+          pf_ok = 1'b0;
+        end
+        if (s.pass == PASS_REQ && s.phase == PH_READY &&
+            (s.claim || s.vic_hold || s.evicting || s.dc_pend != '0 || s.fu_pend)) begin
+          pf_ok = 1'b0;
+        end
+        if (s.stolen && !pf_cut(e)) begin
+          pf_ok = 1'b0;
+        end
+        for (int f = 0; f < ENTRIES; f++) begin
+          if ((state[f].req_succ_v && int'(state[f].req_succ) == e) ||
+              (state[f].vic_succ_v && int'(state[f].vic_succ) == e)) begin
+            pf_ok = 1'b0;
+          end
+        end
+      end
+
       // The registered free pick is still ready
-      if (u_wait.free_sel_r[e] && (!cond[e].free_ready || !cond[e].head || s.vic_hold)) begin
+      if (u_wait.free_sel_r[e] && (!cond[e].free_ready || !(cond[e].head || pf_dropped(e)) ||
+                                   s.vic_hold)) begin
         free_ok = 1'b0;
       end
     end
@@ -408,6 +455,9 @@ module gw_trk_props
 
   a_free_pick_ready :
   assert property (@(posedge i_clk) !i_rst_n || free_ok);
+
+  a_prefetch_state :
+  assert property (@(posedge i_clk) !i_rst_n || pf_ok);
 
   a_one_head_per_line :
   assert property (@(posedge i_clk) !i_rst_n || head_ok);
