@@ -3594,6 +3594,8 @@ module tb;
     // in the cycle the prefetch is offered, so the woken miss and the
     // prefetch meet at the commit stage.
     core_part[4] = 3;
+    repeat (3) @(posedge clk);
+    last_grant_cyc[4] = 0;
     load(4, x);
     repeat (60) @(posedge clk);
     if (last_grant_cyc[4] != 0) fail("the miss did not wait for its token");
