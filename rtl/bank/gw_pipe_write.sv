@@ -152,17 +152,14 @@ module gw_pipe_write
     wr_row.sharers    = s6_row.sharers;
     for (int w = 0; w < WAYS; w++) begin
       if (i_ded_inval[w]) begin
-        wr_row.states[w] = '0;
+        wr_row.states[w]     = '0;
+        wr_row.prefetched[w] = 1'b0;
       end
       if (i_ded_retire[w]) begin
         wr_row.states[w]       = '0;
         wr_row.states[w].dirty = 1'b1;
         wr_row.sharers[w]      = '0;
-      end
-    end
-    for (int w = 0; w < WAYS; w++) begin
-      if (i_ded_inval[w] || i_ded_retire[w]) begin
-        wr_row.prefetched[w] = 1'b0;
+        wr_row.prefetched[w]   = 1'b0;
       end
     end
     if (i_upd) begin
@@ -306,12 +303,12 @@ module gw_pipe_write
 
   // Training and counting events. A miss names the requester's partition,
   // a first use the partition in the line's tag.
-  logic          demand;
-  logic          first_use;
-  logic          pf_fill;
-  pf_event_t     pf_event;
-  logic          pf_event_valid_r;
-  pf_event_t     pf_event_r;
+  logic      demand;
+  logic      first_use;
+  logic      pf_fill;
+  pf_event_t pf_event;
+  logic      pf_event_valid_r;
+  pf_event_t pf_event_r;
 
   assign demand = i_op.pass == PASS_REQ && int'(i_op.src) < NUM_CORES &&
       (i_op.op == OP_READ_SHARED || i_op.op == OP_READ_UNIQUE || i_op.op == OP_UPGRADE);
