@@ -296,7 +296,9 @@ module gw_trk_props
       end
     end
     if (u_chain.cam_valid_r && (!live_id(u_chain.cam_id_r) || !state[u_chain.cam_id_r].valid ||
-                                state[u_chain.cam_id_r].in_chain)) begin
+                                state[u_chain.cam_id_r].in_chain ||
+                                u_chain.cam_pf_r != (u_chain.cam_msg_r.op == OP_PREFETCH) ||
+                                u_chain.cam_pf_r != (int'(u_chain.cam_src_r) == ADM_SRC_PF))) begin
       cam_ok = 1'b0;
     end
     if (u_chain.reg_pend_r && !live_id(u_chain.reg_holder_id_r)) begin

@@ -1105,6 +1105,23 @@ module tracker_formal
     assert property (@(posedge i_clk) !started_r || !i_rst_n || lines_ok);
   end
 
+  // Hold no prefetch when none is admitted
+  if (!PREFETCH) begin : g_no_prefetch
+    logic none_ok;
+
+    always_comb begin
+      none_ok = !u_dut.u_chain.cam_pf_r;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (u_dut.state[e].valid && u_dut.state[e].op == OP_PREFETCH) begin
+          none_ok = 1'b0;
+        end
+      end
+    end
+
+    a_no_prefetch :
+    assert property (@(posedge i_clk) !started_r || !i_rst_n || none_ok);
+  end
+
   // Free one entry at a time
   if (ONE_STEP) begin : g_one_step
     logic pick_ok;
