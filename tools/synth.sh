@@ -25,6 +25,7 @@ regulator  u_bw_regulator.*               gw_bw_regulator  no
 control    u_ctrl_regs.*                  gw_ctrl_regs     yes
 io         u_io_port.*                    gw_io_port       no
 maint      u_maint.*                      gw_maint         yes
+prefetch   u_prefetch.*                   gw_prefetch      no
 "
 
 echo "synth: $top ($params) from $filelist"
