@@ -830,7 +830,7 @@ class gw_tb_pf;
     end
     if (r.pf && !r.err) begin
       o.parts = r.pf_parts;
-      if (r.by_core && r.used) begin
+      if (r.used) begin
         o.d = '{0, 1, 1};
         opts.push_back(o);
       end
