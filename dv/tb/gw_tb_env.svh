@@ -146,6 +146,7 @@ class gw_tb_env;
         stash_preset();
         lock_preset();
         lock_measure_preset();
+        pf_preset();
       end
     endcase
   endfunction
@@ -185,7 +186,7 @@ class gw_tb_env;
     // Keep the I/O master idle unless an I/O case runs. The random mix and
     // the life bound cases send stash writes.
     io_on = cfg.test.substr(0, 2) == "io_" || cfg.test == "all_mix" || cfg.test == "random_mix"
-      || cfg.test.substr(0, 5) == "bound_" || stash_test() || cfg.test == "lock_quota";
+      || cfg.test.substr(0, 5) == "bound_" || stash_test() || cfg.test == "lock_quota" || pf_test();
     if (cfg.test inside {"ctrl_errors", "io_data_error", "tag_held"}) model.strict_errors = 0;
     model.io_track = io_on;
     io_ref = new(model);
@@ -232,6 +233,7 @@ class gw_tb_env;
         if (!known) run_stash(known);
         if (!known) run_lock(known);
         if (!known) run_lock_measure(known);
+        if (!known) run_pf(known);
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
     endcase
@@ -936,6 +938,7 @@ class gw_tb_env;
   `include "gw_tb_stash_cases.svh"
   `include "gw_tb_lock_cases.svh"
   `include "gw_tb_lock_measure.svh"
+  `include "gw_tb_pf_cases.svh"
 
   task finish();
     if (stash.used) stash_end_check("end of test");

@@ -311,6 +311,21 @@ module tb;
     .io_done_entry  (o_io_done_entry)
   );
 
+  // Count the tokens that prefetch passes spend, and those the regulator
+  // had lent to the bank from the spare pool, for the prefetch cases
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_pf_tokens
+    always @(posedge clk)
+      if (sys_if.rst_n === 1'b1) begin
+        if (u_dut.g_bank[b].u_bank.u_pipe.u_commit.o_tok_spend &&
+            u_dut.g_bank[b].u_bank.u_pipe.u_commit.s5_prefetch_r) begin
+          gw_tb_env::pf_spends++;
+          if (u_dut.u_bw_regulator.lent_r[b][u_dut.g_bank[b].u_bank.u_pipe.u_commit.o_tok_part])
+            gw_tb_env::pf_lent_spends++;
+        end
+        if (u_dut.u_bw_regulator.spare_give[b] != '0) gw_tb_env::pf_lent_gives++;
+      end
+  end
+
   // RAM models for the error cases: dump a whole array of one bank into
   // gw_tb_env::ram_dump, or flip up to two bits of one row
   if (SETS == 16) begin : g_ram_access
