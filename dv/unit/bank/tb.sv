@@ -3819,6 +3819,136 @@ module tb;
     if (replays == 0) fail("no prefetch pass ran into the miss's claim");
   endtask
 
+  // Maintenance operation by address
+  task automatic mnt_addr(bank_op_e op, line_addr_t a);
+    @(negedge clk);
+    adm_maint       = '0;
+    adm_maint.op    = op;
+    adm_maint.addr  = a;
+    adm_maint_valid = 1'b1;
+    do @(posedge clk); while (!adm_maint_grant);
+    @(negedge clk);
+    adm_maint_valid = 1'b0;
+  endtask
+
+  // Other work that meets a prefetch on its line or on its victim line
+  typedef enum int {
+    MEET_READ_SHARED,
+    MEET_READ_UNIQUE,
+    MEET_EVICT,
+    MEET_PUTM,
+    MEET_IO_READ,
+    MEET_IO_FULL,
+    MEET_IO_PART,
+    MEET_STASH,
+    MEET_LOAD,
+    MEET_CLEAN,
+    MEET_INVAL,
+    MEET_FLUSH,
+    MEET_KINDS
+  } meet_e;
+
+  task automatic meet_op(meet_e k, line_addr_t a);
+    case (k)
+      MEET_READ_SHARED: load(1, a);
+      MEET_READ_UNIQUE: req(1, REQ_READ_UNIQUE, a);
+      MEET_EVICT: void'(send_req(1, REQ_EVICT, a));
+      MEET_PUTM: send_putm(0, a);
+      MEET_IO_READ: io_op(OP_IO_READ, a, '0, '0);
+      MEET_IO_FULL: io_op(OP_IO_WRITE_FULL, a, io_data(), '1);
+      MEET_IO_PART: io_op(OP_IO_WRITE_PART, a, io_data(), {LINE_BYTES / 16{16'h0ff0}});
+      MEET_STASH: io_op(OP_IO_STASH_FULL, a, io_data(), '1);
+      MEET_LOAD: mnt_load(a);
+      MEET_CLEAN: mnt_addr(OP_MNT_CLEAN, a);
+      MEET_INVAL: mnt_addr(OP_MNT_INVAL, a);
+      default: mnt_addr(OP_MNT_FLUSH, a);
+    endcase
+  endtask
+
+  // A prefetch of line L in set 3, whose only way of partition 0 holds line
+  // V, modified in core 0, with the recall held for a while. Each kind of
+  // work is sent on L, or on V, at each delay from 4 cycles before the
+  // prefetch is taken to 70 cycles after, which covers its request pass,
+  // the recall, the writeback, the refill, the fill pass and the cycles
+  // between. The bank checks values, the directory, the prefetched bits and
+  // the events. A core read of L is one demand miss or, after the fill, one
+  // first use.
+  task automatic t_pf_meet();
+    line_addr_t l, v;
+    int cases;
+    int fills;
+    int uses;
+    test_name = "pf_meet";
+    cases = 0;
+    fills = 0;
+    uses  = 0;
+    for (int on_victim = 0; on_victim < 2; on_victim++) begin
+      for (int k = 0; k < int'(MEET_KINDS); k++) begin
+        meet_e kind;
+        kind = meet_e'(k);
+        // PutM needs the owner's line, so it meets the victim only, and an
+        // Invalidate of the modified victim would discard its data
+        if (kind == MEET_PUTM && on_victim == 0) continue;
+        if (kind == MEET_INVAL && on_victim == 1) continue;
+        for (int d = -4; d <= 70; d += (d < 12 ? 1 : 3)) begin
+          pf_event_t ev;
+          int core_events;
+          int line_fills;
+          reset_env();
+          lock_setup(16'h0006, 16'h000e);
+          way_mask[0] = 16'h0001;
+          repeat (3) @(posedge clk);
+          v = line(3, 1100 + cases % 7);
+          l = line(3, 1200 + cases % 11);
+          req(0, REQ_READ_UNIQUE, v);
+          wait_idle();
+          l1_state[0][v] = L_M;
+          store(0, v);
+          pf_events.delete();
+          fwd_block = 20;
+          if (d < 0) begin
+            meet_op(kind, on_victim ? v : l);
+            repeat (-d) @(posedge clk);
+            prefetch(l, 0);
+          end else begin
+            prefetch(l, 0);
+            repeat (d) @(posedge clk);
+            meet_op(kind, on_victim ? v : l);
+          end
+          wait_idle();
+
+          // Count the events of L
+          core_events = 0;
+          line_fills  = 0;
+          foreach (pf_events[i]) begin
+            ev = pf_events[i];
+            if (ev.addr == l && ev.kind == PF_EV_FILL) line_fills++;
+            if (ev.addr == l && ev.kind != PF_EV_FILL) begin
+              core_events++;
+              if (ev.kind == PF_EV_USE && line_fills == 0) fail("first use ahead of the fill");
+              if (ev.kind == PF_EV_MISS && line_fills != 0) fail("demand miss after the fill");
+            end
+          end
+          fills += line_fills;
+          if (!on_victim && (kind == MEET_READ_SHARED || kind == MEET_READ_UNIQUE)) begin
+            if (core_events != 1)
+              fail($sformatf("%s on L, delay %0d: %0d core events for L", kind.name(), d, core_events));
+            if (line_fills != 0) uses++;
+          end
+          if (line_fills > 1) fail($sformatf("%0d fills of one prefetch", line_fills));
+          check_occupancy();
+          finish_test();
+          $display("[%0d] %s: %s on %s, delay %0d, %0d fills, events %0d", cyc, test_name, kind.name(),
+                   on_victim ? "victim" : "line", d, line_fills, pf_events.size());
+          pf_events.delete();
+          cases++;
+        end
+      end
+    end
+    $display("[%0d] %s: %0d cases, %0d fills, %0d reads after a fill", cyc, test_name, cases, fills, uses);
+    if (fills == 0 || uses == 0) fail("no fill or no read of a filled line");
+  endtask
+
   // Random mix on a few lines
   task automatic t_random(int seed, int ops, int lines, int io_pct = 0, int stash_pct = 0);
     int done;
@@ -3994,6 +4124,7 @@ module tb;
     if (which == "all" || which == "pf_lru_victim") t_pf_lru_victim();
     if (which == "all" || which == "pf_recall") t_pf_recall();
     if (which == "all" || which == "pf_replay") t_pf_replay();
+    if (which == "all" || which == "pf_meet") t_pf_meet();
     if (which == "seed") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 4;
