@@ -3949,6 +3949,243 @@ module tb;
     if (fills == 0 || uses == 0) fail("no fill or no read of a filled line");
   endtask
 
+  // Shared entries held by a partition
+  function automatic int pool_held(part_t p);
+    int n;
+    n = 0;
+    for (int e = TRK_POOL_BASE; e < TRK_ENTRIES; e++) begin
+      if (u_dut.u_tracker.state[e].valid && u_dut.u_tracker.state[e].quota &&
+          u_dut.u_tracker.state[e].part == p) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int pool_free();
+    int n;
+    n = 0;
+    for (int e = TRK_POOL_BASE; e < TRK_ENTRIES; e++) begin
+      if (!u_dut.u_tracker.state[e].valid) n++;
+    end
+    return n;
+  endfunction
+
+  // Slot quotas and the free shared entries. A head of a partition at its
+  // quota is dropped and the head behind it, of another partition, is
+  // admitted. A quota of zero drops every head, and a raised quota admits
+  // them again from its third cycle. A run of prefetches never leaves fewer
+  // than four shared entries free, and never more than the quota allows.
+  task automatic t_pf_admit();
+    line_addr_t a[24];
+    int reads;
+    int most;
+    int least;
+    test_name = "pf_admit";
+    reset_env();
+    foreach (a[i]) a[i] = line(i % SETS, 1300 + i);
+
+    // Quota zero for partition 1: dropped at the head, partition 2 behind it goes on
+    slot_quota[1] = '0;
+    repeat (3) @(posedge clk);
+    reads = rd_n;
+    pf_q.push_back(pf_req_t'{addr: a[0], part: 1});
+    pf_q.push_back(pf_req_t'{addr: a[1], part: 2});
+    wait_idle();
+    if (find_way(a[0]) >= 0) fail("a prefetch of a partition with quota 0 was admitted");
+    expect_prefetched(a[1], 2, "prefetch behind a dropped head");
+    if (rd_n != reads + 1) fail($sformatf("%0d memory reads, expected 1", rd_n - reads));
+
+    // Quota one: the second of two back-to-back heads of partition 1 is
+    // dropped while the first is in flight
+    slot_quota[1] = QUOTA_WIDTH'(1);
+    repeat (3) @(posedge clk);
+    pf_q.push_back(pf_req_t'{addr: a[2], part: 1});
+    pf_q.push_back(pf_req_t'{addr: a[3], part: 1});
+    pf_q.push_back(pf_req_t'{addr: a[4], part: 3});
+    most = 0;
+    while (pf_q.size() != 0) begin
+      @(posedge clk);
+      if (pool_held(1) > most) most = pool_held(1);
+    end
+    wait_idle();
+    if (most > 1) fail($sformatf("partition 1 held %0d shared entries with a quota of 1", most));
+    expect_prefetched(a[2], 1, "first head at quota 1");
+    if (find_way(a[3]) >= 0) fail("second head of partition 1 admitted above its quota");
+    expect_prefetched(a[4], 3, "head of partition 3 behind the dropped one");
+
+    // A raised quota applies to heads taken from the third cycle after it
+    slot_quota[1] = '0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    slot_quota[1] = QUOTA_WIDTH'(16);
+    pf_q.push_back(pf_req_t'{addr: a[5], part: 1});
+    wait_idle();
+    if (find_way(a[5]) >= 0) fail("head taken one cycle after a raised quota used the new quota");
+    pf_q.push_back(pf_req_t'{addr: a[6], part: 1});
+    wait_idle();
+    expect_prefetched(a[6], 1, "head after the quota was raised");
+
+    // A run of prefetches against the free shared entries
+    pf_events.delete();
+    least = TRK_POOL_SIZE;
+    most = 0;
+    for (int i = 7; i < 24; i++) pf_q.push_back(pf_req_t'{addr: a[i], part: 0});
+    while (pf_q.size() != 0 || u_dut.u_tracker.u_checks.valid_r != '0) begin
+      @(posedge clk);
+      if (pool_free() < least) least = pool_free();
+      if (pool_held(0) > most) most = pool_held(0);
+    end
+    wait_idle();
+    $display("[%0d] %s: a run of 17 prefetches held at most %0d shared entries, at least %0d stayed free",
+             cyc, test_name, most, least);
+    if (least < PF_FREE_AFTER) fail($sformatf("only %0d shared entries free during a prefetch run", least));
+    if (most < 8) fail($sformatf("a run of prefetches held only %0d entries at once", most));
+    pf_events.delete();
+    check_occupancy();
+    finish_test();
+  endtask
+
+  // A miss waits on set 2, whose only way of partition 0 is held by a miss
+  // whose recall is held, and takes the set reservation. A prefetch of
+  // partition 2, whose ways of that set are free, is dropped while the
+  // reservation stands, and fills once it is gone.
+  task automatic t_pf_reserved();
+    line_addr_t o, m1, m2, p1, p2;
+    int waited;
+    test_name = "pf_reserved";
+    reset_env();
+    way_mask[0] = 16'h0001;
+    way_mask[2] = 16'h00f0;
+    repeat (3) @(posedge clk);
+    o  = line(2, 1400);
+    m1 = line(2, 1401);
+    m2 = line(2, 1402);
+    p1 = line(2, 1403);
+    p2 = line(2, 1404);
+    req(3, REQ_READ_UNIQUE, o);
+    wait_idle();
+    pf_events.delete();
+
+    // First miss evicts the owned line, and its recall is held
+    fwd_block = 200;
+    load(0, m1);
+    repeat (10) @(posedge clk);
+    load(1, m2);
+    waited = 0;
+    while (u_dut.u_tracker.u_wait.hold_set_r == '0 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_dut.u_tracker.u_wait.hold_set_r == '0) fail("the second miss took no set reservation");
+    repeat (4) @(posedge clk);
+    prefetch(p1, 2);
+    repeat (20) @(posedge clk);
+    if (u_dut.u_tracker.u_wait.hold_set_r == '0) fail("the reservation ended before the prefetch's pass");
+    wait_idle();
+    if (find_way(p1) >= 0) fail("a prefetch took a way of a set reserved for a waiting miss");
+    if (pf_drops(gw_bank_pkg::RES_WAIT_SET) != 1)
+      fail($sformatf("%0d prefetches dropped for their set, expected 1", pf_drops(gw_bank_pkg::RES_WAIT_SET)));
+    prefetch(p2, 2);
+    wait_idle();
+    expect_prefetched(p2, 2, "prefetch after the reservation");
+    pf_events.delete();
+    check_occupancy();
+    finish_test();
+  endtask
+
+  // Tag errors in the prefetch's set. A double-bit error on a clean way with
+  // no L1 copy is invalidated by the prefetch's pass and the prefetch fills.
+  // One on the prefetch's own line, clean, makes the line absent, and the
+  // prefetch reads it again. A single-bit error is corrected and the
+  // prefetch of a present line is dropped.
+  task automatic t_pf_tag();
+    line_addr_t c, p, q, r;
+    int fatal;
+    int reads;
+    test_name = "pf_tag";
+    reset_env();
+    c = line(1, 1500);
+    p = line(1, 1501);
+    q = line(1, 1502);
+    r = line(1, 1503);
+    load(0, c);
+    wait_idle();
+    void'(send_req(0, REQ_EVICT, c));
+    wait_idle();
+    load(0, q);
+    wait_idle();
+    void'(send_req(0, REQ_EVICT, q));
+    wait_idle();
+    load(0, r);
+    wait_idle();
+    void'(send_req(0, REQ_EVICT, r));
+    wait_idle();
+    pf_events.delete();
+
+    fatal = fatal_count();
+    inject_tag_error(c, 2);
+    prefetch(p, 0);
+    wait_idle();
+    if (fatal_count() != fatal + 1) fail("the prefetch's pass did not invalidate the clean way");
+    if (find_way(c) >= 0) fail("the line with a double-bit tag error still hits");
+    expect_prefetched(p, 0, "prefetch beside a double-bit tag error");
+    expect_pf_event(PF_EV_FILL, p, 0, 0, "fill beside a tag error");
+
+    reads = rd_n;
+    inject_tag_error(q, 2);
+    prefetch(q, 0);
+    wait_idle();
+    if (rd_n != reads + 1) fail("a prefetch of a line lost to a tag error did not read it");
+    expect_prefetched(q, 0, "prefetch of the line lost to its tag error");
+    expect_pf_event(PF_EV_FILL, q, 0, 0, "refill of the lost line");
+
+    reads = rd_n;
+    inject_tag_error(r, 1);
+    prefetch(r, 0);
+    wait_idle();
+    if (rd_n != reads) fail("a prefetch of a line with a corrected tag read memory");
+    if (find_way(r) < 0) fail("the line with a corrected tag error was lost");
+    expect_no_pf_event("corrected tag");
+    load(2, p);
+    wait_idle();
+    expect_pf_event(PF_EV_USE, p, 2, 0, "use after the tag errors");
+    finish_test();
+  endtask
+
+  // Reset at each cycle of a prefetch's life, with its recall and refill in
+  // flight. After the reset the bank starts empty, and a new prefetch of the
+  // same line fills and is used.
+  task automatic t_pf_reset();
+    line_addr_t v, l;
+    test_name = "pf_reset";
+    for (int d = 0; d < 80; d += 3) begin
+      reset_env();
+      way_mask[0] = 16'h0001;
+      repeat (3) @(posedge clk);
+      v = line(3, 1600);
+      l = line(3, 1601);
+      req(0, REQ_READ_UNIQUE, v);
+      wait_idle();
+      fwd_block = 15;
+      prefetch(l, 0);
+      repeat (d) @(posedge clk);
+      reset_env();
+      if (find_way(l) >= 0 || find_way(v) >= 0) fail($sformatf("delay %0d: lines left after reset", d));
+      if (pf_event_valid) fail($sformatf("delay %0d: event after reset", d));
+      way_mask[0] = 16'h0001;
+      repeat (3) @(posedge clk);
+      prefetch(l, 0);
+      wait_idle();
+      expect_prefetched(l, 0, $sformatf("prefetch after a reset at delay %0d", d));
+      expect_pf_event(PF_EV_FILL, l, 0, 0, "fill after reset");
+      load(1, l);
+      wait_idle();
+      expect_pf_event(PF_EV_USE, l, 1, 0, "use after reset");
+      expect_no_pf_event("after reset");
+      check_occupancy();
+      finish_test();
+    end
+  endtask
+
   // Random mix on a few lines
   task automatic t_random(int seed, int ops, int lines, int io_pct = 0, int stash_pct = 0);
     int done;
@@ -4125,6 +4362,10 @@ module tb;
     if (which == "all" || which == "pf_recall") t_pf_recall();
     if (which == "all" || which == "pf_replay") t_pf_replay();
     if (which == "all" || which == "pf_meet") t_pf_meet();
+    if (which == "all" || which == "pf_admit") t_pf_admit();
+    if (which == "all" || which == "pf_reserved") t_pf_reserved();
+    if (which == "all" || which == "pf_tag") t_pf_tag();
+    if (which == "all" || which == "pf_reset") t_pf_reset();
     if (which == "seed") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 4;
