@@ -24,6 +24,17 @@
         cfg.evict_permille = 20;
         cfg.snp_keep_pct = 50;
       end
+      "pf_bound": begin
+        cfg.ops_per_core = 1500;
+        cfg.store_pct = 30;
+        cfg.evict_permille = 20;
+        cfg.snp_keep_pct = 50;
+        cfg.proc_hold_pct = 0;
+        cfg.credit_hold_pct = 0;
+        cfg.credit_delay_max = 2;
+        cfg.mem_jitter = 40;
+        cfg.watchdog_cycles = 20000;
+      end
       "pf_spare": begin
         cfg.evict_permille = 0;
         cfg.store_pct = 0;
@@ -35,7 +46,7 @@
   task run_pf(output bit known);
     known = 1;
     case (cfg.test)
-      "pf_mix": test_pf_mix();
+      "pf_mix", "pf_bound": test_pf_mix();
       "pf_spare": test_pf_spare();
       default: known = 0;
     endcase
@@ -72,7 +83,7 @@
   // Prefetching for two partitions under random core traffic, I/O writes,
   // stash writes and reads on the same pages, while the cores now and then
   // walk them line by line. The model checks every value and every memory
-  // transfer.
+  // transfer. pf_bound runs the same traffic in the life bound's environment.
   task test_pf_mix();
     pool_t pool;
     line_addr_t pages[16];
