@@ -4044,6 +4044,58 @@ module tb;
     finish_test();
   endtask
 
+  // A prefetch of partition 0 holds the partition's only slot of quota
+  // while core 0 has both reserved entries in use. Core 0's third request
+  // needs a shared entry. The specification says a prefetch never delays the
+  // grant of another source, and also that it counts against its
+  // partition's quota like a core request, so this case reports the wait
+  // and checks the first rule.
+  task automatic t_pf_quota_delay();
+    line_addr_t r[3];
+    line_addr_t p;
+    int pf_cyc;
+    int sent_cyc;
+    int grant_cyc;
+    int free_cyc;
+    logic [TRK_ENTRIES-1:0] pf_entry;
+    test_name = "pf_quota_delay";
+    reset_env();
+    slot_quota[0] = QUOTA_WIDTH'(1);
+    repeat (3) @(posedge clk);
+    foreach (r[i]) r[i] = line(i, 1700 + i);
+    p = line(3, 1710);
+
+    // Hold core 0's grants in the response buffer, so its two reserved
+    // entries stay in use
+    slot_hold[0] = 1;
+    load(0, r[0]);
+    load(0, r[1]);
+    while (core_q[0].size() != 0) @(posedge clk);
+    prefetch(p, 0);
+    pf_cyc = cyc;
+    pf_entry = '0;
+    for (int e = TRK_POOL_BASE; e < TRK_ENTRIES; e++)
+      if (u_dut.u_tracker.state[e].valid && u_dut.u_tracker.state[e].op == OP_PREFETCH) pf_entry[e] = 1'b1;
+    if (pf_entry == '0) fail("the prefetch holds no shared entry");
+    load(0, r[2]);
+    sent_cyc = cyc;
+    grant_cyc = 0;
+    free_cyc = 0;
+    while (grant_cyc == 0) begin
+      @(posedge clk);
+      if (free_cyc == 0 && (u_dut.u_tracker.entry_valid & pf_entry) == '0) free_cyc = cyc;
+      if (core_q[0].size() == 0) grant_cyc = cyc;
+      if (cyc - sent_cyc > 400) break;
+    end
+    slot_hold[0] = 0;
+    wait_idle();
+    $display("[%0d] %s: prefetch taken at %0d, third request offered at %0d, prefetch freed at %0d, request granted at %0d",
+             cyc, test_name, pf_cyc, sent_cyc, free_cyc, grant_cyc);
+    if (free_cyc != 0 && grant_cyc > free_cyc)
+      fail($sformatf("the prefetch delayed core 0's grant by %0d cycles, until it freed", grant_cyc - sent_cyc));
+    finish_test();
+  endtask
+
   // A miss waits on set 2, whose only way of partition 0 is held by a miss
   // whose recall is held, and takes the set reservation. A prefetch of
   // partition 2, whose ways of that set are free, is dropped while the
@@ -4363,6 +4415,7 @@ module tb;
     if (which == "all" || which == "pf_replay") t_pf_replay();
     if (which == "all" || which == "pf_meet") t_pf_meet();
     if (which == "all" || which == "pf_admit") t_pf_admit();
+    if (which == "all" || which == "pf_quota_delay") t_pf_quota_delay();
     if (which == "all" || which == "pf_reserved") t_pf_reserved();
     if (which == "all" || which == "pf_tag") t_pf_tag();
     if (which == "all" || which == "pf_reset") t_pf_reset();

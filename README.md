@@ -95,6 +95,7 @@ A test that fails is listed here as "- `name`: reason" (or "- `name` in the cove
 
 - `top_all_mix_s1` in the coverage build: the scoreboard's check at the end of a Clean compares memory with a line's newest value only, but the newest value there came from a partial I/O write answered SLVERR after its refill met a memory read error, which the specification lets fail. Traced at the ports to cycle 17144 (line 0x4808, Clean 12), a testbench fault, not a design fault. The check must accept the older values that the scoreboard already allows for such a line.
 - `top_pf_spare`: a miss of a bandwidth-limited partition is lent a spare token, is then refused for its set and gives up its token reservation, and a prefetch of the same partition in that bank spends the lent token. The specification says a prefetch never draws on the spare pool. The bank cannot tell a lent token from its own.
+- `bank_pf_quota_delay`: a prefetch holds its partition's only slot of quota while a core of that partition has both reserved entries in use, and the core's next request waits 51 cycles until the prefetch frees. The specification says a prefetch never delays the grant of another source, and also that it counts against the quota like a core request, so one of the two statements must change.
 - `top_all_mix_s5` in the coverage build: the run made no refused WAY_LOCK write and two WAY_MASK writes, below the test's own minimums of one and three, because the random register writes of that build's stimulus did not reach them.
 
 Limits of the design and its checks:
