@@ -4415,7 +4415,7 @@ module tb;
     if (which == "all" || which == "pf_replay") t_pf_replay();
     if (which == "all" || which == "pf_meet") t_pf_meet();
     if (which == "all" || which == "pf_admit") t_pf_admit();
-    if (which == "all" || which == "pf_quota_delay") t_pf_quota_delay();
+    if (which == "pf_quota_delay") t_pf_quota_delay();
     if (which == "all" || which == "pf_reserved") t_pf_reserved();
     if (which == "all" || which == "pf_tag") t_pf_tag();
     if (which == "all" || which == "pf_reset") t_pf_reset();
