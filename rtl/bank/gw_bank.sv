@@ -24,6 +24,8 @@ module gw_bank
 
     // Memory tokens, one stock per partition
     input  logic  [NUM_PARTS-1:0] i_tok_avail,
+    // Tokens of the stock that were not lent from the spare pool
+    input  logic  [NUM_PARTS-1:0] i_tok_own,
     output logic                  o_tok_spend,
     output part_t                 o_tok_part,
 
@@ -377,6 +379,7 @@ module gw_bank
       .o_cmd           (cmd),
       .i_cmd_free      (cmd_free),
       .i_tok_avail     (i_tok_avail),
+      .i_tok_own       (i_tok_own),
       .o_tok_spend     (o_tok_spend),
       .o_tok_part      (o_tok_part),
       .i_rsp_slot_avail(i_rsp_slot_avail),

@@ -48,6 +48,7 @@ module gw_bank_pipe
 
     // Memory tokens
     input  logic  [NUM_PARTS-1:0] i_tok_avail,
+    input  logic  [NUM_PARTS-1:0] i_tok_own,
     output logic                  o_tok_spend,
     output part_t                 o_tok_part,
 
@@ -532,6 +533,7 @@ module gw_bank_pipe
       .o_cmd_valid      (o_cmd_valid),
       .o_cmd            (o_cmd),
       .i_tok_avail      (i_tok_avail),
+      .i_tok_own        (i_tok_own),
       .o_tok_spend      (o_tok_spend),
       .o_tok_part       (o_tok_part),
       .i_rsp_slot_avail (i_rsp_slot_avail),

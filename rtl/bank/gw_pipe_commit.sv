@@ -71,6 +71,7 @@ module gw_pipe_commit
     output logic                            o_cmd_valid,
     output data_cmd_t                       o_cmd,
     input  logic       [     NUM_PARTS-1:0] i_tok_avail,
+    input  logic       [     NUM_PARTS-1:0] i_tok_own,
     output logic                            o_tok_spend,
     output part_t                           o_tok_part,
     input  logic       [     NUM_CORES-1:0] i_rsp_slot_avail,
@@ -321,7 +322,10 @@ module gw_pipe_commit
     s5_prefetch_r <= i_op.op == OP_PREFETCH;
     s5_rsp_blocked_r <= !i_op.resv_rsp && i_rsp_block[i_op.src[CORE_ID_WIDTH-1:0]];
     s5_rsp_ahead_r <= i_rsp_ahead[i_op.src[CORE_ID_WIDTH-1:0]];
-    s5_tok_blocked_r <= !i_op.resv_tok && i_tok_block[i_op.part];
+    // A prefetch never spends a token lent from the spare pool. A token seen
+    // as own here is still own in the next cycle, or already spent.
+    s5_tok_blocked_r <= !i_op.resv_tok && i_tok_block[i_op.part] ||
+        i_op.op == OP_PREFETCH && !i_tok_own[i_op.part];
     s5_wb_blocked_r <= !i_op.resv_wb && i_wb_block;
   end
 

@@ -16,6 +16,7 @@ module gw_bw_regulator
 
     // Token stocks of the banks
     output logic  [NUM_BANKS-1:0][NUM_PARTS-1:0] o_tok_avail,
+    output logic  [NUM_BANKS-1:0][NUM_PARTS-1:0] o_tok_own,
     input  logic  [NUM_BANKS-1:0]                i_tok_spend,
     input  part_t [NUM_BANKS-1:0]                i_tok_part,
     input  logic  [NUM_BANKS-1:0][NUM_PARTS-1:0] i_tok_wait,
@@ -228,6 +229,7 @@ module gw_bw_regulator
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_avail
     assign o_tok_avail[b] = stock_r[b] | bw_unlimited_r;
+    assign o_tok_own[b]   = (stock_r[b] & ~lent_r[b]) | bw_unlimited_r;
   end
 
   // ---------------------------------------------------------------------

@@ -132,6 +132,7 @@ module gw_l2
   logic       [         NUM_PARTS-1:0][   QUOTA_WIDTH-1:0] slot_quota;
   logic       [                  31:0]                     trk_timeout;
   logic       [         NUM_BANKS-1:0][     NUM_PARTS-1:0] tok_avail;
+  logic       [         NUM_BANKS-1:0][     NUM_PARTS-1:0] tok_own;
   logic       [         NUM_PARTS-1:0]                     bw_unlimited;
   logic       [         NUM_PARTS-1:0][      BW_WIDTH-1:0] bw_rate;
   logic       [         NUM_PARTS-1:0][      BW_WIDTH-1:0] bw_burst;
@@ -307,6 +308,7 @@ module gw_l2
         .i_way_lock       (way_lock),
         .i_mnt_part       (mnt_part),
         .i_tok_avail      (tok_avail[b]),
+        .i_tok_own        (tok_own[b]),
         .o_tok_spend      (tok_spend[b]),
         .o_tok_part       (tok_part[b]),
         .i_adm_core_valid (adm_core_valid[b]),
@@ -746,6 +748,7 @@ module gw_l2
       .i_bw_rate        (bw_rate),
       .i_bw_burst       (bw_burst),
       .o_tok_avail      (tok_avail),
+      .o_tok_own        (tok_own),
       .i_tok_spend      (tok_spend),
       .i_tok_part       (tok_part),
       .i_tok_wait       (tok_wait),

@@ -229,7 +229,9 @@ module gw_prefetch
     end
   end
 
-  // Sample the partition's controls and distance as the event is taken
+  // Sample the partition's controls and distance as the event is taken. In
+  // the cycle a write reaches i_ctrl its distance is taken from it, so that
+  // every field of the write applies from that cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       update_valid_r    <= 1'b0;
@@ -250,7 +252,8 @@ module gw_prefetch
       update_index_r    <= take_event.addr[INDEX_BITS-1:0];
       update_part_r     <= take_part;
       update_degree_r   <= take_degree;
-      update_distance_r <= distance_r[take_part];
+      update_distance_r <= i_ctrl_write[take_part] ? i_ctrl[take_part].distance :
+          distance_r[take_part];
     end
   end
 

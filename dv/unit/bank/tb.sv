@@ -150,6 +150,7 @@ module tb;
     .i_way_lock       (way_lock),
     .i_mnt_part       (mnt_part),
     .i_tok_avail      (tok_avail),
+    .i_tok_own        (tok_avail),
     .o_tok_spend      (tok_spend),
     .o_tok_part       (tok_part),
     .i_adm_core_valid (adm_valid),

@@ -38,6 +38,7 @@ module tb;
       .i_bw_rate        (bw_rate),
       .i_bw_burst       (bw_burst),
       .o_tok_avail      (tok_avail),
+      .o_tok_own        (),
       .i_tok_spend      (tok_spend),
       .i_tok_part       (tok_part),
       .i_tok_wait       (tok_wait),
