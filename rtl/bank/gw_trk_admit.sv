@@ -314,7 +314,7 @@ module gw_trk_admit
     for (int e = 0; e < POOL_SIZE; e++) begin
       free_next = free_next + FREE_WIDTH'(pool_free[e]);
     end
-    pf_room_nxt = (grant_go && grant_pool) || pf_go ?
+    pf_room_nxt = grant_pool || pf_go ?
         free_next >= FREE_WIDTH'(PF_FREE + 2) : free_next >= FREE_WIDTH'(PF_FREE + 1);
   end
 
