@@ -366,16 +366,16 @@ module gw_trk_checks
     i_res.refill && !i_res.no_fetch);
 
   c_pf_grant :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pf_go);
+  cover property (@(posedge i_clk) i_rst_n && i_pf_go);
 
   c_pf_quota_drop :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pf_drop);
+  cover property (@(posedge i_clk) i_rst_n && i_pf_drop);
 
   c_pf_busy_drop :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cam_drop);
+  cover property (@(posedge i_clk) i_rst_n && i_cam_drop);
 
   c_pf_load_block :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pf_load_block);
+  cover property (@(posedge i_clk) i_rst_n && i_pf_load_block);
 
   a_result_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -566,19 +566,24 @@ module tb;
   function automatic logic admissible_settled(int s);
     part_t p;
     int held;
+    int io_held;
     logic pool;
     p = src_part(s);
     held = 0;
+    io_held = 0;
     pool = 1'b0;
     for (int e = TRK_POOL_BASE; e < N; e++) begin
       if (!settled_free(e) && e_src[e] != ADM_SRC_MAINT && e_part[e] == p) held++;
+      if (!settled_free(e) && e_src[e] == ADM_SRC_IO) io_held++;
       if (settled_free(e)) pool = 1'b1;
     end
     if (s < NUM_CORES) begin
       if (settled_free(2 * s) || settled_free(2 * s + 1)) return 1'b1;
       return pool && held < int'(slot_quota[p]);
     end
-    if (s == ADM_SRC_IO) return pool && (held < int'(slot_quota[p]) || io_pool_count() == 0);
+    // The I/O port's own shared entry counts until it has settled free, as
+    // the partition's entries do
+    if (s == ADM_SRC_IO) return pool && (held < int'(slot_quota[p]) || io_held == 0);
     return pool;
   endfunction
 
