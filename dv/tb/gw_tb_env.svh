@@ -146,6 +146,7 @@ class gw_tb_env;
         stash_preset();
         lock_preset();
         lock_measure_preset();
+        pf_measure_preset();
       end
     endcase
   endfunction
@@ -232,6 +233,7 @@ class gw_tb_env;
         if (!known) run_stash(known);
         if (!known) run_lock(known);
         if (!known) run_lock_measure(known);
+        if (!known) run_pf_measure(known);
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
     endcase
@@ -936,6 +938,7 @@ class gw_tb_env;
   `include "gw_tb_stash_cases.svh"
   `include "gw_tb_lock_cases.svh"
   `include "gw_tb_lock_measure.svh"
+  `include "gw_tb_pf_measure.svh"
 
   task finish();
     if (stash.used) stash_end_check("end of test");
