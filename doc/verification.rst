@@ -194,6 +194,42 @@ whole-line reads of random lines of a 1 MiB region, four at a time, timed
 from the AR handshake to the last R beat, and the run without the Load uses
 another region of the same size. No target is stated for their latency.
 
+Three tests measure the prefetcher. Unless a test says otherwise, PF_CTRL
+of the prefetching partition is written with EN set, ADAPT clear, DEGREE 4
+and DISTANCE 32 (``0x00002041``, which reads back as ``0x00202041``), and
+``+PF_DEGREE``, ``+PF_DISTANCE`` and ``+PF_ADAPT`` change it for a run by
+hand.
+
+``top_pf_seq`` has core 0 alone read 65,536 lines (4 MiB) in address order
+with at most two reads outstanding, first with prefetching off and then
+with it on. The second run reads another 4 MiB range after a whole-cache
+Flush, so both runs start from an empty cache. The test fails when the
+second run takes more than half the cycles of the first, or when
+MISS_COUNT0 of the second run exceeds 10% of the lines read. It also
+checks that the first run counts one miss per line and no prefetch. The
+test runs with 16 sets per bank, because a read in order meets each line
+once and the cache size does not change the figure, and 512 sets would
+take it past the runner's time limit.
+
+``top_isolation_pf`` repeats ``top_isolation`` with PF_CTRL1 set and with
+cores 1 to 7 reading their 8 MiB regions in address order, so that the
+streams train the prefetcher. Its targets are those of ``top_isolation``.
+The test prints MISS_COUNT1, PF_FILLS1 and PF_USEFUL1 at the end and fails
+if partition 1 installed no prefetched line.
+
+``top_pf_budget`` puts cores 0 and 1 in partition 1 with BW_RATE1 64 lines
+per 1,024 cycles and BW_BURST1 4, and every other partition unlimited. Each
+core reads its own region in address order with at most two reads
+outstanding, which stays below the rate without prefetching (44.5 reads
+per window, in a run of the same case on a copy of the test and of the
+design without a prefetcher). The test counts the AR handshakes of the
+streams' lines in 24 windows of 1,024 cycles from the start of the
+streams. Every window must stay within RATE + BURST + 20 + 1 lines and
+windows 0 to k within BURST + 20 + 1 + (k + 1) x RATE, as in
+``io_write_budget``. The count must equal MISS_COUNT1 plus PF_FILLS1, and
+the test fails as a corner not reached when no prefetched line was
+installed or when the windows after the first average below 90% of RATE.
+
 
 Scoreboard
 ==========

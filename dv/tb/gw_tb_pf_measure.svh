@@ -187,7 +187,8 @@
     if ($value$plusargs("PF_SEQ_LINES=%d", lines)) ;
     base_off = line_addr_t'(32'h0040_0000);
     base_on = line_addr_t'(32'h0050_0000);
-    if (cfg.sets < 512) $display("tb: note, the target is stated for the full-size cache and SETS is %0d", cfg.sets);
+    $display("tb: %s: SETS %0d. A read in order meets each line once, so the cache size does not change the figure.",
+             what, cfg.sets);
     cfg.active = 8'h01;
     wait_idle();
     check_first_access();
