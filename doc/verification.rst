@@ -226,9 +226,12 @@ design without a prefetcher). The test counts the AR handshakes of the
 streams' lines in 24 windows of 1,024 cycles from the start of the
 streams. Every window must stay within RATE + BURST + 20 + 1 lines and
 windows 0 to k within BURST + 20 + 1 + (k + 1) x RATE, as in
-``io_write_budget``. The count must equal MISS_COUNT1 plus PF_FILLS1, and
-the test fails as a corner not reached when no prefetched line was
-installed or when the windows after the first average below 90% of RATE.
+``io_write_budget``. The streams then run four more windows with BW_RATE1
+unlimited, and they must read more than the window bound in each of them
+on average, which shows that the budget held them back. The test fails as
+a corner not reached when that comparison fails or when no prefetched line
+was installed in the limited windows. At the end, the count of the streams'
+reads must equal MISS_COUNT1 plus PF_FILLS1.
 
 
 Scoreboard

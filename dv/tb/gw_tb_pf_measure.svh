@@ -4,6 +4,7 @@
   localparam logic [APB_ADDR_WIDTH-1:0] R_PF_FILLS = 12'h360;
   localparam logic [APB_ADDR_WIDTH-1:0] R_PF_USEFUL = 12'h380;
   localparam int PF_BUDGET_WINDOW = 1024;
+  localparam int PF_BUDGET_CONTROL = 4;
 
   // Sequential read feeders, one stream per core
   bit pf_feed_on;
@@ -17,6 +18,7 @@
   line_addr_t pf_watch_first;
   line_addr_t pf_watch_last;
   longint pf_watch_start;
+  longint pf_watch_total;
   int pf_window_reads[$];
 
   // Prefetch settings, with plusarg overrides
@@ -146,6 +148,7 @@
           w = int'((model.cycle - pf_watch_start) / PF_BUDGET_WINDOW);
           while (pf_window_reads.size() <= w) pf_window_reads.push_back(0);
           pf_window_reads[w]++;
+          pf_watch_total++;
         end
     end
   endtask
@@ -313,11 +316,13 @@
 
   // A partition with a bandwidth budget reads in order with prefetching on.
   // Its demand misses alone stay below the rate, so the prefetches take the
-  // rest of the budget.
+  // rest of the budget. The same streams then run unlimited for comparison.
   task test_pf_budget();
     string what;
     int rate, burst, windows, cores, window_bound, total, worst, worst_window, after_first;
-    logic [APB_DATA_WIDTH-1:0] misses, fills, useful;
+    logic [APB_DATA_WIDTH-1:0] misses, fills, useful, misses_all, fills_all;
+    int limited[$];
+    int control;
     bit [NUM_CORES-1:0] mask;
     line_addr_t base;
     real mean;
@@ -366,6 +371,7 @@
     pf_watch_first = base;
     pf_watch_last = base + line_addr_t'(cores * 32'h2_0000 - 1);
     pf_window_reads.delete();
+    pf_watch_total = 0;
     pf_watch_start = model.cycle;
     pf_watch_on = 1;
     fork
@@ -373,8 +379,9 @@
     join_none
     pf_feed_start(mask, base, 32'h2_0000, 32'h2_0000, 32'hFFFF_FFFF);
     wait_cycles(windows * PF_BUDGET_WINDOW);
-    pf_feed_on = 0;
-    while (pf_window_reads.size() < windows) pf_window_reads.push_back(0);
+    limited = pf_window_reads;
+    while (limited.size() < windows) limited.push_back(0);
+    pf_read_counts(1, misses, fills, useful);
 
     // Check every window and the running total
     total = 0;
@@ -383,44 +390,53 @@
     worst_window = 0;
     for (int w = 0; w < windows; w++) begin
       int allowed;
-      total += pf_window_reads[w];
-      if (w > 0) after_first += pf_window_reads[w];
+      total += limited[w];
+      if (w > 0) after_first += limited[w];
       allowed = burst + 20 + 1 + (w + 1) * rate;
-      $display("tb: %s: window %0d: %0d memory reads, %0d in windows 0 to %0d (bound %0d)", what, w,
-               pf_window_reads[w], total, w, allowed);
-      if (w > 0 && pf_window_reads[w] > worst) begin
-        worst = pf_window_reads[w];
+      $display("tb: %s: window %0d: %0d memory reads, %0d in windows 0 to %0d (bound %0d)", what, w, limited[w], total,
+               w, allowed);
+      if (w > 0 && limited[w] > worst) begin
+        worst = limited[w];
         worst_window = w;
       end
-      if (pf_window_reads[w] > window_bound)
+      if (limited[w] > window_bound)
         model.fail($sformatf("%s: window %0d had %0d memory reads, above the bound of %0d at RATE %0d BURST %0d", what,
-                             w, pf_window_reads[w], window_bound, rate, burst));
+                             w, limited[w], window_bound, rate, burst));
       if (total > allowed)
         model.fail($sformatf("%s: windows 0 to %0d had %0d memory reads, above the bound of %0d", what, w, total,
                              allowed));
     end
+    mean = real'(after_first) / real'(windows - 1);
+    $display("tb: %s: %0.2f reads per window after the first against RATE %0d, then MISS_COUNT1 %0d, PF_FILLS1 %0d, PF_USEFUL1 %0d",
+             what, mean, rate, misses, fills, useful);
+    if (fills == 0) model.fail($sformatf("%s: corner not reached, no prefetched line was installed", what));
 
-    // Reads still on their way land after the last window
+    // The same streams unlimited must read more than the bound allows, or
+    // the budget did not hold them back
+    reg_write(R_BW_RATE + 12'h4, 32'h8000_0000, ok);
+    wait_cycles(100);
+    pf_window_reads.delete();
+    pf_watch_start = model.cycle;
+    wait_cycles(PF_BUDGET_CONTROL * PF_BUDGET_WINDOW);
+    control = 0;
+    for (int w = 0; w < PF_BUDGET_CONTROL && w < pf_window_reads.size(); w++) control += pf_window_reads[w];
+    $display("tb: %s: unlimited, %0.2f memory reads per window over %0d windows", what,
+             real'(control) / PF_BUDGET_CONTROL, PF_BUDGET_CONTROL);
+    if (control <= PF_BUDGET_CONTROL * window_bound)
+      model.fail($sformatf("%s: corner not reached, the streams read only %0.2f lines per window unlimited, not above the bound of %0d",
+                           what, real'(control) / PF_BUDGET_CONTROL, window_bound));
+
+    // Every read of the streams is a miss or a prefetch fill of partition 1
+    pf_feed_on = 0;
     wait_idle();
     wait_cycles(200);
     pf_watch_on = 0;
-    pf_read_counts(1, misses, fills, useful);
-    begin
-      int all_reads;
-      all_reads = 0;
-      foreach (pf_window_reads[w]) all_reads += pf_window_reads[w];
-      $display("tb: %s: %0d memory reads of the streams in all, MISS_COUNT1 %0d, PF_FILLS1 %0d, PF_USEFUL1 %0d", what,
-               all_reads, misses, fills, useful);
-      if (longint'(all_reads) != longint'(misses) + longint'(fills))
-        model.fail($sformatf("%s: %0d memory reads of partition 1 without errors, but MISS_COUNT1 %0d and PF_FILLS1 %0d",
-                             what, all_reads, misses, fills));
-    end
-    mean = real'(after_first) / real'(windows - 1);
-    $display("tb: %s: %0.2f reads per window after the first against RATE %0d", what, mean, rate);
-    if (fills == 0) model.fail($sformatf("%s: corner not reached, no prefetched line was installed", what));
-    if (mean < 0.9 * rate)
-      model.fail($sformatf("%s: corner not reached, %0.2f reads per window after the first, so the budget of %0d did not hold the streams back",
-                           what, mean, rate));
+    pf_read_counts(1, misses_all, fills_all, useful);
+    $display("tb: %s: %0d memory reads of the streams in all, MISS_COUNT1 %0d, PF_FILLS1 %0d", what, pf_watch_total,
+             misses_all, fills_all);
+    if (pf_watch_total != longint'(misses_all) + longint'(fills_all))
+      model.fail($sformatf("%s: %0d memory reads of partition 1 without errors, but MISS_COUNT1 %0d and PF_FILLS1 %0d",
+                           what, pf_watch_total, misses_all, fills_all));
     drain();
     report("memory reads of a throttled partition with prefetching",
            $sformatf("worst window after the first %0d reads (window %0d), %0.2f per window on average, PF_FILLS1 %0d, MISS_COUNT1 %0d",
