@@ -249,9 +249,8 @@ Flush, so both runs start from an empty cache. The test fails when the
 second run takes more than half the cycles of the first, or when
 MISS_COUNT0 of the second run exceeds 10% of the lines read. It also
 checks that the first run counts one miss per line and no prefetch. The
-test runs with 16 sets per bank, because a read in order meets each line
-once and the cache size does not change the figure, and 512 sets would
-take it past the runner's time limit.
+test uses 16 sets per bank to keep its run short. A read in order meets
+each line once, so the cache size does not change the figure.
 
 ``top_isolation_pf`` repeats ``top_isolation`` with PF_CTRL1 set and with
 cores 1 to 7 reading their 8 MiB regions in address order, so that the
@@ -262,11 +261,11 @@ if partition 1 installed no prefetched line.
 ``top_pf_budget`` puts cores 0 and 1 in partition 1 with BW_RATE1 64 lines
 per 1,024 cycles and BW_BURST1 4, and every other partition unlimited. Each
 core reads its own region in address order with at most two reads
-outstanding, which stays below the rate without prefetching (44.5 reads
-per window, in a run of the same case on a copy of the test and of the
-design without a prefetcher). The test counts the AR handshakes of the
-streams' lines in 24 windows of 1,024 cycles from the start of the
-streams. Every window must stay within RATE + BURST + 20 + 1 lines and
+outstanding. Without prefetching such a core reads one line per 46 cycles
+(the first run of ``top_pf_seq``), so the two cores alone would read about
+44.5 lines per window, below the rate, and the prefetches raise the reads
+toward it. The test counts the AR handshakes of the streams' lines in 24
+windows of 1,024 cycles from the start of the streams. Every window must stay within RATE + BURST + 20 + 1 lines and
 windows 0 to k within BURST + 20 + 1 + (k + 1) x RATE, as in
 ``io_write_budget``. The streams then run four more windows with BW_RATE1
 unlimited, and they must read more than the window bound in each of them
