@@ -243,14 +243,19 @@ and DISTANCE 32 (``0x00002041``, which reads back as ``0x00202041``), and
 hand.
 
 ``top_pf_seq`` has core 0 alone read 65,536 lines (4 MiB) in address order
-with at most two reads outstanding, first with prefetching off and then
-with it on. The second run reads another 4 MiB range after a whole-cache
+with at most two reads outstanding, first with prefetching on and then
+with it off. The second run reads another 4 MiB range after a whole-cache
 Flush, so both runs start from an empty cache. The test fails when the
-second run takes more than half the cycles of the first, or when
-MISS_COUNT0 of the second run exceeds 10% of the lines read. It also
-checks that the first run counts one miss per line and no prefetch. The
-test uses 16 sets per bank to keep its run short. A read in order meets
-each line once, so the cache size does not change the figure.
+run without prefetching takes less than twice the cycles of the run with
+it, or when MISS_COUNT0 of the run with it exceeds 10% of the lines read.
+It also checks that the run without prefetching counts one miss per line
+and no prefetch. That run starts no read after twice the cycles of the
+first, because the target is then met, and the test prints the lines it
+read by then. With ``+PF_SEQ_FULL`` it reads all 65,536 lines, which
+gives the exact ratio and takes about 1,050 CPU seconds instead of about
+600. The test uses 16 sets per bank to keep its run short. A read in
+order meets each line once, so the cache size does not change the
+figure.
 
 ``top_isolation_pf`` repeats ``top_isolation`` with PF_CTRL1 set and with
 cores 1 to 7 reading their 8 MiB regions in address order, so that the
@@ -262,7 +267,7 @@ if partition 1 installed no prefetched line.
 per 1,024 cycles and BW_BURST1 4, and every other partition unlimited. Each
 core reads its own region in address order with at most two reads
 outstanding. Without prefetching such a core reads one line per 46 cycles
-(the first run of ``top_pf_seq``), so the two cores alone would read about
+(the second run of ``top_pf_seq``), so the two cores alone would read about
 44.5 lines per window, below the rate, and the prefetches raise the reads
 toward it. The test counts the AR handshakes of the streams' lines in 24
 windows of 1,024 cycles from the start of the streams. Every window must stay within RATE + BURST + 20 + 1 lines and

@@ -154,42 +154,53 @@
   endtask
 
   // Read a range of lines in order on one core and return the cycles taken
-  task automatic pf_seq_read(string what, int core, line_addr_t base, int lines, output longint cycles);
+  // and the lines read. With a stop time, no read is started after it.
+  task automatic pf_seq_read(string what, int core, line_addr_t base, int lines, longint stop_after,
+                             output longint cycles, output int lines_read);
     longint t0;
     int shown;
     t0 = model.cycle;
     pf_feed_start(8'(1) << core, base, 0, lines, lines);
     shown = 0;
-    while (pf_feed_next[core] < lines || !all_idle()) begin
+    while (pf_feed_on && (pf_feed_next[core] < lines || !all_idle())) begin
       next_cycle();
       if (pf_feed_next[core] >= shown + 8192) begin
         shown += 8192;
         $display("tb: [%0d] %s: %0d of %0d lines asked for, %0d cycles", model.cycle, what, shown, lines,
                  model.cycle - t0);
       end
+      if (stop_after > 0 && model.cycle - t0 >= stop_after) pf_feed_on = 0;
     end
     cycles = model.cycle - t0;
     pf_feed_on = 0;
-    next_cycle();
-    $display("tb: [%0d] %s: %0d lines read in %0d cycles, %0.2f cycles per line", model.cycle, what, lines, cycles,
-             real'(cycles) / lines);
+    wait_idle();
+    lines_read = int'(pf_feed_next[core]);
+    if (lines_read < lines)
+      $display("tb: [%0d] %s: stopped after %0d cycles with %0d of %0d lines read", model.cycle, what, cycles,
+               lines_read, lines);
+    else
+      $display("tb: [%0d] %s: %0d lines read in %0d cycles, %0.2f cycles per line", model.cycle, what, lines, cycles,
+               real'(cycles) / lines);
   endtask
 
   // One core reads 4 MiB in order with at most two reads outstanding, with
-  // prefetching off and then on. The second run reads another range after
-  // a whole-cache Flush, so both start from an empty cache.
+  // prefetching on and then off. The second run reads another range after
+  // a whole-cache Flush, so both start from an empty cache. It stops once
+  // it has taken twice the cycles of the first, which decides the target,
+  // unless +PF_SEQ_FULL asks for its whole length.
   task test_pf_seq();
     string what;
-    int lines;
+    int lines, read_on, read_off;
     line_addr_t base_off, base_on;
-    longint cycles_off, cycles_on;
+    longint cycles_off, cycles_on, stop_after;
     logic [APB_DATA_WIDTH-1:0] misses_off, fills_off, useful_off, misses_on, fills_on, useful_on, ctrl;
-    bit ok, completed;
+    bit ok, completed, full;
     what = "pf_seq";
     lines = 65536;
     if ($value$plusargs("PF_SEQ_LINES=%d", lines)) ;
-    base_off = line_addr_t'(32'h0040_0000);
+    full = $test$plusargs("PF_SEQ_FULL");
     base_on = line_addr_t'(32'h0050_0000);
+    base_off = line_addr_t'(32'h0040_0000);
     $display("tb: %s: SETS %0d. A read in order meets each line once, so the cache size does not change the figure.",
              what, cfg.sets);
     cfg.active = 8'h01;
@@ -198,45 +209,56 @@
     set_irq_enable(32'(1) << IRQ_MNT_DONE);
     $display("tb: %s: core 0 alone in partition 0, %0d lines read in order, at most %0d reads outstanding, memory latency %0d cycles",
              what, lines, cfg.max_outstanding, cfg.mem_latency);
-
-    // Prefetching off, as after reset
     rd(R_PF_CTRL, ctrl);
     if (ctrl != 0) model.fail($sformatf("%s: PF_CTRL0 reads %s after reset, expected zero", what, pf_ctrl_text(ctrl)));
-    pf_clear_counts(0);
-    $display("tb: %s: prefetching off, lines 0x%0h to 0x%0h", what, base_off, base_off + line_addr_t'(lines - 1));
-    pf_seq_read({what, " off"}, 0, base_off, lines, cycles_off);
-    pf_read_counts(0, misses_off, fills_off, useful_off);
-    $display("tb: %s: prefetching off: MISS_COUNT0 %0d, PF_FILLS0 %0d, PF_USEFUL0 %0d", what, misses_off, fills_off,
-             useful_off);
-    if (misses_off != 32'(lines))
-      model.fail($sformatf("%s: MISS_COUNT0 %0d after reading %0d absent lines with prefetching off", what, misses_off,
-                           lines));
-    if (fills_off != 0 || useful_off != 0)
-      model.fail($sformatf("%s: PF_FILLS0 %0d and PF_USEFUL0 %0d with prefetching off", what, fills_off, useful_off));
 
-    // Empty the cache
-    $display("tb: %s: whole-cache Flush", what);
-    mnt_run(mnt_all_cmd(MNT_FLUSH), completed);
-    if (!completed) return;
-
-    // Prefetching on, over another range
+    // Prefetching on
     pf_enable(0, ok);
     if (!ok) begin
-      model.fail($sformatf("%s: the control block did not take PF_CTRL0, so the second run was not made", what));
+      model.fail($sformatf("%s: the control block did not take PF_CTRL0, so the measurement was not run", what));
       return;
     end
     pf_clear_counts(0);
     $display("tb: %s: prefetching on, lines 0x%0h to 0x%0h", what, base_on, base_on + line_addr_t'(lines - 1));
-    pf_seq_read({what, " on"}, 0, base_on, lines, cycles_on);
+    pf_seq_read({what, " on"}, 0, base_on, lines, 0, cycles_on, read_on);
     pf_read_counts(0, misses_on, fills_on, useful_on);
     rd(R_PF_CTRL, ctrl);
     $display("tb: %s: prefetching on: MISS_COUNT0 %0d, PF_FILLS0 %0d, PF_USEFUL0 %0d, PF_CTRL0 %s", what, misses_on,
              fills_on, useful_on, pf_ctrl_text(ctrl));
+
+    // Empty the cache and turn prefetching off
+    $display("tb: %s: whole-cache Flush", what);
+    mnt_run(mnt_all_cmd(MNT_FLUSH), completed);
+    if (!completed) return;
+    wr(R_PF_CTRL, 32'h0);
+    rd(R_PF_CTRL, ctrl);
+    if (ctrl[0] !== 1'b0) model.fail($sformatf("%s: PF_CTRL0 reads %s after writing zero", what, pf_ctrl_text(ctrl)));
+    wait_cycles(4);
+    pf_clear_counts(0);
+
+    // Prefetching off, over another range
+    stop_after = full ? 0 : 2 * cycles_on;
+    $display("tb: %s: prefetching off, lines 0x%0h to 0x%0h, %s", what, base_off, base_off + line_addr_t'(lines - 1),
+             full ? "to the end" : $sformatf("stopping after %0d cycles", stop_after));
+    pf_seq_read({what, " off"}, 0, base_off, lines, stop_after, cycles_off, read_off);
+    pf_read_counts(0, misses_off, fills_off, useful_off);
+    $display("tb: %s: prefetching off: MISS_COUNT0 %0d, PF_FILLS0 %0d, PF_USEFUL0 %0d", what, misses_off, fills_off,
+             useful_off);
+    if (misses_off != 32'(read_off))
+      model.fail($sformatf("%s: MISS_COUNT0 %0d after reading %0d absent lines with prefetching off", what, misses_off,
+                           read_off));
+    if (fills_off != 0 || useful_off != 0)
+      model.fail($sformatf("%s: PF_FILLS0 %0d and PF_USEFUL0 %0d with prefetching off", what, fills_off, useful_off));
     drain();
-    report("sequential read time with prefetching",
-           $sformatf("%0.3f of the time without (%0d against %0d cycles for %0d lines)",
-                     real'(cycles_on) / real'(cycles_off), cycles_on, cycles_off, lines),
-           "at most half", cycles_on * 2 <= cycles_off);
+    if (read_off < lines)
+      report("sequential read time with prefetching",
+             $sformatf("below 0.5 of the time without (%0d cycles for %0d lines, against a run without prefetching stopped unfinished after %0d cycles with %0d lines read)",
+                       cycles_on, lines, cycles_off, read_off), "at most half", cycles_on * 2 <= cycles_off);
+    else
+      report("sequential read time with prefetching",
+             $sformatf("%0.3f of the time without (%0d against %0d cycles for %0d lines)",
+                       real'(cycles_on) / real'(cycles_off), cycles_on, cycles_off, lines),
+             "at most half", cycles_on * 2 <= cycles_off);
     report("sequential read misses with prefetching",
            $sformatf("%0.2f%% of the lines read (MISS_COUNT0 %0d of %0d lines)", real'(misses_on) * 100.0 / lines,
                      misses_on, lines), "at most 10%", longint'(misses_on) * 10 <= longint'(lines));
@@ -315,8 +337,8 @@
   endtask
 
   // A partition with a bandwidth budget reads in order with prefetching on.
-  // Its demand misses alone stay below the rate, so the prefetches take the
-  // rest of the budget. The same streams then run unlimited for comparison.
+  // Its demand misses alone stay below the rate, so the prefetches raise
+  // its reads toward it. The same streams then run unlimited for comparison.
   task test_pf_budget();
     string what;
     int rate, burst, windows, cores, window_bound, total, worst, worst_window, after_first;
