@@ -74,9 +74,6 @@ class gw_tb_pf_streams;
   int distance[NUM_PARTS];
   int part_of[NUM_CORES];
 
-  // Set when next met last exactly, which the specification leaves open
-  bit next_at_last;
-
   function new();
     foreach (s[c, k]) s[c][k].used = 0;
     foreach (degree[p]) begin
@@ -130,9 +127,8 @@ class gw_tb_pf_streams;
     if (!s[core][k].confirmed) return;
 
     // Ask from next onwards, within the distance and the page
-    if (s[core][k].next == s[core][k].last) next_at_last = 1;
-    if (s[core][k].dir > 0 && s[core][k].next < s[core][k].last) s[core][k].next = s[core][k].last + 1;
-    if (s[core][k].dir < 0 && s[core][k].next > s[core][k].last) s[core][k].next = s[core][k].last - 1;
+    if (s[core][k].dir > 0 && s[core][k].next <= s[core][k].last) s[core][k].next = s[core][k].last + 1;
+    if (s[core][k].dir < 0 && s[core][k].next >= s[core][k].last) s[core][k].next = s[core][k].last - 1;
     while (asked.size() < degree[part] && s[core][k].next >= 0 && s[core][k].next < PF_PAGE_LINES
            && (s[core][k].next - s[core][k].last) * s[core][k].dir <= distance[part]) begin
       line_addr_t x;
@@ -529,12 +525,18 @@ class gw_tb_pf;
     end
   endfunction
 
+  function void count_down(ref int counts[line_addr_t], input line_addr_t a);
+    if (!counts.exists(a)) return;
+    counts[a] = counts[a] - 1;
+    if (counts[a] <= 0) counts.delete(a);
+  endfunction
+
   function void burst_close(pf_burst_t b, bit write);
     for (int i = 0; i < b.count; i++) begin
       line_addr_t a;
       a = b.first + line_addr_t'(i);
-      if (io_lines.exists(a) && --io_lines[a] <= 0) io_lines.delete(a);
-      if (write && io_write_lines.exists(a) && --io_write_lines[a] <= 0) io_write_lines.delete(a);
+      count_down(io_lines, a);
+      if (write) count_down(io_write_lines, a);
     end
   endfunction
 
@@ -546,7 +548,7 @@ class gw_tb_pf;
     q = reqs[core][txn];
     reqs[core][txn].open = 0;
     a = q.addr;
-    if (core_reads_open.exists(a) && --core_reads_open[a] <= 0) core_reads_open.delete(a);
+    count_down(core_reads_open, a);
     if (line_reads.exists(a))
       foreach (line_reads[a][i])
         if (reads.exists(line_reads[a][i]) && reads[line_reads[a][i]].ar >= q.sent) in_window.push_back(line_reads[a][i]);
@@ -589,9 +591,7 @@ class gw_tb_pf;
           int t;
           logic [27:0] page;
           t = int'(m.txn);
-          if (reqs[c][t].open && core_reads_open.exists(reqs[c][t].addr)
-              && --core_reads_open[reqs[c][t].addr] <= 0)
-            core_reads_open.delete(reqs[c][t].addr);
+          if (reqs[c][t].open) count_down(core_reads_open, reqs[c][t].addr);
           reqs[c][t].open = 1;
           reqs[c][t].addr = m.addr;
           reqs[c][t].op = int'(m.op);
@@ -794,10 +794,12 @@ class gw_tb_pf;
       model.fail($sformatf("PF_CTRL%0d reads 0x%08h, expected %s (%s)", p, rdata, expected, what));
   endtask
 
-  // Clear every counter the checks compare, with nothing in flight
+  // Clear every counter the checks compare, with nothing in flight, so
+  // that the sums of two counters can be checked
   task automatic counters_clear(gw_tb_apb apb);
     logic [APB_DATA_WIDTH-1:0] rdata;
     bit ready, slverr;
+    wait_quiet(100);
     for (int k = 0; k < PF_KINDS; k++)
       for (int p = 0; p < NUM_PARTS; p++) begin
         apb.transfer(1, counter_reg(k, p), 32'h0, rdata, ready, slverr);
