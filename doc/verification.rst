@@ -238,11 +238,10 @@ whole-line reads of random lines of a 1 MiB region, four at a time, timed
 from the AR handshake to the last R beat, and the run without the Load uses
 another region of the same size. No target is stated for their latency.
 
-Three tests measure the prefetcher. Unless a test says otherwise, PF_CTRL
-of the prefetching partition is written with EN set, ADAPT clear, DEGREE 4
-and DISTANCE 32 (``0x00002041``, which reads back as ``0x00202041``), and
-``+PF_DEGREE``, ``+PF_DISTANCE`` and ``+PF_ADAPT`` change it for a run by
-hand.
+Three tests measure the prefetcher. Each writes PF_CTRL of its prefetching
+partition with EN set, ADAPT clear, DEGREE 4 and DISTANCE 32
+(``0x00002041``, which reads back as ``0x00202041``), and ``+PF_DEGREE``,
+``+PF_DISTANCE`` and ``+PF_ADAPT`` change it for a run by hand.
 
 ``top_pf_seq`` has core 0 alone read 65,536 lines (4 MiB) in address order
 with at most two reads outstanding, first with prefetching on and then
@@ -272,9 +271,9 @@ outstanding. Without prefetching such a core reads one line per 46 cycles
 (the second run of ``top_pf_seq``), so the two cores alone would read about
 44.5 lines per window, below the rate, and the prefetches raise the reads
 toward it. The test counts the AR handshakes of the streams' lines in 24
-windows of 1,024 cycles from the start of the streams. Every window must stay within RATE + BURST + 20 + 1 lines and
-windows 0 to k within BURST + 20 + 1 + (k + 1) x RATE, as in
-``io_write_budget``. The streams then run four more windows with BW_RATE1
+windows of 1,024 cycles from the start of the streams. Every window must
+stay within RATE + BURST + 20 + 1 lines and windows 0 to k within
+BURST + 20 + 1 + (k + 1) x RATE, as in ``io_write_budget``. The streams then run four more windows with BW_RATE1
 unlimited, and they must read more than the window bound in each of them
 on average, which shows that the budget held them back. The test fails as
 a corner not reached when that comparison fails or when no prefetched line
