@@ -253,8 +253,8 @@ It also checks that the run without prefetching counts one miss per line
 and no prefetch. That run starts no read after twice the cycles of the
 first, because the target is then met, and the test prints the lines it
 read by then. With ``+PF_SEQ_FULL`` it reads all 65,536 lines, which
-gives the exact ratio and takes about 1,050 CPU seconds instead of about
-600. The test uses 16 sets per bank to keep its run short. A read in
+gives the exact ratio, and the test then runs about 3.7 million cycles
+instead of 2.2 million. The test uses 16 sets per bank to keep its run short. A read in
 order meets each line once, so the cache size does not change the
 figure.
 
