@@ -238,6 +238,48 @@ whole-line reads of random lines of a 1 MiB region, four at a time, timed
 from the AR handshake to the last R beat, and the run without the Load uses
 another region of the same size. No target is stated for their latency.
 
+Three tests measure the prefetcher. Each writes PF_CTRL of its prefetching
+partition with EN set, ADAPT clear, DEGREE 4 and DISTANCE 32
+(``0x00002041``, which reads back as ``0x00202041``), and ``+PF_DEGREE``,
+``+PF_DISTANCE`` and ``+PF_ADAPT`` change it for a run by hand.
+
+``top_pf_seq`` has core 0 alone read 65,536 lines (4 MiB) in address order
+with at most two reads outstanding, first with prefetching on and then
+with it off. The second run reads another 4 MiB range after a whole-cache
+Flush, so both runs start from an empty cache. The test fails when the
+run without prefetching takes less than twice the cycles of the run with
+it, or when MISS_COUNT0 of the run with it exceeds 10% of the lines read.
+It also checks that the run without prefetching counts one miss per line
+and no prefetch. That run starts no read after twice the cycles of the
+first, because the target is then met, and the test prints the lines it
+read by then. With ``+PF_SEQ_FULL`` it reads all 65,536 lines, which
+gives the exact ratio, and the test then runs about 3.7 million cycles
+instead of 2.2 million. The test uses 16 sets per bank to keep its run short. A read in
+order meets each line once, so the cache size does not change the
+figure.
+
+``top_isolation_pf`` repeats ``top_isolation`` with PF_CTRL1 set and with
+cores 1 to 7 reading their 8 MiB regions in address order, so that the
+streams train the prefetcher. Its targets are those of ``top_isolation``.
+The test prints MISS_COUNT1, PF_FILLS1 and PF_USEFUL1 at the end and fails
+if partition 1 installed no prefetched line.
+
+``top_pf_budget`` puts cores 0 and 1 in partition 1 with BW_RATE1 64 lines
+per 1,024 cycles and BW_BURST1 4, and every other partition unlimited. Each
+core reads its own region in address order with at most two reads
+outstanding. Without prefetching such a core reads one line per 46 cycles
+(the second run of ``top_pf_seq``), so the two cores alone would read about
+44.5 lines per window, below the rate, and the prefetches raise the reads
+toward it. The test counts the AR handshakes of the streams' lines in 24
+windows of 1,024 cycles from the start of the streams. Every window must
+stay within RATE + BURST + 20 + 1 lines and windows 0 to k within
+BURST + 20 + 1 + (k + 1) x RATE, as in ``io_write_budget``. The streams then run four more windows with BW_RATE1
+unlimited, and they must read more than the window bound in each of them
+on average, which shows that the budget held them back. The test fails as
+a corner not reached when that comparison fails or when no prefetched line
+was installed in the limited windows. At the end, the count of the streams'
+reads must equal MISS_COUNT1 plus PF_FILLS1.
+
 
 Scoreboard
 ==========

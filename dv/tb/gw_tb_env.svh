@@ -148,6 +148,7 @@ class gw_tb_env;
         lock_measure_preset();
         pf_preset();
         pfx_preset();
+        pf_measure_preset();
       end
     endcase
   endfunction
@@ -237,6 +238,7 @@ class gw_tb_env;
         if (!known) run_lock_measure(known);
         if (!known) run_pf(known);
         if (!known) run_pfx(known);
+        if (!known) run_pf_measure(known);
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
     endcase
@@ -943,6 +945,7 @@ class gw_tb_env;
   `include "gw_tb_lock_measure.svh"
   `include "gw_tb_pf_cases.svh"
   `include "gw_tb_pfx_cases.svh"
+  `include "gw_tb_pf_measure.svh"
 
   task finish();
     if (stash.used) stash_end_check("end of test");
