@@ -4,6 +4,12 @@
   localparam int ALL_QUIET_SET = 14;
   localparam int ALL_IO_LINES = 44;
 
+  // Streams read lines 0 to 43 of their pages, the sets of the I/O lines,
+  // and DISTANCE stays at 12 or below, so that no prefetch reaches line 56
+  // of a page or above, which lies in the quiet sets 14 and 15
+  localparam int ALL_PAGE_TOP = ALL_IO_LINES - 1;
+  localparam int ALL_PF_DISTANCE = 12;
+
   longint all_counts[string];
   bit all_pause;
   bit all_paused[2];
@@ -77,6 +83,7 @@
     n["stash hints"] = stash.hints_total;
     n["stash hint reads"] = 0;
     foreach (l1[c]) n["stash hint reads"] += l1[c].n_hint_reads;
+    n["page stream reads"] = page_reads();
   endfunction
 
   function void all_show(string when);
@@ -105,7 +112,7 @@
     int p, kind;
     bit ok;
     p = $urandom_range(NUM_PARTS - 1);
-    kind = $urandom_range(8);
+    kind = $urandom_range(9);
     case (kind)
       0: begin
         logic [31:0] v;
@@ -136,6 +143,7 @@
         all_count("writes of STASH_CTRL");
       end
       8: all_lock_write();
+      9: all_pf_write(p, pf_random_value(ALL_PF_DISTANCE, 30, 20));
       default: begin
         reg_write(R_TRK_TIMEOUT, $urandom_range(1) ? 32'h0 : 32'($urandom_range(300, 3000)), ok);
         all_count("writes of TRK_TIMEOUT");
@@ -174,7 +182,37 @@
     all_count(taken ? "writes of WAY_LOCK" : "writes of WAY_LOCK refused");
   endtask
 
+  task automatic all_pf_write(int p, logic [APB_DATA_WIDTH-1:0] v);
+    bit taken;
+    pf_ctrl_write(p, v, taken);
+    all_count(taken ? "writes of PF_CTRL" : "writes of PF_CTRL refused");
+  endtask
+
+  // Prefetching on, with random fields, for the partitions the cores use
+  task automatic all_pf_setup();
+    for (int p = 0; p < 4; p++) all_pf_write(p, pf_random_value(ALL_PF_DISTANCE, 0, 20));
+  endtask
+
+  // Writes that every seed makes early, whatever the random writes reach:
+  // a refused WAY_LOCK, three WAY_MASK writes that keep several ways, and a
+  // refused PF_CTRL
+  task automatic all_reg_first();
+    bit taken;
+    lock_write(32'h0000_FFFF, taken);
+    if (taken) all_lock = 16'hFFFF;
+    all_count(taken ? "writes of WAY_LOCK" : "writes of WAY_LOCK refused");
+    for (int i = 0; i < 3; i++) begin
+      logic [15:0] m;
+      wait_cycles($urandom_range(40, 300));
+      m = 16'($urandom) | (16'h000F << (4 * $urandom_range(3)));
+      way_mask_write($urandom_range(NUM_PARTS - 1), 32'(m), taken);
+      all_count(taken ? "writes of WAY_MASK" : "writes of WAY_MASK refused");
+    end
+    all_pf_write($urandom_range(NUM_PARTS - 1), pf_random_value(ALL_PF_DISTANCE, 100));
+  endtask
+
   task all_reg_thread();
+    all_reg_first();
     while (!all_over) begin
       if (all_pause) begin
         all_paused[0] = 1;
@@ -479,6 +517,7 @@
     wait_idle();
     check_first_access();
     stash_ctrl(NUM_CORES'($urandom));
+    all_pf_setup();
     foreach (first[i])
       if (!first[i].answered && first[i].write) model.fail($sformatf("all_mix: %s offered from the reset release not answered",
                                                                      first[i].describe()));
@@ -536,6 +575,9 @@
     io_timing(60, 60);
     $display("tb: all_mix: %0d shared lines and 6 private lines per core, split L1s, the I/O master on %0d of them, maintenance, register writes, memory errors and injected RAM errors",
              shared.size(), ALL_IO_LINES);
+
+    page_streams("all_mix", $urandom_range(2, 4), '1, '{base}, ALL_PAGE_TOP, 30, 70);
+    all_pf_setup();
 
     all_over = 0;
     all_pause = 0;
@@ -612,6 +654,8 @@
     minimum["maintenance Load address"] = 3;
     minimum["writes of WAY_LOCK"] = 2;
     minimum["writes of WAY_LOCK refused"] = 1;
+    minimum["writes of PF_CTRL"] = 1;
+    minimum["writes of PF_CTRL refused"] = 1;
     foreach (minimum[k])
       if (!n.exists(k) || n[k] < minimum[k])
         model.fail($sformatf("all_mix: %0d events of kind \"%s\", at least %0d required", n.exists(k) ? n[k] : 0, k,

@@ -424,6 +424,28 @@
     if (bound_loads == 0) model.fail($sformatf("%s: no Load ran beside the traffic", what));
   endtask
 
+  // Page streams on a few cores with prefetching on for their partitions.
+  // PF_CTRL is the one register that the bound lets the test write under
+  // traffic, because it reaches no bank.
+  task automatic bound_pf_setup(string what, bit [NUM_CORES-1:0] allowed, logic [APB_DATA_WIDTH-1:0] core_part);
+    stream_core_part = core_part;
+    page_streams(what, $urandom_range(2, 3), allowed, '{fresh_page()}, PAGE_LINES - 1, 20, 60);
+    stream_pf_setup(what, 32, 0);
+  endtask
+
+  task automatic bound_pf_writes(string what);
+    pf_writes_on = 1;
+    fork
+      pf_write_thread(what, 300, 2000, 32);
+    join_none
+  endtask
+
+  function void bound_pf_stop(string what);
+    pf_writes_on = 0;
+    page_streams_stop();
+    $display("tb: %s: %0d page stream reads", what, page_reads());
+  endfunction
+
   // One core's response buffer kept full while the others hit its lines
   task test_bound_rsp_full();
     pool_t pool;
@@ -435,6 +457,7 @@
     lock_set(16'h0003);
     set_irq_enable(32'(1) << IRQ_MNT_DONE);
     bound_stash_setup(what);
+    bound_pf_setup(what, 8'hFE, 32'h0);
     bound_begin(what);
 
     // Put every line in bank 0, so that core 0 can have more transactions
@@ -445,6 +468,7 @@
     $display("tb: %s: core 0 returns rsp down credits only 20 of every 220 cycles, all cores on %0d shared lines of bank 0",
              what, pool.size());
     bound_stash_feed(pool);
+    bound_pf_writes(what);
     bound_traffic_on = 1;
     fork
       hold_credits(0, 200, 20);
@@ -455,6 +479,7 @@
       end
       bound_load_feed(what, pool, '{0, 1}, 400);
     join
+    bound_pf_stop(what);
     l1[0].store_pct_override = -1;
     $display("tb: %s: core 0 %0d grants, %0d snoops, the other cores %0d grants", what, l1[0].n_grants,
              l1[0].n_snoops, sum_grants() - l1[0].n_grants);
@@ -495,6 +520,7 @@
     lock_set(16'h0101);
     set_irq_enable(32'(1) << IRQ_MNT_DONE);
     bound_stash_setup(what);
+    bound_pf_setup(what, 8'hFF, 32'h3322_1100);
     bound_begin(what);
 
     // Build 64 lines per partition over two sets of every bank, twice what
@@ -507,6 +533,7 @@
     $display("tb: %s: stores on 256 lines in two sets per bank, write responses up to %0d cycles late", what,
              cfg.mem_b_delay_max);
     bound_stash_feed(mnt_universe);
+    bound_pf_writes(what);
     bound_traffic_on = 1;
     fork
       begin
@@ -520,6 +547,7 @@
         bound_load_feed(what, mnt_universe, '{0, 1, 2, 3}, 600);
       end
     join
+    bound_pf_stop(what);
     $display("tb: %s: %0d lines written to memory", what, mem_writes() - writes_before);
     if (mem_writes() - writes_before < 200)
       model.fail($sformatf("%s: only %0d memory writes, so the writeback buffer was not kept busy", what,
@@ -552,6 +580,7 @@
     lock_set(16'h0003);
     set_irq_enable(32'(1) << IRQ_MNT_DONE);
     bound_stash_setup(what);
+    bound_pf_setup(what, 8'hF1, 32'h3300_2110);
     bound_begin(what);
     if (env_stated[T_TOKEN] < 256)
       model.fail($sformatf("%s: stated T_K %0d, but partition 1 gains one token every 256 cycles", what,
@@ -571,6 +600,7 @@
              what);
     t0 = model.cycle;
     bound_stash_feed(hot);
+    bound_pf_writes(what);
     bound_traffic_on = 1;
     fork
       begin
@@ -582,6 +612,7 @@
       end
       bound_load_feed(what, hot, '{1, 3}, 2000);
     join
+    bound_pf_stop(what);
     for (int p = 0; p < 4; p++) rd(R_MISS_COUNT + 12'(4 * p), misses[p]);
     $display("tb: %s: misses per partition over %0d cycles: %0d %0d %0d %0d", what, model.cycle - t0, misses[0],
              misses[1], misses[2], misses[3]);
@@ -612,6 +643,7 @@
     wr(R_WAY_MASK + 12'h4, 32'h0000_0070);
     set_irq_enable(32'(1) << IRQ_MNT_DONE);
     bound_stash_setup(what);
+    bound_pf_setup(what, 8'hF9, 32'h0000_0110);
     bound_begin(what);
     limit = bound_life(TRK_ENTRIES - 1);
     $display("tb: %s: cores 1 and 2 miss on set %0d of bank %0d, one miss each in flight, in a mask of ways 4 to 6",
@@ -623,7 +655,9 @@
       l1[c].stream_on = 1;
       l1[c].random_on = 1;
     end
+    foreach (l1[c]) if (stream_cores[c]) l1[c].random_on = 1;
     bound_stash_feed(shared_pool(16));
+    bound_pf_writes(what);
     wait_cycles(2000);
 
     // Each Flush must complete within 6 L for its wait and L for its own life
@@ -641,6 +675,7 @@
       wait_cycles($urandom_range(50, 200));
     end
     stash_feed_on = 0;
+    bound_pf_stop(what);
     foreach (l1[c]) begin
       l1[c].stream_on = 0;
       l1[c].random_on = 0;

@@ -506,3 +506,98 @@
       model.fail("corner not reached: the miss on B never evicted A after its PutM was taken");
     case_end(what);
   endtask
+
+  // Page streams with prefetching
+
+  localparam int PAGE_LINES = 64;
+  localparam longint unsigned PAGE_REGION = 64'h0200_0000;
+
+  int page_next;
+  logic [APB_DATA_WIDTH-1:0] stream_core_part;
+  bit [NUM_CORES-1:0] stream_cores;
+  bit pf_writes_on;
+
+  function line_addr_t fresh_page();
+    page_next++;
+    return line_addr_t'(PAGE_REGION + longint'(page_next) * PAGE_LINES);
+  endfunction
+
+  // Start page streams on n random cores of those allowed, each through
+  // three pages of its own and the shared pages given, at or below line
+  // index top
+  function void page_streams(string what, int n, bit [NUM_CORES-1:0] allowed, line_addr_t shared[$], int top,
+                             int pct_min, int pct_max);
+    int order[$];
+    stream_cores = '0;
+    foreach (l1[c]) if (cfg.active[c] && allowed[c]) order.push_back(c);
+    order.shuffle();
+    for (int i = 0; i < n && i < order.size(); i++) begin
+      line_addr_t pages[$];
+      int c;
+      c = order[i];
+      pages = shared;
+      for (int k = 0; k < 3; k++) pages.push_back(fresh_page());
+      l1[c].page_start(pages, $urandom_range(pct_min, pct_max), $urandom_range(1, 4), top);
+      stream_cores[c] = 1'b1;
+      $display("tb: %s: core %0d streams through %0d pages, %0d%% of its operations, %0d reads outstanding at most",
+               what, c, pages.size(), l1[c].page_pct, l1[c].page_depth);
+    end
+  endfunction
+
+  function void page_streams_stop();
+    foreach (l1[c]) l1[c].page_on = 0;
+  endfunction
+
+  function longint page_reads();
+    longint n;
+    n = 0;
+    foreach (l1[c]) n += l1[c].n_page_reads;
+    return n;
+  endfunction
+
+  // Turn prefetching on, with random fields, for every partition of a
+  // streaming core. DISTANCE stays at or below max_distance.
+  task automatic stream_pf_setup(string what, int max_distance, int off_pct);
+    bit [NUM_PARTS-1:0] parts;
+    parts = '0;
+    foreach (l1[c]) if (stream_cores[c]) parts[stream_core_part[4*c+:3]] = 1'b1;
+    for (int p = 0; p < NUM_PARTS; p++)
+      if (parts[p]) begin
+        logic [APB_DATA_WIDTH-1:0] v;
+        bit taken;
+        v = pf_random_value(max_distance, 0, off_pct);
+        pf_ctrl_write(p, v, taken);
+        $display("tb: %s: PF_CTRL%0d 0x%08h (EN %0d, ADAPT %0d, DEGREE %0d, DISTANCE %0d)", what, p, v, v[0], v[1],
+                 v[6:4], v[13:8]);
+      end
+  endtask
+
+  // Random traffic with stash writes, and page streams from some cores in
+  // partitions of their own with prefetching on
+  task test_random_mix();
+    pool_t pool;
+    pool = shared_pool(12);
+    page_streams("random_mix", $urandom_range(2, 5), '1, '{fresh_page()}, PAGE_LINES - 1, 40, 90);
+    stream_core_part = '0;
+    foreach (l1[c]) stream_core_part[4*c+:3] = stream_cores[c] ? 3'($urandom_range(1, 3)) : 3'($urandom_range(3));
+    wr(R_CORE_PART, stream_core_part);
+    $display("tb: random_mix: CORE_PART 0x%08h", stream_core_part);
+    stream_pf_setup("random_mix", 32, 15);
+    test_random_stash(pool);
+    $display("tb: random_mix: %0d page stream reads", page_reads());
+  endtask
+
+  // Random PF_CTRL writes while the flag is up, taken and refused
+  task automatic pf_write_thread(string what, int gap_min, int gap_max, int max_distance);
+    longint taken0, refused0;
+    taken0 = pf_writes_taken;
+    refused0 = pf_writes_refused;
+    while (pf_writes_on) begin
+      bit taken;
+      wait_cycles($urandom_range(gap_min, gap_max));
+      if (!pf_writes_on) break;
+      pf_ctrl_write($urandom_range(NUM_PARTS - 1), pf_random_value(max_distance, 25, 15), taken);
+    end
+    $display("tb: %s: PF_CTRL writes under traffic, %0d taken and %0d refused", what, pf_writes_taken - taken0,
+             pf_writes_refused - refused0);
+  endtask

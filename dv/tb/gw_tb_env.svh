@@ -197,7 +197,7 @@ class gw_tb_env;
     reset_dut(10);
     case (cfg.test)
       "smoke", "random_init": test_random(shared_pool(8));
-      "random_mix": test_random_stash(shared_pool(12));
+      "random_mix": test_random_mix();
       "credits_min": test_random(shared_pool(12));
       "dr1_victim_hit": test_victim_hit();
       "dr3_bank_saturate": test_bank_saturate();

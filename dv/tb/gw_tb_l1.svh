@@ -88,6 +88,20 @@ class gw_tb_l1;
   longint stream_tag;
   int store_pct_override = -1;
   int ops_done;
+
+  // Reads in line order through 4 KiB pages, beside the random accesses
+  bit page_on;
+  int page_pct;
+  int page_depth;
+  int page_top;
+  line_addr_t page_list[$];
+  line_addr_t page_base;
+  int page_index;
+  int page_step;
+  int page_left;
+  int page_txns[$];
+  line_addr_t page_lines[$];
+  longint n_page_reads, n_page_runs, n_page_ends;
   int unsigned store_seq;
 
   // Credits held for the channels into the L2
@@ -215,6 +229,66 @@ class gw_tb_l1;
   function void start_credits(longint from);
     for (int i = 0; i < cfg.rspdn_depth; i++) rspdn_ret.push_back(from + longint'(i));
     for (int i = 0; i < cfg.fwd_depth; i++) fwd_ret.push_back(from + longint'(i));
+  endfunction
+
+  // Stream through the pages given, each run starting at a random line and
+  // going up or down, with at most depth reads of the stream outstanding.
+  // Every read stays at or below line index top of its page.
+  function void page_start(line_addr_t pages[$], int pct, int depth, int top = 63);
+    page_list = pages;
+    page_pct = pct;
+    page_depth = depth;
+    page_top = top;
+    page_txns.delete();
+    page_lines.delete();
+    page_next_run();
+    page_on = 1;
+  endfunction
+
+  function void page_next_run();
+    int first;
+    page_base = page_list[$urandom_range(page_list.size() - 1)];
+    page_step = $urandom_range(1) ? 1 : -1;
+    first = $urandom_range(page_top);
+    if ($urandom_range(3) == 0) page_left = $urandom_range(4, 16);
+    else page_left = page_step > 0 ? page_top + 1 - first : first + 1;
+    page_index = first;
+    n_page_runs++;
+  endfunction
+
+  // Stream reads still waiting for their grant
+  function int page_open();
+    int n;
+    n = 0;
+    for (int i = page_txns.size() - 1; i >= 0; i--)
+      if (pend[page_txns[i]].kind == PEND_READ && pend[page_txns[i]].addr == page_lines[i]) n++;
+      else begin
+        page_txns.delete(i);
+        page_lines.delete(i);
+      end
+    return n;
+  endfunction
+
+  // Issue the next read of the stream; 0 when it must wait
+  function bit page_read();
+    tb_op_t o;
+    longint reqs_before;
+    o.addr = page_base + line_addr_t'(page_index);
+    o.word = $urandom_range(WORDS_PER_LINE - 1);
+    o.kind = cfg.split_l1 && $urandom_range(99) < cfg.fetch_pct ? OP_FETCH : OP_LOAD;
+    o.measure = 0;
+    reqs_before = n_reqs;
+    if (!try_access(o)) return 0;
+    if (n_reqs != reqs_before) begin
+      page_txns.push_back(line_txn[o.addr]);
+      page_lines.push_back(o.addr);
+    end
+    n_page_reads++;
+    page_index += page_step;
+    page_left--;
+    if (page_index < 0 || page_index > page_top) n_page_ends++;
+    if (page_left <= 0 || page_index < 0 || page_index > page_top) page_next_run();
+    return 1;
   endfunction
 
   function bit outputs_low();
@@ -971,16 +1045,20 @@ class gw_tb_l1;
         stream_count++;
         stream_tag++;
       end else n_blocked++;
-    end else if (random_on && pool.size() > 0 && ops_done < cfg.ops_per_core
+    end else if (random_on && (pool.size() > 0 || page_on) && ops_done < cfg.ops_per_core
                  && $urandom_range(99) < cfg.op_pct) begin
-      tb_op_t o;
-      o.addr = pool[$urandom_range(pool.size() - 1)];
-      o.word = $urandom_range(WORDS_PER_LINE - 1);
-      o.kind = ($urandom_range(99) < (store_pct_override >= 0 ? store_pct_override : cfg.store_pct)) ?
-          OP_STORE : OP_LOAD;
-      if (cfg.split_l1 && o.kind == OP_LOAD && $urandom_range(99) < cfg.fetch_pct) o.kind = OP_FETCH;
-      o.measure = 0;
-      if (!try_access(o)) n_blocked++;
+      if (page_on && (pool.size() == 0 || $urandom_range(99) < page_pct)) begin
+        if (page_open() >= page_depth || !page_read()) n_blocked++;
+      end else begin
+        tb_op_t o;
+        o.addr = pool[$urandom_range(pool.size() - 1)];
+        o.word = $urandom_range(WORDS_PER_LINE - 1);
+        o.kind = ($urandom_range(99) < (store_pct_override >= 0 ? store_pct_override : cfg.store_pct)) ?
+            OP_STORE : OP_LOAD;
+        if (cfg.split_l1 && o.kind == OP_LOAD && $urandom_range(99) < cfg.fetch_pct) o.kind = OP_FETCH;
+        o.measure = 0;
+        if (!try_access(o)) n_blocked++;
+      end
     end
 
     // Random voluntary evictions
@@ -1084,6 +1162,9 @@ class gw_tb_l1;
     if (cfg.split_l1)
       $display("core %0d: fetches %0d, misses filled from the other L1 %0d, copies dropped silently %0d",
                core, n_fetches, n_inner_fills, n_silent_drops);
+    if (n_page_reads > 0)
+      $display("core %0d: page stream reads %0d in %0d runs, %0d runs to a page end, at most %0d outstanding",
+               core, n_page_reads, n_page_runs, n_page_ends, page_depth);
     if (n_hints > 0)
       $display("core %0d: stash hints %0d, read %0d (granted %0d), dropped %0d (line held %0d, line busy %0d, no credit, id or room %0d, by choice %0d)",
                core, n_hints, n_hint_reads, n_hint_grants, n_hint_drops, n_hint_held, n_hint_busy, n_hint_full,
