@@ -58,6 +58,14 @@ that no configuration register is written during an entry's life, so these
 runs do not change WAY_LOCK under traffic. ``top_bound_mnt_claimed`` runs no
 Load.
 
+Every ``top_bound_*`` test also runs page streams on two or three cores with
+prefetching on for their partitions, leaving out core 0 of
+``top_bound_rsp_full``, whose credits are held, and the cores that run the
+test's own streams. During the traffic a random PF_CTRL value, taken or
+refused, is written every 300 to 2,000 cycles. PF_CTRL is the one
+configuration register that the bound allows to change under traffic,
+because it reaches no bank.
+
 
 Testbenches
 ===========
@@ -154,6 +162,28 @@ of either register is checked against its refusal rule (PSLVERR, and the
 value read back). ``top_mnt_traffic`` also runs Loads among its commands,
 with ways 2 and 3 locked, into partition 0 or into partition 1, whose mask
 holds no locked way, so each Load of partition 1 must end with LOAD_SHORT.
+
+Two to four cores also read in line order through 4 KiB pages beside their
+random accesses, upwards or downwards from a random line, with one to four
+reads of the stream outstanding. One of the pages holds the I/O lines, so
+that prefetches meet I/O writes, stash writes, Loads and maintenance on the
+same lines. PF_CTRL0 to PF_CTRL3 are written with random fields at the start
+and again after the reset, and the register writes include random PF_CTRL
+writes, about a third of which must be refused for their DEGREE or
+DISTANCE. Each PF_CTRL write is checked for PSLVERR and read back, with
+CUR_DISTANCE equal to DISTANCE after a taken write. The streams read only
+lines 0 to 43 of a page, and DISTANCE is kept at 12 or below, because a
+prefetch of line 56 or above of a page would fill the quiet sets 14 and 15
+and disturb the error cases there. Early in the run every seed makes a
+refused WAY_LOCK write, three WAY_MASK writes and a refused PF_CTRL write,
+so the minimums of these kinds hold in both builds whatever the random
+writes reach.
+
+``top_random_mix`` streams in the same way from two to five cores over whole
+pages. Each streaming core is placed in one of partitions 1 to 3 and the
+other cores in one of partitions 0 to 3, and each partition of a streaming
+core gets a PF_CTRL write with random fields, EN clear in about one write in
+seven.
 
 
 Measurement tests
