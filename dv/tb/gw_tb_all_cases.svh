@@ -626,6 +626,7 @@
     ctrl_defaults();
     io_read_back(IO_REGION, ALL_IO_LINES);
     reload_all(all_lines);
+    pf_counters_check("all_mix");
     all_show("events at the end");
 
     // Minimum counts of each kind of event

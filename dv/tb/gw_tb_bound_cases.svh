@@ -489,6 +489,7 @@
       model.fail($sformatf("%s: core 0 never had more than %0d transactions in bank 0, so its response slots there never ran out",
                            what, RSP_LINES_PER_CORE));
     bound_end(what);
+    pf_counters_check(what);
     set_irq_enable(32'h0);
   endtask
 
@@ -553,6 +554,7 @@
       model.fail($sformatf("%s: only %0d memory writes, so the writeback buffer was not kept busy", what,
                            mem_writes() - writes_before));
     bound_end(what);
+    pf_counters_check(what);
     wr(R_IRQ_STATUS, 32'(1) << IRQ_MNT_DONE);
     set_irq_enable(32'h0);
   endtask
@@ -621,6 +623,7 @@
       model.fail($sformatf("%s: partition 1 read %0d lines, more than its rate and every spare token allow", what,
                            misses[1]));
     bound_end(what);
+    pf_counters_check(what);
     wr(R_IRQ_STATUS, 32'(1) << IRQ_MNT_DONE);
     set_irq_enable(32'h0);
   endtask
@@ -686,6 +689,7 @@
     $display("tb: %s: %0d of 12 Flushes took over 60 cycles, so they found their way claimed", what, waited);
     if (waited == 0) model.fail($sformatf("%s: no Flush found its way claimed, so the case was not reached", what));
     bound_end(what);
+    pf_counters_check(what);
     wr(R_IRQ_STATUS, 32'(1) << IRQ_MNT_DONE);
     set_irq_enable(32'h0);
   endtask

@@ -585,19 +585,21 @@
     stream_pf_setup("random_mix", 32, 15);
     test_random_stash(pool);
     $display("tb: random_mix: %0d page stream reads", page_reads());
+    pf_counters_check("random_mix");
   endtask
 
   // Random PF_CTRL writes while the flag is up, taken and refused
   task automatic pf_write_thread(string what, int gap_min, int gap_max, int max_distance);
-    longint taken0, refused0;
-    taken0 = pf_writes_taken;
-    refused0 = pf_writes_refused;
+    int taken_count, refused_count;
+    taken_count = 0;
+    refused_count = 0;
     while (pf_writes_on) begin
       bit taken;
       wait_cycles($urandom_range(gap_min, gap_max));
       if (!pf_writes_on) break;
-      pf_ctrl_write($urandom_range(NUM_PARTS - 1), pf_random_value(max_distance, 25, 15), taken);
+      pf_ctrl_write($urandom_range(NUM_PARTS - 1), pf_random_value(max_distance, 25, 15), taken, what);
+      if (taken) taken_count++;
+      else refused_count++;
     end
-    $display("tb: %s: PF_CTRL writes under traffic, %0d taken and %0d refused", what, pf_writes_taken - taken0,
-             pf_writes_refused - refused0);
+    $display("tb: %s: PF_CTRL writes under traffic, %0d taken and %0d refused", what, taken_count, refused_count);
   endtask

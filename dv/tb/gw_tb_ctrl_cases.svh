@@ -12,7 +12,6 @@
   localparam logic [APB_ADDR_WIDTH-1:0] R_SLOT_QUOTA = 12'h120;
   localparam logic [APB_ADDR_WIDTH-1:0] R_BW_RATE = 12'h140;
   localparam logic [APB_ADDR_WIDTH-1:0] R_BW_BURST = 12'h160;
-  localparam logic [APB_ADDR_WIDTH-1:0] R_PF_CTRL = 12'h180;
   localparam logic [APB_ADDR_WIDTH-1:0] R_MNT_CTRL = 12'h200;
   localparam logic [APB_ADDR_WIDTH-1:0] R_MNT_START_LO = 12'h204;
   localparam logic [APB_ADDR_WIDTH-1:0] R_MNT_START_HI = 12'h208;
@@ -26,8 +25,6 @@
   localparam logic [APB_ADDR_WIDTH-1:0] R_OCCUPANCY = 12'h300;
   localparam logic [APB_ADDR_WIDTH-1:0] R_MISS_COUNT = 12'h320;
   localparam logic [APB_ADDR_WIDTH-1:0] R_STASH_SENT = 12'h340;
-  localparam logic [APB_ADDR_WIDTH-1:0] R_PF_FILLS = 12'h360;
-  localparam logic [APB_ADDR_WIDTH-1:0] R_PF_USEFUL = 12'h380;
   localparam logic [APB_ADDR_WIDTH-1:0] R_STASH_DROPPED = 12'h344;
   localparam logic [APB_ADDR_WIDTH-1:0] R_LOCK_REPLACED = 12'h348;
   localparam logic [APB_ADDR_WIDTH-1:0] R_TAG_CORR_COUNT = 12'h400;
@@ -175,57 +172,6 @@
     if (value_after !== value_before)
       model.fail($sformatf("refused write to 0x%03h changed it from 0x%08h to 0x%08h (%s)", addr, value_before,
                            value_after, why));
-  endtask
-
-  // PF_CTRLp: a write with EN set is refused unless DEGREE is 1 to 4 and
-  // DISTANCE 1 to 32. A taken write sets CUR_DISTANCE to DISTANCE, and only
-  // the accuracy throttle moves it after that, by halving or doubling.
-  longint pf_writes_taken;
-  longint pf_writes_refused;
-
-  function bit pf_value_ok(logic [APB_DATA_WIDTH-1:0] value);
-    return !value[0] || (value[6:4] inside {[1:4]} && value[13:8] inside {[1:32]});
-  endfunction
-
-  function logic [APB_DATA_WIDTH-1:0] pf_fields(logic [APB_DATA_WIDTH-1:0] value);
-    return value & 32'h0000_3F73;
-  endfunction
-
-  function bit pf_cur_ok(logic [APB_DATA_WIDTH-1:0] old_value, logic [APB_DATA_WIDTH-1:0] now);
-    int cur, seen;
-    cur = int'(old_value[21:16]);
-    seen = int'(now[21:16]);
-    if (seen == cur) return 1;
-    if (!old_value[1]) return 0;
-    return (seen == (cur > 1 ? cur / 2 : 1)) || (seen == cur * 2 && seen <= int'(old_value[13:8]));
-  endfunction
-
-  task automatic pf_ctrl_write(int part, logic [APB_DATA_WIDTH-1:0] value, output bit taken);
-    logic [APB_DATA_WIDTH-1:0] old_value, new_value, rdata, expected;
-    logic [APB_ADDR_WIDTH-1:0] addr;
-    bit ready, slverr, expect_ok;
-    addr = R_PF_CTRL + 12'(4 * part);
-    rd(addr, old_value);
-    expect_ok = pf_value_ok(value);
-    apb.transfer(1, addr, value, rdata, ready, slverr);
-    taken = ready && !slverr;
-    if (!ready) model.fail($sformatf("APB write of PF_CTRL%0d: no PREADY", part));
-    else if (slverr == expect_ok)
-      model.fail($sformatf("PF_CTRL%0d write of 0x%08h %s, expected %s", part, value, slverr ? "refused" : "taken",
-                           expect_ok ? "taken" : "PSLVERR"));
-    if (taken) pf_writes_taken++;
-    else pf_writes_refused++;
-    rd(addr, new_value);
-    if (new_value[31:22] != 0 || new_value[15:14] != 0 || new_value[7] != 0 || new_value[3:2] != 0)
-      model.fail($sformatf("PF_CTRL%0d reads 0x%08h, reserved bits must read zero", part, new_value));
-    if (taken) begin
-      expected = pf_fields(value) | {10'b0, value[13:8], 16'b0};
-      if (new_value !== expected)
-        model.fail($sformatf("PF_CTRL%0d reads 0x%08h after a taken write of 0x%08h, expected 0x%08h", part, new_value,
-                             value, expected));
-    end else if (pf_fields(new_value) !== pf_fields(old_value) || !pf_cur_ok(old_value, new_value))
-      model.fail($sformatf("PF_CTRL%0d reads 0x%08h after a refused write of 0x%08h over 0x%08h", part, new_value, value,
-                           old_value));
   endtask
 
   // A random PF_CTRLp value: taken with EN set and DISTANCE up to
