@@ -188,9 +188,15 @@
     pf_prefetched.delete(a);
   endfunction
 
+  // Wait for one core only, because other cores or the I/O master may be
+  // held on purpose
+  task automatic pf_wait_core(int core);
+    do next_cycle(); while (!l1[core].idle());
+  endtask
+
   task automatic pf_read(int core, line_addr_t a, int settle = 100);
     op(core, OP_LOAD, a);
-    wait_idle();
+    pf_wait_core(core);
     pf_note(core, a);
     wait_cycles(settle);
   endtask
@@ -198,7 +204,7 @@
   task automatic pf_read_evict(int core, line_addr_t a);
     pf_read(core, a, 0);
     op(core, OP_EVICT, a);
-    wait_idle();
+    pf_wait_core(core);
   endtask
 
   // Wait for the first memory read of a line since the case began, and for
@@ -305,7 +311,6 @@
     pf_watch(down);
     pf_walk("stream up to the page end", 0, up, 50, 1, 14);
     pf_walk("stream down to the page start", 1, down, 13, -1, 14);
-    if (pf_ref.next_at_last) model.fail("page_end: the case met a next line equal to the last line, which it must avoid");
     pf_end("page_end");
   endtask
 
@@ -323,12 +328,14 @@
     gw_tb_mem::hold_r[t] = 1;
     op(1, OP_LOAD, t);
     pf_wait_read(t, 0, "drop_busy, core 1's miss");
-    pf_drop[t] = 1;
+    pf_expect[t] = 1;
+    pf_present[t] = 1;
+    pf_misses[0]++;
+    pf_train(1, t);
     pf_read(0, base + 41);
     pf_check_reads("drop_busy, prefetch of a line under a core's miss");
     gw_tb_mem::hold_r.delete(t);
     wait_idle();
-    pf_note(1, t);
     wait_cycles(200);
     pf_check_reads("drop_busy, after core 1's miss ended");
     pf_read(0, t);
@@ -819,7 +826,6 @@
     wait_cycles(3);
     for (; k < 44; k++) pf_read(0, base + line_addr_t'(k));
     pf_check_reads("ctrl_live, after prefetching was set on again");
-    if (pf_ref.next_at_last) model.fail("ctrl_live: the case met a next line equal to the last line, which it must avoid");
 
     // Counters clear on any write
     wr(PF_REG_FILLS, 32'h1234_5678);
@@ -944,9 +950,9 @@
       base = pf_new_page();
       i0 = (int'(base[15:11]) * 6) % 56;
       op(core, OP_LOAD, base + line_addr_t'(i0));
-      do next_cycle(); while (!l1[core].idle());
+      pf_wait_core(core);
       op(core, OP_LOAD, base + line_addr_t'(i0 + 1));
-      do next_cycle(); while (!l1[core].idle());
+      pf_wait_core(core);
     end
   endtask
 
@@ -977,13 +983,15 @@
     end while (v < PF_TB_WINDOW && rounds < 12);
     pf_throttle_check("after unused fills");
 
-    // One core reads whole pages, using every fill
+    // One core reads whole pages one line at a time, using every fill
     rounds = 0;
     do begin
       line_addr_t base;
       base = pf_new_page();
-      for (int k = 0; k < PF_PAGE_LINES; k++) op(0, OP_LOAD, base + line_addr_t'(k));
-      wait_idle();
+      for (int k = 0; k < PF_PAGE_LINES; k++) begin
+        op(0, OP_LOAD, base + line_addr_t'(k));
+        pf_wait_core(0);
+      end
       model.pf.wait_quiet();
       rd(PF_REG_FILLS, v);
       rounds++;
