@@ -338,7 +338,7 @@
     end
     $display("tb: %s: %0d allocations, %0d lives closed by a reuse of the entry", what, gw_tb_life_pkg::allocs,
              gw_tb_life_pkg::lives);
-    for (int s = 0; s < NUM_CORES + 2; s++)
+    for (int s = 0; s < gw_tb_life_pkg::SOURCES; s++)
       if (gw_tb_life_pkg::source_allocs[s] > 0)
         $display("tb: %s: %0d allocations for %s", what, gw_tb_life_pkg::source_allocs[s], gw_tb_life_pkg::source_name(s));
     $display("tb: %s: worst entry life %0d cycles to its last act at the tracker (bank %0d entry %0d, %s), bound %0d",

@@ -16,10 +16,12 @@ package gw_tb_life_pkg;
   int worst_source;
   string violations[$];
 
-  // Allocations and acts per source kind (cores, then I/O, then maintenance)
+  // Allocations and acts per source kind (cores, then I/O, maintenance and prefetches)
   localparam int SOURCE_IO = NUM_CORES;
   localparam int SOURCE_MAINT = NUM_CORES + 1;
-  longint source_allocs[NUM_CORES+2];
+  localparam int SOURCE_PF = NUM_CORES + 2;
+  localparam int SOURCES = NUM_CORES + 3;
+  longint source_allocs[SOURCES];
 
   // Entries still allocated when a test ends, with their last act
   longint open_alloc[NUM_BANKS][TRK_ENTRIES];
@@ -30,6 +32,7 @@ package gw_tb_life_pkg;
   function automatic string source_name(int s);
     if (s == SOURCE_IO) return "I/O";
     if (s == SOURCE_MAINT) return "maintenance";
+    if (s == SOURCE_PF) return "prefetch";
     return $sformatf("core %0d", s);
   endfunction
 
@@ -68,6 +71,7 @@ module gw_tb_life_probe
     input logic       [NUM_CORES-1:0] adm_core_grant,
     input logic                       adm_io_grant,
     input logic                       adm_maint_grant,
+    input logic                       adm_pf_take,
     input trk_id_t                    adm_entry,
     input logic                       rspup_valid,
     input rspup_msg_t                 rspup,
@@ -143,10 +147,11 @@ module gw_tb_life_probe
       if (io_done_valid) act(int'(io_done_entry), "I/O line operation done");
 
       // Allocation, at most one per cycle
-      if (|adm_core_grant || adm_io_grant || adm_maint_grant) begin
+      if (|adm_core_grant || adm_io_grant || adm_maint_grant || adm_pf_take) begin
         int e, s;
         e = int'(adm_entry);
-        s = adm_io_grant ? gw_tb_life_pkg::SOURCE_IO : adm_maint_grant ? gw_tb_life_pkg::SOURCE_MAINT : 0;
+        s = adm_io_grant ? gw_tb_life_pkg::SOURCE_IO : adm_maint_grant ? gw_tb_life_pkg::SOURCE_MAINT
+          : adm_pf_take ? gw_tb_life_pkg::SOURCE_PF : 0;
         for (int c = 0; c < NUM_CORES; c++) if (adm_core_grant[c]) s = c;
         if (live[e]) close(e);
         live[e] = 1;

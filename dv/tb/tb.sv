@@ -291,6 +291,7 @@ module tb;
     .adm_core_grant (o_adm_core_grant),
     .adm_io_grant   (o_adm_io_grant),
     .adm_maint_grant(o_adm_maint_grant),
+    .adm_pf_take    (o_adm_pf_take),
     .adm_entry      (o_adm_entry),
     .rspup_valid    (i_rspup_valid),
     .rspup          (i_rspup),
