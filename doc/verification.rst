@@ -214,8 +214,9 @@ that prefetches meet I/O writes, stash writes, Loads and maintenance on the
 same lines. PF_CTRL0 to PF_CTRL3 are written with random fields at the start
 and again after the reset, and the register writes include random PF_CTRL
 writes, about a third of which must be refused for their DEGREE or
-DISTANCE. Each PF_CTRL write is checked for PSLVERR and read back, with
-CUR_DISTANCE equal to DISTANCE after a taken write. The streams read only
+DISTANCE. Each PF_CTRL write is checked for PSLVERR and read back by the
+prefetch register model (see Prefetching), CUR_DISTANCE included, and the
+prefetch counters are checked at the end. The streams read only
 lines 0 to 43 of a page, and DISTANCE is kept at 12 or below, because a
 prefetch of line 56 or above of a page would fill the quiet sets 14 and 15
 and disturb the error cases there. Early in the run every seed makes a
