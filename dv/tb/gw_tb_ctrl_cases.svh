@@ -174,6 +174,29 @@
                            value_after, why));
   endtask
 
+  // A random PF_CTRLp value: taken with EN set and DISTANCE up to
+  // max_distance, taken with EN clear, or refused for DEGREE or DISTANCE
+  function logic [APB_DATA_WIDTH-1:0] pf_random_value(int max_distance, int refused_pct = 0, int off_pct = 0);
+    logic [APB_DATA_WIDTH-1:0] v;
+    int pick;
+    v = '0;
+    v[1] = 1'($urandom_range(1));
+    v[6:4] = 3'($urandom_range(1, 4));
+    v[13:8] = 6'($urandom_range(1, max_distance));
+    v[0] = 1'b1;
+    pick = $urandom_range(99);
+    if (pick < refused_pct) begin
+      if ($urandom_range(1)) v[6:4] = $urandom_range(1) ? 3'd0 : 3'($urandom_range(5, 7));
+      else v[13:8] = $urandom_range(1) ? 6'd0 : 6'($urandom_range(33, 63));
+    end else if (pick < refused_pct + off_pct) begin
+      v[0] = 1'b0;
+      v[6:4] = 3'($urandom);
+      v[13:8] = 6'($urandom);
+    end
+    if ($urandom_range(3) == 0) v = v | (32'($urandom) & ~32'h0000_3F73);
+    return v;
+  endfunction
+
   task automatic set_irq_enable(logic [APB_DATA_WIDTH-1:0] value);
     irq_enable_shadow = value;
     wr(R_IRQ_ENABLE, value);
@@ -328,7 +351,7 @@
         if (mem[p].writes_open.exists(a))
           model.fail($sformatf("maintenance %s: done at cycle %0d while the write of line 0x%0h waits for its response",
                                mnt_name(m), t_done, a));
-      if (gw_tb_mem::read_line(a) !== model.value_of(a))
+      if (gw_tb_mem::read_line(a) !== model.value_of(a) && !mnt_older_value_allowed(a))
         model.fail($sformatf("maintenance %s: done at cycle %0d, memory lacks the dirty data of line 0x%0h (last store at cycle %0d)",
                              mnt_name(m), t_done, a, model.last_store[a]));
     end
@@ -367,6 +390,15 @@
              last_b > t_start ? $sformatf(", the last of their write responses %0d cycles before MNT_DONE was seen",
                                           t_done - last_b) : "");
   endtask
+
+  // Memory may hold a value that the scoreboard keeps beside the newest one,
+  // such as the value without a partial I/O write answered SLVERR, which can
+  // have failed on a refill error and so left the line absent and clean
+  function bit mnt_older_value_allowed(line_addr_t a);
+    if (!model.alt_values.exists(a)) return 0;
+    foreach (model.alt_values[a][i]) if (model.alt_values[a][i] === gw_tb_mem::read_line(a)) return 1;
+    return 0;
+  endfunction
 
   // Every line ever stored is in memory; called after a whole-cache Flush
   // with no traffic, which also settles every open discard window
