@@ -302,7 +302,9 @@ scoreboard accepts exactly these:
   writes of one line may both have failed. The value without such a write
   stays possible until a read decides it. A write is taken as dropped when
   an L1 still holds the line at its response, because performing it would
-  have taken that copy back.
+  have taken that copy back. It can still have been performed before the
+  drop, so an I/O read accepted before the line was seen with memory's copy
+  may return it over any value the line held while the write was in flight.
 * A burst that touches a line twice writes it with two partial line
   operations, even when their strobes together cover the line. They are
   performed in either order and a refill error can fail one alone, so a read

@@ -96,6 +96,7 @@ class gw_tb_model;
     bit maybe_lost;
     bit maybe_failed;
     longint accepted;
+    longint lost_at;
     logic [LINE_WIDTH/8-1:0] mask;
     line_data_t data;
   } io_piece_t;
@@ -111,6 +112,11 @@ class gw_tb_model;
     line_data_t value;
   } io_version_t;
   io_version_t alt_history[line_addr_t][$];
+
+  // Values that I/O writes dropped with their line gave before the drop,
+  // each with the serial and end of the value it was performed on, so that
+  // reads open then can still return them
+  io_version_t io_dropped[line_addr_t][$];
   bit io_track;
   longint io_oldest_read;
   longint version[line_addr_t];
@@ -310,7 +316,11 @@ class gw_tb_model;
 
     // I/O writes not yet answered may have been performed before the line
     // was dropped
-    if (io_pending.exists(a)) for (int i = 0; i < io_pending[a].size(); i++) io_pending[a][i].maybe_lost = 1;
+    if (io_pending.exists(a))
+      for (int i = 0; i < io_pending[a].size(); i++) begin
+        io_pending[a][i].maybe_lost = 1;
+        io_pending[a][i].lost_at = cycle;
+      end
 
     // Keep the window open while an Invalidate over the line runs. The copy
     // seen can come from an earlier window before the running command
@@ -348,6 +358,7 @@ class gw_tb_model;
     p.maybe_lost = 0;
     p.maybe_failed = 0;
     p.accepted = cycle;
+    p.lost_at = -1;
     p.mask = mask;
     p.data = data;
     io_pending[a].push_back(p);
@@ -371,6 +382,7 @@ class gw_tb_model;
       // every L1 copy, so a copy held now shows it was dropped with the line
       if (p.maybe_lost && any_holder(a)) begin
         io_lost_writes++;
+        keep_dropped(a, p);
         continue;
       end
       if (has_alternatives(a) || p.maybe_lost || p.maybe_failed) copy_apply(a, p);
@@ -381,6 +393,37 @@ class gw_tb_model;
     store_count[a] += k;
     last_store[a] = cycle;
     io_commits += k;
+  endfunction
+
+  // The longest run of dropped writes performed on a value the line held
+  function line_data_t dropped_value(line_addr_t a, io_version_t h);
+    line_data_t d;
+    d = h.value;
+    if (io_dropped.exists(a))
+      foreach (io_dropped[a][i]) if (io_dropped[a][i].serial == h.serial) d = io_dropped[a][i].value;
+    return d;
+  endfunction
+
+  // Keep the write over each value held while it was pending and before the
+  // drop was seen. The value it gave ended with the value it was performed
+  // on, so a read accepted after that cannot return it.
+  function void keep_dropped(line_addr_t a, io_piece_t p);
+    io_version_t v;
+    io_version_t added[$];
+    if (!io_track || !history.exists(a)) return;
+    foreach (history[a][i]) begin
+      if (history[a][i].ended < p.accepted || history[a][i].ended > p.lost_at) continue;
+      v = history[a][i];
+      v.by_full_write = 0;
+      v.value = io_apply(dropped_value(a, history[a][i]), p);
+      added.push_back(v);
+    end
+    foreach (added[i]) io_dropped[a].push_back(added[i]);
+
+    // Drop values no open read can return
+    for (int i = io_dropped[a].size() - 1; i >= 0; i--)
+      if (io_dropped[a][i].ended < io_oldest_read) io_dropped[a].delete(i);
+    if (io_dropped[a].size() == 0) io_dropped.delete(a);
   endfunction
 
   // A write seen performed means every earlier write of its id was too
@@ -492,9 +535,16 @@ class gw_tb_model;
           values.push_back(history[a][i].value);
           keys.push_back(history[a][i].serial * 64);
 
-          // Writes that may have been dropped with the line can have been
-          // performed on a value it held before the drop
-          d = history[a][i].value;
+          // Writes already dropped with the line, then those that may still
+          // turn out dropped, can have been performed on a value it held
+          // before the drop
+          if (io_dropped.exists(a))
+            foreach (io_dropped[a][k])
+              if (io_dropped[a][k].serial == history[a][i].serial) begin
+                values.push_back(io_dropped[a][k].value);
+                keys.push_back(history[a][i].serial * 64 + 63);
+              end
+          d = dropped_value(a, history[a][i]);
           if (io_pending.exists(a))
             for (int k = 0; k < io_pending[a].size(); k++) begin
               if (!io_pending[a][k].maybe_lost || io_pending[a][k].accepted > history[a][i].ended) break;
@@ -583,6 +633,8 @@ class gw_tb_model;
       foreach (history[a][k]) $display("io:   line 0x%0h value %0d held until cycle %0d", a, history[a][k].serial, history[a][k].ended);
     if (io_pending.exists(a))
       foreach (io_pending[a][k]) $display("io:   line 0x%0h write #%0d pending, strobes 0x%016h", a, io_pending[a][k].serial, io_pending[a][k].mask);
+    if (io_dropped.exists(a))
+      foreach (io_dropped[a][k]) $display("io:   line 0x%0h value %0d with writes dropped with the line, held until cycle %0d", a, io_dropped[a][k].serial, io_dropped[a][k].ended);
   endfunction
 
   function void io_prune(longint oldest_read);
@@ -619,6 +671,7 @@ class gw_tb_model;
     loss_open.delete();
     alt_values.delete();
     alt_history.delete();
+    io_dropped.delete();
     last_mem_read.delete();
     read_err_open.delete();
     claims_min = 0;
