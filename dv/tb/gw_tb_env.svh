@@ -147,6 +147,7 @@ class gw_tb_env;
         lock_preset();
         lock_measure_preset();
         pf_preset();
+        pfx_preset();
       end
     endcase
   endfunction
@@ -186,7 +187,8 @@ class gw_tb_env;
     // Keep the I/O master idle unless an I/O case runs. The random mix and
     // the life bound cases send stash writes.
     io_on = cfg.test.substr(0, 2) == "io_" || cfg.test == "all_mix" || cfg.test == "random_mix"
-      || cfg.test.substr(0, 5) == "bound_" || stash_test() || cfg.test == "lock_quota" || pf_io_test();
+      || cfg.test.substr(0, 5) == "bound_" || stash_test() || cfg.test == "lock_quota" || pf_io_test()
+      || pfx_test();
     if (cfg.test inside {"ctrl_errors", "io_data_error", "tag_held"}) model.strict_errors = 0;
     model.io_track = io_on;
     io_ref = new(model);
@@ -234,6 +236,7 @@ class gw_tb_env;
         if (!known) run_lock(known);
         if (!known) run_lock_measure(known);
         if (!known) run_pf(known);
+        if (!known) run_pfx(known);
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
     endcase
@@ -939,6 +942,7 @@ class gw_tb_env;
   `include "gw_tb_lock_cases.svh"
   `include "gw_tb_lock_measure.svh"
   `include "gw_tb_pf_cases.svh"
+  `include "gw_tb_pfx_cases.svh"
 
   task finish();
     if (stash.used) stash_end_check("end of test");

@@ -150,6 +150,7 @@ module tb;
     .i_way_lock       (way_lock),
     .i_mnt_part       (mnt_part),
     .i_tok_avail      (tok_avail),
+    .i_tok_own        (tok_avail),
     .o_tok_spend      (tok_spend),
     .o_tok_part       (tok_part),
     .i_adm_core_valid (adm_valid),
@@ -3819,6 +3820,428 @@ module tb;
     if (replays == 0) fail("no prefetch pass ran into the miss's claim");
   endtask
 
+  // Maintenance operation by address
+  task automatic mnt_addr(bank_op_e op, line_addr_t a);
+    @(negedge clk);
+    adm_maint       = '0;
+    adm_maint.op    = op;
+    adm_maint.addr  = a;
+    adm_maint_valid = 1'b1;
+    do @(posedge clk); while (!adm_maint_grant);
+    @(negedge clk);
+    adm_maint_valid = 1'b0;
+  endtask
+
+  // Other work that meets a prefetch on its line or on its victim line
+  typedef enum int {
+    MEET_READ_SHARED,
+    MEET_READ_UNIQUE,
+    MEET_EVICT,
+    MEET_PUTM,
+    MEET_IO_READ,
+    MEET_IO_FULL,
+    MEET_IO_PART,
+    MEET_STASH,
+    MEET_LOAD,
+    MEET_CLEAN,
+    MEET_INVAL,
+    MEET_FLUSH,
+    MEET_KINDS
+  } meet_e;
+
+  task automatic meet_op(meet_e k, line_addr_t a);
+    case (k)
+      MEET_READ_SHARED: load(1, a);
+      MEET_READ_UNIQUE: req(1, REQ_READ_UNIQUE, a);
+      MEET_EVICT: void'(send_req(1, REQ_EVICT, a));
+      MEET_PUTM: send_putm(0, a);
+      MEET_IO_READ: io_op(OP_IO_READ, a, '0, '0);
+      MEET_IO_FULL: io_op(OP_IO_WRITE_FULL, a, io_data(), '1);
+      MEET_IO_PART: io_op(OP_IO_WRITE_PART, a, io_data(), {LINE_BYTES / 16{16'h0ff0}});
+      MEET_STASH: io_op(OP_IO_STASH_FULL, a, io_data(), '1);
+      MEET_LOAD: mnt_load(a);
+      MEET_CLEAN: mnt_addr(OP_MNT_CLEAN, a);
+      MEET_INVAL: mnt_addr(OP_MNT_INVAL, a);
+      default: mnt_addr(OP_MNT_FLUSH, a);
+    endcase
+  endtask
+
+  // A prefetch of line L in set 3, whose only way of partition 0 holds line
+  // V, modified in core 0, with the recall held for a while. Each kind of
+  // work is sent on L, or on V, at each delay from 4 cycles before the
+  // prefetch is taken to 70 cycles after, which covers its request pass,
+  // the recall, the writeback, the refill, the fill pass and the cycles
+  // between. The bank checks values, the directory, the prefetched bits and
+  // the events. A core read of L is one demand miss or, after the fill, one
+  // first use.
+  task automatic t_pf_meet();
+    line_addr_t l, v;
+    int cases;
+    int fills;
+    int uses;
+    test_name = "pf_meet";
+    cases = 0;
+    fills = 0;
+    uses  = 0;
+    for (int on_victim = 0; on_victim < 2; on_victim++) begin
+      for (int k = 0; k < int'(MEET_KINDS); k++) begin
+        meet_e kind;
+        kind = meet_e'(k);
+        // PutM needs the owner's line, so it meets the victim only, and an
+        // Invalidate of the modified victim would discard its data
+        if (kind == MEET_PUTM && on_victim == 0) continue;
+        if (kind == MEET_INVAL && on_victim == 1) continue;
+        for (int d = -4; d <= 70; d += (d < 12 ? 1 : 3)) begin
+          pf_event_t ev;
+          int core_events;
+          int line_fills;
+          reset_env();
+          lock_setup(16'h0006, 16'h000e);
+          way_mask[0] = 16'h0001;
+          repeat (3) @(posedge clk);
+          v = line(3, 1100 + cases % 7);
+          l = line(3, 1200 + cases % 11);
+          req(0, REQ_READ_UNIQUE, v);
+          wait_idle();
+          l1_state[0][v] = L_M;
+          store(0, v);
+          pf_events.delete();
+          fwd_block = 20;
+          if (d < 0) begin
+            meet_op(kind, on_victim ? v : l);
+            repeat (-d) @(posedge clk);
+            prefetch(l, 0);
+          end else begin
+            prefetch(l, 0);
+            repeat (d) @(posedge clk);
+            meet_op(kind, on_victim ? v : l);
+          end
+          wait_idle();
+
+          // Count the events of L
+          core_events = 0;
+          line_fills  = 0;
+          foreach (pf_events[i]) begin
+            ev = pf_events[i];
+            if (ev.addr == l && ev.kind == PF_EV_FILL) line_fills++;
+            if (ev.addr == l && ev.kind != PF_EV_FILL) begin
+              core_events++;
+              if (ev.kind == PF_EV_USE && line_fills == 0) fail("first use ahead of the fill");
+              if (ev.kind == PF_EV_MISS && line_fills != 0) fail("demand miss after the fill");
+            end
+          end
+          fills += line_fills;
+          if (!on_victim && (kind == MEET_READ_SHARED || kind == MEET_READ_UNIQUE)) begin
+            if (core_events != 1)
+              fail($sformatf("%s on L, delay %0d: %0d core events for L", kind.name(), d, core_events));
+            if (line_fills != 0) uses++;
+          end
+          if (line_fills > 1) fail($sformatf("%0d fills of one prefetch", line_fills));
+          check_occupancy();
+          finish_test();
+          $display("[%0d] %s: %s on %s, delay %0d, %0d fills, events %0d", cyc, test_name, kind.name(),
+                   on_victim ? "victim" : "line", d, line_fills, pf_events.size());
+          pf_events.delete();
+          cases++;
+        end
+      end
+    end
+    $display("[%0d] %s: %0d cases, %0d fills, %0d reads after a fill", cyc, test_name, cases, fills, uses);
+    if (fills == 0 || uses == 0) fail("no fill or no read of a filled line");
+  endtask
+
+  // Shared entries held by a partition
+  function automatic int pool_held(part_t p);
+    int n;
+    n = 0;
+    for (int e = TRK_POOL_BASE; e < TRK_ENTRIES; e++) begin
+      if (u_dut.u_tracker.state[e].valid && u_dut.u_tracker.state[e].quota &&
+          u_dut.u_tracker.state[e].part == p) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int pool_free();
+    int n;
+    n = 0;
+    for (int e = TRK_POOL_BASE; e < TRK_ENTRIES; e++) begin
+      if (!u_dut.u_tracker.state[e].valid) n++;
+    end
+    return n;
+  endfunction
+
+  // Slot quotas and the free shared entries. A head of a partition at its
+  // quota is dropped and the head behind it, of another partition, is
+  // admitted. A quota of zero drops every head, and a raised quota admits
+  // them again from its third cycle. A run of prefetches never leaves fewer
+  // than four shared entries free, and never more than the quota allows.
+  task automatic t_pf_admit();
+    line_addr_t a[24];
+    int reads;
+    int most;
+    int least;
+    test_name = "pf_admit";
+    reset_env();
+    foreach (a[i]) a[i] = line(i % SETS, 1300 + i);
+
+    // Quota zero for partition 1: dropped at the head, partition 2 behind it goes on
+    slot_quota[1] = '0;
+    repeat (3) @(posedge clk);
+    reads = rd_n;
+    pf_q.push_back(pf_req_t'{addr: a[0], part: 1});
+    pf_q.push_back(pf_req_t'{addr: a[1], part: 2});
+    wait_idle();
+    if (find_way(a[0]) >= 0) fail("a prefetch of a partition with quota 0 was admitted");
+    expect_prefetched(a[1], 2, "prefetch behind a dropped head");
+    if (rd_n != reads + 1) fail($sformatf("%0d memory reads, expected 1", rd_n - reads));
+
+    // Quota one: the second of two back-to-back heads of partition 1 is
+    // dropped while the first is in flight
+    slot_quota[1] = QUOTA_WIDTH'(1);
+    repeat (3) @(posedge clk);
+    pf_q.push_back(pf_req_t'{addr: a[2], part: 1});
+    pf_q.push_back(pf_req_t'{addr: a[3], part: 1});
+    pf_q.push_back(pf_req_t'{addr: a[4], part: 3});
+    most = 0;
+    while (pf_q.size() != 0) begin
+      @(posedge clk);
+      if (pool_held(1) > most) most = pool_held(1);
+    end
+    wait_idle();
+    if (most > 1) fail($sformatf("partition 1 held %0d shared entries with a quota of 1", most));
+    expect_prefetched(a[2], 1, "first head at quota 1");
+    if (find_way(a[3]) >= 0) fail("second head of partition 1 admitted above its quota");
+    expect_prefetched(a[4], 3, "head of partition 3 behind the dropped one");
+
+    // A raised quota applies to heads taken from the third cycle after it
+    slot_quota[1] = '0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    slot_quota[1] = QUOTA_WIDTH'(16);
+    pf_q.push_back(pf_req_t'{addr: a[5], part: 1});
+    wait_idle();
+    if (find_way(a[5]) >= 0) fail("head taken one cycle after a raised quota used the new quota");
+    pf_q.push_back(pf_req_t'{addr: a[6], part: 1});
+    wait_idle();
+    expect_prefetched(a[6], 1, "head after the quota was raised");
+
+    // A run of prefetches against the free shared entries
+    pf_events.delete();
+    least = TRK_POOL_SIZE;
+    most = 0;
+    for (int i = 7; i < 24; i++) pf_q.push_back(pf_req_t'{addr: a[i], part: 0});
+    while (pf_q.size() != 0 || u_dut.u_tracker.u_checks.valid_r != '0) begin
+      @(posedge clk);
+      if (pool_free() < least) least = pool_free();
+      if (pool_held(0) > most) most = pool_held(0);
+    end
+    wait_idle();
+    $display("[%0d] %s: a run of 17 prefetches held at most %0d shared entries, at least %0d stayed free",
+             cyc, test_name, most, least);
+    if (least < PF_FREE_AFTER) fail($sformatf("only %0d shared entries free during a prefetch run", least));
+    if (most < 8) fail($sformatf("a run of prefetches held only %0d entries at once", most));
+    pf_events.delete();
+    check_occupancy();
+    finish_test();
+  endtask
+
+  // A prefetch of partition 0 holds the partition's only slot of quota
+  // while core 0 has both reserved entries in use. Core 0's third request
+  // needs a shared entry and waits until the prefetch frees, as it would for
+  // a core request of its partition.
+  task automatic t_pf_quota_delay();
+    line_addr_t r[3];
+    line_addr_t p;
+    int pf_cyc;
+    int sent_cyc;
+    int grant_cyc;
+    int free_cyc;
+    logic [TRK_ENTRIES-1:0] pf_entry;
+    test_name = "pf_quota_delay";
+    reset_env();
+    slot_quota[0] = QUOTA_WIDTH'(1);
+    repeat (3) @(posedge clk);
+    foreach (r[i]) r[i] = line(i, 1700 + i);
+    p = line(3, 1710);
+
+    // Hold core 0's grants in the response buffer, so its two reserved
+    // entries stay in use
+    slot_hold[0] = 1;
+    load(0, r[0]);
+    load(0, r[1]);
+    while (core_q[0].size() != 0) @(posedge clk);
+    prefetch(p, 0);
+    pf_cyc = cyc;
+    pf_entry = '0;
+    for (int e = TRK_POOL_BASE; e < TRK_ENTRIES; e++)
+      if (u_dut.u_tracker.state[e].valid && u_dut.u_tracker.state[e].op == OP_PREFETCH) pf_entry[e] = 1'b1;
+    if (pf_entry == '0) fail("the prefetch holds no shared entry");
+    load(0, r[2]);
+    sent_cyc = cyc;
+    grant_cyc = 0;
+    free_cyc = 0;
+    while (grant_cyc == 0) begin
+      @(posedge clk);
+      if (free_cyc == 0 && (u_dut.u_tracker.entry_valid & pf_entry) == '0) free_cyc = cyc;
+      if (core_q[0].size() == 0) grant_cyc = cyc;
+      if (cyc - sent_cyc > 400) break;
+    end
+    slot_hold[0] = 0;
+    wait_idle();
+    $display("[%0d] %s: prefetch taken at %0d, third request offered at %0d, prefetch freed at %0d, request granted at %0d",
+             cyc, test_name, pf_cyc, sent_cyc, free_cyc, grant_cyc);
+    // The prefetch holds partition 0's only quota entry, so core 0 waits
+    // for it as for a request of its own partition
+    if (grant_cyc == 0)
+      fail("core 0's third request was not granted within 400 cycles");
+    else if (free_cyc == 0 || grant_cyc <= free_cyc)
+      fail($sformatf("core 0's third request was granted at %0d, before the prefetch that holds the quota freed",
+                     grant_cyc));
+    finish_test();
+  endtask
+
+  // A miss waits on set 2, whose only way of partition 0 is held by a miss
+  // whose recall is held, and takes the set reservation. A prefetch of
+  // partition 2, whose ways of that set are free, is dropped while the
+  // reservation stands, and fills once it is gone.
+  task automatic t_pf_reserved();
+    line_addr_t o, m1, m2, p1, p2;
+    int waited;
+    test_name = "pf_reserved";
+    reset_env();
+    way_mask[0] = 16'h0001;
+    way_mask[2] = 16'h00f0;
+    repeat (3) @(posedge clk);
+    o  = line(2, 1400);
+    m1 = line(2, 1401);
+    m2 = line(2, 1402);
+    p1 = line(2, 1403);
+    p2 = line(2, 1404);
+    req(3, REQ_READ_UNIQUE, o);
+    wait_idle();
+    pf_events.delete();
+
+    // First miss evicts the owned line, and its recall is held
+    fwd_block = 200;
+    load(0, m1);
+    repeat (10) @(posedge clk);
+    load(1, m2);
+    waited = 0;
+    while (u_dut.u_tracker.u_wait.hold_set_r == '0 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_dut.u_tracker.u_wait.hold_set_r == '0) fail("the second miss took no set reservation");
+    repeat (4) @(posedge clk);
+    prefetch(p1, 2);
+    repeat (20) @(posedge clk);
+    if (u_dut.u_tracker.u_wait.hold_set_r == '0) fail("the reservation ended before the prefetch's pass");
+    wait_idle();
+    if (find_way(p1) >= 0) fail("a prefetch took a way of a set reserved for a waiting miss");
+    if (pf_drops(gw_bank_pkg::RES_WAIT_SET) != 1)
+      fail($sformatf("%0d prefetches dropped for their set, expected 1", pf_drops(gw_bank_pkg::RES_WAIT_SET)));
+    prefetch(p2, 2);
+    wait_idle();
+    expect_prefetched(p2, 2, "prefetch after the reservation");
+    pf_events.delete();
+    check_occupancy();
+    finish_test();
+  endtask
+
+  // Tag errors in the prefetch's set. A double-bit error on a clean way with
+  // no L1 copy is invalidated by the prefetch's pass and the prefetch fills.
+  // One on the prefetch's own line, clean, makes the line absent, and the
+  // prefetch reads it again. A single-bit error is corrected and the
+  // prefetch of a present line is dropped.
+  task automatic t_pf_tag();
+    line_addr_t c, p, q, r;
+    int fatal;
+    int reads;
+    test_name = "pf_tag";
+    reset_env();
+    c = line(1, 1500);
+    p = line(1, 1501);
+    q = line(1, 1502);
+    r = line(1, 1503);
+    load(0, c);
+    wait_idle();
+    void'(send_req(0, REQ_EVICT, c));
+    wait_idle();
+    load(0, q);
+    wait_idle();
+    void'(send_req(0, REQ_EVICT, q));
+    wait_idle();
+    load(0, r);
+    wait_idle();
+    void'(send_req(0, REQ_EVICT, r));
+    wait_idle();
+    pf_events.delete();
+
+    fatal = fatal_count();
+    inject_tag_error(c, 2);
+    prefetch(p, 0);
+    wait_idle();
+    if (fatal_count() != fatal + 1) fail("the prefetch's pass did not invalidate the clean way");
+    if (find_way(c) >= 0) fail("the line with a double-bit tag error still hits");
+    expect_prefetched(p, 0, "prefetch beside a double-bit tag error");
+    expect_pf_event(PF_EV_FILL, p, 0, 0, "fill beside a tag error");
+
+    reads = rd_n;
+    inject_tag_error(q, 2);
+    prefetch(q, 0);
+    wait_idle();
+    if (rd_n != reads + 1) fail("a prefetch of a line lost to a tag error did not read it");
+    expect_prefetched(q, 0, "prefetch of the line lost to its tag error");
+    expect_pf_event(PF_EV_FILL, q, 0, 0, "refill of the lost line");
+
+    reads = rd_n;
+    inject_tag_error(r, 1);
+    prefetch(r, 0);
+    wait_idle();
+    if (rd_n != reads) fail("a prefetch of a line with a corrected tag read memory");
+    if (find_way(r) < 0) fail("the line with a corrected tag error was lost");
+    expect_no_pf_event("corrected tag");
+    load(2, p);
+    wait_idle();
+    expect_pf_event(PF_EV_USE, p, 2, 0, "use after the tag errors");
+    finish_test();
+  endtask
+
+  // Reset at each cycle of a prefetch's life, with its recall and refill in
+  // flight. After the reset the bank starts empty, and a new prefetch of the
+  // same line fills and is used.
+  task automatic t_pf_reset();
+    line_addr_t v, l;
+    test_name = "pf_reset";
+    for (int d = 0; d < 80; d += 3) begin
+      reset_env();
+      way_mask[0] = 16'h0001;
+      repeat (3) @(posedge clk);
+      v = line(3, 1600);
+      l = line(3, 1601);
+      req(0, REQ_READ_UNIQUE, v);
+      wait_idle();
+      fwd_block = 15;
+      prefetch(l, 0);
+      repeat (d) @(posedge clk);
+      reset_env();
+      if (find_way(l) >= 0 || find_way(v) >= 0) fail($sformatf("delay %0d: lines left after reset", d));
+      if (pf_event_valid) fail($sformatf("delay %0d: event after reset", d));
+      way_mask[0] = 16'h0001;
+      repeat (3) @(posedge clk);
+      prefetch(l, 0);
+      wait_idle();
+      expect_prefetched(l, 0, $sformatf("prefetch after a reset at delay %0d", d));
+      expect_pf_event(PF_EV_FILL, l, 0, 0, "fill after reset");
+      load(1, l);
+      wait_idle();
+      expect_pf_event(PF_EV_USE, l, 1, 0, "use after reset");
+      expect_no_pf_event("after reset");
+      check_occupancy();
+      finish_test();
+    end
+  endtask
+
   // Random mix on a few lines
   task automatic t_random(int seed, int ops, int lines, int io_pct = 0, int stash_pct = 0);
     int done;
@@ -3994,6 +4417,12 @@ module tb;
     if (which == "all" || which == "pf_lru_victim") t_pf_lru_victim();
     if (which == "all" || which == "pf_recall") t_pf_recall();
     if (which == "all" || which == "pf_replay") t_pf_replay();
+    if (which == "all" || which == "pf_meet") t_pf_meet();
+    if (which == "all" || which == "pf_admit") t_pf_admit();
+    if (which == "pf_quota_delay") t_pf_quota_delay();
+    if (which == "all" || which == "pf_reserved") t_pf_reserved();
+    if (which == "all" || which == "pf_tag") t_pf_tag();
+    if (which == "all" || which == "pf_reset") t_pf_reset();
     if (which == "seed") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 4;
