@@ -85,7 +85,7 @@ clean:
 
 # One-line RTL faults of the table, each on a copy, against its own test.
 # A unit is listed once its own tests pass.
-MUTANT_UNITS := common data_array mem_if ingress egress ctrl io_port maint bank
+MUTANT_UNITS := common data_array mem_if ingress egress ctrl io_port maint bank prefetch
 
 mutants:
 	python3 dv/mutants/mutate.py run --sim "$(MUTANT_SIM)" --lint "$(SIM_LINT)" \

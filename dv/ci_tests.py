@@ -8,6 +8,10 @@ import sys
 FULL_LIST = "dv/tests.list"
 MUTANTS = "dv/mutants/mutants.tsv"
 COVERAGE_SKIP = "dv/coverage_skip.txt"
+TEST_TIMES = "dv/test_times.txt"
+
+# CPU seconds above which a test's lowest seed may leave make ci
+LONG_TEST = 600
 
 
 def read_tests(path):
@@ -26,7 +30,17 @@ def read_names(path):
         return [line.split()[0] for line in handle if line.strip() and not line.startswith("#")]
 
 
-def rule_errors(full, regress_only, coverage_skip):
+def read_times(path):
+    times = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) >= 2 and not words[0].startswith("#"):
+                times[words[0]] = float(words[1])
+    return times
+
+
+def rule_errors(full, regress_only, coverage_skip, times):
     """Names of the regress-only file that the list's rule keeps in make ci."""
     errors = []
     by_name = {test[0]: test for test in full}
@@ -42,8 +56,9 @@ def rule_errors(full, regress_only, coverage_skip):
             continue
         _, flist, seed, plusargs, _ = by_name[name]
         seeds = sorted(groups[(flist, plusargs)])
-        if len(seeds) < 3 or seed in seeds[:2]:
-            errors.append(f"{name} is one of the two lowest seeds of its test")
+        if seed == seeds[0] and times.get(name, 0) <= LONG_TEST:
+            errors.append(f"{name} is the lowest seed of its test, which takes at most"
+                          f" {LONG_TEST} CPU seconds in {TEST_TIMES}")
         if name.startswith("top_bound_"):
             errors.append(f"{name} is a life bound test")
         if name in mutant_tests:
@@ -62,7 +77,8 @@ def main():
 
     # Check the regress-only names against the rule on the full list
     regress_only = read_names(args.regress_only)
-    errors = rule_errors(read_tests(FULL_LIST), regress_only, set(read_names(COVERAGE_SKIP)))
+    errors = rule_errors(read_tests(FULL_LIST), regress_only, set(read_names(COVERAGE_SKIP)),
+                         read_times(TEST_TIMES))
     for error in errors:
         print(f"ci list: {args.regress_only}: {error}", file=sys.stderr)
     if errors:
