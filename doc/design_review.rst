@@ -1106,3 +1106,103 @@ simulation. Each is fixed.
      - ``bank_load_replay_lock`` (case 3), the pass-count assertion in every
        test, and the ``top_bound_*`` tests with Loads.
 
+
+
+Review of the plan for prefetching
+==================================
+
+The prefetcher part of *Gromwell-L2 after release 1.0: prefetching and far
+atomics* was reviewed before any of it was built, by a reviewer who had no
+part in the plan, against the requirements and the interface specification
+and architecture as built. The reviewer found the state row with the
+prefetched bits, the prefetch entries under the rule of four free shared
+entries, the pipeline load figures and the sequential-read figure sound,
+and found the fault below. It also counted three passes, not two, for a
+prefetch whose victim has L1 copies. As built, the end of a victim's
+recalls takes no pass, as for a core miss, so a prefetch makes two passes,
+which the specification states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P4
+     - Partition 3 prefetches with SLOT_QUOTA3 at 2 (or 0) and its entries
+       in bank 0 held by misses waiting for tokens. Its prefetch at the head
+       of bank 0's queue can never be granted, the queue fills, and every
+       other partition's prefetches to bank 0 are dropped.
+     - Medium
+     - The queue waits only on conditions of the whole bank. A prefetch at
+       its head whose partition is at its slot quota is dropped.
+     - ``top_pf_quota`` (partition at quota 0 and at 2 beside another
+       partition's stream into the same bank, its PF_FILLS and hits
+       checked), ``bank_pf_admit``.
+   * - P6
+     - A prefetch whose victim has L1 copies makes more passes than the
+       plan counted.
+     - Low
+     - The progress section counts a prefetch's passes as built (two), and
+       the tracker asserts at most three.
+     - The pass-count assertion in every test, ``bank_pf_recall``,
+       ``top_pf_bound`` and the ``top_bound_*`` tests with prefetching.
+
+
+Review of the built prefetcher
+==============================
+
+The built prefetcher was reviewed by a reviewer who had no part in it,
+against the interface specification and the release rules it must keep.
+The reviewer worked a prefetch meeting every kind of core, I/O, stash, Load
+and maintenance work on its line and on its victim line, from four cycles
+before to 70 after its admission (``bank_pf_meet``, 792 cases), the quota
+and free-entry flags with frees and grants in one cycle, the set
+reservation, tag errors and reset in mid-prefetch, and found the faults
+below. Each is fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - F1
+     - Misses of a throttled partition wait for tokens, the regulator lends
+       the bank a spare token, and both misses are then refused for their
+       set and give up the token reservation. The lent token sits in the
+       stock with nobody waiting, and a prefetch of the partition spends it,
+       although a prefetch must never draw on the spare pool.
+     - Medium
+     - The regulator sends each bank its stock less the lent tokens, and
+       the commit stage's registered token refusal includes a prefetch
+       whose partition has no own token.
+     - ``top_pf_spare`` (counts prefetch spends of lent tokens, which
+       failed before the fix).
+   * - F2
+     - A prefetch holds its partition's only quota entry while a core of
+       that partition has both reserved entries in use, and the core's next
+       request waits until the prefetch frees, against the specification's
+       "never delays the grant of another source".
+     - Low
+     - The specification states that a prefetch never delays a source of
+       another partition, and that like a core request it can hold its own
+       partition's last quota entry.
+     - ``bank_pf_quota_delay``.
+   * - F3
+     - A PF_CTRL write applies its EN and DEGREE to events taken in the
+       first cycle after the access phase but its distance only from the
+       second, so an event in that cycle trains its stream and asks for no
+       line.
+     - Low
+     - The take stage uses the written DISTANCE in the cycle the write
+       reaches the prefetcher, and the specification states that every
+       field applies from that cycle.
+     - Found by reading. ``top_pf_ctrl_live`` writes PF_CTRL under running
+       streams, and no case puts an event in that exact cycle.
