@@ -1142,9 +1142,9 @@ which the specification states.
      - ``top_pf_quota`` (partition at quota 0 and at 2 beside another
        partition's stream into the same bank, its PF_FILLS and hits
        checked), ``bank_pf_admit``.
-   * - P6
+   * - Passes
      - A prefetch whose victim has L1 copies makes more passes than the
-       plan counted.
+       plan first counted.
      - Low
      - The progress section counts a prefetch's passes as built (two), and
        the tracker asserts at most three.
