@@ -588,42 +588,55 @@ refused and a non-zero read of PF_FILLS and of PF_USEFUL.
 Test list and CI
 ================
 
-``dv/tests.list`` holds every test and seed, 170 lines. ``make test`` runs
+``dv/tests.list`` holds every test and seed, 243 lines. ``make test`` runs
 the CI list, which is the same on every machine. It is the list less the
 seeds named in ``dv/regress_only.txt``, under this rule:
 
-* A test run on one or two seeds keeps them all.
-* Of a random test run on three seeds or more, the two lowest seeds stay,
-  and so does every seed that a row of ``dv/mutants/mutants.tsv`` names or
-  that ``make coverage`` keeps.
+* The lowest seed of every test stays, unless that seed takes more than
+  600 CPU seconds in ``dv/test_times.txt``.
+* Every seed that a row of ``dv/mutants/mutants.tsv`` names or that
+  ``make coverage`` keeps stays.
 * Every ``top_bound_*`` seed stays.
 
-``make test`` checks ``dv/regress_only.txt`` against the rule before it
-starts and fails on a name that the rule keeps. A new line of
-``dv/tests.list`` runs in ``make ci`` unless its name is added to
-``dv/regress_only.txt``, and no line is taken out of ``dv/tests.list``. The
-CI list holds 108 tests. These 62 seeds run only in ``make regress``:
+The rule is there to bring ``make ci`` within the 90 minutes it may take on
+a machine of two cores (the README gives the measured time), and every seed
+it leaves out runs in ``make regress``, which runs in full before any change
+of the RTL or the testbench lands. ``make test`` checks
+``dv/regress_only.txt`` against the rule before it starts and fails on a
+name that the rule keeps. A new line of ``dv/tests.list`` runs in ``make
+ci`` unless its name is added to ``dv/regress_only.txt``, and no line is
+taken out of ``dv/tests.list``. The CI list holds 156 tests. These 87
+seeds run only in ``make regress``:
 
-========================= ================ =========================
-Test                      Seeds in CI      Seeds only in regress
-========================= ================ =========================
-``tracker`` (unit)        1, 2             3, 4
-``io_port`` (unit)        1, 2             3
-``top_random_mix``        1, 2             3 to 8
-``top_credits_min``       1, 2, 7          3, 4, 5, 6, 8
-``top_dr6_busy_set``      1, 2             3 to 8
-``top_mem_err``           1, 2             3 to 8
-``top_evict_mix``         1, 2             3 to 8
-``top_evict_dirty``       1, 2             3 to 8
-``top_evict_shared``      1, 2             3 to 8
-``top_evict_hazard``      1, 2             3 to 8
-``top_split_l1``          1, 2             3 to 8
-``top_io_random``         1, 2             3, 4
-``top_all_mix``           1, 2, 6, 8       3, 4, 5, 7
-========================= ================ =========================
+============================ ================ =========================
+Test                         Seeds in CI      Seeds only in regress
+============================ ================ =========================
+``tracker`` (unit)           1                2 to 4
+``top_random_mix``           1                2 to 8
+``top_credits_min``          1                2 to 8
+``top_dr6_busy_set``         1                2 to 8
+``top_mem_err``              1                2 to 8
+``io_port`` (unit)           1                2, 3
+``prefetch`` (unit)          1                2, 3
+``prefetch_ordered`` (unit)  1                2
+``top_evict_mix``            1                2 to 8
+``top_evict_dirty``          1                2 to 8
+``top_evict_shared``         1                2 to 8
+``top_evict_hazard``         1                2 to 8
+``top_split_l1``             1                2 to 8
+``top_mnt_traffic``          1                2
+``top_io_random``            1                2 to 4
+``top_io_reset``             1                2
+``top_io_write_budget``      1                2
+``top_apb_first_cycle``      1                2
+``top_way_mask_shrink``      1                2
+``top_all_mix``              1                2 to 8
+``top_pf_seq``               none             1
+============================ ================ =========================
 
-Seed 7 of ``top_credits_min`` and seeds 6 and 8 of ``top_all_mix`` stay
-because ``make coverage`` keeps them.
+``top_pf_seq`` leaves the CI list for its run time (about 1,100 CPU
+seconds). The seeds that stay beyond the lowest are named by mutation rows
+or kept by ``make coverage``.
 
 ``make ci`` runs the proofs of ``make formal`` first, with only ``lint`` and
 ``elab`` beside them at the lowest priority, because each proof has a
