@@ -731,7 +731,12 @@ list that applies to the line. Rows 52 to 61 were drawn with ``--since``
 from the lines that stashing added. Rows 54 and 55 named lines that the hint
 slots replaced, so they left the table, and rows 60 and 61 were drawn on the
 new lines. Rows 62 to 69 were drawn with ``--since`` from the lines that
-way locking added. The table is committed before any run, later draws only add
+way locking added. Rows 70 to 78 were drawn with ``--since`` from the lines
+that the prefetcher added, in the tracker's admission and chain, the
+protocol engine, ``gw_prefetch`` and the control block's counters. Rows 70
+and 72 survived their first tests (``bank_pf_admit`` and ``bank_pf_fill``)
+and name ``tracker`` and ``bank_pf_drops``, which kill them. The table is
+committed before any run, later draws only add
 rows, and a row leaves the table only if it does not build or its line is
 gone.
 
