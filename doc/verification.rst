@@ -772,12 +772,14 @@ age_arbiter n4_prove, n10_prove       Grant rules and wait bound of           Un
 age_arbiter n4_cover                  A steal and a hand-off                  Cover, 12
 tracker n2_prove, n3_prove, n4_prove  One owner per line at two, three and    Unbounded
                                       four entries, with a Load's             (k-induction, 3)
-                                      displacement, replay and steal at two
-                                      and three entries (``n4_prove`` runs
-                                      without the displacement)
+                                      displacement, replay and steal and
+                                      with prefetches at two and three
+                                      entries (``n4_prove`` runs without
+                                      either)
 tracker n3_cover                      Covers of the one-owner harness,        Cover, 14
-                                      a displacement, its steal and the
-                                      replay among them
+                                      a displacement, its steal, the
+                                      replay and three prefetch covers
+                                      among them
 tracker_life n2_step_bmc              Every entry that no other entry holds   Bounded, 24
                                       up steps within 8 cycles, and some
                                       live entry always does
@@ -814,6 +816,14 @@ four-entry one-owner proof with a Load's displacement, whose induction step
 did not finish within 900 s in two runs and which has not been run to its
 limit of 3,600 s.
 
+The tracker harness admits prefetch heads of any line and partition, and
+stands in for the pipeline's prefetch results (a drop, a commit as a miss,
+the fill). It admits them with ``PF_FREE`` at 0, because at two to four
+entries the shipped rule of four free shared entries would never grant
+one, and with a fixed large quota, so the quota drop is left to
+simulation. At four entries the induction step with prefetches ran past
+its 900 s limit twice, so ``n4_prove`` runs with ``PREFETCH`` at 0.
+
 The tracker harness admits Loads as the pipeline produces them. A Load's
 committed request pass ends it, refills into a claimed way, or displaces a
 valid line (``NX_DISP``) when the entry holds no claim yet, and a replay
@@ -828,6 +838,9 @@ Limits of the proofs
 
 * A Load's displacement is proved at two and three entries only. At four
   entries ``make formal`` proves the rule without displacements.
+* Prefetch entries are proved at two and three entries only, with the
+  rule of free shared entries at zero and no quota drop. At four entries
+  the induction step did not finish within 900 s.
 * ``make formal_progress`` was not run again after its harness began to
   admit Loads, so its unbounded step proof is shown only for the design
   before way locking. ``tracker_life n2_step_bmc`` covers Loads to its depth.
