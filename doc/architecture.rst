@@ -1903,6 +1903,18 @@ Isolation
    a full data command queue are what can break this, and the isolation test
    reports the measured ratio with the partition configuration it uses.
 
+Prefetching
+   A streamed line costs three passes without prefetching (lookup, fill and
+   the core's Evict) and four with it (the prefetch's lookup, its fill, the
+   demand hit and the Evict). At memory saturation that is 0.75 against 1.0
+   passes per cycle per bank, so a bank admits a prefetch only while at most
+   8 of its last 16 cycles started a pass. With seven cores streaming, the
+   banks' pipelines are above that limit most of the time and the
+   prefetcher mostly stands aside, which keeps the isolation figures. A
+   prefetch holds a shared entry for about 80 cycles, and the rule of four
+   free shared entries and the partition's quota keep a prefetching
+   partition to no more entries in flight than its misses would hold.
+
 Fairness
    Each bank grants admissible cores in age order, each core keeps two entries
    in every bank, and with equal budgets the regulator serves partitions
