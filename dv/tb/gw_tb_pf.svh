@@ -761,6 +761,7 @@ class gw_tb_pf;
     logic [APB_DATA_WIDTH-1:0] rdata, previous;
     logic [APB_ADDR_WIDTH-1:0] addr;
     bit ready, slverr, expect_ok;
+    string what;
     addr = PF_REG_CTRL + 12'(4 * p);
     expect_ok = pf_ctrl_ok(value);
     apb.transfer(0, addr, '0, previous, ready, slverr);
@@ -771,7 +772,10 @@ class gw_tb_pf;
       model.fail($sformatf("PF_CTRL%0d write of 0x%08h (%s) %s, expected %s%s", p, value, pf_ctrl_name(value),
                            slverr ? "refused" : "taken", expect_ok ? "taken" : "PSLVERR",
                            why == "" ? "" : {", ", why}));
-    ctrl_check(apb, p, why == "" ? "after a write" : why);
+    // Pass a named string to the waiting task. The coverage build's simulator
+    // frees a string expression passed to a task that waits on the clock.
+    what = why == "" ? "after a write" : why;
+    ctrl_check(apb, p, what);
     if (slverr) begin
       apb.transfer(0, addr, '0, rdata, ready, slverr);
       if (rdata[15:0] !== previous[15:0])
