@@ -4,8 +4,9 @@ Gromwell-L2 is a 2 MiB, 16-way, four-bank inclusive L2 cache shared by eight
 cores, written in SystemVerilog. It keeps a MESI directory in its tags, holds
 up to 32 transactions per bank, isolates eight partitions by ways, tracker
 entries and memory bandwidth, keeps a real-time partition's working set in
-locked ways, reaches memory through two AXI4 masters and gives I/O masters
-coherent access through an AXI4 slave. The top module is
+locked ways, fetches lines ahead of sequential readers, reaches memory
+through two AXI4 masters and gives I/O masters coherent access through an
+AXI4 slave. The top module is
 `gw_l2`. The ports and registers are specified in *Gromwell-L2 interface
 specification* and the design is described in *Gromwell-L2 architecture*.
 
@@ -33,8 +34,9 @@ specification* and the design is described in *Gromwell-L2 architecture*.
 - An I/O-coherent AXI4 slave with 128-bit data and 16 read and 16 write bursts outstanding, split into line operations that run in all four banks at once.
 - Stashing of I/O writes into a target core's L1 by a StashHint on fwd, enabled per core in STASH_CTRL and counted in STASH_SENT and STASH_DROPPED.
 - Way locking for real-time partitions. No miss places a line in the ways named in WAY_LOCK, and the Load maintenance operation moves or reads a range of lines into the locked ways of a partition, so they stay in the L2 until maintenance removes them. LOCK_REPLACED counts lines a later Load displaces, and MNT_STATUS.LOAD_SHORT reports lines that found no locked way.
+- A prefetcher per partition, set in PF_CTRL. It finds sequential streams in each core's demand misses and first uses, two streams per core within 4 KiB pages, and fetches DEGREE lines per event up to DISTANCE lines ahead into the L2. Prefetches use only their partition's ways, slot quota and memory tokens, are admitted only when no other source asks and at least four shared entries stay free, stand aside while a bank's pipeline is busy, and are dropped rather than wait. An accuracy throttle halves or doubles the distance from the fraction of prefetched lines used, and PF_FILLS and PF_USEFUL count fills and first uses.
 - A maintenance engine for Clean, Invalidate, Flush and Load over an address range, and the first three over a set and way range or the whole cache, alongside traffic.
-- APB registers for the partition map, way masks, locked ways, slot quotas, bandwidth budgets, tracker timeout and stash targets, with counters, error logs and an interrupt.
+- APB registers for the partition map, way masks, locked ways, slot quotas, bandwidth budgets, prefetch control, tracker timeout and stash targets, with counters, error logs and an interrupt.
 
 ## Running
 
@@ -68,11 +70,11 @@ Each figure was measured on this machine by the make target named, on the commit
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make regress` (`top_isolation`) | 8a3f4b1 |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make regress` (`top_isolation`) | 8a3f4b1 |
 | Fairness, random misses of eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make regress` (`top_fairness`) | 8a3f4b1 |
-| Clock of the full design (`SETS=512`, 1,092,687 cells), slow corner | 480 MHz, no negative slack | +30.0 ps by the layout estimate, met, within a tracker entry's state register `s_r`, and -970.0 ps with an ideal clock and wide nets unbuffered | `make synth` | 0625eaf |
-| One bank (`SETS=64`, 146,875 cells and 26 macros) after layout, slow corner setup | no negative slack | +8.22 ps, met, from `i_adm_core_valid[2]` into the admission's `quota_ok_r` | `make pnr` | 0625eaf |
-| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +41.58, +436.78 and +7.39 ps | `make pnr` | 0625eaf |
-| One bank after layout, routing | every net routed, no DRC | met | `make pnr` | 0625eaf |
-| Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 0625eaf |
+| Clock of the full design (`SETS=512`, 1,094,625 cells), slow corner | 480 MHz, no negative slack | +41.0 ps by the layout estimate, met, from the tracker's `alloc_r` into the wait block's `rep_age_r`, and -1,016.0 ps with an ideal clock and wide nets unbuffered | `make synth` | 98f6791 |
+| One bank (`SETS=64`, 145,334 cells and 26 macros) after layout, slow corner setup | no negative slack | +61.28 ps, met, from `i_adm_maint_valid` to the output `o_adm_entry[1]` | `make pnr` | 98f6791 |
+| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +41.79, +423.11 and +8.45 ps | `make pnr` | 98f6791 |
+| One bank after layout, routing | every net routed, no DRC | met | `make pnr` | 98f6791 |
+| Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 98f6791 |
 | Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke` passed | `make gls` | 0625eaf |
 | Stashed line at its target, full-line stash write hit | none stated | 15 cycles from the B handshake to the first DataE beat, for each of 8 lines | `make test` (`top_stash_measure`) | 6121cff |
 | Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.6% of lines (3,838 of 3,854), 99.6% of branches (1,102 of 1,106), 94 of 94 cover points, from the tests that passed | `make regress` (coverage part) | 8a3f4b1 |
@@ -82,21 +84,22 @@ Each figure was measured on this machine by the make target named, on the commit
 | I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | 8a3f4b1 |
 | `.ci/run` on two cores | passes | passed in 27.4 minutes, 108 tests passed, 52 mutants killed and row 46 waived | `make ci` | 5a09aff |
 | Every test in both builds | passes | 195 of 195 passed in the simulator, 193 of 195 in the coverage build (two known issues below), in 75 minutes at five jobs beside layout, synthesis and a two-core CI run | `make regress` | 8a3f4b1 |
+| Sequential read of 4 MiB by one core, at most two reads outstanding, prefetching at DEGREE 4 and DISTANCE 32 against none (16 sets) | at most half the cycles, MISS_COUNT at most 10% of the lines | 0.239 (719,146 against 3,014,644 cycles), MISS_COUNT 3.12% (2,048 of 65,536) | `make test` (`top_pf_seq`, run alone with `+PF_SEQ_FULL`) | 99288f2 |
+| Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | bc5bc0a |
+| Memory reads of a partition at BW_RATE 64 and BW_BURST 4 streaming with prefetching | within its budget, prefetches counted | worst window after the first 68 reads against 89, 55.5 per window on average | `make regress` (`top_pf_budget`) | bc5bc0a |
 
 The RTL is the same at 0625eaf and 8a3f4b1. The stash latency, I/O budget and I/O throughput rows were not measured again on the design with way locking, and the two-core `.ci/run` figure is of the design before it. The memory model behind the measurements has a fixed 60-cycle read latency. The worst slack of each unit is given in *Gromwell-L2 architecture*, Budgets.
 
 ## Release status
 
-This is release 1.0 with stashing of I/O writes and way locking. Every feature of the requirements is built and tested at the top level. Of their later work, stashing and way locking are built, and the prefetcher, far atomics and the coherent uplink are not. In the last `make regress` every test passed in the simulator, and two seeds of the combined random test failed in the coverage build, both for faults of the testbench (see the known issues). One bank meets 480 MHz after layout at both corners, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
+This is release 1.0 with stashing of I/O writes, way locking and the prefetcher. Every feature of the requirements is built and tested at the top level. Of their later work, stashing, way locking and the prefetcher are built, and far atomics and the coherent uplink are not. In the last `make regress` (bc5bc0a) 242 of 243 tests passed in the simulator and `top_pf_seq` was stopped at the 1,800 s limit on the loaded machine; its coverage part failed every test that writes PF_CTRL, for a fault of the testbench fixed in d4d66db, and is being run again (see the known issues). One bank meets 480 MHz after layout at both corners, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
 
 ## Known issues
 
 A test that fails is listed here as "- `name`: reason" (or "- `name` in the coverage build: reason"), stays in the suite, and is reported by the test runner as a known issue without failing the run.
 
-- `top_all_mix_s1` in the coverage build: the scoreboard's check at the end of a Clean compares memory with a line's newest value only, but the newest value there came from a partial I/O write answered SLVERR after its refill met a memory read error, which the specification lets fail. Traced at the ports to cycle 17144 (line 0x4808, Clean 12), a testbench fault, not a design fault. The check must accept the older values that the scoreboard already allows for such a line.
-- `top_pf_spare`: a miss of a bandwidth-limited partition is lent a spare token, is then refused for its set and gives up its token reservation, and a prefetch of the same partition in that bank spends the lent token. The specification says a prefetch never draws on the spare pool. The bank cannot tell a lent token from its own.
-- `bank_pf_quota_delay`: a prefetch holds its partition's only slot of quota while a core of that partition has both reserved entries in use, and the core's next request waits 51 cycles until the prefetch frees. The specification says a prefetch never delays the grant of another source, and also that it counts against the quota like a core request, so one of the two statements must change.
-- `top_all_mix_s5` in the coverage build: the run made no refused WAY_LOCK write and two WAY_MASK writes, below the test's own minimums of one and three, because the random register writes of that build's stimulus did not reach them.
+
+- `top_pf_seq`: stopped at the 1,800 s wall-clock limit in the last `make regress`, at a load average near 40, after 699 CPU seconds. It passed in a run of its own (1,471 s). It runs only in `make regress` for its length.
 
 Limits of the design and its checks:
 
