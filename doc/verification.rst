@@ -58,6 +58,14 @@ that no configuration register is written during an entry's life, so these
 runs do not change WAY_LOCK under traffic. ``top_bound_mnt_claimed`` runs no
 Load.
 
+Every ``top_bound_*`` test also runs page streams on two or three cores with
+prefetching on for their partitions, leaving out core 0 of
+``top_bound_rsp_full``, whose credits are held, and the cores that run the
+test's own streams. During the traffic a random PF_CTRL value, taken or
+refused, is written every 300 to 2,000 cycles. PF_CTRL is the one
+configuration register that the bound allows to change under traffic,
+because it reaches no bank.
+
 
 Testbenches
 ===========
@@ -84,7 +92,49 @@ maint        Maintenance engine
 bank         One bank, with directed cases selected by ``+TEST``
 tracker      Transaction tracker
 io_port      I/O port
+prefetch     Prefetcher, with groups of cases selected by ``+TEST``
 ============ ===================================================================
+
+The prefetcher testbench compares the unit with a reference model written
+from the interface specification, Prefetching. The unit may take any number
+of cycles from an event to its lines, so the directed cases leave twelve
+idle cycles after each training event and compare the lines that enter
+each bank's queue, in order and with their tags, and every change of
+CUR_DISTANCE. ``+TEST`` names one case or a group: ``train``, ``control``,
+``queues``, ``throttle``, ``reset``, ``random``, ``ordered`` and
+``readings``.
+
+A few checks are looser, because the specification leaves the unit's
+timing open:
+
+* ``train_full`` drives an event into every bank in each of 13 cycles. It
+  checks that the first four events of every bank are taken, that the
+  taken ones keep their order, and that at least one is dropped. The queue
+  is bounded from above only through the latency of an idle unit, which
+  the case measures first: an event must not be kept while four earlier
+  events of its bank came out later than that latency after its arrival.
+* ``random`` holds the queues at random and checks each line only for
+  what it may be: its page had two neighbouring training events, its tag
+  is a partition that trained the page or that an event named, it lies
+  within the largest distance in use since 64 cycles before the page's
+  first event, and it is asked for once. A core moves to new pages only
+  after 64 idle cycles and never returns, so a line asked for twice means
+  that a stream asked twice. CUR_DISTANCE is followed exactly, because no
+  first use shares a cycle with the fill that ends its partition's window.
+* ``ordered`` spaces each core's events by at least 16 cycles and never
+  holds a queue, so that the model follows every line. It assumes that the
+  unit takes each event within 16 cycles and keeps a window's end 16
+  cycles away from the training events of its partition. Lines of
+  different cores may enter a queue in either order.
+
+``readings`` holds the cases that depend on a reading the specification
+leaves open, so that the other tests pass under either reading. It expects
+a line's tag to be the partition of CORE_PART when the event is taken, a
+next line equal to last to move past it as the specification states, an event
+behind last to ask for the lines that are still within the distance, an
+odd distance to be halved downwards, fills after the 256th of a cycle to
+count in the next window, ADAPT to count while EN is clear, and a write
+with EN clear to set CUR_DISTANCE to DISTANCE as written.
 
 Top-level testbench
 -------------------
@@ -112,6 +162,8 @@ Class or module          Role
 ``gw_tb_io_scoreboard``  I/O checks against the cluster model.
 ``gw_tb_apb``            APB driver for the registers and maintenance commands.
 ``gw_tb_stash``          StashHint checks and the stash counters.
+``gw_tb_pf``             Port monitor for the prefetch rules, the PF_CTRL
+                         register model and the counter check.
 ``gw_tb_model``          Reference model and scoreboard of line values, L1
                          states, snoops and memory errors.
 ``gw_tb_cover``          Cover points of the test plan on the ports of
@@ -155,6 +207,29 @@ value read back). ``top_mnt_traffic`` also runs Loads among its commands,
 with ways 2 and 3 locked, into partition 0 or into partition 1, whose mask
 holds no locked way, so each Load of partition 1 must end with LOAD_SHORT.
 
+Two to four cores also read in line order through 4 KiB pages beside their
+random accesses, upwards or downwards from a random line, with one to four
+reads of the stream outstanding. One of the pages holds the I/O lines, so
+that prefetches meet I/O writes, stash writes, Loads and maintenance on the
+same lines. PF_CTRL0 to PF_CTRL3 are written with random fields at the start
+and again after the reset, and the register writes include random PF_CTRL
+writes, about a third of which must be refused for their DEGREE or
+DISTANCE. Each PF_CTRL write is checked for PSLVERR and read back by the
+prefetch register model (see Prefetching), CUR_DISTANCE included, and the
+prefetch counters are checked at the end. The streams read only
+lines 0 to 43 of a page, and DISTANCE is kept at 12 or below, because a
+prefetch of line 56 or above of a page would fill the quiet sets 14 and 15
+and disturb the error cases there. Early in the run every seed makes a
+refused WAY_LOCK write, three WAY_MASK writes and a refused PF_CTRL write,
+so the minimums of these kinds hold in both builds whatever the random
+writes reach.
+
+``top_random_mix`` streams in the same way from two to five cores over whole
+pages. Each streaming core is placed in one of partitions 1 to 3 and the
+other cores in one of partitions 0 to 3, and each partition of a streaming
+core gets a PF_CTRL write with random fields, EN clear in about one write in
+seven.
+
 
 Measurement tests
 -----------------
@@ -194,6 +269,48 @@ whole-line reads of random lines of a 1 MiB region, four at a time, timed
 from the AR handshake to the last R beat, and the run without the Load uses
 another region of the same size. No target is stated for their latency.
 
+Three tests measure the prefetcher. Each writes PF_CTRL of its prefetching
+partition with EN set, ADAPT clear, DEGREE 4 and DISTANCE 32
+(``0x00002041``, which reads back as ``0x00202041``), and ``+PF_DEGREE``,
+``+PF_DISTANCE`` and ``+PF_ADAPT`` change it for a run by hand.
+
+``top_pf_seq`` has core 0 alone read 65,536 lines (4 MiB) in address order
+with at most two reads outstanding, first with prefetching on and then
+with it off. The second run reads another 4 MiB range after a whole-cache
+Flush, so both runs start from an empty cache. The test fails when the
+run without prefetching takes less than twice the cycles of the run with
+it, or when MISS_COUNT0 of the run with it exceeds 10% of the lines read.
+It also checks that the run without prefetching counts one miss per line
+and no prefetch. That run starts no read after twice the cycles of the
+first, because the target is then met, and the test prints the lines it
+read by then. With ``+PF_SEQ_FULL`` it reads all 65,536 lines, which
+gives the exact ratio, and the test then runs about 3.7 million cycles
+instead of 2.2 million. The test uses 16 sets per bank to keep its run short. A read in
+order meets each line once, so the cache size does not change the
+figure.
+
+``top_isolation_pf`` repeats ``top_isolation`` with PF_CTRL1 set and with
+cores 1 to 7 reading their 8 MiB regions in address order, so that the
+streams train the prefetcher. Its targets are those of ``top_isolation``.
+The test prints MISS_COUNT1, PF_FILLS1 and PF_USEFUL1 at the end and fails
+if partition 1 installed no prefetched line.
+
+``top_pf_budget`` puts cores 0 and 1 in partition 1 with BW_RATE1 64 lines
+per 1,024 cycles and BW_BURST1 4, and every other partition unlimited. Each
+core reads its own region in address order with at most two reads
+outstanding. Without prefetching such a core reads one line per 46 cycles
+(the second run of ``top_pf_seq``), so the two cores alone would read about
+44.5 lines per window, below the rate, and the prefetches raise the reads
+toward it. The test counts the AR handshakes of the streams' lines in 24
+windows of 1,024 cycles from the start of the streams. Every window must
+stay within RATE + BURST + 20 + 1 lines and windows 0 to k within
+BURST + 20 + 1 + (k + 1) x RATE, as in ``io_write_budget``. The streams then run four more windows with BW_RATE1
+unlimited, and they must read more than the window bound in each of them
+on average, which shows that the budget held them back. The test fails as
+a corner not reached when that comparison fails or when no prefetched line
+was installed in the limited windows. At the end, the count of the streams'
+reads must equal MISS_COUNT1 plus PF_FILLS1.
+
 
 Scoreboard
 ==========
@@ -227,7 +344,9 @@ scoreboard accepts exactly these:
   writes of one line may both have failed. The value without such a write
   stays possible until a read decides it. A write is taken as dropped when
   an L1 still holds the line at its response, because performing it would
-  have taken that copy back.
+  have taken that copy back. It can still have been performed before the
+  drop, so an I/O read accepted before the line was seen with memory's copy
+  may return it over any value the line held while the write was in flight.
 * A burst that touches a line twice writes it with two partial line
   operations, even when their strobes together cover the line. They are
   performed in either order and a refill error can fail one alone, so a read
@@ -262,6 +381,42 @@ explains.
 After every cycle the scoreboard checks each line whose L1 state changed for
 one writer or many readers.
 
+Memory reads
+------------
+
+Every memory read must be explained by something open at its AR handshake:
+a read request of a core for the line (from the request to its grant), an
+I/O burst over the line (from its address handshake to its last read beat
+or write response), or a Load whose range holds the line (until a read of
+MNT_STATUS or IRQ_STATUS shows the command ended). The testbench takes all
+of these from the ports, so reads of requests driven outside the L1 agents
+are explained too.
+
+Once any partition has had PF_CTRL.EN set since reset, a read that nothing
+else explains is accepted as a prefetch where the specification allows one.
+Some core must have sent read requests in the line's 4 KiB page at two
+adjacent indices, and one at an index L at or past the second of them in
+their direction, with the line ahead of L in that direction and no further
+from it than the largest DISTANCE taken with EN set for a partition the
+core has belonged to. The rule follows from the
+streams (Interface specification, Prefetching). A stream is confirmed only
+by events at adjacent indices, its last line only moves forward after that,
+it asks only for lines ahead of its last line within the distance in use,
+and every event is a core's read request. The rule holds in whatever order
+the prefetcher takes the events, because the pair can be read in either
+direction. It counts neither DEGREE nor lost events, so it is looser than
+the streams, and the directed cases check those exactly. A read that no
+request explains when prefetching has been off since reset fails.
+
+A memory read error of a read that only a prefetch explains is answered by
+no grant, so it is not owed one. One of a read that a request and a prefetch
+can both explain is owed as before, but may be left unanswered at the end.
+After a read error of a read that a prefetch may have made, the next data
+grant of the line without the error flag needs a memory read of the line
+after the error (or an I/O write of the line in between, which can install
+it), because a failed prefetch installs nothing (Errors). The counter check
+below also checks the log of such an error.
+
 Stash hints
 -----------
 
@@ -286,45 +441,202 @@ hint-caused read is checked as any read. ``random_mix``, ``io_random``,
 then, so that hints are dropped.
 
 
+Prefetching
+===========
+
+Counter check
+-------------
+
+A test calls ``pf_counters_check`` (``counters_check`` of ``gw_tb_pf``) at
+its end. It waits until no memory read has started for 200 cycles, so that
+queued prefetches have been issued, then reads PF_FILLSp, PF_USEFULp and
+MISS_COUNTp of every partition and PF_CTRLp of every partition against the
+register model. ``pf_counters_clear`` clears the 24 counters once memory
+reads have been quiet for 100 cycles.
+
+The check works from units that the ports show since each register's last
+write (or reset). A memory read that a core request explains counts as a
+miss of that request's partition. A read that only a prefetch explains
+counts as a fill of the prefetch's partition. A read that both explain is
+either, and if it was a fill, the core request that waited for it is a first
+use, so it adds one to MISS_COUNT or one to PF_FILLS and one to PF_USEFUL.
+A core read granted with no memory read of its line since the request is a
+first use when the line's last read was one that only a prefetch explains
+and nothing has used the line since. A read error adds nothing to PF_FILLS,
+and one to MISS_COUNT when a request explains it. Which of these a unit is
+cannot always be told at the ports, so the check is exact or a bound as
+follows:
+
+* Each of the 24 registers must lie between the least and the greatest
+  count its units allow. It is exact when every unit is unambiguous.
+* For each partition and over all partitions, MISS_COUNT plus PF_FILLS and
+  PF_FILLS less PF_USEFUL must lie within the bounds their units allow.
+  These sums are exact whenever every read has a known partition and no
+  prefetch error or Load read is involved, whatever mix of misses and
+  prefetches the ambiguous reads were. They are checked only when the two
+  registers were cleared with no read or first use between the clears, and
+  the run says so when they are not.
+* A partition of a core request is any that CORE_PART can have given it
+  between its request and its grant (with three cycles for a write to
+  apply), and that of a prefetch is any partition that had EN set and to
+  which a core whose requests allow the read has belonged.
+* A unit that lies within 48 cycles before or 24 cycles after a register's
+  clear may or may not be counted after the clear.
+* A read error that a prefetch may have caused, since MEM_READ was last
+  cleared, requires IRQ_STATUS.MEM_READ, ERR_MEM_READ holding the first
+  error's line (any of those within 16 cycles of the first) and
+  ERR_OVERFLOW bit 4 exactly when a second error came. Errors within 64
+  cycles of the clear relax these checks to the lines that may have been
+  logged.
+
+A miss whose memory read met an error is counted in MISS_COUNT, because the
+line was read from memory for the request (Registers, MISS_COUNTp).
+
+``pf_ctrl_write`` writes PF_CTRLp and checks PSLVERR against the refusal
+rule (EN set with DEGREE outside 1 to 4 or DISTANCE outside 1 to 32) and the
+value read back. The model expects the fields as taken, reserved bits zero
+and CUR_DISTANCE equal to DISTANCE, or, with ADAPT set once 256 fills of
+the partition can have happened since the write, a value that halving and
+doubling reach from DISTANCE.
+
+Directed cases
+--------------
+
+The ``top_pf_*`` tests run with 16 sets per bank and one core in each
+stream, which reads one line at a time and waits 100 cycles after each
+grant. A reference of the streams (``gw_tb_pf_streams``) takes the events
+the case expects, and after each read every line of the case's pages and
+the lines just past their ends must have been read from memory exactly as
+often as the reference and the case's drops say. At the end each case
+checks its own expected PF_FILLS, PF_USEFUL and MISS_COUNT of every
+partition exactly, then runs the counter check.
+
+======================== ==============================================================
+Test                     Stimulus and expected outcome
+======================== ==============================================================
+``top_pf_stream_up``     24 reads upwards (DEGREE 2, DISTANCE 6). Nothing is read
+                         after the first read, and each event asks for the lines the
+                         reference gives, at most DEGREE, up to DISTANCE ahead.
+``top_pf_stream_down``   24 reads downwards (DEGREE 3, DISTANCE 5).
+``top_pf_page_end``      Streams up to index 63 and down to index 0 (DEGREE 4,
+                         DISTANCE 8). No line of the next or previous page is read.
+``top_pf_drop_busy``     The prefetch's line is held by core 1's miss, whose read is
+                         held, and then by an I/O partial write miss whose refill is
+                         held. The line is read once, by its holder.
+``top_pf_drop_hit``      The line is already in the L2. It is not read again, and
+                         reading it later is no first use.
+``top_pf_drop_token``    BW_BURST0 1 and BW_RATE0 1. The event comes from a miss that
+                         took the partition's token while younger misses of the
+                         partition wait in the banks of both lines asked for, which
+                         are never read. With the budget lifted the stream goes on
+                         from its next line.
+``top_pf_drop_victim``   WAY_MASK0 with one way, held by core 1's miss in the set.
+``top_pf_drop_wb``       WAY_MASK0 with one way holding a dirty line, and 17 full-line
+                         I/O write misses in the bank while write addresses on its
+                         memory port are not taken.
+``top_pf_drop_retired``  Two bits of a dirty line's tag entry flipped, and a hit in the
+                         set retires the way (TAG_FATAL checked). The prefetch into the
+                         set is dropped.
+``top_pf_drop_queue``    Cores 1 to 7 hold 14 shared entries of bank 3 with misses
+                         whose reads are held. The bank keeps the first four lines
+                         asked for, drops the fifth and sixth, and fetches the four
+                         once its misses end.
+``top_pf_quota``         Partition 3 (cores 3 and 4) prefetches at SLOT_QUOTA3 0, then
+                         at 2 with core 3 holding two shared entries of bank 0. Its
+                         prefetches there are dropped, while partition 0's stream in
+                         the same banks fetches every line and hits on every read
+                         after its first two (design review P4). The partitions'
+                         PF_FILLS are exact.
+``top_pf_evict_unused``  WAY_MASK0 with two ways. The prefetched line takes the older
+                         line's way, and the next miss in the set evicts it unused:
+                         the other line still hits, and the prefetched and the older
+                         line are read again.
+``top_pf_meet_inflight`` Core 0 reads a line whose prefetch read is held. No grant
+                         comes while the read is held, the line is read once, and the
+                         grant is a first use.
+``top_pf_fill_error``    A prefetch read with SLVERR: MEM_READ logged with the line,
+                         no error grant, and the line's read then misses. Then the same
+                         while core 0 waits for the prefetch: the request reads the
+                         line itself and gets it without the error flag, ERR_OVERFLOW
+                         bit 4 is set and the log keeps the first line.
+``top_pf_ctrl_live``     Reset values, ID, refused and taken PF_CTRL writes with the
+                         values read back, then a stream under writes: new DEGREE and
+                         DISTANCE from the next event, refused writes changing
+                         nothing, EN clear training nothing while first uses still
+                         count, and EN set again continuing the stream's state.
+                         PF_FILLS and PF_USEFUL clear on any write.
+``top_pf_lock``          WAY_LOCK 0x0003 and WAY_MASK0 0x000F. A Load of 128 lines into
+                         partition 0 runs beside three streams of 64 lines (DEGREE 4,
+                         DISTANCE 16), and three more streams follow. No loaded line is
+                         read from memory after the Load, and each still hits. Its
+                         counters get the general check only.
+``top_pf_throttle``      ADAPT with DEGREE 4 and DISTANCE 32. Four cores each touch two
+                         lines of fresh pages until at least 256 fills came, none used,
+                         then one core reads whole pages until 544 fills. CUR_DISTANCE
+                         must match a window count of the fills and first uses seen at
+                         the ports (16 after the unused window, 32 again after the used
+                         one). A window that ends within four first uses of 64 or 192,
+                         or a fill that may have been a demand read, fails the case as
+                         undecidable.
+======================== ==============================================================
+
+The cover points ``c_pf_ctrl_taken``, ``c_pf_ctrl_refused``,
+``c_pf_fills_read`` and ``c_pf_useful_read`` record a PF_CTRL write taken and
+refused and a non-zero read of PF_FILLS and of PF_USEFUL.
+
+
 Test list and CI
 ================
 
-``dv/tests.list`` holds every test and seed, 170 lines. ``make test`` runs
+``dv/tests.list`` holds every test and seed, 243 lines. ``make test`` runs
 the CI list, which is the same on every machine. It is the list less the
 seeds named in ``dv/regress_only.txt``, under this rule:
 
-* A test run on one or two seeds keeps them all.
-* Of a random test run on three seeds or more, the two lowest seeds stay,
-  and so does every seed that a row of ``dv/mutants/mutants.tsv`` names or
-  that ``make coverage`` keeps.
+* The lowest seed of every test stays, unless that seed takes more than
+  600 CPU seconds in ``dv/test_times.txt``.
+* Every seed that a row of ``dv/mutants/mutants.tsv`` names or that
+  ``make coverage`` keeps stays.
 * Every ``top_bound_*`` seed stays.
 
-``make test`` checks ``dv/regress_only.txt`` against the rule before it
-starts and fails on a name that the rule keeps. A new line of
-``dv/tests.list`` runs in ``make ci`` unless its name is added to
-``dv/regress_only.txt``, and no line is taken out of ``dv/tests.list``. The
-CI list holds 108 tests. These 62 seeds run only in ``make regress``:
+The rule is there to bring ``make ci`` within the 90 minutes it may take on
+a machine of two cores (the README gives the measured time), and every seed
+it leaves out runs in ``make regress``, which runs in full before any change
+of the RTL or the testbench lands. ``make test`` checks
+``dv/regress_only.txt`` against the rule before it starts and fails on a
+name that the rule keeps. A new line of ``dv/tests.list`` runs in ``make
+ci`` unless its name is added to ``dv/regress_only.txt``, and no line is
+taken out of ``dv/tests.list``. The CI list holds 156 tests. These 87
+seeds run only in ``make regress``:
 
-========================= ================ =========================
-Test                      Seeds in CI      Seeds only in regress
-========================= ================ =========================
-``tracker`` (unit)        1, 2             3, 4
-``io_port`` (unit)        1, 2             3
-``top_random_mix``        1, 2             3 to 8
-``top_credits_min``       1, 2, 7          3, 4, 5, 6, 8
-``top_dr6_busy_set``      1, 2             3 to 8
-``top_mem_err``           1, 2             3 to 8
-``top_evict_mix``         1, 2             3 to 8
-``top_evict_dirty``       1, 2             3 to 8
-``top_evict_shared``      1, 2             3 to 8
-``top_evict_hazard``      1, 2             3 to 8
-``top_split_l1``          1, 2             3 to 8
-``top_io_random``         1, 2             3, 4
-``top_all_mix``           1, 2, 6, 8       3, 4, 5, 7
-========================= ================ =========================
+============================ ================ =========================
+Test                         Seeds in CI      Seeds only in regress
+============================ ================ =========================
+``tracker`` (unit)           1                2 to 4
+``top_random_mix``           1                2 to 8
+``top_credits_min``          1                2 to 8
+``top_dr6_busy_set``         1                2 to 8
+``top_mem_err``              1                2 to 8
+``io_port`` (unit)           1                2, 3
+``prefetch`` (unit)          1                2, 3
+``prefetch_ordered`` (unit)  1                2
+``top_evict_mix``            1                2 to 8
+``top_evict_dirty``          1                2 to 8
+``top_evict_shared``         1                2 to 8
+``top_evict_hazard``         1                2 to 8
+``top_split_l1``             1                2 to 8
+``top_mnt_traffic``          1                2
+``top_io_random``            1                2 to 4
+``top_io_reset``             1                2
+``top_io_write_budget``      1                2
+``top_apb_first_cycle``      1                2
+``top_way_mask_shrink``      1                2
+``top_all_mix``              1                2 to 8
+``top_pf_seq``               none             1
+============================ ================ =========================
 
-Seed 7 of ``top_credits_min`` and seeds 6 and 8 of ``top_all_mix`` stay
-because ``make coverage`` keeps them.
+``top_pf_seq`` leaves the CI list for its run time (about 1,100 CPU
+seconds). The seeds that stay beyond the lowest are named by mutation rows
+or kept by ``make coverage``.
 
 ``make ci`` runs the proofs of ``make formal`` first, with only ``lint`` and
 ``elab`` beside them at the lowest priority, because each proof has a
@@ -365,7 +677,7 @@ line, branch and cover-point coverage, runs the tests ``JOBS`` at a time and
 merges the data of the tests that pass. It fails below 90% of the lines or
 branches of the RTL, and on a cover point of the test plan that no test
 reaches and that ``dv/coverage_exclusions.txt`` does not list with its
-reason. The 87 cover points are SystemVerilog cover properties in
+reason. The 98 cover points are SystemVerilog cover properties in
 ``dv/tb/gw_tb_cover.sv`` on the ports of ``gw_l2``. Each testbench is built
 once, one at a time on every job, and its tests start as soon as it is
 built.
@@ -419,7 +731,12 @@ list that applies to the line. Rows 52 to 61 were drawn with ``--since``
 from the lines that stashing added. Rows 54 and 55 named lines that the hint
 slots replaced, so they left the table, and rows 60 and 61 were drawn on the
 new lines. Rows 62 to 69 were drawn with ``--since`` from the lines that
-way locking added. The table is committed before any run, later draws only add
+way locking added. Rows 70 to 78 were drawn with ``--since`` from the lines
+that the prefetcher added, in the tracker's admission and chain, the
+protocol engine, ``gw_prefetch`` and the control block's counters. Rows 70
+and 72 survived their first tests (``bank_pf_admit`` and ``bank_pf_fill``)
+and name ``tracker`` and ``bank_pf_drops``, which kill them. The table is
+committed before any run, later draws only add
 rows, and a row leaves the table only if it does not build or its line is
 gone.
 
@@ -455,12 +772,14 @@ age_arbiter n4_prove, n10_prove       Grant rules and wait bound of           Un
 age_arbiter n4_cover                  A steal and a hand-off                  Cover, 12
 tracker n2_prove, n3_prove, n4_prove  One owner per line at two, three and    Unbounded
                                       four entries, with a Load's             (k-induction, 3)
-                                      displacement, replay and steal at two
-                                      and three entries (``n4_prove`` runs
-                                      without the displacement)
+                                      displacement, replay and steal and
+                                      with prefetches at two and three
+                                      entries (``n4_prove`` runs without
+                                      either)
 tracker n3_cover                      Covers of the one-owner harness,        Cover, 14
-                                      a displacement, its steal and the
-                                      replay among them
+                                      a displacement, its steal, the
+                                      replay and three prefetch covers
+                                      among them
 tracker_life n2_step_bmc              Every entry that no other entry holds   Bounded, 24
                                       up steps within 8 cycles, and some
                                       live entry always does
@@ -497,6 +816,14 @@ four-entry one-owner proof with a Load's displacement, whose induction step
 did not finish within 900 s in two runs and which has not been run to its
 limit of 3,600 s.
 
+The tracker harness admits prefetch heads of any line and partition, and
+stands in for the pipeline's prefetch results (a drop, a commit as a miss,
+the fill). It admits them with ``PF_FREE`` at 0, because at two to four
+entries the shipped rule of four free shared entries would never grant
+one, and with a fixed large quota, so the quota drop is left to
+simulation. At four entries the induction step with prefetches ran past
+its 900 s limit twice, so ``n4_prove`` runs with ``PREFETCH`` at 0.
+
 The tracker harness admits Loads as the pipeline produces them. A Load's
 committed request pass ends it, refills into a claimed way, or displaces a
 valid line (``NX_DISP``) when the entry holds no claim yet, and a replay
@@ -511,6 +838,9 @@ Limits of the proofs
 
 * A Load's displacement is proved at two and three entries only. At four
   entries ``make formal`` proves the rule without displacements.
+* Prefetch entries are proved at two and three entries only, with the
+  rule of free shared entries at zero and no quota drop. At four entries
+  the induction step did not finish within 900 s.
 * ``make formal_progress`` was not run again after its harness began to
   admit Loads, so its unbounded step proof is shown only for the design
   before way locking. ``tracker_life n2_step_bmc`` covers Loads to its depth.
@@ -670,6 +1000,24 @@ Way locking
   entries held.
 * No test changes WAY_LOCK or WAY_MASK during a Load's displacement at the
   top level. The bank's unit test ``bank_load_replay_lock`` does.
+
+Prefetching
+-----------
+
+* Training events, prefetch queues and drops are not visible at the ports.
+  The scoreboard's rule for prefetch reads ignores DEGREE, lost events and
+  stream replacement, and the counter check gives bounds where a read can
+  be a miss or a prefetch. Only the directed cases, which run one read at a
+  time, check DEGREE and the lines asked for exactly.
+* The drop for a full prefetch queue is shown in one bank held by misses;
+  a queue held by the load limit of 8 passes in 16 cycles is not.
+* The token drop is shown with younger misses of the partition waiting in
+  the prefetches' banks. A drop with no token in a bank and no miss waiting
+  there depends on how tokens are handed to banks, which the specification
+  does not state, so it has no case.
+* ``top_pf_quota`` holds partition 3's shared entries with misses whose
+  memory reads are held, not with misses waiting for tokens as the review
+  case P4 describes. The effect on the bank's queue is the same.
 
 Performance not measured
 ------------------------

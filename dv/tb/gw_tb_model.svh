@@ -96,6 +96,7 @@ class gw_tb_model;
     bit maybe_lost;
     bit maybe_failed;
     longint accepted;
+    longint lost_at;
     logic [LINE_WIDTH/8-1:0] mask;
     line_data_t data;
   } io_piece_t;
@@ -111,6 +112,11 @@ class gw_tb_model;
     line_data_t value;
   } io_version_t;
   io_version_t alt_history[line_addr_t][$];
+
+  // Values that I/O writes dropped with their line gave before the drop,
+  // each with the serial and end of the value it was performed on, so that
+  // reads open then can still return them
+  io_version_t io_dropped[line_addr_t][$];
   bit io_track;
   longint io_oldest_read;
   longint version[line_addr_t];
@@ -141,8 +147,19 @@ class gw_tb_model;
   // Residency and way locking, kept by the directed lock cases
   gw_tb_lock_model lock;
 
+  // Prefetch checks
+  gw_tb_pf pf;
+
+  // Creating an object draws on the thread's random state, so restore it
+  // to keep the stimulus of every test as it was before the prefetch checks
   function new(gw_tb_cfg cfg);
+    process self;
+    string state;
     this.cfg = cfg;
+    self = process::self();
+    state = self.get_randstate();
+    pf = new(this);
+    self.set_randstate(state);
   endfunction
 
   function void hint_seen(int core, line_addr_t a);
@@ -299,7 +316,11 @@ class gw_tb_model;
 
     // I/O writes not yet answered may have been performed before the line
     // was dropped
-    if (io_pending.exists(a)) for (int i = 0; i < io_pending[a].size(); i++) io_pending[a][i].maybe_lost = 1;
+    if (io_pending.exists(a))
+      for (int i = 0; i < io_pending[a].size(); i++) begin
+        io_pending[a][i].maybe_lost = 1;
+        io_pending[a][i].lost_at = cycle;
+      end
 
     // Keep the window open while an Invalidate over the line runs. The copy
     // seen can come from an earlier window before the running command
@@ -337,6 +358,7 @@ class gw_tb_model;
     p.maybe_lost = 0;
     p.maybe_failed = 0;
     p.accepted = cycle;
+    p.lost_at = -1;
     p.mask = mask;
     p.data = data;
     io_pending[a].push_back(p);
@@ -360,6 +382,7 @@ class gw_tb_model;
       // every L1 copy, so a copy held now shows it was dropped with the line
       if (p.maybe_lost && any_holder(a)) begin
         io_lost_writes++;
+        keep_dropped(a, p);
         continue;
       end
       if (has_alternatives(a) || p.maybe_lost || p.maybe_failed) copy_apply(a, p);
@@ -370,6 +393,37 @@ class gw_tb_model;
     store_count[a] += k;
     last_store[a] = cycle;
     io_commits += k;
+  endfunction
+
+  // The longest run of dropped writes performed on a value the line held
+  function line_data_t dropped_value(line_addr_t a, io_version_t h);
+    line_data_t d;
+    d = h.value;
+    if (io_dropped.exists(a))
+      foreach (io_dropped[a][i]) if (io_dropped[a][i].serial == h.serial) d = io_dropped[a][i].value;
+    return d;
+  endfunction
+
+  // Keep the write over each value held while it was pending and before the
+  // drop was seen. The value it gave ended with the value it was performed
+  // on, so a read accepted after that cannot return it.
+  function void keep_dropped(line_addr_t a, io_piece_t p);
+    io_version_t v;
+    io_version_t added[$];
+    if (!io_track || !history.exists(a)) return;
+    foreach (history[a][i]) begin
+      if (history[a][i].ended < p.accepted || history[a][i].ended > p.lost_at) continue;
+      v = history[a][i];
+      v.by_full_write = 0;
+      v.value = io_apply(dropped_value(a, history[a][i]), p);
+      added.push_back(v);
+    end
+    foreach (added[i]) io_dropped[a].push_back(added[i]);
+
+    // Drop values no open read can return
+    for (int i = io_dropped[a].size() - 1; i >= 0; i--)
+      if (io_dropped[a][i].ended < io_oldest_read) io_dropped[a].delete(i);
+    if (io_dropped[a].size() == 0) io_dropped.delete(a);
   endfunction
 
   // A write seen performed means every earlier write of its id was too
@@ -481,9 +535,16 @@ class gw_tb_model;
           values.push_back(history[a][i].value);
           keys.push_back(history[a][i].serial * 64);
 
-          // Writes that may have been dropped with the line can have been
-          // performed on a value it held before the drop
-          d = history[a][i].value;
+          // Writes already dropped with the line, then those that may still
+          // turn out dropped, can have been performed on a value it held
+          // before the drop
+          if (io_dropped.exists(a))
+            foreach (io_dropped[a][k])
+              if (io_dropped[a][k].serial == history[a][i].serial) begin
+                values.push_back(io_dropped[a][k].value);
+                keys.push_back(history[a][i].serial * 64 + 63);
+              end
+          d = dropped_value(a, history[a][i]);
           if (io_pending.exists(a))
             for (int k = 0; k < io_pending[a].size(); k++) begin
               if (!io_pending[a][k].maybe_lost || io_pending[a][k].accepted > history[a][i].ended) break;
@@ -572,6 +633,8 @@ class gw_tb_model;
       foreach (history[a][k]) $display("io:   line 0x%0h value %0d held until cycle %0d", a, history[a][k].serial, history[a][k].ended);
     if (io_pending.exists(a))
       foreach (io_pending[a][k]) $display("io:   line 0x%0h write #%0d pending, strobes 0x%016h", a, io_pending[a][k].serial, io_pending[a][k].mask);
+    if (io_dropped.exists(a))
+      foreach (io_dropped[a][k]) $display("io:   line 0x%0h value %0d with writes dropped with the line, held until cycle %0d", a, io_dropped[a][k].serial, io_dropped[a][k].ended);
   endfunction
 
   function void io_prune(longint oldest_read);
@@ -608,11 +671,14 @@ class gw_tb_model;
     loss_open.delete();
     alt_values.delete();
     alt_history.delete();
+    io_dropped.delete();
     last_mem_read.delete();
     read_err_open.delete();
     claims_min = 0;
     claims_max = 0;
     poisoned.delete();
+    pf_errors_max = 0;
+    pf.reset(cycle);
     last_progress = cycle;
   endfunction
 
@@ -758,6 +824,9 @@ class gw_tb_model;
   // Read errors that a Load's refills may have met, which no grant answers
   longint load_errors_max;
 
+  // Read errors of reads that a prefetch may have made, which no grant answers
+  longint pf_errors_max;
+
   function bit read_error_open(line_addr_t a);
     return read_err_open.exists(a) && read_err_open[a] > 0;
   endfunction
@@ -774,9 +843,9 @@ class gw_tb_model;
     if (!strict_errors) return;
     left = 0;
     foreach (read_err_open[a]) left += read_err_open[a];
-    if (left < claims_min || left > claims_max + load_errors_max) begin
-      fail($sformatf("%0d memory read errors left unanswered by an error grant or SLVERR, writes answered SLVERR account for %0d to %0d of them and short Loads for up to %0d",
-                     left, claims_min, claims_max, load_errors_max));
+    if (left < claims_min || left > claims_max + load_errors_max + pf_errors_max) begin
+      fail($sformatf("%0d memory read errors left unanswered by an error grant or SLVERR, writes answered SLVERR account for %0d to %0d of them, short Loads for up to %0d and prefetches for up to %0d",
+                     left, claims_min, claims_max, load_errors_max, pf_errors_max));
       foreach (read_err_open[a]) $display("model:   line 0x%0h, %0d memory read errors unanswered", a, read_err_open[a]);
     end
   endfunction
@@ -801,6 +870,7 @@ class gw_tb_model;
     line_data_t exp;
     exp = value_of(a);
     data_checks++;
+    pf.grant_data(core, a);
     if (seen === exp) saw_latest(a);
     else if (io_explain(a, seen) >= 0) exp = seen;
     if (seen !== exp) begin
@@ -858,6 +928,7 @@ class gw_tb_model;
     int owners, sharers;
     string who;
     l1_state_e states[NUM_CORES];
+    pf.sample();
     foreach (touched[i]) begin
       line_addr_t a;
       a = touched[i];
@@ -900,6 +971,7 @@ class gw_tb_model;
              loads_checked, stores, data_checks, swmr_checks);
     $display("model: responses down:%s, error grants %0d, lines written %0d",
              s, error_grants, store_count.num());
+    if (pf.enabled() || pf.ctrl_taken + pf.ctrl_refused > 0) pf.summary();
     if (io_track)
       $display("model: I/O write line operations taken into the line values %0d, of them seen leaving the L2 before their response %0d, undecidable observations %0d, memory writes of an older value %0d, of a value older than the latest by a Clean %0d",
                io_commits, io_seen_early, io_ambiguous, io_old_writebacks, clean_old_writebacks);
