@@ -735,7 +735,10 @@ way locking added. Rows 70 to 78 were drawn with ``--since`` from the lines
 that the prefetcher added, in the tracker's admission and chain, the
 protocol engine, ``gw_prefetch`` and the control block's counters. Rows 70
 and 72 survived their first tests (``bank_pf_admit`` and ``bank_pf_fill``)
-and name ``tracker`` and ``bank_pf_drops``, which kill them. The table is
+and name ``tracker`` and ``bank_pf_drops``, which kill them. Row 43 left the table, because the
+prefetcher rewrote its line in the tracker's chain (the head flag of a new
+entry now follows the CAM's busy match), and rows 19, 48 and 51 name the
+lines their text moved to. The table is
 committed before any run, later draws only add
 rows, and a row leaves the table only if it does not build or its line is
 gone.
