@@ -77,13 +77,13 @@ Each figure was measured on this machine by the make target named, on the commit
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 98f6791 |
 | Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke` passed | `make gls` | 0625eaf |
 | Stashed line at its target, full-line stash write hit | none stated | 15 cycles from the B handshake to the first DataE beat, for each of 8 lines | `make test` (`top_stash_measure`) | 6121cff |
-| Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.6% of lines (3,838 of 3,854), 99.6% of branches (1,102 of 1,106), 94 of 94 cover points, from the tests that passed | `make regress` (coverage part) | 8a3f4b1 |
+| Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.5% of lines (4,269 of 4,292), 99.4% of branches (1,223 of 1,230), 119 of 119 cover points, from the tests that passed | coverage part of `make regress`, run alone as `dv/coverage.sh` with no test skipped | d4d66db |
 | I/O partition at 16 lines per 1,024 cycles (BURST 4), full-line write misses | within the budget | 16 lines in each window after the first | `make test` (`top_io_write_budget_s1`) | eb3f9bf |
 | I/O port alone, 256-byte INCR bursts over four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 | `make test` (`top_io_throughput`) | 78188c4 |
 | Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own | 100% | 100% (256 of 256 L2 reads of the 1,024 loaded lines hit, no line of the working set read from memory after the Load) | `make regress` (`top_lock_measure`) | 8a3f4b1 |
 | I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | 8a3f4b1 |
-| `.ci/run` on two cores | passes | passed in 27.4 minutes, 108 tests passed, 52 mutants killed and row 46 waived | `make ci` | 5a09aff |
-| Every test in both builds | passes | 195 of 195 passed in the simulator, 193 of 195 in the coverage build (two known issues below), in 75 minutes at five jobs beside layout, synthesis and a two-core CI run | `make regress` | 8a3f4b1 |
+| `.ci/run` on two cores | passes within 90 minutes | not met: a run pinned to two cores of bc5bc0a beside a regression passed formal, lint, elab and 156 of 156 tests (61 minutes for the tests) and ended at 91 minutes in mutants on four moved rows, since fixed, before coverage | `make ci` | bc5bc0a |
+| Every test in both builds | passes | simulator 242 of 243 on bc5bc0a (`top_pf_seq` stopped at the 1,800 s limit at a load near 40); coverage build 241 of 243 on d4d66db (`top_pf_ctrl_live` failed, `top_pf_seq` stopped at the limit) | `make regress` | bc5bc0a, d4d66db |
 | Sequential read of 4 MiB by one core, at most two reads outstanding, prefetching at DEGREE 4 and DISTANCE 32 against none (16 sets) | at most half the cycles, MISS_COUNT at most 10% of the lines | 0.239 (719,146 against 3,014,644 cycles), MISS_COUNT 3.12% (2,048 of 65,536) | `make test` (`top_pf_seq`, run alone with `+PF_SEQ_FULL`) | 99288f2 |
 | Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | bc5bc0a |
 | Memory reads of a partition at BW_RATE 64 and BW_BURST 4 streaming with prefetching | within its budget, prefetches counted | worst window after the first 68 reads against 89, 55.5 per window on average | `make regress` (`top_pf_budget`) | bc5bc0a |
@@ -92,7 +92,7 @@ The RTL is the same at 0625eaf and 8a3f4b1. The stash latency, I/O budget and I/
 
 ## Release status
 
-This is release 1.0 with stashing of I/O writes, way locking and the prefetcher. Every feature of the requirements is built and tested at the top level. Of their later work, stashing, way locking and the prefetcher are built, and far atomics and the coherent uplink are not. In the last `make regress` (bc5bc0a) 242 of 243 tests passed in the simulator and `top_pf_seq` was stopped at the 1,800 s limit on the loaded machine; its coverage part failed every test that writes PF_CTRL, for a fault of the testbench fixed in d4d66db, and is being run again (see the known issues). One bank meets 480 MHz after layout at both corners, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
+This is release 1.0 with stashing of I/O writes, way locking and the prefetcher. Every feature of the requirements is built and tested at the top level. Of their later work, stashing, way locking and the prefetcher are built, and far atomics and the coherent uplink are not. In the last `make regress` (bc5bc0a) 242 of 243 tests passed in the simulator and `top_pf_seq` was stopped at the 1,800 s limit on the loaded machine; its coverage part failed every test that writes PF_CTRL, for a fault of the testbench fixed in d4d66db, and run again on d4d66db it passed 241 of 243 (see the known issues). `.ci/run` has not been shown within 90 minutes on two cores. One bank meets 480 MHz after layout at both corners, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
 
 ## Known issues
 
@@ -100,6 +100,8 @@ A test that fails is listed here as "- `name`: reason" (or "- `name` in the cove
 
 
 - `top_pf_seq`: stopped at the 1,800 s wall-clock limit in the last `make regress`, at a load average near 40, after 699 CPU seconds. It passed in a run of its own (1,471 s). It runs only in `make regress` for its length.
+
+- `top_pf_ctrl_live` in the coverage build: at cycle 6824 it read PF_FILLS0 as 1 where its check expected 0. It passes in the simulator. Not traced yet, so a fault of the design is not ruled out.
 
 Limits of the design and its checks:
 
