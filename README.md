@@ -101,7 +101,7 @@ A test that fails is listed here as "- `name`: reason" (or "- `name` in the cove
 
 - `top_pf_seq`: stopped at the 1,800 s wall-clock limit in the last `make regress`, at a load average near 40, after 699 CPU seconds. It passed in a run of its own (1,471 s). It runs only in `make regress` for its length.
 
-- `top_pf_ctrl_live` in the coverage build: at cycle 6824 it read PF_FILLS0 as 1 where its check expected 0. It passes in the simulator. Not traced yet, so a fault of the design is not ruled out.
+- `top_pf_ctrl_live` in the coverage build: at cycle 6824 it read PF_FILLS0 as 1 where its check expected 0. It passes in the simulator. Traced in its log: the case clears PF_FILLS about 100 cycles after the read whose event asked for one more prefetch, and that prefetch's fill, under the memory model's random latency of up to 120 cycles, lands after the clear, so the count of 1 is what the specification gives and the case's expectation of 0 is the fault. The fix, waiting for the prefetches to end before the clear, is a change of the testbench and is not made yet, because `make regress` could not run in full after it in the time left.
 
 Limits of the design and its checks:
 
