@@ -120,12 +120,56 @@ package gw_pkg;
     core_txn_t txn;
   } req_msg_t;
 
-  // Core writeback channel, PutM only, two beats with the header held
+  // Core writeback channel: PutM in two beats with the header held, an
+  // atomic in one beat
+  typedef enum logic {
+    WB_PUTM = 1'b0,
+    WB_ATOMIC = 1'b1
+  } wb_op_e;
+
   typedef struct packed {
+    wb_op_e op;
     line_addr_t addr;
     core_txn_t txn;
     beat_t data;
   } wb_msg_t;
+
+  // Atomic operations, in the low bits of an atomic's beat
+  typedef enum logic [3:0] {
+    AT_ADD = 4'd0,
+    AT_CLR = 4'd1,
+    AT_EOR = 4'd2,
+    AT_SET = 4'd3,
+    AT_SMAX = 4'd4,
+    AT_SMIN = 4'd5,
+    AT_UMAX = 4'd6,
+    AT_UMIN = 4'd7,
+    AT_SWAP = 4'd8,
+    AT_CAS = 4'd9
+  } atomic_op_e;
+
+  localparam int AT_OPS = 10;
+
+  // Size as the log2 of its bytes; other codes are malformed
+  localparam logic [1:0] AT_SIZE_4 = 2'd2;
+  localparam logic [1:0] AT_SIZE_8 = 2'd3;
+
+  // Atomic's fields in data[139:0] of its beat. Bits 255:140 are sent as
+  // zero and ignored. At size 4 only the low halves of operand and compare
+  // are used.
+  typedef struct packed {
+    atomic_op_e op;
+    logic [1:0] size;
+    logic [LINE_OFFSET_BITS-1:0] offset;
+    logic [63:0] compare;
+    logic [63:0] operand;
+  } atomic_t;
+
+  localparam int AT_FIELD_WIDTH = $bits(atomic_t);
+
+  // Operand store of a bank
+  localparam int AT_SLOTS = 8;
+  localparam int AT_SLOT_WIDTH = 3;
 
   // Core response channel towards the L2
   typedef enum logic [2:0] {
@@ -161,7 +205,8 @@ package gw_pkg;
     RSPDN_DATA_E = 3'd1,
     RSPDN_DATA_M = 3'd2,
     RSPDN_GRANT_M = 3'd3,
-    RSPDN_WB_ACK = 3'd4
+    RSPDN_WB_ACK = 3'd4,
+    RSPDN_ATOMIC_DATA = 3'd5
   } rspdn_op_e;
 
   typedef struct packed {
@@ -194,7 +239,9 @@ package gw_pkg;
     OP_MNT_FLUSH = 4'd10,
     OP_IO_STASH_FULL = 4'd11,
     OP_MNT_LOAD = 4'd12,
-    OP_PREFETCH = 4'd13
+    OP_PREFETCH = 4'd13,
+    OP_ATOMIC = 4'd14,
+    OP_ATOMIC_BAD = 4'd15
   } bank_op_e;
 
   // Admission message. A set and way maintenance operation names its way in
@@ -280,7 +327,9 @@ package gw_pkg;
     DC_IO_WB = 4'd10,
     DC_MERGE = 4'd11,
     DC_MERGE_LB = 4'd12,
-    DC_COPY = 4'd13
+    DC_COPY = 4'd13,
+    DC_ATOMIC = 4'd14,
+    DC_ATOMIC_LB = 4'd15
   } data_cmd_e;
 
   typedef struct packed {
@@ -295,6 +344,7 @@ package gw_pkg;
     line_addr_t addr;
     logic io_err;
     logic clean_base;
+    logic [AT_SLOT_WIDTH-1:0] at_slot;
   } data_cmd_t;
 
   // Error and event reports from a bank to the control block
