@@ -30,11 +30,12 @@ module gw_core_ingress
     input  logic     [NUM_BANKS-1:0][NUM_CORES-1:0] i_adm_core_grant,
     input  trk_id_t  [NUM_BANKS-1:0]                i_adm_entry,
 
-    // PutM data into the banks
+    // PutM data and atomic operands into the banks
     output logic    [NUM_BANKS-1:0] o_putm_valid,
     output trk_id_t [NUM_BANKS-1:0] o_putm_entry,
     output logic    [NUM_BANKS-1:0] o_putm_beat,
     output beat_t   [NUM_BANKS-1:0] o_putm_data,
+    output logic    [NUM_BANKS-1:0] o_putm_atomic,
     input  logic    [NUM_BANKS-1:0] i_putm_ready,
 
     // Response beats into the banks
@@ -44,7 +45,7 @@ module gw_core_ingress
     output logic       [NUM_BANKS-1:0]                    o_bank_rspup_beat,
     input  logic       [NUM_BANKS-1:0]                    i_bank_rspup_ready,
 
-    // Protocol errors (message without credit)
+    // Protocol errors (message without credit, malformed atomic)
     output logic     o_err_valid,
     output err_evt_t o_err
 );
@@ -52,9 +53,13 @@ module gw_core_ingress
   localparam int WB_ENTRY_WIDTH = $clog2(WB_CREDITS);
   localparam int WB_ROW_WIDTH = $clog2(WB_CREDITS * BEATS_PER_LINE);
   localparam int NUM_CHANS = 3;
+  // Event classes per core: a drop on each channel, then a malformed atomic
+  localparam int NUM_EVENTS = NUM_CHANS + 1;
+  localparam int EVENT_MALFORMED = NUM_CHANS;
+  localparam int WB_CHAN = 1;
 
-  // Granted PutMs waiting for their data; every wb slot of every core fits,
-  // so the queue never fills
+  // Granted PutMs and atomics waiting for their data; every wb slot of every
+  // core fits, so the queue never fills
   localparam int PUTM_JOBS = NUM_CORES * WB_CREDITS;
   // Beats read from the wb buffers and not yet taken by the bank. Three keep
   // one beat per cycle flowing without a path from the bank's ready to the
@@ -66,6 +71,9 @@ module gw_core_ingress
   localparam int INFO_CORE_LSB = 0;
   localparam int INFO_CHAN_LSB = 4;
   localparam int INFO_OP_LSB = 8;
+  localparam int INFO_CAUSE_LSB = 12;
+  localparam logic [1:0] CAUSE_NO_CREDIT = 2'd0;
+  localparam logic [1:0] CAUSE_MALFORMED = 2'd3;
 
   typedef logic [CORE_ID_WIDTH-1:0] core_id_t;
   typedef logic [WB_ENTRY_WIDTH-1:0] wb_entry_t;
@@ -77,6 +85,7 @@ module gw_core_ingress
     logic [NUM_CORES-1:0] core_sel;
     wb_entry_t            slot;
     trk_id_t              entry;
+    logic                 atomic;
   } putm_job_t;
 
   typedef struct packed {
@@ -84,6 +93,7 @@ module gw_core_ingress
     wb_entry_t slot;
     trk_id_t   entry;
     logic      beat;
+    logic      atomic;
     beat_t     data;
   } putm_beat_t;
 
@@ -128,6 +138,7 @@ module gw_core_ingress
   logic       [NUM_CORES-1:0][   NUM_BANKS-1:0]                     core_adm_valid;
   adm_msg_t   [NUM_CORES-1:0][   NUM_BANKS-1:0]                     core_adm;
   logic       [NUM_CORES-1:0][   NUM_BANKS-1:0]                     core_adm_putm;
+  logic       [NUM_CORES-1:0][   NUM_BANKS-1:0]                     core_adm_atomic;
   logic       [NUM_CORES-1:0][   NUM_BANKS-1:0][WB_ENTRY_WIDTH-1:0] core_adm_wb_slot;
   logic       [NUM_CORES-1:0][   NUM_BANKS-1:0]                     core_adm_grant;
   logic       [NUM_CORES-1:0]                                       wb_rd_en;
@@ -142,6 +153,8 @@ module gw_core_ingress
   logic       [NUM_CORES-1:0][   NUM_CHANS-1:0]                     drop_valid;
   logic       [NUM_CORES-1:0][   NUM_CHANS-1:0][               2:0] drop_op;
   line_addr_t [NUM_CORES-1:0][   NUM_CHANS-1:0]                     drop_addr;
+  logic       [NUM_CORES-1:0]                                       malformed_valid;
+  line_addr_t [NUM_CORES-1:0]                                       malformed_addr;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     gw_ingress_core u_core (
@@ -160,6 +173,7 @@ module gw_core_ingress
         .o_adm_valid   (core_adm_valid[c]),
         .o_adm         (core_adm[c]),
         .o_adm_putm    (core_adm_putm[c]),
+        .o_adm_atomic  (core_adm_atomic[c]),
         .o_adm_wb_slot (core_adm_wb_slot[c]),
         .i_adm_grant   (core_adm_grant[c]),
         .i_wb_rd_en    (wb_rd_en[c]),
@@ -173,7 +187,9 @@ module gw_core_ingress
         .i_rspup_pop   (rspup_pop[c]),
         .o_drop_valid  (drop_valid[c]),
         .o_drop_op     (drop_op[c]),
-        .o_drop_addr   (drop_addr[c])
+        .o_drop_addr   (drop_addr[c]),
+        .o_malformed_valid(malformed_valid[c]),
+        .o_malformed_addr (malformed_addr[c])
     );
   end
 
@@ -189,7 +205,8 @@ module gw_core_ingress
   end
 
   // ---------------------------------------------------------------------
-  // PutM data streams, one per bank
+  // PutM and atomic data streams, one per bank. An atomic streams its one
+  // beat as beat 0.
 
   logic       [NUM_BANKS-1:0]                       job_push;
   putm_job_t  [NUM_BANKS-1:0]                       job_in;
@@ -211,7 +228,7 @@ module gw_core_ingress
   logic       [NUM_CORES-1:0][       NUM_BANKS-1:0] rd_grant;
   logic       [NUM_CORES-1:0][   BANK_ID_WIDTH-1:0] rd_last_r;
 
-  // Queue granted PutMs with the entry the bank allocated
+  // Queue granted PutMs and atomics with the entry the bank allocated
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       job_push[b] = 1'b0;
@@ -222,6 +239,7 @@ module gw_core_ingress
           job_in[b].core  = core_id_t'(c);
           job_in[b].slot  = core_adm_wb_slot[c][b];
           job_in[b].entry = i_adm_entry[b];
+          job_in[b].atomic = core_adm_atomic[c][b];
         end
         job_in[b].core_sel[c] = i_adm_core_grant[b][c] && core_adm_putm[c][b];
       end
@@ -255,7 +273,7 @@ module gw_core_ingress
       for (int c = 0; c < NUM_CORES; c++) begin
         stream_read[b] = stream_read[b] | rd_grant[c][b];
       end
-      job_pop[b] = stream_read[b] && stream_beat_r[b];
+      job_pop[b] = stream_read[b] && (stream_beat_r[b] || job_head[b].atomic);
     end
   end
 
@@ -267,7 +285,7 @@ module gw_core_ingress
     end else begin
       inflight_r <= stream_read;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (stream_read[b]) begin
+        if (stream_read[b] && !job_head[b].atomic) begin
           stream_beat_r[b] <= !stream_beat_r[b];
         end
       end
@@ -312,6 +330,7 @@ module gw_core_ingress
             slot: inflight_job_r[b].slot,
             entry: inflight_job_r[b].entry,
             beat: inflight_beat_r[b],
+            atomic: inflight_job_r[b].atomic,
             data: wb_rd_data[inflight_job_r[b].core]
         };
 
@@ -334,14 +353,16 @@ module gw_core_ingress
     assign o_putm_entry[b] = out_head[b].entry;
     assign o_putm_beat[b]  = out_head[b].beat;
     assign o_putm_data[b]  = out_head[b].data;
+    assign o_putm_atomic[b] = out_head[b].atomic;
     assign out_pop[b]      = !out_empty[b] && i_putm_ready[b];
   end
 
-  // Release the wb slot once the bank has taken the second beat
+  // Release the wb slot once the bank has taken the last beat
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        wb_free[c][b] = out_pop[b] && out_head[b].beat && out_head[b].core == core_id_t'(c);
+        wb_free[c][b] = out_pop[b] && (out_head[b].beat || out_head[b].atomic) &&
+            out_head[b].core == core_id_t'(c);
         wb_free_slot[c][b] = out_head[b].slot;
       end
     end
@@ -462,44 +483,64 @@ module gw_core_ingress
   end
 
   // ---------------------------------------------------------------------
-  // Protocol error reports, one per cycle, lowest core and channel first
+  // Protocol error reports, one per cycle, lowest core and class first
 
-  logic     [NUM_CORES-1:0][NUM_CHANS-1:0] pend_r;
-  logic     [NUM_CORES-1:0][NUM_CHANS-1:0] pend_nxt;
-  logic     [NUM_CORES-1:0][NUM_CHANS-1:0] pend_kept;
-  drop_t    [NUM_CORES-1:0][NUM_CHANS-1:0] pend_info_r;
-  logic                                    report;
-  core_id_t                                report_core;
-  logic     [          1:0]                report_chan;
-  drop_t                                   report_info;
-  logic                                    err_valid_r;
-  err_evt_t                                err_r;
+  logic     [NUM_CORES-1:0][NUM_EVENTS-1:0] event_valid;
+  drop_t    [NUM_CORES-1:0][NUM_EVENTS-1:0] event_info;
+  logic     [NUM_CORES-1:0][NUM_EVENTS-1:0] pend_r;
+  logic     [NUM_CORES-1:0][NUM_EVENTS-1:0] pend_nxt;
+  logic     [NUM_CORES-1:0][NUM_EVENTS-1:0] pend_kept;
+  drop_t    [NUM_CORES-1:0][NUM_EVENTS-1:0] pend_info_r;
+  logic                                     report;
+  core_id_t                                 report_core;
+  logic     [           1:0]                report_event;
+  drop_t                                    report_info;
+  logic     [           1:0]                report_chan;
+  logic     [           1:0]                report_cause;
+  logic                                     err_valid_r;
+  err_evt_t                                 err_r;
+
+  // Gather drops and malformed atomics
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int ch = 0; ch < NUM_CHANS; ch++) begin
+        event_valid[c][ch] = drop_valid[c][ch];
+        event_info[c][ch]  = '{op: drop_op[c][ch], addr: drop_addr[c][ch]};
+      end
+      event_valid[c][EVENT_MALFORMED] = malformed_valid[c];
+      event_info[c][EVENT_MALFORMED]  = '{op: 3'(WB_ATOMIC), addr: malformed_addr[c]};
+    end
+  end
 
   always_comb begin
-    report      = 1'b0;
-    report_core = '0;
-    report_chan = '0;
-    report_info = '0;
+    report       = 1'b0;
+    report_core  = '0;
+    report_event = '0;
+    report_info  = '0;
     for (int c = NUM_CORES - 1; c >= 0; c--) begin
-      for (int ch = NUM_CHANS - 1; ch >= 0; ch--) begin
-        if (pend_r[c][ch]) begin
-          report      = 1'b1;
-          report_core = core_id_t'(c);
-          report_chan = 2'(ch);
-          report_info = pend_info_r[c][ch];
+      for (int ev = NUM_EVENTS - 1; ev >= 0; ev--) begin
+        if (pend_r[c][ev]) begin
+          report       = 1'b1;
+          report_core  = core_id_t'(c);
+          report_event = 2'(ev);
+          report_info  = pend_info_r[c][ev];
         end
       end
     end
     pend_kept = pend_r;
     for (int c = 0; c < NUM_CORES; c++) begin
-      for (int ch = 0; ch < NUM_CHANS; ch++) begin
-        if (report && report_core == core_id_t'(c) && report_chan == 2'(ch)) begin
-          pend_kept[c][ch] = 1'b0;
+      for (int ev = 0; ev < NUM_EVENTS; ev++) begin
+        if (report && report_core == core_id_t'(c) && report_event == 2'(ev)) begin
+          pend_kept[c][ev] = 1'b0;
         end
       end
     end
-    pend_nxt = pend_kept | drop_valid;
+    pend_nxt = pend_kept | event_valid;
   end
+
+  // A malformed atomic is reported on the wb channel
+  assign report_chan  = report_event == 2'(EVENT_MALFORMED) ? 2'(WB_CHAN) : report_event;
+  assign report_cause = report_event == 2'(EVENT_MALFORMED) ? CAUSE_MALFORMED : CAUSE_NO_CREDIT;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -516,16 +557,17 @@ module gw_core_ingress
         err_r.info[INFO_CORE_LSB+:CORE_ID_WIDTH] <= report_core;
         err_r.info[INFO_CHAN_LSB+:2] <= report_chan;
         err_r.info[INFO_OP_LSB+:3] <= report_info.op;
+        err_r.info[INFO_CAUSE_LSB+:2] <= report_cause;
       end
     end
   end
 
-  // Keep the first drop until it is reported
+  // Keep the first event of each class until it is reported
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      for (int ch = 0; ch < NUM_CHANS; ch++) begin
-        if (drop_valid[c][ch] && !pend_kept[c][ch]) begin
-          pend_info_r[c][ch] <= '{op: drop_op[c][ch], addr: drop_addr[c][ch]};
+      for (int ev = 0; ev < NUM_EVENTS; ev++) begin
+        if (event_valid[c][ev] && !pend_kept[c][ev]) begin
+          pend_info_r[c][ev] <= event_info[c][ev];
         end
       end
     end
@@ -559,7 +601,7 @@ module gw_core_ingress
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       inflight_r[b] |-> !g_putm[b].u_out.o_full);
 
-    // PutM beats leave in pairs for one entry
+    // PutM beats leave in pairs for one entry, an atomic's beat alone
     logic    second_beat_r;
     trk_id_t second_entry_r;
 
@@ -568,10 +610,14 @@ module gw_core_ingress
         second_beat_r  <= 1'b0;
         second_entry_r <= '0;
       end else if (o_putm_valid[b] && i_putm_ready[b]) begin
-        second_beat_r  <= !o_putm_beat[b];
+        second_beat_r  <= !o_putm_beat[b] && !o_putm_atomic[b];
         second_entry_r <= o_putm_entry[b];
       end
     end
+
+    a_atomic_beat0 :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_putm_valid[b] && o_putm_atomic[b] |-> !o_putm_beat[b]);
 
     a_putm_pairing :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -588,6 +634,8 @@ module gw_core_ingress
         o_putm_beat[b]
     ) && $stable(
         o_putm_data[b]
+    ) && $stable(
+        o_putm_atomic[b]
     ));
 
     a_rspup_hold :

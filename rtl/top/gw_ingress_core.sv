@@ -27,10 +27,12 @@ module gw_ingress_core
     output logic     [NUM_BANKS-1:0]                     o_adm_valid,
     output adm_msg_t [NUM_BANKS-1:0]                     o_adm,
     output logic     [NUM_BANKS-1:0]                     o_adm_putm,
+    output logic     [NUM_BANKS-1:0]                     o_adm_atomic,
     output logic     [NUM_BANKS-1:0][WB_ENTRY_WIDTH-1:0] o_adm_wb_slot,
     input  logic     [NUM_BANKS-1:0]                     i_adm_grant,
 
-    // PutM data reads and slot release after the bank took the last beat
+    // Data reads of PutMs and atomics, and slot release after the bank took
+    // the last beat
     input  logic                                         i_wb_rd_en,
     input  logic  [WB_ROW_WIDTH-1:0]                     i_wb_rd_row,
     output beat_t                                        o_wb_rd_data,
@@ -46,7 +48,11 @@ module gw_ingress_core
     // Messages dropped for want of a credit, per channel (req, wb, rsp up)
     output logic       [2:0]      o_drop_valid,
     output logic       [2:0][2:0] o_drop_op,
-    output line_addr_t [2:0]      o_drop_addr
+    output line_addr_t [2:0]      o_drop_addr,
+
+    // Malformed atomic accepted on the wb channel
+    output logic       o_malformed_valid,
+    output line_addr_t o_malformed_addr
 );
 
   localparam int REQ_SLOT_WIDTH = $clog2(REQ_CREDITS);
@@ -55,6 +61,7 @@ module gw_ingress_core
   localparam int RSPUP_COUNT_WIDTH = $clog2(RSPUP_CREDITS + 1);
   localparam int RSPUP_BEATS = RSPUP_CREDITS * BEATS_PER_LINE;
   localparam int BANK_COUNT_WIDTH = $clog2(NUM_BANKS + 1);
+  localparam int WB_FREE_WIDTH = $clog2(2 * NUM_BANKS + 1);
 
   typedef logic [REQ_SLOT_WIDTH-1:0] req_slot_t;
   typedef logic [WB_ENTRY_WIDTH-1:0] wb_entry_t;
@@ -62,13 +69,37 @@ module gw_ingress_core
   typedef struct packed {
     line_addr_t addr;
     core_txn_t  txn;
+    logic       atomic;
+    logic       malformed;
   } wb_hdr_t;
+
+  // Operation, size and offset, the top bits of an atomic's fields
+  typedef struct packed {
+    logic [3:0]                  op;
+    logic [1:0]                  size;
+    logic [LINE_OFFSET_BITS-1:0] offset;
+  } atomic_head_t;
+
+  localparam int AT_HEAD_LSB = AT_FIELD_WIDTH - $bits(atomic_head_t);
 
   typedef struct packed {
     rspup_msg_t msg;
     logic       beat;
     logic       last;
   } rspup_beat_t;
+
+  // An atomic with an unknown operation, a size under four bytes or an
+  // unaligned location
+  function automatic logic atomic_malformed(atomic_head_t head);
+    logic [LINE_OFFSET_BITS-1:0] align;
+    align = head.size == AT_SIZE_8 ? LINE_OFFSET_BITS'(7) : LINE_OFFSET_BITS'(3);
+    return 32'(head.op) >= AT_OPS || head.size < AT_SIZE_4 || (head.offset & align) != '0;
+  endfunction
+
+  function automatic bank_op_e wb_adm_op(logic atomic, logic malformed);
+    if (!atomic) return OP_PUTM;
+    return malformed ? OP_ATOMIC_BAD : OP_ATOMIC;
+  endfunction
 
   function automatic bank_op_e adm_op(req_op_e op);
     case (op)
@@ -187,22 +218,36 @@ module gw_ingress_core
   wb_entry_t                        wb_cur_slot_r;
   logic      [   BANK_ID_WIDTH-1:0] wb_cur_bank_r;
   logic                             wb_first;
+  logic                             wb_atomic;
+  logic                             wb_malformed;
   logic                             wb_accept;
   logic                             wb_drop;
   logic                             wb_write;
+  logic                             wb_offer;
+  wb_entry_t                        wb_offer_slot;
+  logic      [   BANK_ID_WIDTH-1:0] wb_offer_bank;
   wb_entry_t                        wb_alloc_slot;
   wb_entry_t                        wb_row_slot;
   logic      [       NUM_BANKS-1:0] wb_grant;
-  logic      [BANK_COUNT_WIDTH-1:0] wb_free_count;
+  logic      [       NUM_BANKS-1:0] wb_grant_bad;
+  logic      [   WB_FREE_WIDTH-1:0] wb_free_count;
   logic      [       NUM_BANKS-1:0] wb_order_empty;
   wb_entry_t [       NUM_BANKS-1:0] wb_order_head;
 
-  // Tell the two beats apart: the first takes the credit and the slot
+  // Tell the beats apart: the first takes the credit and the slot, and only
+  // a PutM has a second
   assign wb_first = i_wb_valid && !wb_second_r;
+  assign wb_atomic = i_wb.op == WB_ATOMIC;
+  assign wb_malformed = atomic_malformed(atomic_head_t'(i_wb.data[AT_FIELD_WIDTH-1:AT_HEAD_LSB]));
   assign wb_accept = wb_first && wb_held_r != '0;
   assign wb_drop = wb_first && wb_held_r == '0;
   assign wb_write = wb_accept || (i_wb_valid && wb_second_r && !wb_skip_r);
   assign wb_row_slot = wb_second_r ? wb_cur_slot_r : wb_alloc_slot;
+
+  // Offer a PutM once both beats are in, an atomic with its only beat
+  assign wb_offer = (i_wb_valid && wb_second_r && !wb_skip_r) || (wb_accept && wb_atomic);
+  assign wb_offer_slot = wb_second_r ? wb_cur_slot_r : wb_alloc_slot;
+  assign wb_offer_bank = wb_second_r ? wb_cur_bank_r : i_wb.addr[BANK_ID_WIDTH-1:0];
 
   // Find the lowest free slot
   always_comb begin
@@ -214,7 +259,7 @@ module gw_ingress_core
     end
   end
 
-  // Hold both beats of every slot
+  // Hold both beats of every slot, an atomic in its beat 0 row
   gw_ram_2p #(
       .DEPTH(WB_CREDITS * BEATS_PER_LINE),
       .WIDTH(BEAT_WIDTH)
@@ -230,11 +275,15 @@ module gw_ingress_core
 
   always_ff @(posedge i_clk) begin
     if (wb_accept) begin
-      wb_hdr_r[wb_alloc_slot] <= '{addr: i_wb.addr, txn: i_wb.txn};
+      wb_hdr_r[wb_alloc_slot] <= '{
+          addr: i_wb.addr,
+          txn: i_wb.txn,
+          atomic: wb_atomic,
+          malformed: wb_atomic && wb_malformed
+      };
     end
   end
 
-  // Offer a PutM to its bank once both beats are in
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_wb_order
     gw_fifo #(
         .WIDTH(WB_ENTRY_WIDTH),
@@ -242,8 +291,8 @@ module gw_ingress_core
     ) u_order (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_push (i_wb_valid && wb_second_r && !wb_skip_r && wb_cur_bank_r == BANK_ID_WIDTH'(b)),
-        .i_data (wb_cur_slot_r),
+        .i_push (wb_offer && wb_offer_bank == BANK_ID_WIDTH'(b)),
+        .i_data (wb_offer_slot),
         .o_full (),
         .i_pop  (wb_grant[b]),
         .o_data (wb_order_head[b]),
@@ -252,13 +301,18 @@ module gw_ingress_core
     );
   end
 
-  // Release slots whose second beat the bank has taken
+  // Release slots whose last beat the bank has taken, and a malformed
+  // atomic's slot at its grant
   always_comb begin
     wb_slot_valid_nxt = wb_slot_valid_r;
     wb_free_count = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (i_wb_free[b]) begin
         wb_slot_valid_nxt[i_wb_free_slot[b]] = 1'b0;
+        wb_free_count = wb_free_count + 1'b1;
+      end
+      if (wb_grant_bad[b]) begin
+        wb_slot_valid_nxt[wb_order_head[b]] = 1'b0;
         wb_free_count = wb_free_count + 1'b1;
       end
     end
@@ -284,13 +338,13 @@ module gw_ingress_core
       wb_held_r <= wb_held_r + WB_COUNT_WIDTH'(wb_credit_r) - WB_COUNT_WIDTH'(wb_accept);
       wb_owed_r <= wb_owed_r + WB_COUNT_WIDTH'(wb_free_count) - WB_COUNT_WIDTH'(wb_credit_issue);
       wb_credit_r <= wb_credit_issue;
-      if (i_wb_valid) begin
-        wb_second_r <= !wb_second_r;
-      end
       if (wb_first) begin
+        wb_second_r   <= !wb_atomic;
         wb_skip_r     <= wb_drop;
         wb_cur_slot_r <= wb_alloc_slot;
         wb_cur_bank_r <= i_wb.addr[BANK_ID_WIDTH-1:0];
+      end else if (i_wb_valid) begin
+        wb_second_r <= 1'b0;
       end
     end
   end
@@ -307,11 +361,13 @@ module gw_ingress_core
     for (int b = 0; b < NUM_BANKS; b++) begin
       pick_wb[b] = !wb_order_empty[b] && (req_order_empty[b] || prefer_wb_r[b]);
       o_adm_valid[b] = !req_order_empty[b] || !wb_order_empty[b];
-      o_adm_putm[b] = pick_wb[b];
+      o_adm_putm[b] = pick_wb[b] && !wb_hdr_r[wb_order_head[b]].malformed;
+      o_adm_atomic[b] = wb_hdr_r[wb_order_head[b]].atomic;
       o_adm_wb_slot[b] = wb_order_head[b];
       o_adm[b] = '0;
       if (pick_wb[b]) begin
-        o_adm[b].op   = OP_PUTM;
+        o_adm[b].op   = wb_adm_op(wb_hdr_r[wb_order_head[b]].atomic,
+                                  wb_hdr_r[wb_order_head[b]].malformed);
         o_adm[b].addr = wb_hdr_r[wb_order_head[b]].addr;
         o_adm[b].txn  = wb_hdr_r[wb_order_head[b]].txn;
       end else begin
@@ -321,6 +377,7 @@ module gw_ingress_core
       end
       wb_grant[b]  = i_adm_grant[b] && pick_wb[b];
       req_grant[b] = i_adm_grant[b] && !pick_wb[b];
+      wb_grant_bad[b] = wb_grant[b] && wb_hdr_r[wb_order_head[b]].malformed;
     end
   end
 
@@ -418,11 +475,15 @@ module gw_ingress_core
 
   assign o_drop_valid   = {rspup_drop, wb_drop, i_req_valid && req_held_r == '0};
   assign o_drop_op[0]   = {1'b0, i_req.op};
-  assign o_drop_op[1]   = '0;
+  assign o_drop_op[1]   = {2'b00, i_wb.op};
   assign o_drop_op[2]   = i_rspup.op;
   assign o_drop_addr[0] = i_req.addr;
   assign o_drop_addr[1] = i_wb.addr;
   assign o_drop_addr[2] = '0;
+
+  // Malformed atomics, admitted and reported
+  assign o_malformed_valid = wb_accept && wb_atomic && wb_malformed;
+  assign o_malformed_addr  = i_wb.addr;
 
   // ---------------------------------------------------------------------
   // Assertions
@@ -475,21 +536,29 @@ module gw_ingress_core
   a_grant_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_adm_grant & ~o_adm_valid) == '0);
 
-  // The second beat of a data message follows its first at once
+  // The second beat of a PutM follows its first at once with the same header
   a_wb_pairing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_first |=> i_wb_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_first && !wb_atomic |=> i_wb_valid)
   else $error("core writeback beat 1 missing");
+
+  a_wb_header_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wb_first && !wb_atomic |=> !wb_atomic && i_wb.addr == $past(i_wb.addr) &&
+      i_wb.txn == $past(i_wb.txn))
+  else $error("core writeback beat 1 header differs from beat 0");
 
   a_rspup_pairing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rspup_first && rspup_data_msg |=> i_rspup_valid)
   else $error("core response beat 1 missing");
 
-  // Released wb slots were in use
+  // Released wb slots were in use, and a malformed atomic's slot is never
+  // released by the bank
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_free_check
     a_wb_free_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wb_free[b] |-> wb_slot_valid_r[i_wb_free_slot[b]]);
+      i_wb_free[b] |-> wb_slot_valid_r[i_wb_free_slot[b]] &&
+        !wb_hdr_r[i_wb_free_slot[b]].malformed);
   end
 `endif
 

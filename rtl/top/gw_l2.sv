@@ -151,6 +151,9 @@ module gw_l2
   logic       [         NUM_BANKS-1:0]                     putm_beat;
   beat_t      [         NUM_BANKS-1:0]                     putm_data;
   logic       [         NUM_BANKS-1:0]                     putm_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [         NUM_BANKS-1:0]                     putm_atomic;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic       [         NUM_BANKS-1:0]                     bank_rspup_valid;
   logic       [         NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] bank_rspup_core;
@@ -429,6 +432,7 @@ module gw_l2
       .o_putm_entry      (putm_entry),
       .o_putm_beat       (putm_beat),
       .o_putm_data       (putm_data),
+      .o_putm_atomic     (putm_atomic),
       .i_putm_ready      (putm_ready),
       .o_bank_rspup_valid(bank_rspup_valid),
       .o_bank_rspup_core (bank_rspup_core),

@@ -20,6 +20,7 @@ module gw_ingress_core_check
 
     input adm_msg_t [NUM_BANKS-1:0]                     o_adm,
     input logic     [NUM_BANKS-1:0]                     o_adm_putm,
+    input logic     [NUM_BANKS-1:0]                     o_adm_atomic,
     input logic     [NUM_BANKS-1:0][WB_ENTRY_WIDTH-1:0] o_adm_wb_slot,
     input logic     [NUM_BANKS-1:0]                     i_wb_free,
     input logic     [NUM_BANKS-1:0][WB_ENTRY_WIDTH-1:0] i_wb_free_slot,
@@ -69,6 +70,11 @@ module gw_ingress_core_check
   logic [WB_CREDITS-1:0][BANK_ID_WIDTH-1:0] wb_bank_r;
   line_addr_t [WB_CREDITS-1:0] wb_addr_r;
   core_txn_t [WB_CREDITS-1:0] wb_txn_r;
+  logic [WB_CREDITS-1:0] wb_atomic_r;
+  logic [WB_CREDITS-1:0] wb_bad_r;
+  logic wb_first_atomic;
+  logic wb_first_bad;
+  atomic_t wb_fields;
   logic [3:0] rspup_buffered_r;
   logic wb_second_beat;
 
@@ -79,6 +85,14 @@ module gw_ingress_core_check
   assign core_wb_sends = i_wb_valid && !wb_second_r && core_wb_r != '0;
   assign core_rspup_sends = i_rspup_valid && !rspup_second_r && core_rspup_r != '0;
   assign wb_second_beat = i_wb_valid && wb_second_r && !wb_skip_r;
+
+  // Classify an atomic on its own: an operation past CAS, a size under four
+  // bytes, or an offset that is not a multiple of the size
+  assign wb_fields = atomic_t'(i_wb.data[AT_FIELD_WIDTH-1:0]);
+  assign wb_first_atomic = i_wb.op == WB_ATOMIC;
+  assign wb_first_bad = wb_first_atomic &&
+      (wb_fields.op > AT_CAS || wb_fields.size < AT_SIZE_4 ||
+       (wb_fields.offset & ((LINE_OFFSET_BITS'(1) << wb_fields.size) - 1'b1)) != '0);
 
   // Count credits at the core
   always_ff @(posedge i_clk) begin
@@ -116,7 +130,8 @@ module gw_ingress_core_check
     end
   end
 
-  // Track every writeback slot from its first beat to its release
+  // Track every writeback slot from its first beat to its release. An atomic
+  // is offered on its only beat, and a malformed one is released at its grant.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int s = 0; s < WB_CREDITS; s++) begin
@@ -128,23 +143,25 @@ module gw_ingress_core_check
           wb_state_r[i_wb_free_slot[b]] <= WB_FREE;
         end
         if (wb_grant[b]) begin
-          wb_state_r[wb_order_head[b]] <= WB_GRANTED;
+          wb_state_r[wb_order_head[b]] <= wb_bad_r[wb_order_head[b]] ? WB_FREE : WB_GRANTED;
         end
       end
       if (wb_second_beat) begin
         wb_state_r[wb_cur_slot_r] <= WB_OFFERED;
       end
       if (wb_accept) begin
-        wb_state_r[wb_alloc_slot] <= WB_FILLING;
+        wb_state_r[wb_alloc_slot] <= wb_first_atomic ? WB_OFFERED : WB_FILLING;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (wb_accept) begin
-      wb_bank_r[wb_alloc_slot] <= i_wb.addr[BANK_ID_WIDTH-1:0];
-      wb_addr_r[wb_alloc_slot] <= i_wb.addr;
-      wb_txn_r[wb_alloc_slot]  <= i_wb.txn;
+      wb_bank_r[wb_alloc_slot]   <= i_wb.addr[BANK_ID_WIDTH-1:0];
+      wb_addr_r[wb_alloc_slot]   <= i_wb.addr;
+      wb_txn_r[wb_alloc_slot]    <= i_wb.txn;
+      wb_atomic_r[wb_alloc_slot] <= wb_first_atomic;
+      wb_bad_r[wb_alloc_slot]    <= wb_first_bad;
     end
   end
 
@@ -225,13 +242,19 @@ module gw_ingress_core_check
                      !wb_grant[b] ||
                      (wb_state_r[wb_order_head[b]] == WB_OFFERED &&
                       wb_bank_r[wb_order_head[b]] == BANK_ID_WIDTH'(b) &&
-                      o_adm_putm[b] && o_adm_wb_slot[b] == wb_order_head[b] &&
-                      o_adm[b].op == OP_PUTM && o_adm[b].addr == wb_addr_r[wb_order_head[b]] &&
+                      o_adm_putm[b] == !wb_bad_r[wb_order_head[b]] &&
+                      o_adm_atomic[b] == wb_atomic_r[wb_order_head[b]] &&
+                      o_adm_wb_slot[b] == wb_order_head[b] &&
+                      o_adm[b].op == (!wb_atomic_r[wb_order_head[b]] ? OP_PUTM :
+                                      wb_bad_r[wb_order_head[b]] ? OP_ATOMIC_BAD : OP_ATOMIC) &&
+                      o_adm[b].addr == wb_addr_r[wb_order_head[b]] &&
                       o_adm[b].txn == wb_txn_r[wb_order_head[b]]));
 
+    // Only a slot with data in the bank is released by the bank
     a_wb_free_granted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     !i_wb_free[b] || wb_state_r[i_wb_free_slot[b]] == WB_GRANTED);
+                     !i_wb_free[b] ||
+                     (wb_state_r[i_wb_free_slot[b]] == WB_GRANTED && !wb_bad_r[i_wb_free_slot[b]]));
   end
 
 endmodule

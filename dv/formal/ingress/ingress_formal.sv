@@ -15,8 +15,10 @@ module ingress_formal
     input logic      [     2:0] i_req_line,
     input core_txn_t            i_req_txn,
     input logic                 i_wb_valid,
+    input wb_op_e               i_wb_op,
     input logic      [     2:0] i_wb_line,
     input core_txn_t            i_wb_txn,
+    input logic      [    11:0] i_wb_at_head,
     input logic                 i_rspup_valid,
     input rspup_op_e            i_rspup_op,
     input l2_txn_t              i_rspup_txn,
@@ -35,6 +37,7 @@ module ingress_formal
   logic       [NUM_BANKS-1:0]               adm_valid;
   adm_msg_t   [NUM_BANKS-1:0]               adm;
   logic       [NUM_BANKS-1:0]               adm_putm;
+  logic       [NUM_BANKS-1:0]               adm_atomic;
   logic [NUM_BANKS-1:0][WB_ENTRY_WIDTH-1:0] adm_wb_slot;
   beat_t                                    wb_rd_data;
   logic                                     rspup_valid;
@@ -43,6 +46,8 @@ module ingress_formal
   logic       [2:0]                         drop_valid;
   logic       [2:0][2:0]                    drop_op;
   line_addr_t [2:0]                         drop_addr;
+  logic                                     malformed_valid;
+  line_addr_t                               malformed_addr;
   req_msg_t                                 req;
   wb_msg_t                                  wb;
   rspup_msg_t                               rspup;
@@ -51,16 +56,19 @@ module ingress_formal
   logic                                     wb_first_r;
   logic                                     rspup_first_data_r;
 
-  // Lines come from an eight-line space and data is zero, because no check
-  // looks at the upper address bits or at data
+  // Lines come from an eight-line space and data is zero but for an atomic's
+  // operation, size and offset, because no check looks at the upper address
+  // bits or at other data
   always_comb begin
     req = '0;
     req.op = i_req_op;
     req.addr = line_addr_t'(i_req_line);
     req.txn = i_req_txn;
     wb = '0;
+    wb.op = i_wb_op;
     wb.addr = line_addr_t'(i_wb_line);
     wb.txn = i_wb_txn;
+    wb.data[AT_FIELD_WIDTH-1-:12] = i_wb_at_head;
     rspup = '0;
     rspup.op = i_rspup_op;
     rspup.l2_txn = i_rspup_txn;
@@ -82,6 +90,7 @@ module ingress_formal
       .o_adm_valid   (adm_valid),
       .o_adm         (adm),
       .o_adm_putm    (adm_putm),
+      .o_adm_atomic  (adm_atomic),
       .o_adm_wb_slot (adm_wb_slot),
       .i_adm_grant   (i_adm_grant),
       .i_wb_rd_en    (i_wb_rd_en),
@@ -95,7 +104,9 @@ module ingress_formal
       .i_rspup_pop   (i_rspup_pop),
       .o_drop_valid  (drop_valid),
       .o_drop_op     (drop_op),
-      .o_drop_addr   (drop_addr)
+      .o_drop_addr   (drop_addr),
+      .o_malformed_valid(malformed_valid),
+      .o_malformed_addr (malformed_addr)
   );
 
   // Start in reset
@@ -113,14 +124,15 @@ module ingress_formal
       rspup_first_data_r <= 1'b0;
     end else begin
       init_done_r        <= i_init_done;
-      wb_first_r         <= i_wb_valid && !wb_first_r;
+      wb_first_r         <= i_wb_valid && !wb_first_r && i_wb_op == WB_PUTM;
       rspup_first_data_r <= i_rspup_valid && !rspup_first_data_r &&
           (i_rspup_op == RSPUP_SNP_RESP_DATA_I || i_rspup_op == RSPUP_SNP_RESP_DATA_S);
     end
   end
 
   // Cores send two-beat messages back to back, and banks take only what is
-  // offered and release only writeback slots they were granted
+  // offered and release only writeback slots they were granted and hold data
+  // for
   always_comb begin
     if (!started_r) assume (!i_rst_n);
     if (i_rst_n) begin
@@ -132,6 +144,7 @@ module ingress_formal
         if (i_adm_grant[b]) assume (adm_valid[b]);
         if (i_wb_free[b]) begin
           assume (u_dut.u_check.wb_state_r[i_wb_free_slot[b]] == 2'd3);
+          assume (!u_dut.u_check.wb_bad_r[i_wb_free_slot[b]]);
           for (int other = 0; other < b; other++) begin
             if (i_wb_free[other]) assume (i_wb_free_slot[other] != i_wb_free_slot[b]);
           end
@@ -253,6 +266,10 @@ module ingress_formal
         if (u_dut.u_check.wb_state_r[s] != 2'd0) begin
           assert (u_dut.wb_hdr_r[s].addr == u_dut.u_check.wb_addr_r[s]);
           assert (u_dut.wb_hdr_r[s].txn == u_dut.u_check.wb_txn_r[s]);
+          assert (u_dut.wb_hdr_r[s].atomic == u_dut.u_check.wb_atomic_r[s]);
+          assert (u_dut.wb_hdr_r[s].malformed == u_dut.u_check.wb_bad_r[s]);
+          assert (!u_dut.u_check.wb_bad_r[s] || u_dut.u_check.wb_atomic_r[s]);
+          assert (u_dut.u_check.wb_state_r[s] != 2'd1 || !u_dut.u_check.wb_atomic_r[s]);
           assert (u_dut.u_check.wb_bank_r[s] == u_dut.u_check.wb_addr_r[s][BANK_ID_WIDTH-1:0]);
         end
       end
@@ -274,6 +291,12 @@ module ingress_formal
 
   c_wb_released :
   cover property (@(posedge i_clk) i_rst_n && i_wb_free != '0);
+
+  c_atomic_delivered :
+  cover property (@(posedge i_clk) i_rst_n && (u_dut.wb_grant & adm_atomic & adm_putm) != '0);
+
+  c_malformed_released :
+  cover property (@(posedge i_clk) i_rst_n && u_dut.wb_grant_bad != '0);
 
   c_rspup_taken :
   cover property (@(posedge i_clk) i_rst_n && u_dut.rspup_taken);

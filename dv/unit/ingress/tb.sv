@@ -6,18 +6,30 @@ module tb;
   localparam int INIT_CYCLES = 24;
   localparam int MAX_CYCLES = 60000;
 
+  // A wb message: a PutM, or an atomic (one beat, malformed or not)
   typedef struct {
     line_addr_t addr;
     core_txn_t  txn;
     beat_t      data0;
     beat_t      data1;
+    bit         atomic;
+    bit         bad;
   } wb_item_t;
 
   typedef struct {
     trk_id_t entry;
     beat_t   data0;
     beat_t   data1;
+    bit      atomic;
+    int      core;
   } stream_item_t;
+
+  // Kinds of malformed atomic
+  typedef enum int {
+    BAD_OP,
+    BAD_SIZE,
+    BAD_OFFSET
+  } bad_kind_e;
 
   typedef struct {
     rspup_msg_t msg;
@@ -48,6 +60,7 @@ module tb;
   logic       [NUM_BANKS-1:0]                    putm_beat;
   beat_t      [NUM_BANKS-1:0]                    putm_data;
   logic       [NUM_BANKS-1:0]                    putm_ready;
+  logic       [NUM_BANKS-1:0]                    putm_atomic;
   logic       [NUM_BANKS-1:0]                    bank_rspup_valid;
   logic       [NUM_BANKS-1:0][CORE_ID_WIDTH-1:0] bank_rspup_core;
   rspup_msg_t [NUM_BANKS-1:0]                    bank_rspup;
@@ -77,6 +90,7 @@ module tb;
       .o_putm_entry      (putm_entry),
       .o_putm_beat       (putm_beat),
       .o_putm_data       (putm_data),
+      .o_putm_atomic     (putm_atomic),
       .i_putm_ready      (putm_ready),
       .o_bank_rspup_valid(bank_rspup_valid),
       .o_bank_rspup_core (bank_rspup_core),
@@ -97,6 +111,8 @@ module tb;
   bit                                            traffic_on;
   int                                            pct_req;
   int                                            pct_wb;
+  int                                            pct_atomic;
+  int                                            pct_bad;
   int                                            pct_rspup;
   int                                            pct_grant;
   int                                            pct_putm_ready;
@@ -113,6 +129,10 @@ module tb;
   int                                            exp_err_chan    [$];
   int                                            exp_err_op      [$];
   line_addr_t                                    exp_err_addr    [$];
+
+  // Expected malformed atomic reports per core, in the order sent
+  line_addr_t                                    exp_bad_addr    [NUM_CORES] [$];
+  int                                            last_bad_cycle  [NUM_CORES];
 
   // ---------------------------------------------------------------------
   // Bank models: random admission grants, random ready
@@ -192,6 +212,16 @@ module tb;
   int           n_putm_granted;
   int           n_putm_beats;
   int           n_rspup_msgs;
+  int           n_atomic_granted;
+  int           n_bad_granted;
+  int           n_atomic_beats;
+  int           n_bad_reports;
+
+  // Cycles of the last atomic beat taken, malformed atomic granted and wb
+  // credit pulse of each core
+  int           atomic_take_cycle[NUM_CORES];
+  int           bad_grant_cycle  [NUM_CORES];
+  int           wb_credit_cycle  [NUM_CORES];
 
   // Latency probe: cycle a request was sampled, checked one cycle later
   bit           probe_on;
@@ -227,7 +257,67 @@ module tb;
     w.txn   = core_txn_t'($urandom());
     w.data0 = rand_beat();
     w.data1 = rand_beat();
+    w.atomic = 0;
+    w.bad = 0;
     return w;
+  endfunction
+
+  // An atomic's beat: fields in bits 139:0, zero above
+  function automatic beat_t atomic_beat(int op, int size, int offset);
+    atomic_t f;
+    beat_t   d;
+    f.op      = atomic_op_e'(op);
+    f.size    = 2'(size);
+    f.offset  = LINE_OFFSET_BITS'(offset);
+    f.compare = {$urandom(), $urandom()};
+    f.operand = {$urandom(), $urandom()};
+    d = '0;
+    d[AT_FIELD_WIDTH-1:0] = f;
+    return d;
+  endfunction
+
+  function automatic wb_item_t make_atomic(int bank, int op, int size, int offset, bit bad);
+    wb_item_t w;
+    w.addr   = rand_addr(bank);
+    w.txn    = core_txn_t'($urandom());
+    w.data0  = atomic_beat(op, size, offset);
+    w.data1  = '0;
+    w.atomic = 1;
+    w.bad    = bad;
+    return w;
+  endfunction
+
+  // A well-formed atomic: any operation, 4 or 8 bytes, aligned
+  function automatic wb_item_t rand_atomic(int bank);
+    int size;
+    size = $urandom_range(3, 2);
+    return make_atomic(bank, $urandom_range(AT_OPS - 1), size,
+                       $urandom_range(63) & ~((1 << size) - 1), 0);
+  endfunction
+
+  function automatic wb_item_t rand_bad_atomic(int bank, bad_kind_e kind);
+    case (kind)
+      BAD_OP: return make_atomic(bank, $urandom_range(15, AT_OPS), $urandom_range(3, 2), 0, 1);
+      BAD_SIZE: return make_atomic(bank, $urandom_range(AT_OPS - 1), $urandom_range(1), 0, 1);
+      default: begin
+        int size;
+        int offset;
+        size = $urandom_range(3, 2);
+        do offset = $urandom_range(63); while ((offset & ((1 << size) - 1)) == 0);
+        return make_atomic(bank, $urandom_range(AT_OPS - 1), size, offset, 1);
+      end
+    endcase
+  endfunction
+
+  // Random wb message of the mix set by the knobs
+  function automatic wb_item_t rand_wb_mix(int c, int bank);
+    if ($urandom_range(99) >= pct_atomic) return rand_wb(bank);
+    // Space a core's malformed atomics, so that each is reported on its own
+    if ($urandom_range(99) < pct_bad && cycle - last_bad_cycle[c] >= 16) begin
+      last_bad_cycle[c] = cycle;
+      return rand_bad_atomic(bank, bad_kind_e'($urandom_range(2)));
+    end
+    return rand_atomic(bank);
   endfunction
 
   function automatic rspup_item_t rand_rspup(int bank);
@@ -261,6 +351,8 @@ module tb;
       wb_second[c]     = 0;
       rspup_second[c]  = 0;
       probe_armed[c]   = 0;
+      last_bad_cycle[c] = -100;
+      exp_bad_addr[c].delete();
       dir_req[c].delete();
       dir_wb[c].delete();
       dir_rspup[c].delete();
@@ -291,6 +383,7 @@ module tb;
         if (wb_credit[c]) begin
           wb_credits[c]++;
           wb_pulses[c]++;
+          wb_credit_cycle[c] = cycle;
         end
         if (rspup_credit[c]) begin
           rspup_credits[c]++;
@@ -320,7 +413,7 @@ module tb;
           exp_req[c][m.addr[BANK_ID_WIDTH-1:0]].push_back(m);
         end
 
-        // Writeback channel, two beats
+        // Writeback channel, two beats for a PutM and one for an atomic
         wb_valid[c] <= 1'b0;
         if (wb_second[c]) begin
           wb_valid[c] <= 1'b1;
@@ -333,14 +426,15 @@ module tb;
             ) < pct_wb)) begin
           wb_item_t w;
           if (dir_wb[c].size() != 0) w = dir_wb[c].pop_front();
-          else w = rand_wb($urandom_range(NUM_BANKS - 1));
+          else w = rand_wb_mix(c, $urandom_range(NUM_BANKS - 1));
           wb_cur[c] = w;
           wb_valid[c] <= 1'b1;
-          wb[c] <= '{addr: w.addr, txn: w.txn, data: w.data0};
-          wb_second[c] = 1;
+          wb[c] <= '{op: w.atomic ? WB_ATOMIC : WB_PUTM, addr: w.addr, txn: w.txn, data: w.data0};
+          wb_second[c] = !w.atomic;
           if (!force_send) begin
             wb_credits[c]--;
             exp_wb[c][w.addr[BANK_ID_WIDTH-1:0]].push_back(w);
+            if (w.bad) exp_bad_addr[c].push_back(w.addr);
           end
         end
 
@@ -430,18 +524,30 @@ module tb;
       for (int b = 0; b < NUM_BANKS; b++) begin
         for (int c = 0; c < NUM_CORES; c++) begin
           if (adm_grant[b][c]) begin
-            if (adm[b][c].op == OP_PUTM) begin
+            if (adm[b][c].op inside {OP_PUTM, OP_ATOMIC, OP_ATOMIC_BAD}) begin
               wb_item_t w;
+              bank_op_e op;
               if (exp_wb[c][b].size() == 0) begin
-                fail($sformatf("unexpected PutM from core %0d at bank %0d", c, b));
+                fail($sformatf("unexpected wb message from core %0d at bank %0d", c, b));
               end else begin
                 w = exp_wb[c][b].pop_front();
-                if (adm[b][c].addr != w.addr || adm[b][c].txn != w.txn) begin
-                  fail($sformatf("PutM out of order from core %0d at bank %0d", c, b));
+                op = !w.atomic ? OP_PUTM : w.bad ? OP_ATOMIC_BAD : OP_ATOMIC;
+                if (adm[b][c].op != op || adm[b][c].addr != w.addr || adm[b][c].txn != w.txn ||
+                    adm[b][c].by_way) begin
+                  fail($sformatf("wb message out of order from core %0d at bank %0d: op %s, expected %s",
+                                 c, b, adm[b][c].op.name(), op.name()));
                 end
-                exp_stream[b].push_back('{entry: adm_entry[b], data0: w.data0, data1: w.data1});
+                if (!w.bad) begin
+                  exp_stream[b].push_back('{entry: adm_entry[b], data0: w.data0, data1: w.data1,
+                                            atomic: w.atomic, core: c});
+                end
               end
-              n_putm_granted++;
+              if (adm[b][c].op == OP_PUTM) n_putm_granted++;
+              else if (adm[b][c].op == OP_ATOMIC) n_atomic_granted++;
+              else begin
+                n_bad_granted++;
+                bad_grant_cycle[c] = cycle;
+              end
               if (grant_log_on) grant_log.push_back(1'b1);
             end else begin
               req_msg_t m;
@@ -463,16 +569,26 @@ module tb;
         end
       end
 
-      // PutM data streams
+      // PutM and atomic data streams
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (putm_valid[b] && putm_ready[b]) begin
           if (exp_stream[b].size() == 0) begin
             fail($sformatf("unexpected PutM beat at bank %0d", b));
+          end else if (exp_stream[b][0].atomic) begin
+            stream_item_t s;
+            s = exp_stream[b].pop_front();
+            // An atomic's only beat goes as beat 0 with the atomic flag
+            if (putm_entry[b] != s.entry || putm_beat[b] || !putm_atomic[b] ||
+                putm_data[b] != s.data0) begin
+              fail($sformatf("atomic beat for entry %0d wrong at bank %0d", s.entry, b));
+            end
+            atomic_take_cycle[s.core] = cycle;
+            n_atomic_beats++;
           end else begin
             stream_item_t s;
             s = exp_stream[b][0];
             if (putm_entry[b] != s.entry || putm_beat[b] != (stream_beat[b] == 1) ||
-                putm_data[b] != (stream_beat[b] == 1 ? s.data1 : s.data0)) begin
+                putm_atomic[b] || putm_data[b] != (stream_beat[b] == 1 ? s.data1 : s.data0)) begin
               fail($sformatf(
                    "PutM beat %0d for entry %0d wrong at bank %0d", stream_beat[b], s.entry, b));
             end
@@ -521,11 +637,28 @@ module tb;
         end
       end
 
-      // Protocol errors
-      if (err_valid) begin
+      // Protocol errors: malformed atomics (cause 3) per core in the order
+      // sent, drops for want of a credit (cause 0) in the expected order
+      if (err_valid && err.info[13:12] == 2'd3) begin
+        int c;
+        c = int'(err.info[2:0]);
+        n_bad_reports++;
+        if (err.kind != ERR_PROTOCOL) fail("error report of the wrong kind");
+        if (exp_bad_addr[c].size() == 0) begin
+          fail($sformatf("malformed atomic report for core %0d, none expected", c));
+        end else begin
+          if (err.info[5:4] != 2'd1 || err.info[10:8] != 3'd1 || err.addr != exp_bad_addr[c][0] ||
+              err.info[15:14] != '0 || err.info[11] || err.info[7:6] != '0 || err.info[3]) begin
+            fail($sformatf("malformed atomic report info %h addr %h, expected core %0d addr %h",
+                           err.info, err.addr, c, exp_bad_addr[c][0]));
+          end
+          void'(exp_bad_addr[c].pop_front());
+        end
+      end else if (err_valid) begin
         err_events++;
         if (!expect_drops) fail("unexpected protocol error report");
         if (err.kind != ERR_PROTOCOL) fail("error report of the wrong kind");
+        if (err.info[13:12] != 2'd0) fail($sformatf("drop reported with cause %0d", err.info[13:12]));
         if (exp_err_core.size() == 0) begin
           fail("more error reports than drops");
         end else begin
@@ -567,6 +700,7 @@ module tb;
   function automatic bit drained();
     for (int c = 0; c < NUM_CORES; c++) begin
       if (dir_req[c].size() != 0 || dir_wb[c].size() != 0 || dir_rspup[c].size() != 0) return 0;
+      if (exp_bad_addr[c].size() != 0) return 0;
       if (wb_second[c] || rspup_second[c]) return 0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (exp_req[c][b].size() != 0 || exp_wb[c][b].size() != 0 || exp_rspup[c][b].size() != 0)
@@ -621,6 +755,8 @@ module tb;
     grant_log_on = 0;
     pct_req = 30;
     pct_wb = 10;
+    pct_atomic = 0;
+    pct_bad = 0;
     pct_rspup = 20;
     pct_grant = 100;
     pct_putm_ready = 100;
@@ -634,29 +770,34 @@ module tb;
     $display("[%0d] no-credit drop", cycle);
     expect_drops = 1;
     force_send   = 1;
-    // Reports come lowest core first: core 3 req, core 5 wb, core 6 rsp up
+    // Reports come lowest core first: core 3 req, core 5 wb, core 6 rsp up,
+    // core 7 wb. Core 7's is a malformed atomic, which is dropped as any
+    // message without a credit and not reported as malformed.
     begin
       req_msg_t    m;
       wb_item_t    w;
+      wb_item_t    a;
       rspup_item_t r;
       m = rand_req(1);
       w = rand_wb(2);
+      a = rand_bad_atomic(3, BAD_SIZE);
       r = rand_rspup(0);
       r.msg.op = RSPUP_SNP_RESP_DATA_S;
       r.has_data = 1;
       dir_req[3].push_back(m);
       dir_wb[5].push_back(w);
       dir_rspup[6].push_back(r);
-      exp_err_core = '{3, 5, 6};
-      exp_err_chan = '{0, 1, 2};
-      exp_err_op   = '{int'(m.op), 0, int'(RSPUP_SNP_RESP_DATA_S)};
-      exp_err_addr = '{m.addr, w.addr, '0};
+      dir_wb[7].push_back(a);
+      exp_err_core = '{3, 5, 6, 7};
+      exp_err_chan = '{0, 1, 2, 1};
+      exp_err_op   = '{int'(m.op), 0, int'(RSPUP_SNP_RESP_DATA_S), 1};
+      exp_err_addr = '{m.addr, w.addr, '0, a.addr};
     end
     wait_cycles(4);
     force_send = 0;
     wait_cycles(10);
-    if (err_events != 3 || exp_err_core.size() != 0) begin
-      fail($sformatf("no-credit drop: %0d error reports, expected 3", err_events));
+    if (err_events != 4 || exp_err_core.size() != 0 || n_bad_reports != 0) begin
+      fail($sformatf("no-credit drop: %0d error reports, expected 4", err_events));
     end
     expect_drops = 0;
 
@@ -735,11 +876,91 @@ module tb;
     if (saw) fail("rsp up waited on admission");
     drain("directed");
 
+    // Atomics of every kind among PutMs of the same core, back to back
+    $display("[%0d] atomics among PutMs", cycle);
+    begin
+      int granted;
+      int reports;
+      granted = n_atomic_granted;
+      reports = n_bad_reports;
+      dir_wb[2].push_back(rand_wb(1));
+      dir_wb[2].push_back(make_atomic(1, int'(AT_ADD), 3, 8, 0));
+      dir_wb[2].push_back(rand_bad_atomic(1, BAD_OP));
+      dir_wb[2].push_back(rand_wb(1));
+      dir_wb[2].push_back(make_atomic(1, 4'd15, 2, 0, 1));
+      dir_wb[2].push_back(make_atomic(1, int'(AT_SWAP), 0, 0, 1));
+      dir_wb[2].push_back(make_atomic(1, int'(AT_SWAP), 1, 2, 1));
+      dir_wb[2].push_back(make_atomic(0, int'(AT_EOR), 2, 2, 1));
+      dir_wb[2].push_back(make_atomic(1, int'(AT_CAS), 3, 4, 1));
+      dir_wb[2].push_back(make_atomic(1, int'(AT_UMIN), 2, 4, 0));
+      dir_wb[2].push_back(make_atomic(1, int'(AT_SWAP), 2, 60, 0));
+      dir_wb[2].push_back(make_atomic(2, int'(AT_CAS), 3, 56, 0));
+      dir_wb[2].push_back(rand_wb(1));
+      dir_wb[2].push_back(make_atomic(1, int'(AT_SMAX), 3, 0, 0));
+      dir_wb[2].push_back(make_atomic(1, int'(AT_UMIN), 3, 12, 1));
+      dir_wb[2].push_back(make_atomic(3, int'(AT_SET), 2, 36, 0));
+      drain("atomics among PutMs");
+      if (n_atomic_granted - granted != 6) begin
+        fail($sformatf("atomics among PutMs: %0d atomics granted, expected 6",
+                       n_atomic_granted - granted));
+      end
+      if (n_bad_reports - reports != 7) begin
+        fail($sformatf("atomics among PutMs: %0d malformed reports, expected 7",
+                       n_bad_reports - reports));
+      end
+    end
+
+    // An atomic holds its wb slot until the bank takes its beat
+    $display("[%0d] atomic slot freed when its beat is taken", cycle);
+    begin
+      int base;
+      base = wb_pulses[4];
+      pct_putm_ready = 0;
+      dir_wb[4].push_back(rand_atomic(3));
+      wait_cycles(30);
+      if (exp_wb[4][3].size() != 0) fail("atomic slot: atomic not granted");
+      if (!(putm_valid[3] && putm_atomic[3] && !putm_beat[3])) fail("atomic slot: beat not offered");
+      if (wb_pulses[4] != base) fail("atomic slot: credit returned before the beat was taken");
+      pct_putm_ready = 100;
+      wait_cycles(10);
+      if (wb_pulses[4] != base + 1) fail("atomic slot: credit not returned after the beat");
+      else if (wb_credit_cycle[4] - atomic_take_cycle[4] > 3) begin
+        fail($sformatf("atomic slot: credit %0d cycles after the beat was taken",
+                       wb_credit_cycle[4] - atomic_take_cycle[4]));
+      end
+    end
+
+    // A malformed atomic streams nothing and frees its slot at its grant
+    $display("[%0d] malformed atomic slot freed at grant", cycle);
+    begin
+      int base;
+      base = wb_pulses[4];
+      pct_putm_ready = 0;
+      bank_blocked[3] = 1;
+      dir_wb[4].push_back(rand_bad_atomic(3, BAD_OFFSET));
+      wait_cycles(20);
+      if (wb_pulses[4] != base) fail("malformed slot: credit returned before the grant");
+      bank_blocked[3] = 0;
+      for (int i = 0; i < 10; i++) begin
+        @(posedge clk);
+        if (putm_valid[3]) fail("malformed slot: a beat was streamed");
+      end
+      if (wb_pulses[4] != base + 1) fail("malformed slot: credit not returned after the grant");
+      else if (wb_credit_cycle[4] - bad_grant_cycle[4] > 3) begin
+        fail($sformatf("malformed slot: credit %0d cycles after the grant",
+                       wb_credit_cycle[4] - bad_grant_cycle[4]));
+      end
+      pct_putm_ready = 100;
+    end
+    drain("atomic slots");
+
     // Random traffic with random grants and backpressure, reset in the middle
     $display("[%0d] random traffic", cycle);
     pct_grant = 60;
     pct_putm_ready = 70;
     pct_rspup_ready = 70;
+    pct_atomic = 30;
+    pct_bad = 10;
     traffic_on = 1;
     for (int phase = 0; phase < 8; phase++) begin
       pct_req = 10 + 10 * (phase % 4);
@@ -767,7 +988,10 @@ module tb;
 
     $display("ingress test: %0d requests, %0d PutMs (%0d beats), %0d responses, %0d error reports",
              n_req_granted, n_putm_granted, n_putm_beats, n_rspup_msgs, err_events);
-    if (n_putm_granted < 100 || n_rspup_msgs < 1000 || n_req_granted < 1000) begin
+    $display("ingress test: %0d atomics (%0d beats), %0d malformed atomics, %0d malformed reports",
+             n_atomic_granted, n_atomic_beats, n_bad_granted, n_bad_reports);
+    if (n_putm_granted < 100 || n_rspup_msgs < 1000 || n_req_granted < 1000 ||
+        n_atomic_granted < 100 || n_bad_granted < 20) begin
       fail("too little traffic");
     end
     if (errors == 0) $display("TEST PASSED");
