@@ -442,6 +442,17 @@ module gw_core_egress
     a_one_start :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(data_start[b]));
 
+    // A response slot carries a data message, AtomicData among them, and the
+    // queue of responses without data the others
+    a_slot_data_op :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rsp_slot_alloc[b] |-> i_rsp_slot_hdr[b].op inside {RSPDN_DATA_S, RSPDN_DATA_E,
+                                                           RSPDN_DATA_M, RSPDN_ATOMIC_DATA});
+
+    a_nodata_op :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_nodata_valid[b] |-> i_nodata_hdr[b].op inside {RSPDN_GRANT_M, RSPDN_WB_ACK});
+
     a_nodata_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_nodata_valid[b] && !o_nodata_ready[b] |=>

@@ -24,7 +24,14 @@ module tb;
     int         beats_written;
     int         ready_cycle;
     int         complete_cycle;
+    int         err_mask;
   } item_t;
+
+  // Directed AtomicData: its core and the beats written with the error flag
+  typedef struct {
+    int         core;
+    bit [1:0]   err_mask;
+  } atomic_item_t;
 
   logic                                           clk;
   logic                                           rst_n;
@@ -176,6 +183,7 @@ module tb;
   int                    dir_nodata   [NUM_BANKS] [            $];
   int                    dir_fwd      [NUM_BANKS] [            $];
   int                    dir_hint     [NUM_BANKS] [            $];
+  atomic_item_t          dir_atomic   [NUM_BANKS] [            $];
 
   // Expected messages by bank and tracker entry
   item_t                 items        [NUM_BANKS] [      ENTRIES];
@@ -187,6 +195,8 @@ module tb;
   int                    n_data;
   int                    n_nodata;
   int                    n_fwd;
+  int                    n_atomic;
+  int                    n_atomic_err;
   int                    lat_min;
   int                    lat_max;
   int                    lat_ones;
@@ -251,6 +261,7 @@ module tb;
   rspdn_hdr_t                 alloc_hdr_r  [NUM_BANKS];
   int                         alloc_entry_r[NUM_BANKS];
   bit                         alloc_dir_r  [NUM_BANKS];
+  bit                         alloc_atomic_r[NUM_BANKS];
 
   // Reserve only when the egress offers a slot for that core
   always_comb begin
@@ -296,6 +307,7 @@ module tb;
           items[b][alloc_entry_r[b]].slot = s;
           items[b][alloc_entry_r[b]].ready_cycle = cycle + 2 + $urandom_range(10);
           if (alloc_dir_r[b]) void'(dir_alloc[b].pop_front());
+          if (alloc_atomic_r[b]) void'(dir_atomic[b].pop_front());
         end
         // An offer not taken is withdrawn and decided again
         if (alloc_want_r[b] && !rsp_slot_alloc[b]) items[b][alloc_entry_r[b]].live = 0;
@@ -303,16 +315,25 @@ module tb;
           int c;
           int e;
           bit dir;
-          dir = dir_alloc[b].size() != 0;
-          c   = dir ? dir_alloc[b][0] : pick_target();
-          e   = free_entry(b);
-          if ((dir || $urandom_range(99) < pct_alloc) && c >= 0 && e >= 0) begin
+          bit atomic;
+          dir    = dir_alloc[b].size() != 0;
+          atomic = !dir && dir_atomic[b].size() != 0;
+          c      = dir ? dir_alloc[b][0] : atomic ? dir_atomic[b][0].core : pick_target();
+          e      = free_entry(b);
+          if ((dir || atomic || $urandom_range(99) < pct_alloc) && c >= 0 && e >= 0) begin
             rspdn_hdr_t h;
-            h.op = rspdn_op_e'($urandom_range(2));
+            // Any data message, AtomicData among them but for directed ones
+            case ($urandom_range(dir ? 2 : 3))
+              0: h.op = RSPDN_DATA_S;
+              1: h.op = RSPDN_DATA_E;
+              2: h.op = RSPDN_DATA_M;
+              default: h.op = RSPDN_ATOMIC_DATA;
+            endcase
+            if (atomic) h.op = RSPDN_ATOMIC_DATA;
             h.txn = core_txn_t'($urandom());
             h.l2_txn.bank = BANK_ID_WIDTH'(b);
             h.l2_txn.entry = trk_id_t'(e);
-            h.err = ($urandom_range(19) == 0);
+            h.err = !atomic && ($urandom_range(19) == 0);
             items[b][e] = '{
                 live: 1,
                 kind: KIND_DATA,
@@ -324,13 +345,15 @@ module tb;
                 slot: -1,
                 beats_written: 0,
                 ready_cycle: 0,
-                complete_cycle: 0
+                complete_cycle: 0,
+                err_mask: atomic ? int'(dir_atomic[b][0].err_mask) : -1
             };
-            alloc_want_r[b]  <= 1'b1;
-            alloc_core_r[b]  <= c;
-            alloc_hdr_r[b]   <= h;
-            alloc_entry_r[b] <= e;
-            alloc_dir_r[b]   <= dir;
+            alloc_want_r[b]   <= 1'b1;
+            alloc_core_r[b]   <= c;
+            alloc_hdr_r[b]    <= h;
+            alloc_entry_r[b]  <= e;
+            alloc_dir_r[b]    <= dir;
+            alloc_atomic_r[b] <= atomic;
           end else begin
             alloc_want_r[b] <= 1'b0;
           end
@@ -346,7 +369,8 @@ module tb;
             bit beat;
             bit err;
             beat = items[b][e].beats_written == 1;
-            err  = ($urandom_range(29) == 0);
+            if (items[b][e].err_mask >= 0) err = items[b][e].err_mask[beat];
+            else err = ($urandom_range(29) == 0);
             plan_wr_valid[b] <= 1'b1;
             plan_wr_slot[b]  <= RSP_SLOT_WIDTH'(s);
             plan_wr_beat[b]  <= beat;
@@ -388,7 +412,8 @@ module tb;
                 slot: -1,
                 beats_written: 0,
                 ready_cycle: 0,
-                complete_cycle: 0
+                complete_cycle: 0,
+                err_mask: -1
             };
             if (dir) void'(dir_nodata[b].pop_front());
             nodata_valid[b] <= 1'b1;
@@ -423,7 +448,8 @@ module tb;
                 slot: -1,
                 beats_written: 0,
                 ready_cycle: 0,
-                complete_cycle: 0
+                complete_cycle: 0,
+                err_mask: -1
             };
             if (dir) void'(dir_fwd[b].pop_front());
             bank_fwd_valid[b] <= 1'b1;
@@ -636,6 +662,10 @@ module tb;
             slot_busy[b][items[b][e].slot] = 0;
             slot_held[b][c]--;
             n_data++;
+            if (rspdn[c].hdr.op == RSPDN_ATOMIC_DATA) begin
+              n_atomic++;
+              if (rspdn[c].hdr.err) n_atomic_err++;
+            end
           end else begin
             deliver(b, e);
             n_nodata++;
@@ -779,6 +809,7 @@ module tb;
       dir_nodata[b].delete();
       dir_fwd[b].delete();
       dir_hint[b].delete();
+      dir_atomic[b].delete();
       for (int c = 0; c < NUM_CORES; c++) begin
         fwd_queued[b][c].delete();
         slot_full[b][c] = 0;
@@ -893,6 +924,8 @@ module tb;
     n_hint_waited = 0;
     n_pulse_sent = 0;
     n_pulse_dropped = 0;
+    n_atomic = 0;
+    n_atomic_err = 0;
     pct_gap = 10;
     pct_consume = 100;
     core_targets = '1;
@@ -975,6 +1008,36 @@ module tb;
       end
     end
     drain("directed");
+
+    // AtomicData is sent as any data message, with the error flag on both
+    // beats when either beat was written with it. Without gaps, beat 1 is
+    // written in the cycle its message starts.
+    $display("[%0d] AtomicData and its error flag", cycle);
+    credits_on = '1;
+    do_reset();
+    begin
+      int atomics_before;
+      int errs_before;
+      atomics_before = n_atomic;
+      errs_before = n_atomic_err;
+      pct_gap = 0;
+      for (int mask = 0; mask < 4; mask++) begin
+        dir_atomic[mask].push_back('{core: 5, err_mask: 2'(mask)});
+        dir_alloc[mask].push_back(5);
+        dir_atomic[mask].push_back('{core: 6, err_mask: 2'(3 - mask)});
+        wait_cycles(3);
+      end
+      pct_gap = 10;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int mask = 0; mask < 4; mask++) dir_atomic[b].push_back('{core: b, err_mask: 2'(mask)});
+      end
+      drain("AtomicData");
+      if (n_atomic - atomics_before != 24 || n_atomic_err - errs_before != 18) begin
+        fail($sformatf("AtomicData: %0d delivered, %0d with the error flag, expected 24 and 18",
+                       n_atomic - atomics_before, n_atomic_err - errs_before));
+      end
+    end
+    do_reset();
 
     // Snoops for a core without credits do not block another core
     $display("[%0d] fwd isolation", cycle);
@@ -1140,6 +1203,7 @@ module tb;
     drain("random");
 
     $display("egress test: %0d data, %0d no-data, %0d snoops delivered", n_data, n_nodata, n_fwd);
+    $display("egress test: %0d AtomicData, %0d of them with the error flag", n_atomic, n_atomic_err);
     $display("egress test: slot to channel latency %0d to %0d cycles", lat_min, lat_max);
     $display("egress test: %0d hints, %0d sent, %0d dropped, %0d delivered, %0d snoops taken beside a hint",
              n_hint, n_hint_sent, n_hint_dropped, n_hint_delivered, n_snoop_beside_hint);
@@ -1155,7 +1219,7 @@ module tb;
     $display("egress test: core channels changed at %0d clock edges and %0d times between",
              edge_changes, between_changes);
     if (edge_changes < 1000) fail("too few core channel changes seen by the edge check");
-    if (n_data < 2000 || n_nodata < 1000 || n_fwd < 1000) fail("too little traffic");
+    if (n_data < 2000 || n_nodata < 1000 || n_fwd < 1000 || n_atomic < 400) fail("too little traffic");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
