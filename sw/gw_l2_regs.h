@@ -17,7 +17,7 @@
 
 /* Identification */
 #define GW_L2_ID_OFFSET 0x000u
-#define GW_L2_ID_RESET 0x47570004u
+#define GW_L2_ID_RESET 0x47570005u
 #define GW_L2_ID_PART_SHIFT 16u
 #define GW_L2_ID_PART_MASK 0xFFFF0000u
 #define GW_L2_ID_VERSION_SHIFT 0u

@@ -148,7 +148,7 @@ module gw_ctrl_regs
   localparam logic [BLOCK_WIDTH-1:0] BLK_PF_USEFUL = 7'(12'h380 >> BLOCK_LSB);
 
   // Register values and fields
-  localparam logic [DATA_WIDTH-1:0] ID_VALUE = 32'h4757_0004;
+  localparam logic [DATA_WIDTH-1:0] ID_VALUE = 32'h4757_0005;
   localparam logic [DATA_WIDTH-1:0] CONFIG_VALUE = {8'(NUM_BANKS), 8'(WAYS), 16'(SETS)};
   localparam logic [QUOTA_WIDTH-1:0] QUOTA_MAX = QUOTA_WIDTH'(TRK_POOL_SIZE);
   localparam logic [QUOTA_WIDTH-1:0] QUOTA_RESET = QUOTA_WIDTH'(TRK_POOL_SIZE);

@@ -488,7 +488,7 @@ class ctrl_model;
 
     exp = '0;
     case (addr)
-      12'h000: exp = 32'h4757_0004;
+      12'h000: exp = 32'h4757_0005;
       12'h004: exp = {8'd4, 8'd16, 16'(sets)};
       12'h008: exp = {24'b0, init_done, 3'b0, &init_done};
       12'h010: exp = 32'(irq_status);
