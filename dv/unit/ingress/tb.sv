@@ -834,13 +834,16 @@ module tb;
     bank_blocked[0] = 0;
     wait_cycles(4);
 
-    // Requests and PutMs to one bank alternate
+    // Requests and wb messages (a PutM, an atomic and a malformed atomic) to
+    // one bank alternate
     $display("[%0d] req and wb alternation", cycle);
     bank_blocked[2] = 1;
     for (int i = 0; i < 3; i++) begin
       dir_req[1].push_back(rand_req(2));
-      dir_wb[1].push_back(rand_wb(2));
     end
+    dir_wb[1].push_back(rand_wb(2));
+    dir_wb[1].push_back(rand_atomic(2));
+    dir_wb[1].push_back(rand_bad_atomic(2, BAD_SIZE));
     wait_cycles(12);
     grant_log.delete();
     grant_log_on = 1;
