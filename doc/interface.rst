@@ -4,9 +4,9 @@ Gromwell-L2 interface specification
 
 Gromwell-L2 (module ``gw_l2``) is a 2 MiB, 16-way inclusive L2 cache shared
 by eight cores. It keeps a MESI directory for the cores' L1 caches in its
-tags, fetches and writes lines through two AXI4 memory masters, lets an I/O
-master read and write coherently through an AXI4 slave, and is configured
-through APB. This document specifies everything you can see at those ports.
+tags, performs the cores' atomic operations in its banks, fetches and writes
+lines through two AXI4 memory masters, lets an I/O master read and write
+coherently through an AXI4 slave, and is configured through APB. This document specifies everything you can see at those ports.
 You should be able to build a reference model and a testbench from it alone.
 Types and constants named here come from the package ``gw_pkg``.
 
@@ -196,9 +196,11 @@ Struct      Bits Field        Width Position and meaning
 req_msg_t   40   op           2     [39:38] ``req_op_e``
 req_msg_t        addr         34    [37:4] line address
 req_msg_t        txn          4     [3:0] core transaction id
-wb_msg_t    294  addr         34    [293:260] line address
+wb_msg_t    295  op           1     [294] ``wb_op_e``
+wb_msg_t         addr         34    [293:260] line address
 wb_msg_t         txn          4     [259:256] core transaction id
-wb_msg_t         data         256   [255:0] one beat of the line
+wb_msg_t         data         256   [255:0] one beat of the line, or the fields of an
+                                    atomic
 rspup_msg_t 266  op           3     [265:263] ``rspup_op_e``
 rspup_msg_t      l2_txn.bank  2     [262:261] bank of the L2 transaction
 rspup_msg_t      l2_txn.entry 5     [260:256] tracker entry of the L2 transaction
@@ -207,7 +209,8 @@ fwd_msg_t   43   op           2     [42:41] ``fwd_op_e``
 fwd_msg_t        addr         34    [40:7] line address
 fwd_msg_t        l2_txn       7     [6:0] L2 transaction id (bank in [6:5], entry in [4:0])
 rspdn_msg_t 271  hdr.op       3     [270:268] ``rspdn_op_e``
-rspdn_msg_t      hdr.txn      4     [267:264] core transaction id of the request or PutM
+rspdn_msg_t      hdr.txn      4     [267:264] core transaction id of the request, PutM or
+                                    atomic
 rspdn_msg_t      hdr.l2_txn   7     [263:257] L2 transaction id (bank, entry)
 rspdn_msg_t      hdr.err      1     [256] error flag
 rspdn_msg_t      data         256   [255:0] one beat, data messages only
@@ -220,7 +223,8 @@ req      REQ_READ_SHARED (ReadShared)          0     no   core
 req      REQ_READ_UNIQUE (ReadUnique)          1     no   core
 req      REQ_UPGRADE (Upgrade)                 2     no   core
 req      REQ_EVICT (Evict)                     3     no   core
-wb       PutM (no opcode field)                n/a   yes  core
+wb       WB_PUTM (PutM)                        0     yes  core
+wb       WB_ATOMIC (Atomic)                    1     yes  core
 rsp up   RSPUP_COMP_ACK (CompAck)              0     no   core
 rsp up   RSPUP_SNP_RESP_I (SnpResp_I)          1     no   core
 rsp up   RSPUP_SNP_RESP_S (SnpResp_S)          2     no   core
@@ -234,10 +238,11 @@ rsp down RSPDN_DATA_E (DataE)                  1     yes  L2
 rsp down RSPDN_DATA_M (DataM)                  2     yes  L2
 rsp down RSPDN_GRANT_M (GrantM)                3     no   L2
 rsp down RSPDN_WB_ACK (WbAck)                  4     no   L2
+rsp down RSPDN_ATOMIC_DATA (AtomicData)        5     yes  L2
 ======== ===================================== ===== ==== =======
 
-Opcode values 5 to 7 on rsp up are never valid. The L2 never sends values 5 to
-7 on rsp down or value 3 on fwd.
+Opcode values 5 to 7 on rsp up are never valid. Both values of the wb opcode
+are valid. The L2 never sends values 6 and 7 on rsp down or value 3 on fwd.
 
 SnpShared and SnpInv are snoops. StashHint is not. It tells a core that an
 I/O master has just written the line and named the core as its stash target
@@ -249,19 +254,25 @@ The L2 transaction id ``l2_txn`` names the bank and the tracker entry that
 handle a transaction. A core never interprets it. It copies ``l2_txn`` from a
 grant into its CompAck and from a snoop into its snoop response, and the L2
 routes those messages by it. The L2 copies the core transaction id ``txn`` of
-a request into its grant and that of a PutM into its WbAck.
+a request into its grant, that of a PutM into its WbAck and that of an atomic
+into its AtomicData. Nothing answers AtomicData, so its ``l2_txn`` is of no
+use to the core.
 
 Beats
 -----
 
 A message without data takes one cycle. A data message (PutM, SnpRespData_I,
-SnpRespData_S, DataS, DataE, DataM) takes exactly two consecutive cycles with
-valid high in both. Every header field is identical on both beats. The first
-beat carries bytes 0 to 31 of the line and the second bytes 32 to 63, with
-byte ``n`` of a beat in ``data[8n+7:8n]``. A new message can start in the
-cycle after the second beat. On a message without data, ``data`` is undefined
-and must be ignored. The error flag is zero on GrantM and WbAck, and it has the
-same value on both beats of a data message.
+SnpRespData_S, DataS, DataE, DataM, AtomicData) takes exactly two consecutive
+cycles with valid high in both. Every header field is identical on both beats.
+The first beat carries bytes 0 to 31 of the line and the second bytes 32 to
+63, with byte ``n`` of a beat in ``data[8n+7:8n]``. A new message can start in
+the cycle after the second beat. On a message without data, ``data`` is
+undefined and must be ignored. The error flag is zero on GrantM and WbAck, and
+it has the same value on both beats of a data message.
+
+An atomic takes one cycle on the wb channel. Its ``data`` carries the
+atomic's fields (see Atomics) instead of line data, and a PutM can follow it in
+the next cycle or precede it.
 
 Credits
 -------
@@ -297,6 +308,74 @@ protocol error (cause "no credit"), and no credit is returned for it.
 The L2 never withholds rsp up credits. The buffer it returns them for is
 drained by the tracker without waiting on any other channel.
 
+An atomic uses one wb credit like a PutM. The L2 returns it once the atomic
+has been admitted to its bank and its fields have reached the bank, so an
+atomic that waits in the bank for its line, its snoops or a refill holds no
+wb credit.
+
+Atomics
+-------
+
+An atomic asks the L2 to read, modify and write one naturally aligned 4-byte
+or 8-byte location of a line in the bank that holds the line, and to return
+the line as it was before. It is sent on the wb channel with ``op`` =
+``WB_ATOMIC``, ``addr`` the line address and ``txn`` a core transaction id,
+and carries the fields of ``atomic_t`` in ``data[139:0]``. The core sends
+``data[255:140]`` as zero, and the L2 ignores those bits.
+
+========= ===== ========== =====================================================
+Field     Width Position   Meaning
+========= ===== ========== =====================================================
+op        4     [139:136]  Operation (``atomic_op_e``), in the table below
+size      2     [135:134]  log2 of the location's bytes: 2 for 4 bytes
+                           (``AT_SIZE_4``), 3 for 8 bytes (``AT_SIZE_8``)
+offset    6     [133:128]  Byte offset of the location in the line, a multiple of
+                           the size
+compare   64    [127:64]   Compare value, CAS only
+operand   64    [63:0]     Operand
+========= ===== ========== =====================================================
+
+The location is little-endian. Byte ``k`` of the location is byte
+``offset + k`` of the line, and byte ``n`` of the line is byte ``n mod 32`` of
+beat ``n / 32``, so a location never spans the two beats. At size 4 only bits
+[31:0] of operand and compare are used. In the table ``old`` is the location's
+value before the operation and ``N`` is 32 or 64 bits, and all arithmetic is
+modulo 2^N.
+
+===== ===== ============================================= ==========================
+Value Name  New value of the location                     Compared as
+===== ===== ============================================= ==========================
+0     ADD   old + operand                                 n/a
+1     CLR   old AND NOT operand                           n/a
+2     EOR   old XOR operand                               n/a
+3     SET   old OR operand                                n/a
+4     SMAX  the larger of old and operand                 signed N-bit integers
+5     SMIN  the smaller of old and operand                signed N-bit integers
+6     UMAX  the larger of old and operand                 unsigned N-bit integers
+7     UMIN  the smaller of old and operand                unsigned N-bit integers
+8     SWAP  operand                                       n/a
+9     CAS   operand if old equals compare, otherwise old  all N bits
+===== ===== ============================================= ==========================
+
+Only the bytes of the location change. A CAS whose compare does not match
+leaves the location as it was, and every other effect of the atomic on the
+line and the directory (see Protocol) is the same as for a match. An atomic
+with the error flag in its answer changes no data.
+
+The L2 answers every atomic with AtomicData (``RSPDN_ATOMIC_DATA``), two beats
+that carry the whole line as it was just before the operation, with ``hdr.txn``
+the atomic's ``txn``. The core takes its old value from the location's bytes.
+``hdr.err`` is set on both beats when the operation was not performed, and
+the data must then be ignored. AtomicData is not a grant. The core installs
+nothing from it and sends no CompAck for it.
+
+An atomic is malformed when its op is 10 to 15, its size is 0 or 1, or its
+offset is not a multiple of its size. The L2 checks this when the atomic
+arrives, logs a protocol error (channel wb, opcode 1, cause 3) and answers it
+with AtomicData whose error flag is set. Its data must be ignored, and the L2
+sends zeros. Nothing else changes. The line is neither snooped nor written, and the directory and the L2
+state of the line stay as they were.
+
 
 Core rules
 ==========
@@ -329,7 +408,8 @@ detect it.
 8. It may change E to M by writing, without telling the L2. It changes no
    other state on its own.
 9. It sends exactly one CompAck for every grant (DataS, DataE, DataM, GrantM),
-   including a grant with the error flag set, and none for WbAck.
+   including a grant with the error flag set, and none for WbAck or
+   AtomicData.
 10. A grant with the error flag set leaves the core without a copy of the
     line. It installs nothing and treats the line as invalid. GrantM never
     carries the error flag.
@@ -348,6 +428,15 @@ detect it.
     WbAck, and it holds a request credit and a free core transaction id.
     Otherwise it drops the hint, and dropping is always allowed. The read is
     an ordinary request under every rule above.
+15. It sends an atomic for a line only when it has no request for the line
+    outstanding and no PutM for it awaiting WbAck. The atomic is then
+    outstanding until its AtomicData arrives, and counts as a request
+    outstanding for its line under rules 3, 4 and 5. Its core transaction id
+    comes from the same ids as those of requests and PutMs.
+16. It may hold the line in any state when it sends the atomic, and an Evict
+    of the line may still be on its way. Rule 6 does not apply to an atomic.
+    While the atomic is outstanding the core keeps answering snoops for the
+    line, including a SnpInv for its own copy, from its state at that moment.
 
 ======================= ============================== ================
 Core state for the line Answer to SnpShared            Answer to SnpInv
@@ -363,19 +452,23 @@ The state after the answer is S for the _S answers and I for the _I
 answers. A core answers with data exactly when it holds modified data. The
 L2 sends SnpShared only to the core it lists as the owner, so a core in S
 never receives one. A snoop can find the line invalid when it has crossed the
-core's Evict.
+core's Evict. An atomic sends SnpInv to every core the directory lists for
+its line, and that includes the requester when it is listed. The requester
+answers as the table gives for its state, so after an Evict it answers
+SnpResp_I and in M it answers SnpRespData_I.
 
 The L2 in turn guarantees the following to each core.
 
-* Every request except Evict gets exactly one grant, and every PutM exactly
-  one WbAck.
+* Every request except Evict gets exactly one grant, every PutM exactly one
+  WbAck and every atomic exactly one AtomicData.
 * At most one snoop for a given line is outstanding at a core. The L2 sends
   no further snoop for the line until the core has answered. StashHints are
   not counted, and one can reach a core at any time, also between a grant
   and its CompAck.
 * No snoop for a line reaches a core between its grant for that line and the
   CompAck it sends for that grant. The line stays busy in the L2 until the
-  CompAck arrives.
+  CompAck arrives. An atomic has no CompAck, and the L2 does not wait for its
+  AtomicData to arrive before it lets other work use the line.
 * Messages on one channel to one core arrive in the order the L2 sent them.
   There is no order between the fwd and rsp down channels, and none between
   messages from different banks.
@@ -412,12 +505,29 @@ Evict             sender not listed (stale)     dropped, no answer
 PutM              sender is the owner           data written, L2 line dirty, sender removed
                                                 (directory I), WbAck
 PutM              sender not the owner (stale)  data dropped, WbAck
+Atomic            I                             performed, AtomicData
+Atomic            S, requester listed or not    SnpInv to every sharer, the requester
+                                                included, then performed, AtomicData
+Atomic            X at another core             SnpInv to the owner, then performed over any
+                                                data it returns, AtomicData
+Atomic            X at the requester            SnpInv to the requester, then performed over
+                                                any data it returns, AtomicData
+Atomic            line absent                   refill from memory into a victim way as for
+                                                a read, then performed, AtomicData
+Malformed atomic  any, or line absent           AtomicData with the error flag, nothing
+                                                changed
 ================= ============================= =============================================
 
 The directory state named in the table is the one the request finds when it
 is decided, after every earlier transaction on the line has ended. An Upgrade
 whose sender lost its S copy to a SnpInv of an earlier transaction is
 therefore handled as ReadUnique and gets DataM.
+
+After an atomic that is performed, the line is valid and dirty in the L2 with
+directory I, whatever the table row. A line that the atomic's refill
+installed is tagged with the requester's partition, and a line that was
+present keeps its tag. An atomic from a core that the directory lists, as
+owner or sharer, is never a protocol error.
 
 Every data grant without the error flag carries the latest value of the
 line, which is the value written by the last store in the line's global
@@ -427,7 +537,19 @@ after every snoop response of its transaction is in. The requester's line is bus
 from the time its request is decided until its CompAck arrives. A request
 from the core that the directory lists as the owner, a response for which no
 transaction is waiting, and a message sent without a credit are protocol
-errors. The L2 drops the message and logs it, and nothing else changes.
+errors. The L2 drops the message and logs it, and nothing else changes. A
+malformed atomic is the one protocol error that is answered (see Atomics).
+
+An atomic that is performed is a store in the line's global order, and
+AtomicData carries the line's value just before that store. AtomicData is
+also sent only after every snoop response of the atomic is in. The line is
+busy from the atomic's decision until the bank has queued the atomic's work
+for its data array, which is before the array has written the new value. A
+transaction decided on the line after that point still sees the atomic's
+result, because the data array holds every later read or write of the line
+back until the atomic's write is done. Another core can therefore receive a
+grant that carries the atomic's result before the requester receives its
+AtomicData.
 
 When a read misses and the set holds no invalid way in the requester's way
 mask, a victim line is evicted first. Every L1 copy of the victim is recalled
@@ -477,6 +599,30 @@ I/O write to a line an L1 holds in M        See the I/O port. The write is perfo
                                             merged over the owner's data.
 I/O access and a core request on one line   Serialized like two core requests. The order is
                                             free.
+Atomic overtaking its core's Evict of the   The atomic can be decided first, with the core
+line                                        still listed. It sends SnpInv to the core, which
+                                            answers SnpResp_I (rule 16). The Evict, when
+                                            decided, is stale and dropped.
+Atomic crossing a PutM of the line from     The order is free. If the PutM is decided first,
+another core                                its data is written and the atomic then finds
+                                            directory I. Otherwise the owner answers the
+                                            atomic's SnpInv with SnpRespData_I from its
+                                            writeback buffer (rule 12), the atomic is
+                                            performed over that data, and the PutM, when
+                                            decided, is stale and gets WbAck only.
+Atomics of two cores on one line in the     The order is free. The second is performed on the
+same cycle                                  result of the first, and the AtomicData of the
+                                            second carries that result.
+Atomic and an I/O access, stash write, Load Serialized like two requests. The order is free.
+or maintenance operation on one line        A Load decided first moves the line, and the
+                                            atomic is performed in the locked way. An
+                                            Invalidate decided after the atomic discards its
+                                            result with the line, as it discards any dirty
+                                            data.
+A request decided right after an atomic on  It is decided once the atomic's work is queued
+the same line                               for the data array and gets the line with the
+                                            atomic's result, also when it reaches its core
+                                            before the atomic's AtomicData.
 Maintenance operation and traffic on one    Serialized like two requests, line by line. The
 line                                        order is free. A line used after the operation
                                             reached it can be valid or dirty again.
@@ -531,7 +677,11 @@ Sources competing for a bank's tracker      Every core keeps two entries in each
 entries                                     16 shared entries, a source with an admissible
                                             message is granted before any other source is
                                             granted twice, so a core waits at most nine grants
-                                            of the bank.
+                                            of the bank. An atomic is admissible only while
+                                            one of the bank's eight operand slots is free. It
+                                            holds its slot until its work in the data array
+                                            is done, so it can also wait for another atomic
+                                            of the bank to end.
 Refill read and writeback of one line       The L2 never has more than one transfer of a line
                                             outstanding on its memory ports. A refill waits
                                             for the write response of any buffered writeback
@@ -594,8 +744,15 @@ a core miss. It is never refused or replayed, because each refusal drops it. A s
 the I/O port (see the I/O port) makes no more passes than a partial write
 miss, because a full-line stash write miss follows that path without its
 refill, and its StashHint is sent from its done report without a pass of
-its own. The bound is argued from these rules and checked in simulation. It
-is not proved.
+its own. An atomic makes no more passes than a ReadUnique of the same case:
+one on a hit without L1 copies, two on a hit with copies (the pass that
+sends its SnpInvs and the pass at the end of its snoops, which performs it)
+and two on a miss (the request pass and the fill), besides the refusals that
+a core read can take. It waits for no CompAck. An atomic over a clean line
+whose read meets a double-bit error adds the pass that drops the line and
+then the passes of a miss, and a malformed atomic makes one pass. Both log an
+error, so they lie outside the bound. The bound is argued from these rules
+and checked in simulation. It is not proved.
 
 A miss of a partition p with a limited budget can wait for every other
 waiting miss of p in all four banks and for the writeback debt of p to be
@@ -912,11 +1069,12 @@ Way locking
 WAY_LOCK names ways that hold lines for real-time partitions. The same ways
 are locked in every set of every bank. A miss never places its line in a
 locked way, so a line there stays in the L2 until maintenance or a later
-Load removes it. A miss of partition p, an I/O partial-write miss and a
-full-line stash write that allocates all choose their victim among the ways
-of WAY_MASKp that are not locked. A line in a locked way is otherwise an
-ordinary line. It hits for every partition and agent, is snooped, written
-by PutM, I/O writes and stash writes, and is dropped by an Evict from the
+Load removes it. A miss of partition p, an atomic's miss, an I/O
+partial-write miss and a full-line stash write that allocates all choose
+their victim among the ways of WAY_MASKp that are not locked. A line in a
+locked way is otherwise an ordinary line. It hits for every partition and
+agent, is snooped, written by PutM, atomics, I/O writes and stash writes, and
+is dropped by an Evict from the
 directory as usual. Its L1 copies are recalled only when maintenance or a
 Load displaces it.
 
@@ -1001,9 +1159,9 @@ Each bank reports a training event for two kinds of work of a core:
 * a first use: a ReadShared, ReadUnique or Upgrade of a core that finds its
   line present with its prefetched bit set (below) and is granted.
 
-I/O operations, maintenance operations and prefetches never train. A bank
-reports at most one event per cycle, and the prefetcher keeps a queue of
-four events per bank and drops an event that finds its queue full, so
+Atomics, I/O operations, maintenance operations and prefetches never train.
+A bank reports at most one event per cycle, and the prefetcher keeps a queue
+of four events per bank and drops an event that finds its queue full, so
 training can lose events.
 
 An event trains only while PF_CTRL.EN of its core's partition (CORE_PART at
@@ -1081,8 +1239,8 @@ counted in MISS_COUNT, and its installed fill is counted in PF_FILLSp.
 The prefetched bit of a way is set only by a prefetch fill. A first use
 clears it and is counted in PF_USEFULq, where q is the partition tag of the
 line. Every other operation that writes the way's state (an eviction, an
-I/O write, a stash write, a PutM, a maintenance operation, a Load moving the
-line) clears it without counting. A line whose bit is set is an ordinary
+I/O write, a stash write, a PutM, an atomic, a maintenance operation, a Load
+moving the line) clears it without counting. A line whose bit is set is an ordinary
 line for every other purpose: it hits for every partition and agent, and an
 I/O read of it leaves the bit set.
 
@@ -1145,7 +1303,7 @@ Register map
 ====== ==================== ====== ============ ===============================
 Offset Name                 Access Reset        Description
 ====== ==================== ====== ============ ===============================
-0x000  ID                   RO     0x47570004   Block identifier and version
+0x000  ID                   RO     0x47570005   Block identifier and version
 0x004  CONFIG               RO     see below    Geometry
 0x008  INIT_STATUS          RO     0x00000000   Initialization sweep status
 0x010  IRQ_STATUS           W1C    0x00000000   Event status
@@ -1213,7 +1371,7 @@ Identification and status
 Register    Field     Bits    Description
 =========== ========= ======= ======================================================
 ID          PART      [31:16] 0x4757
-ID          VERSION   [15:0]  0x0004
+ID          VERSION   [15:0]  0x0005
 CONFIG      SETS      [15:0]  Sets per bank (the ``SETS`` parameter, 512 by default,
                               so the reset value is 0x04100200)
 CONFIG      WAYS      [23:16] Ways per set, 16
@@ -1274,9 +1432,11 @@ ERR_TAG_FATAL_LOC  SET     [24:16] Set
 ERR_TAG_FATAL_LOC  BANK    [29:28] Bank
 ERR_PROTOCOL_INFO  CORE    [2:0]   Core
 ERR_PROTOCOL_INFO  CHANNEL [5:4]   0 req, 1 wb, 2 rsp up
-ERR_PROTOCOL_INFO  OPCODE  [10:8]  Opcode of the message (0 for PutM)
+ERR_PROTOCOL_INFO  OPCODE  [10:8]  Opcode of the message (on wb, 0 for PutM and
+                                   1 for an atomic)
 ERR_PROTOCOL_INFO  CAUSE   [13:12] 0 no credit, 1 no waiting transaction,
-                                   2 request from the current owner
+                                   2 request from the current owner,
+                                   3 malformed atomic
 ERR_TIMEOUT_INFO   ENTRY   [4:0]   Tracker entry
 ERR_TIMEOUT_INFO   BANK    [9:8]   Bank
 ================== ======= ======= ==================================================
@@ -1330,7 +1490,8 @@ write are counted after the clear.
 A line is tagged with the partition of the request that installed it, and
 keeps that tag until it leaves the L2. OCCUPANCYp counts the lines so tagged
 in all four banks. A miss counts once for every line read from memory on
-behalf of a core or I/O request, whether it allocates or not.
+behalf of a core or I/O request, whether it allocates or not, and the refill
+of an atomic is such a read.
 
 Each core and the I/O port belong to one partition. A miss places its line
 only in the ways of its partition's mask, and a hit can use any way. Each
@@ -1363,30 +1524,30 @@ take at most BURST + 20 lines before its rate limits it.
 Maintenance registers
 ---------------------
 
-================= ======== ======= ====================================================
-Register          Field    Bits    Description
-================= ======== ======= ====================================================
-MNT_CTRL          OP       [2:0]   1 Clean, 2 Invalidate, 3 Flush, 4 Load
-MNT_CTRL          RANGE    [5:4]   0 address, 1 set and way, 2 whole cache
-MNT_CTRL          PART     [10:8]  Partition of a Load
-MNT_CTRL          START    [31]    W1S. Starts the command in OP and RANGE.
-MNT_ADDR_START_LO ADDR     [31:6]  PA[31:6] of the first line
-MNT_ADDR_START_HI ADDR     [7:0]   PA[39:32] of the first line
-MNT_ADDR_END_LO   ADDR     [31:6]  PA[31:6] of the last line
-MNT_ADDR_END_HI   ADDR     [7:0]   PA[39:32] of the last line
-MNT_SET_RANGE     FIRST    [8:0]   First set
-MNT_SET_RANGE     LAST     [24:16] Last set
-MNT_WAY_RANGE     FIRST    [3:0]   First way
-MNT_WAY_RANGE     LAST     [11:8]  Last way
-MNT_WAY_RANGE     BANKS    [19:16] Bank mask, bit 16 + b selects bank b
-MNT_RATE          INTERVAL [15:0]  Minimum cycles between line operations (0 acts as 1)
-MNT_STATUS        BUSY     [0]     A command is running
-MNT_STATUS        DONE     [1]     The last command has completed. Cleared by START.
-MNT_STATUS        LOAD_SHORT [2]   A Load line operation ended without placing its line
-                                   in a locked way. Cleared by START.
-MNT_COUNT         COUNT    [31:0]  Line operations issued by the running or last
-                                   command. Cleared by START.
-================= ======== ======= ====================================================
+================= ========== ======= ====================================================
+Register          Field      Bits    Description
+================= ========== ======= ====================================================
+MNT_CTRL          OP         [2:0]   1 Clean, 2 Invalidate, 3 Flush, 4 Load
+MNT_CTRL          RANGE      [5:4]   0 address, 1 set and way, 2 whole cache
+MNT_CTRL          PART       [10:8]  Partition of a Load
+MNT_CTRL          START      [31]    W1S. Starts the command in OP and RANGE.
+MNT_ADDR_START_LO ADDR       [31:6]  PA[31:6] of the first line
+MNT_ADDR_START_HI ADDR       [7:0]   PA[39:32] of the first line
+MNT_ADDR_END_LO   ADDR       [31:6]  PA[31:6] of the last line
+MNT_ADDR_END_HI   ADDR       [7:0]   PA[39:32] of the last line
+MNT_SET_RANGE     FIRST      [8:0]   First set
+MNT_SET_RANGE     LAST       [24:16] Last set
+MNT_WAY_RANGE     FIRST      [3:0]   First way
+MNT_WAY_RANGE     LAST       [11:8]  Last way
+MNT_WAY_RANGE     BANKS      [19:16] Bank mask, bit 16 + b selects bank b
+MNT_RATE          INTERVAL   [15:0]  Minimum cycles between line operations (0 acts as 1)
+MNT_STATUS        BUSY       [0]     A command is running
+MNT_STATUS        DONE       [1]     The last command has completed. Cleared by START.
+MNT_STATUS        LOAD_SHORT [2]     A Load line operation ended without placing its line
+                                     in a locked way. Cleared by START.
+MNT_COUNT         COUNT      [31:0]  Line operations issued by the running or last
+                                     command. Cleared by START.
+================= ========== ======= ====================================================
 
 A write to MNT_CTRL with START set is refused while BUSY is set, when OP is
 zero or above 4, when OP is Load and RANGE is not address, when RANGE is 3, when an address range ends before it starts, and when a
@@ -1465,12 +1626,14 @@ Data double-bit error      The data is sent with the error flag set (SLVERR on  
                            the I/O port) and the line stays in place as it is.
                            A requester core gets no copy (core rule 10) and is
                            removed from the directory. A partial I/O write
-                           over the word is described in the I/O port section.
+                           over the word is described in the I/O port section,
+                           and an atomic below.
 Memory read error          The requester gets a grant with the error flag set,   MEM_READ, address
                            nothing is installed and the victim's way is left
                            invalid. An I/O read gets SLVERR.
 Memory write error         The data is lost. Nothing else changes.               MEM_WRITE, address
-Protocol error from a core The message is dropped.                               PROTOCOL, info
+Protocol error from a core The message is dropped, except a malformed atomic,    PROTOCOL, info
+                           which is answered (see Atomics).
 Tracker timeout            Nothing. The transaction continues.                   TRK_TIMEOUT, info
 ========================== ===================================================== ====================
 
@@ -1519,7 +1682,40 @@ reads the row is seen.
 A dirty victim read with a double-bit data error is written to memory as read
 and logged as DATA_UNCORR, because memory cannot hold the error. This also
 applies to a dirty line that kept an uncorrectable word through a partial I/O
-write. Reads from memory after such an eviction see no error.
+write or an atomic. Reads from memory after such an eviction see no error.
+
+An atomic reads both beats of its line and writes both back, so it meets the
+errors of either beat. Its outcomes are given below, where the atomic's own
+word is the 64-bit word that holds its location. A line is clean here when
+its L2 dirty bit is clear when the atomic is decided. An atomic performed over
+an owner's snoop data or over a refill reads no array data and meets none of
+the data errors.
+
+========================== ===================================================== ====================
+Event                      Outcome of the atomic                                 Status bit and log
+========================== ===================================================== ====================
+Memory read error on its   AtomicData with the error flag. Nothing is installed  MEM_READ, address
+refill                     and the victim's way is left invalid.
+Miss in a set with a       AtomicData with the error flag. Nothing is            none
+retired way                installed.
+Double-bit error in any    The L2 drops its copy of the line without writing it  DATA_UNCORR, address
+word of a clean line       back, refills the line from memory and performs the
+                           atomic on that copy. AtomicData carries memory's copy
+                           and no error flag, unless the refill fails as above.
+Double-bit error in the    Not performed. AtomicData with the error flag. The    DATA_UNCORR, address
+atomic's own word, dirty   line keeps its data, stays dirty and keeps its
+line                       uncorrectable words.
+Double-bit error in        Performed. AtomicData without the error flag. Each    DATA_UNCORR, address
+another word, dirty line   such word keeps uncorrectable check bits and the
+                           line stays dirty, as after a partial I/O write.
+Single-bit error           Corrected in AtomicData and in the line, because      DATA_CORR, count,
+                           both beats are written back.                          address
+========================== ===================================================== ====================
+
+In every case the L1 copies that the atomic's SnpInvs removed stay removed.
+The returned line of a performed atomic can hold
+words with a double-bit error, which its flag does not show, so a core must
+take only its location from AtomicData.
 
 
 Reset and initialization
@@ -1556,7 +1752,8 @@ The protocol was model-checked before the bank was written. The message model
 was checked in three reduced configurations (one line, a recall between two
 agents, and a pool of one entry), and a fourth with stash writes and hints
 was added with stashing. The pipeline model covers one set of one bank
-cycle by cycle. What they check, what had to be decided and what they
+cycle by cycle. Both models gain far atomics, in the configurations
+``msg_atomic`` and ``pipe_atomic``. What they check, what had to be decided and what they
 leave out are described in the document *Gromwell-L2 protocol models*. Every
 decision recorded there is part of this specification, except that a PutM
 entry frees after its data is written to the array rather than at its
