@@ -40,7 +40,8 @@ Unit                      Modules                                               
 Top level                 ``gw_l2``                                              in the design
 Core ingress and egress   ``gw_core_ingress``, ``gw_ingress_core``,              in the design
                           ``gw_core_egress``
-Bank                      ``gw_bank``, ``gw_bank_pkg``, ``gw_bank_errors``       in the design
+Bank                      ``gw_bank``, ``gw_bank_pkg``, ``gw_bank_errors``,      in the design
+                          ``gw_atomic_store``
 Bank lookup pipeline      ``gw_bank_pipe``, ``gw_pipe_commit``,                  in the design
                           ``gw_pipe_write``, ``gw_tag_ecc``
 Transaction tracker       ``gw_tracker``, ``gw_trk_admit``, ``gw_trk_chain``,    in the design
@@ -49,7 +50,8 @@ Transaction tracker       ``gw_tracker``, ``gw_trk_admit``, ``gw_trk_chain``,   
 Protocol engine           ``gw_protocol``                                        in the design
 Replacement, partitioning ``gw_repl``                                            in the design
 Data array                ``gw_data_array``, ``gw_data_queue``,                  in the design
-                          ``gw_data_ecc``, ``gw_data_merge``
+                          ``gw_data_ecc``, ``gw_data_merge``,
+                          ``gw_data_atomic``
 Memory interface          ``gw_mem_if``, ``gw_wb_buffer``                        in the design
 Bandwidth regulator       ``gw_bw_regulator``                                    in the design
 Control block             ``gw_ctrl_regs``, ``gw_ctrl_errors``,                  in the design
@@ -78,11 +80,12 @@ Core ingress and egress
 =======================
 
 The ingress holds, for every core, a credit buffer per channel (eight
-requests, four PutM and four rsp up messages). The request buffer keeps a
+requests, four writeback messages and four rsp up messages). The request buffer keeps a
 core's messages to one bank in order but lets a request to an idle bank pass
 one to a blocked bank. Every bank sees one candidate per core, and within a
 core the request and writeback channels alternate. PutM data follows its
-grant into the bank's line buffer. Rsp up messages bypass admission and go
+grant into the bank's line buffer, and the beat of an atomic follows its
+grant into the bank's operand store (see Far atomics). Rsp up messages bypass admission and go
 straight to the tracker of the bank named in their L2 transaction id, one beat
 per cycle per bank under round-robin, so they never wait on requests. Each
 bank takes them from a two-entry queue, so that the tracker's ready, which
@@ -1066,7 +1069,8 @@ and an 8-bit sharer vector, which names the owner in state X. The protocol
 engine decides each transaction from the request, these fields and the
 tracker, as the protocol table of the interface specification gives. A grant
 leaves the line busy until its CompAck arrives, which keeps any snoop from
-overtaking a grant on its way to a core. A PutM or Evict that reaches a busy
+overtaking a grant on its way to a core. An atomic has no CompAck and
+releases its line when its data command is committed (see Far atomics). A PutM or Evict that reaches a busy
 line waits like any request. A PutM entry is freed once its data is written
 to the array and its WbAck has been handed to the egress queue for responses
 without data, and an Evict entry is freed after its decision. Neither waits
@@ -1225,8 +1229,8 @@ data bits and 32 check bits (SECDED per 64-bit word) addressed by set, way
 and beat. A line moves in two consecutive cycles, so the bank reads or writes
 32 bytes per cycle and data operations issue at most every other cycle on
 average, with tag-only operations in between. The data command queue serves
-six kinds of command for the protocol, besides the I/O commands and the copy
-described below.
+six kinds of command for the protocol, besides the I/O commands, the copy
+described below and the atomic commands (see Far atomics).
 
 * Array to response slot, for a hit.
 * Array to writeback slot, for a dirty victim.
@@ -1281,9 +1285,18 @@ with an error is logged with the Load's line address, and the done report
 comes with the second write and never carries the error flag. The source
 way is not rewritten, because the move leaves it invalid. A copy writes its
 target five cycles after reading its source, and the next command can issue
-three cycles after the copy's first read, so the queue holds back any
-command that reads or writes the copy's source or target line until the
-target is written.
+three cycles after the copy's first read.
+
+A merge, a copy and an atomic therefore each write a row some cycles after
+the commands behind them have started to issue. The queue keeps a row
+interlock over them. A command that reads or writes a row whose merge, copy
+or atomic write is still pending waits at the head of the queue until that
+write is done, and for a copy the interlock covers the source line as well
+as the target. Because the queue is in order, the commands behind the held
+one wait too. An assertion in ``gw_data_array`` checks that no command
+issues to a row with such a write pending. The interlock lets the tracker
+release an atomic's line when its command is committed (see Far atomics).
+Merges keep their line until their command is done.
 
 Open points
 -----------
@@ -1499,6 +1512,158 @@ prefetcher. Reads of CUR_DISTANCE take ``o_cur_distance[p]`` as it stands.
 Each bank's event is sorted by kind and partition on its way into a register
 of ``gw_ctrl_counters``, so the adds behind it are as short as those of the
 StashHint counters.
+
+
+Far atomics
+===========
+
+A core's atomic is performed in the bank that holds its line. It reaches the
+bank on the core's writeback channel and then follows the flow of a partial
+I/O write, with a core as requester and an ALU stage in place of the byte
+merge. Its fields wait in an operand store of the bank, and one data command
+reads the line, computes the new value of the location and writes the line
+back. The package ``gw_pkg`` holds the message types (``wb_op_e``,
+``atomic_op_e``, ``atomic_t``, ``AT_SIZE_4``, ``AT_SIZE_8``), the bank
+operations ``OP_ATOMIC`` and ``OP_ATOMIC_BAD``, the data commands
+``DC_ATOMIC`` and ``DC_ATOMIC_LB`` and the command's slot field ``at_slot``.
+
+Ingress and admission
+---------------------
+
+The ingress decodes the op field of each writeback beat. An atomic takes one
+slot of the core's wb buffer and keeps its beat in the slot's beat-0 row. Its
+fields are checked on arrival. A malformed atomic is logged as a protocol
+error (channel 1, opcode 1, cause 3) and offered to its bank as
+``OP_ATOMIC_BAD``, and a well-formed one as ``OP_ATOMIC``, each with its line
+address and core transaction id and with the same fairness as a PutM.
+
+The bank admits ``OP_ATOMIC`` only when a tracker entry is free for the core
+(its reserved entries, then the pool under its partition's slot quota, as for
+a request) and one of its eight operand slots is free. The slot is allocated
+with the entry at the grant, and the entry keeps its number. The ingress then
+streams the atomic's one beat to the bank on the PutM data path
+(``o_putm_valid``, ``o_putm_entry``, ``o_putm_beat`` at 0 and ``o_putm_data``)
+with ``o_putm_atomic`` high, and the bank writes ``data[139:0]`` into the
+slot and marks it ready. The wb slot is freed when the bank takes that beat,
+as a PutM's slot is freed after its second beat, so an atomic never holds a
+wb credit while it waits in the bank. ``OP_ATOMIC_BAD`` needs only an entry.
+No beat is streamed for it, and its wb slot is freed at the grant.
+
+The operand store (``gw_atomic_store``) holds eight slots of ``atomic_t``
+(140 bits) with a ready bit each, in flops. It drives all eight field sets
+and the ready mask to the data array, which picks the slot of its head
+command by ``at_slot``. A slot stays ready with stable fields until its
+entry frees.
+
+=============== ============== ========= ============================ ==========================================
+Module          Port           Direction Type                         Description
+=============== ============== ========= ============================ ==========================================
+gw_core_ingress o_putm_atomic  out       ``logic [NUM_BANKS-1:0]``    The beat on ``o_putm_*`` of bank ``b`` is
+                                                                      the operand beat of an atomic's entry
+gw_bank         i_putm_atomic  in        ``logic``                    The same, at the bank
+gw_data_array   i_at_fields    in        ``atomic_t [AT_SLOTS-1:0]``  Fields of every operand slot
+gw_data_array   i_at_ready     in        ``logic [AT_SLOTS-1:0]``     Slots whose beat has arrived
+=============== ============== ========= ============================ ==========================================
+
+Flow in the bank
+----------------
+
+An atomic is serialized on its line like any request. The protocol engine
+never treats an atomic from a core that the directory lists as a protocol
+error, so the owner check that drops a request from the listed owner does not
+apply to ``OP_ATOMIC``.
+
+================== ========================================================================
+Case               Work in the bank
+================== ========================================================================
+Hit, no L1 copy    ``DC_ATOMIC`` over the array line, from the request pass
+Hit, L1 copies     SnpInv to every listed core, the requester included, in any directory
+                   state. At the end of the snoops, ``DC_ATOMIC_LB`` over an owner's snoop
+                   data in the line buffer, or ``DC_ATOMIC`` over the array line when no
+                   data came back.
+Miss               Token of the requester's partition, victim among
+                   ``WAY_MASK[p] & ~WAY_LOCK``, recall and writeback as for a core miss,
+                   refill into the line buffer, then ``DC_ATOMIC_LB`` in the fill pass,
+                   which installs the line
+Malformed          One pass that changes nothing, then ``DC_LB_RSP`` with ``io_err`` set,
+                   which sends AtomicData with the error flag and zero data
+================== ========================================================================
+
+A performed atomic leaves the line valid and dirty with directory I and no
+sharers. A hit keeps the line's partition tag, and an install takes the
+requester's partition. The pass that sends the data command reserves a
+response slot of the requester core as a data grant does, and the header
+carries ``RSPDN_ATOMIC_DATA``, the atomic's transaction id and the error
+flag. The egress sends AtomicData from the slot as any two-beat data
+message.
+
+The line is released when the atomic's data command is committed to the
+queue, not when the array is written, and no CompAck is awaited. From then
+on a successor on the line may issue and the way leaves the busy-way mask.
+The entry stays live until the done report of its data command and then
+frees with its operand slot. This is safe only because of the data array's
+row interlock, which holds the next command on the line until the atomic's
+write is done.
+
+Errors follow the partial write. A refill error on a miss sends AtomicData
+with the error flag, logs MEM_READ and leaves the victim's way invalid, and
+a miss in a set with a retired way gets AtomicData with the error flag too.
+Each of these answers, like that of a malformed atomic, comes from
+``DC_LB_RSP`` with ``io_err`` set. When
+the line was clean at the decision, the command carries ``clean_base``. If
+its read then finds a double-bit error in any word of either beat, the data
+array sends nothing, writes nothing and reports done with the error flag.
+The entry runs ``PASS_UNLIST``, which invalidates the way without a
+writeback, and the atomic is then decided again as a miss and performed in
+its fill pass on memory's copy.
+
+Data command
+------------
+
+``DC_ATOMIC`` reads both beats of the line from the array way, and
+``DC_ATOMIC_LB`` reads them from the entry's line buffer line and writes the
+array way. The command waits at the head of the queue until its operand slot
+is ready. Both beats are read and corrected, and the word of the location
+with the slot's fields goes through the ALU stage (``gw_data_atomic``). The
+stage has registered inputs and outputs and takes a full cycle at 480 MHz,
+because a 64-bit add or a compare and select takes over half the period, and
+it lies on neither the read path nor the merge path. Both beats are then
+written back through the merge stage with their check bits encoded again,
+so the command costs two reads, two writes and one idle cycle, like a merge.
+The two beats as read (corrected) are written to the response slot only
+once both have been checked. The command is done with its last array write.
+
+======================================== ==================================================
+Read finds                               Result
+======================================== ==================================================
+No error                                 Performed, both beats written back, old line sent
+Single-bit error in either beat          Corrected, counted and logged as a read. Both
+                                         beats are written back corrected, so no separate
+                                         rewrite is started.
+Double-bit error anywhere, with          Nothing sent, nothing written, done with the error
+``clean_base``                           flag
+Double-bit error in the location's word, Not performed. Both beats written back as read,
+without ``clean_base``                   with uncorrectable check bits on the words that
+                                         had them. The response beats carry
+                                         ``o_rsp_wr_err``.
+Double-bit error in another word,        Performed. Those words keep uncorrectable check
+without ``clean_base``                   bits (poison), as in a partial write.
+======================================== ==================================================
+
+A double-bit error logs DATA_UNCORR with the line address as a read does. The
+line buffer holds no check bits, so ``DC_ATOMIC_LB`` meets no data error.
+
+Throughput
+----------
+
+Atomics on different lines of a bank are limited by the data array, at about
+five array cycles each. Atomics on one line are limited by how soon the next
+one can be decided. With the release at commit, the next atomic on the line
+commits about nine cycles after the previous one, and its command reaches
+the head of the queue after the previous atomic's write, so the interlock
+rarely holds it. Held until its array write instead, an atomic would free its
+line about 17 cycles after the previous one. The figures are compared with
+the targets under Budgets.
 
 
 I/O-coherent port
@@ -1990,7 +2155,8 @@ Response buffer       2 x 16 x 256  1R1W   2 ``gw_regfile`` flop arrays
 A tag row holds 16 ways of 32 bits (23 tag, 3 partition, 6 check). A state
 row holds 16 ways of 4 bits (valid, dirty, directory state), the 15
 pseudo-LRU bits and 16 prefetched bits. A sharer row holds 16 vectors of 8 bits. The ingress credit
-buffers and the other small queues are flops.
+buffers, the operand stores (8 x 141 bits per bank) and the other small
+queues are flops.
 
 
 Budgets
@@ -2046,6 +2212,18 @@ Fairness
    Each bank grants admissible cores in age order, each core keeps two entries
    in every bank, and with equal budgets the regulator serves partitions
    evenly.
+
+Far atomics
+   An atomic costs one pipeline pass on a hit and adds no Evict, and it holds
+   its entry for that pass and its data command. The command costs the data
+   array about five cycles (two reads, two writes and one idle cycle), so
+   atomics spread over the lines of one bank are limited to about one every
+   five cycles, against the target of at least one every 8. With the release
+   at commit, atomics on one line follow each other about every nine cycles,
+   against the budget of 16 cycles per atomic for eight cores each keeping one
+   ADD outstanding on a shared counter. Held until the array write, the loop
+   would be about 17 cycles and miss it. The operand stores are eight slots of
+   about 140 bits per bank, 4.5 Kbits of flops in all.
 
 Timing at sign-off
 ------------------
