@@ -1206,3 +1206,109 @@ below. Each is fixed.
        field applies from that cycle.
      - Found by reading. ``top_pf_ctrl_live`` writes PF_CTRL under running
        streams, and no case puts an event in that exact cycle.
+
+
+Review of the plan for far atomics
+==================================
+
+The far atomics part of *Gromwell-L2 after release 1.0: prefetching and far
+atomics* was reviewed in the same review as its prefetcher part (P4 above),
+before any of it was built, by the same reviewer and against the same
+documents. The reviewer found the operand stores (about 4.5 Kbits of flops),
+the rate of one atomic every 8 cycles in a bank and the wait bound of nine
+grants sound, and found the four faults below. Each fix is part of far
+atomics as the interface specification and the architecture describe them,
+and a row says where the fix differs from the one the review proposed. The
+tests named are written with the feature and have no result yet. Their
+status is entered once they have run on the merged design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P1
+     - Core 2 holds lock line X in E and is listed as its owner. To use a
+       far atomic it gives up E with Evict(X) on the request channel and
+       sends CAS(X) on the writeback channel a cycle later. The two channels
+       are not ordered, so the bank can decide the CAS first, with X still
+       listed at core 2. A request from the listed owner is a protocol
+       error, so the CAS is dropped, no AtomicData is sent, and core 2
+       hangs.
+     - Critical
+     - An atomic from a listed holder is never a protocol error. It sends
+       SnpInv to every L1 holder of the line, the requester included, and
+       each answers from its state at that moment, so core 2 answers
+       SnpResp_I. The stale Evict then finds core 2 unlisted and is
+       dropped. Core rules 15 and 16, the snoop table's note and the
+       meeting-requests table state this.
+     - ``top_at_states`` (the line in E at the requester with its Evict
+       sent just before the atomic and the atomic decided first, and the
+       line in M at the requester, with the snoops of every core checked)
+       and the message model's ``msg_atomic`` configuration (atomics and
+       Evicts crossing). Written with the feature, no result yet.
+   * - P2
+     - Line Y is clean in the L2 with a double-bit error in word 2. An ADD
+       to word 6 is performed, word 2 keeps its uncorrectable check bits,
+       and the line becomes dirty. Its eviction writes it to memory as
+       read, and later reads see no error, so memory's good copy of word 2
+       is lost.
+     - High
+     - On a clean line, a double-bit error in any word of either beat, the
+       atomic's own word included, stops the command before it sends or
+       writes anything, and the data array reports done with the error
+       flag. The entry invalidates the way without a writeback
+       (``PASS_UNLIST``), and the atomic is decided again as a miss,
+       refilled from memory and performed in its fill pass. DATA_UNCORR is
+       logged. The review's fix covered only words other than the atomic's
+       own, and the plan's command sent the old line before it was checked,
+       which the redo would send again. The response beats are now written
+       only once both beats are checked. A dirty line keeps the plan's
+       rule.
+     - ``top_at_errors`` (an atomic on a clean line and on a dirty line,
+       each with a double-bit error in another word, with memory's copy and
+       the returned value checked after a Flush) and ``data_array_atomic``
+       (a clean base with a double-bit error sends nothing and writes
+       nothing). Written with the feature, no result yet.
+   * - P3
+     - Counter C is in beat 1 of line X. Atomic A1 commits with hits queued
+       ahead, reads in cycles 12 and 13 and writes beat 1 about cycle 20,
+       while the reads of later commands issue in between. If X is released
+       at commit, atomic A2 commits in cycle 16 and reads beat 1 in cycle
+       18, so both return the same old value and an increment is lost. If
+       X is held until the write, the loop is about 17 cycles, against the
+       figure of 16.
+     - High
+     - A row interlock in the data array. A command that reads or writes a
+       row whose merge, copy or atomic write is still pending waits at the
+       head of the queue until that write is done, which generalizes the
+       hold behind a copy, and an assertion checks that no command issues
+       to such a row. With it an atomic releases its line when its command
+       is committed, about nine cycles per atomic on one line. Merges keep
+       their line until done. The review also allowed a bypass of the new
+       beat from the merge stage, which is not used.
+     - ``top_at_order`` (back-to-back atomics and a ReadShared on one line
+       with hits queued ahead, every old value checked),
+       ``top_at_contended`` (eight cores each keeping one ADD outstanding
+       on one counter, at least one atomic every 16 cycles),
+       ``data_array_atomic`` (back-to-back atomics on one row with reads
+       between) and the pipeline model's ``pipe_atomic`` configuration (the
+       release at commit with the interlock, no read returning a row older
+       than a committed write). Written with the feature, no result yet.
+   * - P5
+     - An atomic on beat 1 of a line whose beat 0 has a single-bit error
+       writes only beat 1. Beat 0 is corrected in AtomicData and counted,
+       but it stays wrong in the array, so a second upset makes the word
+       uncorrectable, against the requirement of a scrub on every
+       correctable error.
+     - Medium
+     - The atomic writes both beats back through the merge stage (two
+       reads, two writes and one idle cycle), so the line is rewritten
+       corrected and no separate rewrite is started.
+     - ``data_array_atomic`` and ``top_at_errors`` (an atomic on one beat
+       with a single-bit error in the other, with the array's check bits
+       read back clean). Written with the feature, no result yet.
