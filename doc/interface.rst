@@ -309,19 +309,19 @@ The L2 never withholds rsp up credits. The buffer it returns them for is
 drained by the tracker without waiting on any other channel.
 
 An atomic uses one wb credit like a PutM. The L2 returns it once the atomic
-has been admitted to its bank and its fields have reached the bank, so an
-atomic that waits in the bank for its line, its snoops or a refill holds no
-wb credit.
+has been admitted to its bank and its fields have reached the bank (a
+malformed atomic's at its admission), so an atomic that waits in the bank
+for its line, its snoops or a refill holds no wb credit.
 
 Atomics
 -------
 
 An atomic asks the L2 to read, modify and write one naturally aligned 4-byte
-or 8-byte location of a line in the bank that holds the line, and to return
-the line as it was before. It is sent on the wb channel with ``op`` =
-``WB_ATOMIC``, ``addr`` the line address and ``txn`` a core transaction id,
-and carries the fields of ``atomic_t`` in ``data[139:0]``. The core sends
-``data[255:140]`` as zero, and the L2 ignores those bits.
+or 8-byte location in the bank of its line, and to return the line as it was
+before. It is sent on the wb channel with ``op`` = ``WB_ATOMIC``, ``addr``
+the line address and ``txn`` a core transaction id, and carries the fields of
+``atomic_t`` in ``data[139:0]``. The core sends ``data[255:140]`` as zero,
+and the L2 ignores those bits.
 
 ========= ===== ========== =====================================================
 Field     Width Position   Meaning
@@ -349,10 +349,10 @@ Value Name  New value of the location                     Compared as
 1     CLR   old AND NOT operand                           n/a
 2     EOR   old XOR operand                               n/a
 3     SET   old OR operand                                n/a
-4     SMAX  the larger of old and operand                 signed N-bit integers
-5     SMIN  the smaller of old and operand                signed N-bit integers
-6     UMAX  the larger of old and operand                 unsigned N-bit integers
-7     UMIN  the smaller of old and operand                unsigned N-bit integers
+4     SMAX  the larger of old and operand                 signed, sign in bit N-1
+5     SMIN  the smaller of old and operand                signed, sign in bit N-1
+6     UMAX  the larger of old and operand                 unsigned
+7     UMIN  the smaller of old and operand                unsigned
 8     SWAP  operand                                       n/a
 9     CAS   operand if old equals compare, otherwise old  all N bits
 ===== ===== ============================================= ==========================
@@ -373,8 +373,8 @@ An atomic is malformed when its op is 10 to 15, its size is 0 or 1, or its
 offset is not a multiple of its size. The L2 checks this when the atomic
 arrives, logs a protocol error (channel wb, opcode 1, cause 3) and answers it
 with AtomicData whose error flag is set. Its data must be ignored, and the L2
-sends zeros. Nothing else changes. The line is neither snooped nor written, and the directory and the L2
-state of the line stay as they were.
+sends zeros. Nothing else changes. The line is neither snooped nor written,
+and the directory and the L2 state of the line stay as they were.
 
 
 Core rules
