@@ -1658,7 +1658,8 @@ A transaction holds a way from the lookup that decides it until the
 transaction ends. The ways held are the way a request hits while it waits for
 snoop answers or its CompAck, the victim way of a miss until the fill, the way
 of a PutM until its data is written, the way of an I/O line operation until it
-is done, and the way a maintenance operation acts on until it ends. The
+is done, the way of an atomic until its work is queued for the data array,
+and the way a maintenance operation acts on until it ends. The
 transaction keeps its own copy of the line address, so a double-bit error in
 the tag of its way changes none of its snoops, grants, writebacks or I/O
 responses, and none of them carries the error flag because of it. While the
