@@ -2,13 +2,14 @@
 Gromwell-L2 interface specification
 ====================================
 
-Gromwell-L2 (module ``gw_l2``) is a 2 MiB, 16-way inclusive L2 cache shared
-by eight cores. It keeps a MESI directory for the cores' L1 caches in its
-tags, performs the cores' atomic operations in its banks, fetches and writes
-lines through two AXI4 memory masters, lets an I/O master read and write
-coherently through an AXI4 slave, and is configured through APB. This document specifies everything you can see at those ports.
-You should be able to build a reference model and a testbench from it alone.
-Types and constants named here come from the package ``gw_pkg``.
+Gromwell-L2 (module ``gw_l2``) is a 2 MiB, 16-way inclusive L2 cache shared by
+eight cores. It keeps a MESI directory for the cores' L1 caches in its tags,
+performs the cores' atomic operations in its banks, fetches and writes lines
+through two AXI4 memory masters, lets an I/O master read and write coherently
+through an AXI4 slave, and is configured through APB. This document specifies
+everything you can see at those ports. You should be able to build a reference
+model and a testbench from it alone. Types and constants named here come from
+the package ``gw_pkg``.
 
 Physical addresses are 40 bits and lines are 64 bytes. A line address is
 PA[39:6] (``line_addr_t``, 34 bits). The four banks are selected by PA[7:6],
@@ -271,8 +272,9 @@ undefined and must be ignored. The error flag is zero on GrantM and WbAck, and
 it has the same value on both beats of a data message.
 
 An atomic takes one cycle on the wb channel. Its ``data`` carries the
-atomic's fields (see Atomics) instead of line data, and a PutM can follow it in
-the next cycle or precede it.
+atomic's fields (see Atomics) instead of line data. A PutM can start in the
+cycle after an atomic, and an atomic in the cycle after the second beat of a
+PutM.
 
 Credits
 -------
@@ -1068,14 +1070,13 @@ Way locking
 
 WAY_LOCK names ways that hold lines for real-time partitions. The same ways
 are locked in every set of every bank. A miss never places its line in a
-locked way, so a line there stays in the L2 until maintenance or a later
-Load removes it. A miss of partition p, an atomic's miss, an I/O
-partial-write miss and a full-line stash write that allocates all choose
-their victim among the ways of WAY_MASKp that are not locked. A line in a
-locked way is otherwise an ordinary line. It hits for every partition and
-agent, is snooped, written by PutM, atomics, I/O writes and stash writes, and
-is dropped by an Evict from the
-directory as usual. Its L1 copies are recalled only when maintenance or a
+locked way, so a line there stays in the L2 until maintenance or a later Load
+removes it. A miss of partition p, an atomic's miss, an I/O partial-write miss
+and a full-line stash write that allocates all choose their victim among the
+ways of WAY_MASKp that are not locked. A line in a locked way is otherwise an
+ordinary line. It hits for every partition and agent, is snooped, written by
+PutM, atomics, I/O writes and stash writes, and is dropped by an Evict from
+the directory as usual. Its L1 copies are recalled only when maintenance or a
 Load displaces it.
 
 You fill locked ways with the Load operation over an address range. Each
@@ -1236,13 +1237,13 @@ moves the order. A refill error installs nothing and logs MEM_READ with the
 line's address, as for any refill. The memory read of a prefetch is not
 counted in MISS_COUNT, and its installed fill is counted in PF_FILLSp.
 
-The prefetched bit of a way is set only by a prefetch fill. A first use
-clears it and is counted in PF_USEFULq, where q is the partition tag of the
-line. Every other operation that writes the way's state (an eviction, an
-I/O write, a stash write, a PutM, an atomic, a maintenance operation, a Load
-moving the line) clears it without counting. A line whose bit is set is an ordinary
-line for every other purpose: it hits for every partition and agent, and an
-I/O read of it leaves the bit set.
+The prefetched bit of a way is set only by a prefetch fill. A first use clears
+it and is counted in PF_USEFULq, where q is the partition tag of the line.
+Every other operation that writes the way's state (an eviction, an I/O write,
+a stash write, a PutM, an atomic, a maintenance operation, a Load moving the
+line) clears it without counting. A line whose bit is set is an ordinary line
+for every other purpose: it hits for every partition and agent, and an I/O
+read of it leaves the bit set.
 
 Accuracy throttle
 -----------------
