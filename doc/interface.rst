@@ -1715,9 +1715,9 @@ Single-bit error           Corrected in AtomicData and in the line, because     
 ========================== ===================================================== ====================
 
 In every case the L1 copies that the atomic's SnpInvs removed stay removed.
-The returned line of a performed atomic can hold
-words with a double-bit error, which its flag does not show, so a core must
-take only its location from AtomicData.
+The returned line of a performed atomic can hold words with a double-bit
+error, which its flag does not show, so a core must take only its location
+from AtomicData.
 
 
 Reset and initialization
@@ -1752,11 +1752,11 @@ The protocol models
 
 The protocol was model-checked before the bank was written. The message model
 was checked in three reduced configurations (one line, a recall between two
-agents, and a pool of one entry), and a fourth with stash writes and hints
-was added with stashing. The pipeline model covers one set of one bank
-cycle by cycle. Both models gain far atomics, in the configurations
-``msg_atomic`` and ``pipe_atomic``. What they check, what had to be decided and what they
-leave out are described in the document *Gromwell-L2 protocol models*. Every
+agents, and a pool of one entry), and a fourth with stash writes and hints was
+added with stashing. The pipeline model covers one set of one bank cycle by
+cycle. Both models gain far atomics, in the configurations ``msg_atomic`` and
+``pipe_atomic``. What they check, what had to be decided and what they leave
+out are described in the document *Gromwell-L2 protocol models*. Every
 decision recorded there is part of this specification, except that a PutM
-entry frees after its data is written to the array rather than at its
-decision (it still never waits for an rsp down credit).
+entry frees after its data is written to the array rather than at its decision
+(it still never waits for an rsp down credit).
