@@ -80,16 +80,17 @@ Core ingress and egress
 =======================
 
 The ingress holds, for every core, a credit buffer per channel (eight
-requests, four writeback messages and four rsp up messages). The request buffer keeps a
-core's messages to one bank in order but lets a request to an idle bank pass
-one to a blocked bank. Every bank sees one candidate per core, and within a
-core the request and writeback channels alternate. PutM data follows its
-grant into the bank's line buffer, and the beat of an atomic follows its
-grant into the bank's operand store (see Far atomics). Rsp up messages bypass admission and go
-straight to the tracker of the bank named in their L2 transaction id, one beat
-per cycle per bank under round-robin, so they never wait on requests. Each
-bank takes them from a two-entry queue, so that the tracker's ready, which
-depends on the beat, ends at the queue and the beats leave from registers.
+requests, four writeback messages and four rsp up messages). The request
+buffer keeps a core's messages to one bank in order but lets a request to an
+idle bank pass one to a blocked bank. Every bank sees one candidate per core,
+and within a core the request and writeback channels alternate. PutM data
+follows its grant into the bank's line buffer, and the beat of an atomic
+follows its grant into the bank's operand store (see Far atomics). Rsp up
+messages bypass admission and go straight to the tracker of the bank named in
+their L2 transaction id, one beat per cycle per bank under round-robin, so
+they never wait on requests. Each bank takes them from a two-entry queue, so
+that the tracker's ready, which depends on the beat, ends at the queue and the
+beats leave from registers.
 
 The egress has, per bank, a response buffer of sixteen lines for data
 responses and a queue for responses without data (GrantM, WbAck). A bank
@@ -1063,19 +1064,19 @@ a newer pass takes first (finding 4 of the review of the rebuilt tracker).
 Protocol engine
 ---------------
 
-The directory lives in the tag-side arrays. Per way the bank keeps the L2
-line state (valid and dirty against memory), the directory state (I, S or X)
-and an 8-bit sharer vector, which names the owner in state X. The protocol
-engine decides each transaction from the request, these fields and the
-tracker, as the protocol table of the interface specification gives. A grant
-leaves the line busy until its CompAck arrives, which keeps any snoop from
-overtaking a grant on its way to a core. An atomic has no CompAck and
-releases its line when its data command is committed (see Far atomics). A PutM or Evict that reaches a busy
-line waits like any request. A PutM entry is freed once its data is written
-to the array and its WbAck has been handed to the egress queue for responses
-without data, and an Evict entry is freed after its decision. Neither waits
-for an rsp down credit, so such an entry never keeps its line busy without
-holding the way. Because the core answers snoops without waiting
+The directory lives in the tag-side arrays. Per way the bank keeps the L2 line
+state (valid and dirty against memory), the directory state (I, S or X) and an
+8-bit sharer vector, which names the owner in state X. The protocol engine
+decides each transaction from the request, these fields and the tracker, as
+the protocol table of the interface specification gives. A grant leaves the
+line busy until its CompAck arrives, which keeps any snoop from overtaking a
+grant on its way to a core. An atomic has no CompAck and releases its line
+when its data command is committed (see Far atomics). A PutM or Evict that
+reaches a busy line waits like any request. A PutM entry is freed once its
+data is written to the array and its WbAck has been handed to the egress queue
+for responses without data, and an Evict entry is freed after its decision.
+Neither waits for an rsp down credit, so such an entry never keeps its line
+busy without holding the way. Because the core answers snoops without waiting
 for WbAck, a crossing writeback always ends as a snoop answered from the
 core's writeback buffer followed by a stale PutM. A grant sent with the error
 flag removes the requester from the directory before the entry is freed.
@@ -1606,16 +1607,15 @@ row interlock, which holds the next command on the line until the atomic's
 write is done.
 
 Errors follow the partial write. A refill error on a miss sends AtomicData
-with the error flag, logs MEM_READ and leaves the victim's way invalid, and
-a miss in a set with a retired way gets AtomicData with the error flag too.
-Each of these answers, like that of a malformed atomic, comes from
-``DC_LB_RSP`` with ``io_err`` set. When
-the line was clean at the decision, the command carries ``clean_base``. If
-its read then finds a double-bit error in any word of either beat, the data
-array sends nothing, writes nothing and reports done with the error flag.
-The entry runs ``PASS_UNLIST``, which invalidates the way without a
-writeback, and the atomic is then decided again as a miss and performed in
-its fill pass on memory's copy.
+with the error flag, logs MEM_READ and leaves the victim's way invalid, and a
+miss in a set with a retired way gets AtomicData with the error flag too. Each
+of these answers, like that of a malformed atomic, comes from ``DC_LB_RSP``
+with ``io_err`` set. When the line was clean at the decision, the command
+carries ``clean_base``. If its read then finds a double-bit error in any word
+of either beat, the data array sends nothing, writes nothing and reports done
+with the error flag. The entry runs ``PASS_UNLIST``, which invalidates the way
+without a writeback, and the atomic is then decided again as a miss and
+performed in its fill pass on memory's copy.
 
 Data command
 ------------
@@ -1659,11 +1659,11 @@ Throughput
 Atomics on different lines of a bank are limited by the data array, at about
 five array cycles each. Atomics on one line are limited by how soon the next
 one can be decided. With the release at commit, the next atomic on the line
-commits about nine cycles after the previous one, and its command reaches
-the head of the queue after the previous atomic's write, so the interlock
-rarely holds it. Held until its array write instead, an atomic would free its
-line about 17 cycles after the previous one. The figures are compared with
-the targets under Budgets.
+commits about nine cycles after the previous one, and the interlock holds its
+command only if it reaches the head of the queue before the previous atomic's
+write is done. Held until its array write instead, an atomic would free its
+line about 17 cycles after the previous one. The figures are compared with the
+targets under Budgets.
 
 
 I/O-coherent port
