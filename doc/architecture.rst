@@ -1665,6 +1665,22 @@ write is done. Held until its array write instead, an atomic would free its
 line about 17 cycles after the previous one. The figures are compared with the
 targets under Budgets.
 
+Open points
+-----------
+
+The release at commit does not yet fit the redo of an atomic over a clean
+line. Such an atomic releases its line when its ``DC_ATOMIC`` is committed,
+but the command can still end with the clean-base error, after which the
+entry invalidates the way without a writeback. A second atomic on the line
+can be decided in between. If the first atomic's commit has marked the line
+dirty, the second is performed over the line with its double-bit error, and
+the first atomic's ``PASS_UNLIST`` then discards that result, which the
+second atomic's AtomicData reports as performed. If not, both commands end
+with the error and both entries run ``PASS_UNLIST`` on one way. Holding the
+line until the done report whenever ``clean_base`` is set, as a merge holds
+it, would close the case at the cost of a slower first atomic on each clean
+line. The design has not decided this.
+
 
 I/O-coherent port
 =================
