@@ -1,6 +1,7 @@
 rtl/bank/gw_bank_pkg.sv
 rtl/bank/gw_data_ecc.sv
 rtl/bank/gw_data_merge.sv
+rtl/bank/gw_data_atomic.sv
 rtl/bank/gw_data_queue.sv
 rtl/bank/gw_data_array.sv
 rtl/bank/gw_tag_ecc.sv

@@ -15,6 +15,10 @@ module gw_data_array
     input  data_cmd_t                      i_cmd,
     output logic      [CMD_FREE_WIDTH-1:0] o_cmd_free,
 
+    // Operand store of the bank's atomics
+    input atomic_t [AT_SLOTS-1:0] i_at_fields,
+    input logic    [AT_SLOTS-1:0] i_at_ready,
+
     // Line buffer writes: refill, snoop data, PutM data
     input  logic    i_lb_fill_valid,
     input  trk_id_t i_lb_fill_entry,
@@ -93,8 +97,8 @@ module gw_data_array
   localparam int SELECT_COPIES = TILES * WORDS_PER_BEAT;
   localparam int WORD_WIDTH = BEAT_WIDTH / WORDS_PER_BEAT;
 
-  // Stages a copy's target is still to be written from
-  localparam int COPY_STAGES = 4;
+  // Stages a late write is still to be written from
+  localparam int PENDING_STAGES = 7;
 
   typedef logic [ROW_BITS-1:0] row_t;
   typedef logic [ROW_BITS-2:0] line_t;
@@ -116,6 +120,8 @@ module gw_data_array
     logic from_port;
     logic late_write;
     logic copy;
+    logic atomic;
+    logic [AT_SLOT_WIDTH-1:0] at_slot;
     logic [RSP_SLOT_WIDTH-1:0] rsp_slot;
     logic [WB_SLOT_WIDTH-1:0] wb_slot;
     row_t row;
@@ -198,11 +204,12 @@ module gw_data_array
   row_t      head_row;
   row_t      head_wr_row;
   logic      head_copy;
+  logic      head_atomic;
   logic      head_hold;
   line_t     head_rd_line;
   line_t     head_wr_line;
-  logic      [COPY_STAGES-1:0] copy_valid;
-  line_t     copy_line[COPY_STAGES];
+  logic      [PENDING_STAGES-1:0] pending_valid;
+  line_t     pending_line[PENDING_STAGES];
   logic      issue;
   logic      stage_pop;
   beat_t     stage_data;
@@ -245,6 +252,7 @@ module gw_data_array
   // Read a copy from its source way and write it to its own way
   // The queue gives every head its read way in src_way.
   assign head_copy = head_cmd.kind == DC_COPY;
+  assign head_atomic = head_cmd.kind == DC_ATOMIC || head_cmd.kind == DC_ATOMIC_LB;
   assign head_row = {head_cmd.set[SET_BITS-1:0], head_cmd.src_way, head_beat};
   assign head_wr_row = {head_cmd.set[SET_BITS-1:0], head_cmd.way, head_beat};
 
@@ -311,6 +319,34 @@ module gw_data_array
   beat_ctl_t                        wr_ctl_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [  SELECT_COPIES-1:0] merge_copy_r;
+  beat_t                            merge_base;
+  logic       [ WORDS_PER_BEAT-1:0] merge_base_double;
+  beat_t                            merge_port;
+  beat_strb_t                       merge_strb;
+  logic                             merge_from_out;
+
+  atomic_t                          at_field_r;
+  logic                             at_load;
+  logic       [               63:0] at_value;
+  beat_strb_t                       at_strb;
+  beat_strb_t                       at_strb_r;
+  logic                             at_target_r;
+  logic       [WORD_INDEX_BITS-1:0] at_word_r;
+  beat_t                            at_data_r         [BEATS_PER_LINE];
+  logic       [ WORDS_PER_BEAT-1:0] at_double_r       [BEATS_PER_LINE];
+  // The atomic's steps use its entry, kind, slot, row and base flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  beat_ctl_t                        at_ctl_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [                2:0] at_step_r;
+  logic                             at_merging;
+  logic                             at_beat;
+  beat_t                            at_cur_data;
+  logic                             at_clean_err;
+  logic                             at_fail;
+  logic                             at_write_nxt;
+  logic                             at_rsp_valid;
+  logic                             at_done;
 
   // Drive the array port
   assign array_en   = rewrite_r || (issue && (head_reads_array || head_writes_array));
@@ -400,11 +436,13 @@ module gw_data_array
         head_cmd.kind == DC_IO_WB;
     issue_ctl.to_io = head_cmd.kind == DC_READ_IO || head_cmd.kind == DC_LB_IO ||
         head_cmd.kind == DC_WRITE_IO;
-    issue_ctl.io_err = issue_ctl.to_io && head_cmd.io_err;
+    issue_ctl.io_err = (issue_ctl.to_io || head_cmd.kind == DC_LB_RSP) && head_cmd.io_err;
     issue_ctl.clean_base = head_cmd.clean_base && !head_copy;
-    issue_ctl.from_port = head_cmd.kind == DC_IO_WB || (head_late_write && !head_copy);
-    issue_ctl.late_write = head_late_write;
+    issue_ctl.from_port = head_cmd.kind == DC_IO_WB || (head_late_write && !head_copy && !head_atomic);
+    issue_ctl.late_write = head_late_write && !head_atomic;
     issue_ctl.copy = head_copy;
+    issue_ctl.atomic = head_atomic;
+    issue_ctl.at_slot = head_cmd.at_slot;
     issue_ctl.rsp_slot = head_cmd.rsp_slot;
     issue_ctl.wb_slot = head_cmd.wb_slot;
     issue_ctl.row = head_row;
@@ -499,26 +537,110 @@ module gw_data_array
     end
   end
 
+  // Atomic stage
+
+  // Take the slot's fields behind the first read
+  always_ff @(posedge i_clk) begin
+    if (mac_valid_r && mac_ctl_r.atomic && !mac_ctl_r.beat) begin
+      at_field_r <= i_at_fields[mac_ctl_r.at_slot];
+    end
+  end
+
+  // Mark the location's bytes in its beat
+  always_comb begin
+    logic [4:2] lane;
+    for (int byte_index = 0; byte_index < BEAT_STRB_WIDTH; byte_index++) begin
+      lane = 3'(byte_index >> 2);
+      at_strb[byte_index] = lane[4:3] == at_field_r.offset[4:3] &&
+          (at_field_r.size == AT_SIZE_8 || lane[2] == at_field_r.offset[2]);
+    end
+  end
+
+  // Load the ALU from the output stage of the location's beat
+  assign at_load = out_valid_r && out_ctl_r.atomic &&
+      out_ctl_r.beat == at_field_r.offset[LINE_OFFSET_BITS-1];
+
+  gw_data_atomic u_atomic (
+      .i_clk    (i_clk),
+      .i_load   (at_load),
+      .i_op     (at_field_r.op),
+      .i_size   (at_field_r.size),
+      .i_high   (at_field_r.offset[2]),
+      .i_word   (out_data_r[at_field_r.offset[4:3]*WORD_WIDTH+:WORD_WIDTH]),
+      .i_operand(at_field_r.operand),
+      .i_compare(at_field_r.compare),
+      .o_value  (at_value)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (at_load) begin
+      at_strb_r   <= at_strb;
+      at_target_r <= at_field_r.offset[LINE_OFFSET_BITS-1];
+      at_word_r   <= at_field_r.offset[4:3];
+    end
+  end
+
+  // Hold both beats as read
+  always_ff @(posedge i_clk) begin
+    if (out_valid_r && out_ctl_r.atomic) begin
+      at_data_r[out_ctl_r.beat]   <= out_data_r;
+      at_double_r[out_ctl_r.beat] <= out_double_word_r;
+    end
+    if (out_valid_r && out_ctl_r.atomic && out_ctl_r.beat) begin
+      at_ctl_r <= out_ctl_r;
+    end
+  end
+
+  // Step through the cycles after the second beat: answer and merge beat 0,
+  // then answer and merge beat 1 while beat 0 is written, then write beat 1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      at_step_r <= '0;
+    end else begin
+      at_step_r <= {at_step_r[1:0], out_valid_r && out_ctl_r.atomic && out_ctl_r.beat};
+    end
+  end
+
+  assign at_merging = at_step_r[0] || at_step_r[1];
+  assign at_beat = at_step_r[1];
+  assign at_cur_data = at_data_r[at_beat];
+
+  // Decide from the beats as read
+  // A clean line with any uncorrectable word is answered by a refill, so the
+  // atomic sends and writes nothing. A dirty line with an uncorrectable
+  // location is written back as read and answered with the error flag.
+  assign at_clean_err = at_ctl_r.clean_base && (at_double_r[0] != '0 || at_double_r[1] != '0);
+  assign at_fail = at_double_r[at_target_r][at_word_r];
+  assign at_write_nxt = at_merging && !at_clean_err;
+  assign at_rsp_valid = at_merging && !at_clean_err;
+  assign at_done = at_step_r[2];
+
   // Merge over the corrected base and encode
+  assign merge_from_out = out_valid_r && out_ctl_r.late_write;
+  assign merge_base = at_merging ? at_cur_data : out_data_r;
+  assign merge_base_double = at_merging ? at_double_r[at_beat] : out_double_word_r;
+  assign merge_port = at_merging ? {WORDS_PER_BEAT{at_value}} : wd_data_r;
+  assign merge_strb = !at_merging ? wd_strb_r : (at_beat == at_target_r && !at_fail) ? at_strb_r : '0;
+
   gw_data_merge u_merge (
-      .i_base_data  (out_data_r),
-      .i_base_double(out_double_word_r),
-      .i_port_data  (wd_data_r),
-      .i_port_strb  (wd_strb_r),
+      .i_base_data  (merge_base),
+      .i_base_double(merge_base_double),
+      .i_port_data  (merge_port),
+      .i_port_strb  (merge_strb),
       .o_data       (merge_data),
       .o_check      (merge_check),
       .o_poisoned   (merge_poisoned)
   );
 
   always_ff @(posedge i_clk) begin
-    if (out_valid_r && out_ctl_r.late_write) begin
+    if (merge_write_nxt) begin
       merge_data_r  <= merge_data;
       merge_check_r <= merge_check;
     end
   end
 
-  // Write merged beats one cycle after the output stage
-  assign merge_write_nxt = out_valid_r && out_ctl_r.late_write;
+  // Write merged beats one cycle after the output stage or the atomic step
+  assign merge_write_nxt = merge_from_out || at_write_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -542,7 +664,7 @@ module gw_data_array
   // Rewrite a corrected beat; a beat with any uncorrectable word is left as
   // it is, and a merged beat is written by the merge
   assign scrub_write_nxt = cor_valid_r && cor_ctl_r.from_array && !cor_ctl_r.late_write &&
-      (|dec_single) && !(|dec_double) && !scrub_early;
+      !cor_ctl_r.atomic && (|dec_single) && !(|dec_double) && !scrub_early;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -569,37 +691,45 @@ module gw_data_array
   end
 
   always_ff @(posedge i_clk) begin
-    rewrite_row_r <= merge_write_nxt ? out_ctl_r.wr_row : cor_ctl_r.row;
+    rewrite_row_r <= at_merging ? {at_ctl_r.wr_row[ROW_BITS-1:1], at_beat} :
+        merge_from_out ? out_ctl_r.wr_row : cor_ctl_r.row;
   end
 
-  // Hold a command behind a copy to its line
-  // A copy writes its target two cycles after its read, so a command issued
-  // in the idle gap behind it would read the old target, or write a row that
-  // the copy then overwrites. The check is made at beat 0 only, because the
-  // copy in flight may be the head's own beat 0.
-  assign copy_valid = {
-    mac_valid_r && mac_ctl_r.copy,
-    sel_valid_r && sel_ctl_r.copy,
-    cor_valid_r && cor_ctl_r.copy,
-    out_valid_r && out_ctl_r.copy
-  };
-  assign copy_line = '{
-    mac_ctl_r.wr_row[ROW_BITS-1:1],
-    sel_ctl_r.wr_row[ROW_BITS-1:1],
-    cor_ctl_r.wr_row[ROW_BITS-1:1],
-    out_ctl_r.wr_row[ROW_BITS-1:1]
-  };
+  // Hold a command behind a late write to its line
+  // A merge, copy or atomic writes its line several cycles after its read,
+  // so a command issued in the gaps behind it would read the old line, or
+  // write a row that the late write then overwrites. This lets the tracker
+  // release a line once its atomic is queued. The check is made at beat 0
+  // only, because the write in flight may be the head's own beat 0.
+  always_comb begin
+    pending_valid[0] = mac_valid_r && (mac_ctl_r.late_write || mac_ctl_r.atomic);
+    pending_valid[1] = sel_valid_r && (sel_ctl_r.late_write || sel_ctl_r.atomic);
+    pending_valid[2] = cor_valid_r && (cor_ctl_r.late_write || cor_ctl_r.atomic);
+    pending_valid[3] = out_valid_r && (out_ctl_r.late_write || out_ctl_r.atomic);
+    pending_line[0] = mac_ctl_r.wr_row[ROW_BITS-1:1];
+    pending_line[1] = sel_ctl_r.wr_row[ROW_BITS-1:1];
+    pending_line[2] = cor_ctl_r.wr_row[ROW_BITS-1:1];
+    pending_line[3] = out_ctl_r.wr_row[ROW_BITS-1:1];
+    for (int step = 0; step < 3; step++) begin
+      pending_valid[4+step] = at_step_r[step];
+      pending_line[4+step] = at_ctl_r.wr_row[ROW_BITS-1:1];
+    end
+  end
 
   assign head_rd_line = head_row[ROW_BITS-1:1];
   assign head_wr_line = head_wr_row[ROW_BITS-1:1];
 
   always_comb begin
     head_hold = 1'b0;
-    for (int stage = 0; stage < COPY_STAGES; stage++) begin
-      if (copy_valid[stage] && (copy_line[stage] == head_rd_line ||
-                                copy_line[stage] == head_wr_line)) begin
+    for (int stage = 0; stage < PENDING_STAGES; stage++) begin
+      if (pending_valid[stage] && (pending_line[stage] == head_rd_line ||
+                                pending_line[stage] == head_wr_line)) begin
         head_hold = 1'b1;
       end
+    end
+    // Wait for the atomic's operand beat
+    if (head_atomic && !i_at_ready[head_cmd.at_slot]) begin
+      head_hold = 1'b1;
     end
     if (head_beat || !(head_reads_array || head_writes_array || head_late_write)) begin
       head_hold = 1'b0;
@@ -614,16 +744,21 @@ module gw_data_array
       (sel_valid_r && sel_ctl_r.writes_array && sel_ctl_r.row == out_ctl_r.row) ||
       (cor_valid_r && cor_ctl_r.writes_array && cor_ctl_r.row == out_ctl_r.row);
 
-  assign o_rsp_wr_valid = out_valid_r && out_ctl_r.to_rsp;
-  assign o_rsp_wr_slot = out_ctl_r.rsp_slot;
-  assign o_rsp_wr_beat = out_ctl_r.beat;
-  assign o_rsp_wr_data = out_data_r;
-  assign o_rsp_wr_err = out_double_r;
+  // Answer an atomic from its held beats. The line as read is sent once
+  // both beats are checked, and the response slot is its own.
+  assign o_rsp_wr_valid = (out_valid_r && out_ctl_r.to_rsp) || at_rsp_valid;
+  assign o_rsp_wr_slot = at_merging ? at_ctl_r.rsp_slot : out_ctl_r.rsp_slot;
+  assign o_rsp_wr_beat = at_merging ? at_beat : out_ctl_r.beat;
+  // Send zeros with an error-only answer from the line buffer, which holds
+  // whatever line the entry had before
+  assign o_rsp_wr_data = at_merging ? at_cur_data : out_ctl_r.io_err ? '0 : out_data_r;
+  assign o_rsp_wr_err = at_merging ? at_fail : out_double_r || out_ctl_r.io_err;
 
   // Announce beat 1 from the correction stage, which always moves on to the
-  // output stage in the next cycle
-  assign o_rsp_next_valid = cor_valid_r && cor_ctl_r.to_rsp && cor_ctl_r.beat;
-  assign o_rsp_next_slot = cor_ctl_r.rsp_slot;
+  // output stage in the next cycle, or from the atomic's first step
+  assign o_rsp_next_valid = (cor_valid_r && cor_ctl_r.to_rsp && cor_ctl_r.beat) ||
+      (at_step_r[0] && !at_clean_err);
+  assign o_rsp_next_slot = at_step_r[0] ? at_ctl_r.rsp_slot : cor_ctl_r.rsp_slot;
 
   assign o_wbd_valid = out_valid_r && out_ctl_r.to_wb;
   assign o_wbd_slot = out_ctl_r.wb_slot;
@@ -659,14 +794,16 @@ module gw_data_array
   // Complete a command with its last beat, a late write with its last array
   // write. A merge that keeps an uncorrectable word of a clean base is an
   // error, because the bank then drops the line.
-  assign out_done = out_valid_r && out_ctl_r.beat && !out_ctl_r.late_write;
+  assign out_done = out_valid_r && out_ctl_r.beat && !out_ctl_r.late_write && !out_ctl_r.atomic;
   assign wr_done = wr_valid_r && wr_ctl_r.beat;
 
-  assign o_done_valid = out_done || wr_done;
-  assign o_done_entry = wr_done ? wr_ctl_r.entry : out_ctl_r.entry;
-  assign o_done_kind = wr_done ? wr_ctl_r.kind : out_ctl_r.kind;
-  assign o_done_err = wr_done ? merge_err_r && wr_ctl_r.clean_base :
-      done_err_r || out_double_r || out_ctl_r.io_err;
+  // Complete an atomic with its second write, or in that cycle with the
+  // error flag when a clean base kept it from writing
+  assign o_done_valid = out_done || wr_done || at_done;
+  assign o_done_entry = at_done ? at_ctl_r.entry : wr_done ? wr_ctl_r.entry : out_ctl_r.entry;
+  assign o_done_kind = at_done ? at_ctl_r.kind : wr_done ? wr_ctl_r.kind : out_ctl_r.kind;
+  assign o_done_err = at_done ? at_clean_err : wr_done ? merge_err_r && wr_ctl_r.clean_base :
+      done_err_r || out_double_r || (out_ctl_r.io_err && out_ctl_r.to_io);
 
   // Report data errors
   assign o_err_valid = out_single_r || out_double_r;
@@ -694,8 +831,8 @@ module gw_data_array
 
   a_scrub_decided_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   scrub_write == (out_valid_r && !out_ctl_r.late_write && out_single_r &&
-                                   !out_double_r && !younger_write));
+                   scrub_write == (out_valid_r && !out_ctl_r.late_write && !out_ctl_r.atomic &&
+                                   out_single_r && !out_double_r && !younger_write));
 
   a_scrub_copies_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_copy_r == '0 || &scrub_copy_r);
@@ -735,14 +872,22 @@ module gw_data_array
   a_merge_copies_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_copy_r == '0 || &merge_copy_r);
 
+  // An atomic writes its beats in its second and third steps
+  logic at_write;
+  row_t at_write_row;
+
+  assign at_write = (at_step_r[1] || at_step_r[2]) && !at_clean_err;
+  assign at_write_row = {at_ctl_r.wr_row[ROW_BITS-1:1], at_step_r[2]};
+
   a_merge_write_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_write == wr_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_write == (wr_valid_r || at_write));
 
   a_rewrite_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    rewrite_r == (scrub_write || merge_write) &&
                    (!scrub_write || rewrite_row_r == out_ctl_r.row) &&
-                   (!merge_write || rewrite_row_r == wr_ctl_r.wr_row));
+                   (!merge_write || !wr_valid_r || rewrite_row_r == wr_ctl_r.wr_row) &&
+                   (!merge_write || !at_write || rewrite_row_r == at_write_row));
 
   a_one_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_done && wr_done));
@@ -761,18 +906,68 @@ module gw_data_array
   // see or be overwritten by stale data. The tracker keeps every other
   // command of the line behind the merge's completion, and the head hold
   // keeps it behind a copy.
+  // A read or write of a row whose merged, copied or atomic beat is still to
+  // be written would see or be overwritten by stale data. The head hold
+  // keeps every command of the line behind it.
+  logic head_row_pending;
+
+  always_comb begin
+    head_row_pending = 1'b0;
+    if ((mac_valid_r && (mac_ctl_r.late_write || mac_ctl_r.atomic) &&
+         (mac_ctl_r.wr_row == head_row || mac_ctl_r.wr_row == head_wr_row)) ||
+        (sel_valid_r && (sel_ctl_r.late_write || sel_ctl_r.atomic) &&
+         (sel_ctl_r.wr_row == head_row || sel_ctl_r.wr_row == head_wr_row)) ||
+        (cor_valid_r && (cor_ctl_r.late_write || cor_ctl_r.atomic) &&
+         (cor_ctl_r.wr_row == head_row || cor_ctl_r.wr_row == head_wr_row)) ||
+        (out_valid_r && (out_ctl_r.late_write || out_ctl_r.atomic) &&
+         (out_ctl_r.wr_row == head_row || out_ctl_r.wr_row == head_wr_row))) begin
+      head_row_pending = 1'b1;
+    end
+    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+      if (at_step_r != '0 && !at_clean_err &&
+          ({at_ctl_r.wr_row[ROW_BITS-1:1], beat[0]} == head_row ||
+           {at_ctl_r.wr_row[ROW_BITS-1:1], beat[0]} == head_wr_row)) begin
+        head_row_pending = 1'b1;
+      end
+    end
+  end
+
   a_no_access_behind_merge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    issue && (head_reads_array || head_writes_array || head_late_write) |->
-                   !((mac_valid_r && mac_ctl_r.late_write &&
-                      (mac_ctl_r.wr_row == head_row || mac_ctl_r.wr_row == head_wr_row)) ||
-                     (sel_valid_r && sel_ctl_r.late_write &&
-                      (sel_ctl_r.wr_row == head_row || sel_ctl_r.wr_row == head_wr_row)) ||
-                     (cor_valid_r && cor_ctl_r.late_write &&
-                      (cor_ctl_r.wr_row == head_row || cor_ctl_r.wr_row == head_wr_row)) ||
-                     (out_valid_r && out_ctl_r.late_write &&
-                      (out_ctl_r.wr_row == head_row || out_ctl_r.wr_row == head_wr_row))))
-  else $error("data command issued to a row with a merged beat not yet written");
+                   !head_row_pending)
+  else $error("data command issued to a row with a late write not yet done");
+
+  a_atomic_waits_for_operand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   issue && head_atomic && !head_beat |-> i_at_ready[head_cmd.at_slot])
+  else $error("atomic issued before its operand beat arrived");
+
+  a_atomic_steps_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(at_step_r))
+  else $error("two atomics in their final steps at once");
+
+  a_atomic_output_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   at_merging |->
+                   !(out_valid_r && (out_ctl_r.to_rsp || out_ctl_r.to_wb || out_ctl_r.to_io ||
+                                     out_ctl_r.late_write)) &&
+                   !(at_step_r[0] && cor_valid_r && cor_ctl_r.to_rsp && cor_ctl_r.beat))
+  else $error("atomic answer or merge met another beat");
+
+  a_atomic_done_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) at_done |-> !out_done && !wr_done)
+  else $error("atomic completion met another completion");
+
+  a_atomic_done_with_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   at_done |-> (at_clean_err ? !merge_write : merge_write && rewrite_row_r[0]))
+  else $error("atomic completed away from its last write");
+
+  a_atomic_clean_err_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   at_merging && at_clean_err |-> !at_rsp_valid && !at_write_nxt)
+  else $error("atomic over a failed clean base sent or wrote a beat");
 
   a_copy_ways_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

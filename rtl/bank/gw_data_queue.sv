@@ -47,12 +47,13 @@ module gw_data_queue
 
   function automatic logic reads_line_buffer(data_cmd_e kind);
     return kind == DC_FILL || kind == DC_WRITE || kind == DC_LB_RSP || kind == DC_LB_WB ||
-        kind == DC_LB_IO || kind == DC_WRITE_IO || kind == DC_MERGE_LB;
+        kind == DC_LB_IO || kind == DC_WRITE_IO || kind == DC_MERGE_LB || kind == DC_ATOMIC_LB;
   endfunction
 
   // Kinds that write the array from the merge stage rather than at issue
   function automatic logic writes_late(data_cmd_e kind);
-    return kind == DC_IO_WRITE || kind == DC_MERGE || kind == DC_MERGE_LB || kind == DC_COPY;
+    return kind == DC_IO_WRITE || kind == DC_MERGE || kind == DC_MERGE_LB || kind == DC_COPY ||
+        kind == DC_ATOMIC || kind == DC_ATOMIC_LB;
   endfunction
 
   function automatic logic [CMD_PTR_BITS-1:0] next_ptr(logic [CMD_PTR_BITS-1:0] ptr);
@@ -99,6 +100,8 @@ module gw_data_queue
   logic                             stage_pop;
 
   logic                             issue_block_r;
+  logic                             head_atomic;
+  logic      [                 2:0] atomic_gap_r;
 
   // Store commands
   // The tail entry is written in every cycle that the queue has room, with
@@ -124,13 +127,16 @@ module gw_data_queue
   assign head_valid = cmd_count_r != '0;
   assign head_from_lb = reads_line_buffer(head_cmd.kind);
   assign head_reads_array = head_cmd.kind == DC_READ_RSP || head_cmd.kind == DC_READ_WB ||
-      head_cmd.kind == DC_READ_IO || head_cmd.kind == DC_MERGE || head_cmd.kind == DC_COPY;
+      head_cmd.kind == DC_READ_IO || head_cmd.kind == DC_MERGE || head_cmd.kind == DC_COPY ||
+      head_cmd.kind == DC_ATOMIC;
   assign head_writes_array = head_cmd.kind == DC_FILL || head_cmd.kind == DC_WRITE ||
       head_cmd.kind == DC_WRITE_IO;
   assign head_late_write = writes_late(head_cmd.kind);
+  assign head_atomic = head_cmd.kind == DC_ATOMIC || head_cmd.kind == DC_ATOMIC_LB;
 
   // Issue one beat; scrub and merge writes take the array ahead of the queue
-  assign issue = head_valid && !issue_block_r && !i_head_hold && (!head_from_lb || !stage_empty);
+  assign issue = head_valid && !issue_block_r && atomic_gap_r == '0 && !i_head_hold &&
+      (!head_from_lb || !stage_empty);
   assign pop = issue && issue_beat_r;
   assign stage_pop = issue && head_from_lb;
 
@@ -166,6 +172,7 @@ module gw_data_queue
       cmd_free_r <= CMD_FREE_WIDTH'(CMD_DEPTH);
       issue_beat_r <= 1'b0;
       issue_block_r <= 1'b0;
+      atomic_gap_r <= '0;
       fetch_ptr_r <= '0;
       fetch_dist_r <= '0;
       fetch_beat_r <= 1'b0;
@@ -186,6 +193,11 @@ module gw_data_queue
       // last beat of a late write. A beat issued right behind that beat
       // would reach its scrub in the cycle of the second merged write.
       issue_block_r <= i_rewrite || (pop && head_late_write);
+      // Hold two more cycles behind an atomic. Its ALU stage puts its
+      // response beats and merged writes two cycles later than a merge's, so
+      // beats issued here would meet them at the output, the merge stage, the
+      // done report or a scrub.
+      atomic_gap_r <= {atomic_gap_r[1:0], pop && head_atomic};
       if (fetch_advance) begin
         fetch_ptr_r <= next_ptr(fetch_ptr_r);
       end
@@ -253,7 +265,7 @@ module gw_data_queue
   a_legal_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> i_cmd.kind inside {
     DC_READ_RSP, DC_READ_WB, DC_FILL, DC_WRITE, DC_LB_RSP, DC_LB_WB, DC_READ_IO, DC_LB_IO,
-    DC_WRITE_IO, DC_IO_WRITE, DC_IO_WB, DC_MERGE, DC_MERGE_LB, DC_COPY});
+    DC_WRITE_IO, DC_IO_WRITE, DC_IO_WB, DC_MERGE, DC_MERGE_LB, DC_COPY, DC_ATOMIC, DC_ATOMIC_LB});
 `endif
 
   if (CMD_DEPTH < 2 || CMD_DEPTH >= (1 << CMD_FREE_WIDTH)) begin : g_depth_check

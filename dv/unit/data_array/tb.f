@@ -8,6 +8,7 @@ rtl/common/gw_secded_enc.sv
 rtl/common/gw_secded_dec.sv
 rtl/bank/gw_data_ecc.sv
 rtl/bank/gw_data_merge.sv
+rtl/bank/gw_data_atomic.sv
 rtl/bank/gw_data_queue.sv
 rtl/bank/gw_data_array.sv
 dv/unit/data_array/tb.sv

@@ -74,6 +74,8 @@ module tb;
   logic i_cmd_valid;
   data_cmd_t i_cmd;
   logic [CMD_FREE_WIDTH-1:0] o_cmd_free;
+  atomic_t [AT_SLOTS-1:0] at_fields;
+  logic [AT_SLOTS-1:0] at_ready;
   logic [SOURCES-1:0] lb_valid;
   trk_id_t lb_entry[SOURCES];
   logic lb_beat[SOURCES];
@@ -115,6 +117,8 @@ module tb;
     .i_cmd_valid    (i_cmd_valid),
     .i_cmd          (i_cmd),
     .o_cmd_free     (o_cmd_free),
+    .i_at_fields    (at_fields),
+    .i_at_ready     (at_ready),
     .i_lb_fill_valid(lb_valid[SRC_FILL]),
     .i_lb_fill_entry(lb_entry[SRC_FILL]),
     .i_lb_fill_beat (lb_beat[SRC_FILL]),
@@ -511,6 +515,8 @@ module tb;
     logic any_double = 1'b0;
     logic any_poison = 1'b0;
     logic io_err = c.io_err && c.kind inside {DC_READ_IO, DC_LB_IO, DC_WRITE_IO};
+    // An error-only answer from the line buffer sends zeros with the flag
+    logic zero_rsp = c.io_err && c.kind == DC_LB_RSP;
     for (int beat = 0; beat < 2; beat++) begin
       int row = row_of(c, beat);
       int rd_row = read_row_of(c, beat);
@@ -576,6 +582,10 @@ module tb;
       if (c.kind inside {DC_READ_RSP, DC_LB_RSP} || (c.kind == DC_FILL && c.rsp_en)) begin
         e.dest = DEST_RSP;
         e.slot = int'(c.rsp_slot);
+        if (zero_rsp) begin
+          e.data = '0;
+          e.err = 1'b1;
+        end
         exp_beats.push_back(e);
       end else if (c.kind inside {DC_READ_WB, DC_LB_WB, DC_IO_WB}) begin
         e.dest = DEST_WB;
@@ -1665,6 +1675,8 @@ module tb;
     i_rst_n = 1'b0;
     i_cmd_valid = 1'b0;
     i_cmd = '0;
+    at_fields = '0;
+    at_ready = '0;
     lb_valid = '0;
     measure_latency = 1'b0;
     quiet_lb = 1'b0;

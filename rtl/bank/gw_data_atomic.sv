@@ -1,0 +1,79 @@
+// Atomic ALU stage
+
+module gw_data_atomic
+  import gw_pkg::*;
+(
+    input logic i_clk,
+
+    // Location word and fields, taken when i_load is set
+    input logic             i_load,
+    input atomic_op_e       i_op,
+    input logic       [1:0] i_size,
+    input logic             i_high,
+    input logic      [63:0] i_word,
+    input logic      [63:0] i_operand,
+    input logic      [63:0] i_compare,
+
+    // New value, repeated in both halves of the word at size 4
+    output logic [63:0] o_value
+);
+
+  atomic_op_e        op_r;
+  logic              half_r;
+  logic       [63:0] old_r;
+  logic       [63:0] operand_r;
+  logic       [63:0] compare_r;
+  logic       [63:0] sum;
+  logic              less_signed;
+  logic              less_unsigned;
+  logic              equal;
+  logic       [63:0] result;
+
+  // Register the inputs
+  // A 4-byte value is moved to the upper half with zeros below it, so one
+  // 64-bit adder and comparator serve both sizes and the carry out of the
+  // upper half is dropped as arithmetic mod 2^32 needs.
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      op_r   <= i_op;
+      half_r <= i_size != AT_SIZE_8;
+      if (i_size == AT_SIZE_8) begin
+        old_r     <= i_word;
+        operand_r <= i_operand;
+        compare_r <= i_compare;
+      end else begin
+        old_r     <= {i_high ? i_word[63:32] : i_word[31:0], 32'h0};
+        operand_r <= {i_operand[31:0], 32'h0};
+        compare_r <= {i_compare[31:0], 32'h0};
+      end
+    end
+  end
+
+  // Compute the new value
+  assign sum = old_r + operand_r;
+  assign less_signed = $signed(old_r) < $signed(operand_r);
+  assign less_unsigned = old_r < operand_r;
+  assign equal = old_r == compare_r;
+
+  always_comb begin
+    case (op_r)
+      AT_ADD:  result = sum;
+      AT_CLR:  result = old_r & ~operand_r;
+      AT_EOR:  result = old_r ^ operand_r;
+      AT_SET:  result = old_r | operand_r;
+      AT_SMAX: result = less_signed ? operand_r : old_r;
+      AT_SMIN: result = less_signed ? old_r : operand_r;
+      AT_UMAX: result = less_unsigned ? operand_r : old_r;
+      AT_UMIN: result = less_unsigned ? old_r : operand_r;
+      AT_SWAP: result = operand_r;
+      AT_CAS:  result = equal ? operand_r : old_r;
+      default: result = old_r;
+    endcase
+  end
+
+  // Register the result
+  always_ff @(posedge i_clk) begin
+    o_value <= half_r ? {result[63:32], result[63:32]} : result;
+  end
+
+endmodule
