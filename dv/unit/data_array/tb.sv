@@ -63,10 +63,22 @@ module tb;
     beat_t data;
   } lb_beat_t;
 
+  // An atomic carries its fields, and a command may skip the tracker's
+  // hold behind a merge to test the data array's own interlock
   typedef struct {
     data_cmd_t cmd;
     inject_e inj[2];
+    atomic_t at;
+    logic no_hold;
   } queued_cmd_t;
+
+  // Atomic as the testbench saw it, with the location's old and new values
+  typedef struct {
+    logic performed;
+    logic sent;
+    logic [63:0] old_value;
+    logic [63:0] new_value;
+  } at_result_t;
 
   logic i_clk;
   logic i_rst_n;
@@ -183,6 +195,17 @@ module tb;
   fetch_t exp_fetch[$];
   int late_lines[$];
 
+  // Operand store: slots in use, in the order their atomics complete, and
+  // the cycle each slot turns ready
+  logic [AT_SLOTS-1:0] slot_busy;
+  int slot_order[$];
+  int slot_ready_cycle[AT_SLOTS];
+  at_result_t at_results[$];
+  int atomics_sent;
+  int atomics_done;
+  int last_slot;
+  int hold_cycles;
+
   int cycle;
   int errors;
   int beats_checked;
@@ -237,11 +260,16 @@ module tb;
   endfunction
 
   function automatic logic reads_lb(data_cmd_e kind);
-    return kind inside {DC_FILL, DC_WRITE, DC_LB_RSP, DC_LB_WB, DC_LB_IO, DC_WRITE_IO, DC_MERGE_LB};
+    return kind inside {DC_FILL, DC_WRITE, DC_LB_RSP, DC_LB_WB, DC_LB_IO, DC_WRITE_IO, DC_MERGE_LB,
+                        DC_ATOMIC_LB};
   endfunction
 
   function automatic logic reads_array(data_cmd_e kind);
-    return kind inside {DC_READ_RSP, DC_READ_WB, DC_READ_IO, DC_MERGE, DC_COPY};
+    return kind inside {DC_READ_RSP, DC_READ_WB, DC_READ_IO, DC_MERGE, DC_COPY, DC_ATOMIC};
+  endfunction
+
+  function automatic logic is_atomic(data_cmd_e kind);
+    return kind inside {DC_ATOMIC, DC_ATOMIC_LB};
   endfunction
 
   function automatic logic from_port(data_cmd_e kind);
@@ -253,7 +281,53 @@ module tb;
   endfunction
 
   function automatic logic touches_array(data_cmd_e kind);
-    return reads_array(kind) || writes_merged(kind) || kind inside {DC_FILL, DC_WRITE, DC_WRITE_IO};
+    return reads_array(kind) || writes_merged(kind) || is_atomic(kind) ||
+        kind inside {DC_FILL, DC_WRITE, DC_WRITE_IO};
+  endfunction
+
+  // Read and write the location of an atomic in a line, little-endian
+  function automatic logic [63:0] get_location(beat_t beat0, beat_t beat1, atomic_t at);
+    logic [LINE_WIDTH-1:0] line = {beat1, beat0};
+    logic [63:0] value = '0;
+    int bytes = (at.size == AT_SIZE_8) ? 8 : 4;
+    for (int i = 0; i < bytes; i++) begin
+      value[i*8+:8] = line[(int'(at.offset) + i)*8+:8];
+    end
+    return value;
+  endfunction
+
+  function automatic logic [LINE_WIDTH-1:0] put_location(beat_t beat0, beat_t beat1, atomic_t at,
+                                                         logic [63:0] value);
+    logic [LINE_WIDTH-1:0] line = {beat1, beat0};
+    int bytes = (at.size == AT_SIZE_8) ? 8 : 4;
+    for (int i = 0; i < bytes; i++) begin
+      line[(int'(at.offset) + i)*8+:8] = value[i*8+:8];
+    end
+    return line;
+  endfunction
+
+  // New value of a location, worked on sign-extended values of the size
+  function automatic logic [63:0] atomic_value(atomic_t at, logic [63:0] old_value);
+    longint unsigned mask = (at.size == AT_SIZE_8) ? 64'hffff_ffff_ffff_ffff : 64'hffff_ffff;
+    longint unsigned a = old_value & mask;
+    longint unsigned b = at.operand & mask;
+    longint sa = (at.size == AT_SIZE_8) ? longint'(a) : longint'(int'(a[31:0]));
+    longint sb = (at.size == AT_SIZE_8) ? longint'(b) : longint'(int'(b[31:0]));
+    longint unsigned result;
+    case (at.op)
+      AT_ADD:  result = a + b;
+      AT_CLR:  result = a & ~b;
+      AT_EOR:  result = a ^ b;
+      AT_SET:  result = a | b;
+      AT_SMAX: result = (sa >= sb) ? a : b;
+      AT_SMIN: result = (sa <= sb) ? a : b;
+      AT_UMAX: result = (a >= b) ? a : b;
+      AT_UMIN: result = (a <= b) ? a : b;
+      AT_SWAP: result = b;
+      AT_CAS:  result = (a == (at.compare & mask)) ? b : a;
+      default: $fatal(1, "testbench atomic with op %0d", at.op);
+    endcase
+    return result & mask;
   endfunction
 
   function automatic int line_of(data_cmd_t c);
@@ -517,6 +591,9 @@ module tb;
     logic io_err = c.io_err && c.kind inside {DC_READ_IO, DC_LB_IO, DC_WRITE_IO};
     // An error-only answer from the line buffer sends zeros with the flag
     logic zero_rsp = c.io_err && c.kind == DC_LB_RSP;
+    beat_t read_data[2];
+    logic [WORDS_PER_BEAT-1:0] read_double[2];
+    logic atomic_clean_err = 1'b0;
     for (int beat = 0; beat < 2; beat++) begin
       int row = row_of(c, beat);
       int rd_row = read_row_of(c, beat);
@@ -554,6 +631,11 @@ module tb;
         end
       end
       any_double |= double_err;
+      read_data[beat] = data;
+      read_double[beat] = base_double;
+      if (is_atomic(c.kind) && double_err && !data_known) begin
+        $fatal(1, "testbench gave an atomic a double-bit error it cannot place");
+      end
 
       // Update the reference array
       if (c.kind inside {DC_FILL, DC_WRITE, DC_WRITE_IO}) begin
@@ -614,11 +696,58 @@ module tb;
         d.err = 1'b0;
         copies_sent++;
       end
+      if (is_atomic(c.kind)) begin
+        atomic_clean_err = expect_atomic(q, read_data, read_double);
+        d.err = atomic_clean_err;
+      end
       exp_done.push_back(d);
     end
     if (writes_merged(c.kind) && c.kind != DC_COPY) begin
       late_lines.push_back(line_of(c));
     end
+  endfunction
+
+  // Work out an atomic's answer and write from the beats it reads, and
+  // return whether a clean base stops it
+  function automatic logic expect_atomic(queued_cmd_t q, beat_t read_data[2],
+                                         logic [WORDS_PER_BEAT-1:0] read_double[2]);
+    data_cmd_t c = q.cmd;
+    atomic_t at = q.at;
+    int target = int'(at.offset[5]);
+    int word = int'(at.offset[4:3]);
+    logic clean_err = c.clean_base && (read_double[0] != '0 || read_double[1] != '0);
+    logic fail = read_double[target][word];
+    at_result_t r;
+    logic [LINE_WIDTH-1:0] line;
+    r.old_value = get_location(read_data[0], read_data[1], at);
+    r.new_value = atomic_value(at, r.old_value);
+    r.sent = !clean_err;
+    r.performed = !clean_err && !fail;
+    at_results.push_back(r);
+    atomics_sent++;
+    if (clean_err) begin
+      return 1'b1;
+    end
+    line = r.performed ? put_location(read_data[0], read_data[1], at, r.new_value) :
+        {read_data[1], read_data[0]};
+    for (int beat = 0; beat < 2; beat++) begin
+      exp_beat_t e;
+      int row = row_of(c, beat);
+      e.dest = DEST_RSP;
+      e.slot = int'(c.rsp_slot);
+      e.beat = beat[0];
+      e.data = read_data[beat];
+      e.err = fail;
+      e.data_known = 1'b1;
+      exp_beats.push_back(e);
+      ref_array[row] = line[beat*BEAT_WIDTH+:BEAT_WIDTH];
+      if (read_double[beat] != '0) begin
+        ref_double[row] = read_double[beat];
+      end else begin
+        ref_double.delete(row);
+      end
+    end
+    return 1'b0;
   endfunction
 
   // A command waits while a merged write to its line is still to come, as
@@ -641,7 +770,7 @@ module tb;
     i_cmd_valid = 1'b0;
     if (i_rst_n && cmd_q.size() != 0 && o_cmd_free != 0 &&
         (!reads_lb(cmd_q[0].cmd.kind) || lb_pending[cmd_q[0].cmd.entry] == 0) &&
-        line_free(cmd_q[0].cmd)) begin
+        (cmd_q[0].no_hold || line_free(cmd_q[0].cmd))) begin
       queued_cmd_t q;
       q = cmd_q.pop_front();
       i_cmd_valid = 1'b1;
@@ -726,6 +855,10 @@ module tb;
           if (from_port(o_done_kind)) begin
             port_refs[o_done_entry]--;
           end
+          if (is_atomic(o_done_kind)) begin
+            free_slot();
+            atomics_done++;
+          end
           if (o_done_kind == DC_COPY) begin
             copies_done++;
           end else if (writes_merged(o_done_kind)) begin
@@ -781,6 +914,8 @@ module tb;
     q.cmd.clean_base = clean_base;
     q.inj[0] = inj0;
     q.inj[1] = inj1;
+    q.at = '0;
+    q.no_hold = 1'b0;
     lb_refs[entry]++;
     if (from_port(kind)) begin
       port_refs[entry]++;
@@ -1327,6 +1462,8 @@ module tb;
     exp_errs.delete();
     exp_fetch.delete();
     late_lines.delete();
+    slot_order.delete();
+    slot_busy = '0;
     for (int s = 0; s < SOURCES; s++) begin
       src_q[s].delete();
       lb_valid[s] = 1'b0;
@@ -1375,6 +1512,8 @@ module tb;
     q.cmd.addr = line_addr_t'({$urandom, $urandom});
     q.inj[0] = inj0;
     q.inj[1] = inj1;
+    q.at = '0;
+    q.no_hold = 1'b0;
     lb_refs[entry]++;
     cmd_q.push_back(q);
   endtask
@@ -1590,6 +1729,566 @@ module tb;
     end
   endtask
 
+  // Operand store
+
+  // Drive each slot's ready from its cycle, away from the clock edge
+  always @(negedge i_clk) begin
+    for (int slot = 0; slot < AT_SLOTS; slot++) begin
+      at_ready[slot] = slot_busy[slot] && slot_ready_cycle[slot] >= 0 && cycle >= slot_ready_cycle[slot];
+    end
+  end
+
+  // Free the slot of the oldest atomic at its done report
+  function automatic void free_slot();
+    int slot;
+    if (slot_order.size() == 0) begin
+      errors++;
+      $error("atomic completed with no operand slot in use");
+      return;
+    end
+    slot = slot_order.pop_front();
+    slot_busy[slot] = 1'b0;
+    slot_ready_cycle[slot] = -1;
+  endfunction
+
+  // Queue an atomic, taking a free slot whose operand beat arrives after
+  // ready_delay cycles, or only at make_ready when ready_delay is negative
+  task automatic send_atomic(data_cmd_e kind, int entry, int set, int way, int rsp_slot, atomic_t at,
+                             logic clean_base = 1'b0, int ready_delay = 0,
+                             inject_e inj0 = INJ_NONE, inject_e inj1 = INJ_NONE,
+                             logic no_hold = 1'b0);
+    queued_cmd_t q;
+    int slot;
+    while (slot_busy == '1) begin
+      @(posedge i_clk);
+    end
+    do begin
+      slot = $urandom_range(0, AT_SLOTS - 1);
+    end while (slot_busy[slot]);
+    slot_busy[slot] = 1'b1;
+    at_fields[slot] = at;
+    slot_ready_cycle[slot] = (ready_delay < 0) ? -1 : cycle + ready_delay;
+    slot_order.push_back(slot);
+    last_slot = slot;
+    q.cmd = '0;
+    q.cmd.kind = kind;
+    q.cmd.entry = trk_id_t'(entry);
+    q.cmd.set = MAX_SET_BITS'(set);
+    q.cmd.way = WAY_ID_WIDTH'(way);
+    q.cmd.rsp_en = 1'($urandom_range(0, 1));
+    q.cmd.rsp_slot = RSP_SLOT_WIDTH'(rsp_slot);
+    q.cmd.wb_slot = WB_SLOT_WIDTH'($urandom);
+    q.cmd.addr = line_addr_t'({$urandom, $urandom});
+    q.cmd.clean_base = clean_base;
+    q.cmd.at_slot = AT_SLOT_WIDTH'(slot);
+    q.inj[0] = inj0;
+    q.inj[1] = inj1;
+    q.at = at;
+    q.no_hold = no_hold;
+    lb_refs[entry]++;
+    cmd_q.push_back(q);
+  endtask
+
+  task automatic make_ready(int slot);
+    slot_ready_cycle[slot] = cycle;
+  endtask
+
+  function automatic atomic_t random_atomic();
+    atomic_t at;
+    at.op = atomic_op_e'($urandom_range(0, AT_OPS - 1));
+    at.size = $urandom_range(0, 1) ? AT_SIZE_8 : AT_SIZE_4;
+    at.offset = LINE_OFFSET_BITS'($urandom_range(0, 63) & ((at.size == AT_SIZE_8) ? 56 : 60));
+    at.operand = {$urandom, $urandom};
+    at.compare = {$urandom, $urandom};
+    return at;
+  endfunction
+
+  // Count atomics as they issue their first beat
+  int at_issue_cycles[$];
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && dut.issue && dut.head_atomic && !dut.head_beat) begin
+      at_issue_cycles.push_back(cycle);
+    end
+    if (i_rst_n && dut.head_hold && dut.u_queue.head_valid) begin
+      hold_cycles++;
+    end
+  end
+
+  // Load a given line into the line buffer of an idle entry
+  task automatic load_line_data(int entry, beat_t beat0, beat_t beat1);
+    lb_beat_t b;
+    while (lb_refs[entry] != 0 || lb_pending[entry] != 0) begin
+      @(posedge i_clk);
+    end
+    lb_pending[entry] += 2;
+    lb_loaded[entry] = 1'b1;
+    for (int beat = 0; beat < 2; beat++) begin
+      b.entry = trk_id_t'(entry);
+      b.beat  = beat[0];
+      b.data  = beat == 0 ? beat0 : beat1;
+      src_q[$urandom_range(0, SOURCES - 1)].push_back(b);
+    end
+  endtask
+
+  // Random line with a chosen value at an atomic's location
+  function automatic logic [LINE_WIDTH-1:0] line_with(atomic_t at, logic [63:0] value);
+    return put_location(random_beat(), random_beat(), at, value);
+  endfunction
+
+  // Check the testbench's own result function on hand-worked values
+  task automatic test_atomic_values();
+    atomic_t at;
+    $display("[%0d] atomic values: reference results at the limits", cycle);
+    at = '0;
+    at.size = AT_SIZE_4;
+    at.op = AT_ADD;
+    at.operand = 64'hffff_ffff_0000_0001;
+    check(atomic_value(at, 64'hffff_ffff) == 0, "4-byte add wraps");
+    check(atomic_value(at, 64'h7fff_ffff) == 64'h8000_0000, "4-byte add into the sign bit");
+    at.size = AT_SIZE_8;
+    at.operand = 1;
+    check(atomic_value(at, '1) == 0, "8-byte add wraps");
+    at.op = AT_CLR;
+    at.operand = 64'h0ff0_0ff0;
+    check(atomic_value(at, 64'hff00_ff00) == 64'hf000_f000, "clear");
+    at.size = AT_SIZE_4;
+    at.operand = 64'h8000_0000;
+    at.op = AT_SMAX;
+    check(atomic_value(at, 64'h7fff_ffff) == 64'h7fff_ffff, "4-byte signed max");
+    at.op = AT_SMIN;
+    check(atomic_value(at, 64'h7fff_ffff) == 64'h8000_0000, "4-byte signed min");
+    at.op = AT_UMAX;
+    check(atomic_value(at, 64'h7fff_ffff) == 64'h8000_0000, "4-byte unsigned max");
+    at.op = AT_UMIN;
+    check(atomic_value(at, 64'h7fff_ffff) == 64'h7fff_ffff, "4-byte unsigned min");
+    at.op = AT_SMIN;
+    at.operand = 0;
+    check(atomic_value(at, 64'hffff_ffff) == 64'hffff_ffff, "4-byte signed min of -1 and 0");
+    at.size = AT_SIZE_8;
+    at.op = AT_SMAX;
+    at.operand = 1;
+    check(atomic_value(at, 64'h8000_0000_0000_0000) == 1, "8-byte signed max");
+    at.op = AT_UMAX;
+    check(atomic_value(at, 64'h8000_0000_0000_0000) == 64'h8000_0000_0000_0000, "8-byte unsigned max");
+    at.op = AT_CAS;
+    at.operand = 9;
+    at.compare = 5;
+    check(atomic_value(at, 5) == 9, "8-byte compare and swap matches");
+    at.compare = 6;
+    check(atomic_value(at, 5) == 5, "8-byte compare and swap fails");
+    at.size = AT_SIZE_4;
+    at.compare = 64'hdead_beef_0000_0005;
+    check(atomic_value(at, 5) == 9, "4-byte compare ignores the upper half");
+    at.op = AT_SWAP;
+    at.operand = 64'h1234_5678_9abc_def0;
+    check(atomic_value(at, 5) == 64'h9abc_def0, "4-byte swap");
+  endtask
+
+  // Directed: every operation at both sizes over the limits, both kinds
+  task automatic test_atomic_ops();
+    logic [63:0] limits4[8] = '{64'h0, 64'h1, 64'h7fff_ffff, 64'h8000_0000, 64'hffff_ffff,
+                                64'h8000_0001, 64'hffff_fffe, 64'h0};
+    logic [63:0] limits8[8] = '{64'h0, 64'h1, 64'h7fff_ffff_ffff_ffff, 64'h8000_0000_0000_0000,
+                                64'hffff_ffff_ffff_ffff, 64'h8000_0000_0000_0001,
+                                64'hffff_ffff_ffff_fffe, 64'h0000_0000_ffff_ffff};
+    int lines[$];
+    int count = 0;
+    int issued_before = at_issue_cycles.size();
+    $display("[%0d] atomic ops: every operation, size and limit pair, both kinds", cycle);
+    for (int kind_index = 0; kind_index < 2; kind_index++) begin
+      data_cmd_e kind = kind_index == 0 ? DC_ATOMIC : DC_ATOMIC_LB;
+      for (int size_index = 0; size_index < 2; size_index++) begin
+        for (int op = 0; op < AT_OPS; op++) begin
+          for (int i = 0; i < 8; i++) begin
+            for (int j = 0; j < 8; j++) begin
+              atomic_t at;
+              logic [63:0] old_value;
+              logic [LINE_WIDTH-1:0] line;
+              int entry = count % TRK_ENTRIES;
+              int set = 16 + (count / WAYS) % 32;
+              int way = count % WAYS;
+              at.op = atomic_op_e'(op);
+              at.size = size_index == 0 ? AT_SIZE_4 : AT_SIZE_8;
+              at.offset = LINE_OFFSET_BITS'($urandom_range(0, 63) & ((size_index == 0) ? 60 : 56));
+              // Noise above a 4-byte operand and compare must be ignored
+              at.operand = size_index == 0 ? {$urandom, limits4[j][31:0]} : limits8[j];
+              old_value = size_index == 0 ? limits4[i] : limits8[i];
+              if (i == 7 && size_index == 0) begin
+                old_value = 64'($urandom);
+              end
+              at.compare = (j % 2 == 0) ? old_value : old_value ^ (64'h1 << $urandom_range(0, 31));
+              if (size_index == 0) begin
+                at.compare[63:32] = $urandom;
+              end
+              line = line_with(at, old_value);
+              if (kind == DC_ATOMIC) begin
+                load_line_data(entry, line[0+:BEAT_WIDTH], line[BEAT_WIDTH+:BEAT_WIDTH]);
+                send(DC_WRITE, entry, set, way, 0);
+                send_atomic(kind, (entry + 16) % TRK_ENTRIES, set, way, count % 16, at,
+                            1'($urandom_range(0, 1)), $urandom_range(0, 3));
+              end else begin
+                load_line_data(entry, line[0+:BEAT_WIDTH], line[BEAT_WIDTH+:BEAT_WIDTH]);
+                send_atomic(kind, entry, set, way, count % 16, at, 1'b0, $urandom_range(0, 3));
+              end
+              // Read the new value back, since the next pass writes the line again
+              send(DC_READ_RSP, (entry + 8) % TRK_ENTRIES, set, way, (count + 1) % 16);
+              if (!((set * WAYS + way) inside {lines})) begin
+                lines.push_back(set * WAYS + way);
+              end
+              count++;
+              while (cmd_q.size() > 8) begin
+                @(posedge i_clk);
+              end
+            end
+          end
+        end
+      end
+    end
+    wait_idle();
+    foreach (lines[i]) begin
+      check_line(lines[i] / WAYS, lines[i] % WAYS, "line after atomics");
+    end
+    check(at_issue_cycles.size() - issued_before == count, "every atomic issued once");
+    $display("[%0d] atomic ops: %0d atomics checked", cycle, count);
+  endtask
+
+  // Directed: errors in the beats an atomic reads
+  task automatic test_atomic_errors();
+    atomic_t at;
+    int row;
+    int errs_before;
+    beat_t data[2];
+    beat_t raw[2];
+    logic [BEAT_CHECK_WIDTH-1:0] check_bits[2];
+    logic [BEAT_CHECK_WIDTH-1:0] raw_check[2];
+    logic [LINE_WIDTH-1:0] line;
+
+    $display("[%0d] atomic errors: clean base, double-bit word in the other beat", cycle);
+    at = '0;
+    at.op = AT_ADD;
+    at.size = AT_SIZE_8;
+    at.offset = 6'd8;
+    at.operand = 64'd3;
+    write_line(1, 110, 1);
+    wait_idle();
+    row = row_at(110, 1, 1);
+    inject_double(row, 2);
+    peek(row - 1, raw[0], raw_check[0]);
+    peek(row, raw[1], raw_check[1]);
+    errs_before = errs_checked;
+    send_atomic(DC_ATOMIC, 2, 110, 1, 3, at, 1'b1);
+    wait_idle();
+    check(at_results[$].sent == 1'b0, "clean base with a double-bit word sent nothing");
+    check(errs_checked == errs_before + 1, "DATA_UNCORR logged for the beat read");
+    peek(row - 1, data[0], check_bits[0]);
+    peek(row, data[1], check_bits[1]);
+    check(data[0] == raw[0] && check_bits[0] == raw_check[0] && data[1] == raw[1] &&
+          check_bits[1] == raw_check[1], "clean base error left both rows as they were");
+
+    $display("[%0d] atomic errors: clean base, double-bit word at the location", cycle);
+    row = row_at(110, 1, 0);
+    inject_double(row, 1);
+    peek(row, raw[0], raw_check[0]);
+    send_atomic(DC_ATOMIC, 3, 110, 1, 4, at, 1'b1);
+    wait_idle();
+    check(at_results[$].sent == 1'b0, "clean base with its location uncorrectable sent nothing");
+    peek(row, data[0], check_bits[0]);
+    check(data[0] == raw[0] && check_bits[0] == raw_check[0], "location row left as it was");
+
+    $display("[%0d] atomic errors: clean base, single-bit error beside a double-bit word", cycle);
+    write_line(4, 111, 2);
+    wait_idle();
+    row = row_at(111, 2, 0);
+    flip_data(row, 100);
+    inject_double(row + 1, 3);
+    peek(row, raw[0], raw_check[0]);
+    errs_before = errs_checked;
+    send_atomic(DC_ATOMIC, 5, 111, 2, 5, at, 1'b1, 0, INJ_SINGLE, INJ_NONE);
+    wait_idle();
+    check(errs_checked == errs_before + 2, "DATA_CORR and DATA_UNCORR logged");
+    peek(row, data[0], check_bits[0]);
+    check(data[0] == raw[0] && check_bits[0] == raw_check[0],
+          "corrected beat not rewritten when nothing is written");
+
+    $display("[%0d] atomic errors: dirty line, double-bit word at the location", cycle);
+    write_line(6, 112, 3);
+    wait_idle();
+    at.offset = 6'd48;
+    at.size = AT_SIZE_4;
+    at.op = AT_SWAP;
+    row = row_at(112, 3, 1);
+    inject_double(row, 2);
+    inject_double(row, 0);
+    flip_data(row - 1, 17);
+    send_atomic(DC_ATOMIC, 7, 112, 3, 6, at, 1'b0, 0, INJ_SINGLE, INJ_NONE);
+    wait_idle();
+    check(at_results[$].sent && !at_results[$].performed, "not performed, answered with the error");
+    check(row_double(row) == 4'b0101, "reference keeps both words poisoned");
+    check_line(112, 3, "written back as read, poison kept, single-bit error scrubbed");
+    send(DC_READ_RSP, 8, 112, 3, 7);
+    wait_idle();
+
+    $display("[%0d] atomic errors: dirty line, double-bit words elsewhere", cycle);
+    write_line(9, 113, 4);
+    wait_idle();
+    at.offset = 6'd36;
+    at.op = AT_EOR;
+    at.operand = 64'hffff_0000_a5a5_5a5a;
+    row = row_at(113, 4, 1);
+    inject_double(row, 1);
+    inject_double(row - 1, 3);
+    send_atomic(DC_ATOMIC, 10, 113, 4, 8, at);
+    wait_idle();
+    check(at_results[$].performed, "performed beside poisoned words");
+    check(row_double(row) == 4'b0010 && row_double(row - 1) == 4'b1000, "poison kept in both beats");
+    check_line(113, 4, "performed with poisoned words kept");
+
+    $display("[%0d] atomic errors: 4-byte location beside a double-bit half word", cycle);
+    at.offset = 6'd40;
+    row = row_at(113, 4, 1);
+    send_atomic(DC_ATOMIC, 11, 113, 4, 9, at);
+    wait_idle();
+    check(at_results[$].sent && !at_results[$].performed,
+          "a 4-byte location in a poisoned word is not performed");
+    check_line(113, 4, "poisoned word of a 4-byte location");
+
+    $display("[%0d] atomic errors: single-bit errors in the beat not targeted are scrubbed", cycle);
+    for (int target = 0; target < 2; target++) begin
+      write_line(12, 114, target);
+      wait_idle();
+      at.offset = target == 0 ? 6'd16 : 6'd56;
+      at.size = AT_SIZE_8;
+      at.op = AT_UMAX;
+      at.operand = {$urandom, $urandom};
+      row = row_at(114, target, 1 - target);
+      flip_data(row, 200);
+      flip_check(row_at(114, target, target), 9);
+      errs_before = errs_checked;
+      send_atomic(DC_ATOMIC, 13, 114, target, 10, at, 1'b1, 0, INJ_SINGLE, INJ_SINGLE);
+      wait_idle();
+      check(errs_checked == errs_before + 2, "DATA_CORR logged for both beats");
+      check(at_results[$].performed, "performed over corrected beats");
+      check_line(114, target, "both beats rewritten with clean check bits");
+    end
+
+    $display("[%0d] atomic errors: line buffer base over a poisoned way", cycle);
+    write_line(14, 115, 5);
+    wait_idle();
+    inject_double(row_at(115, 5, 0), 2);
+    at.offset = 6'd0;
+    line = line_with(at, 64'd77);
+    load_line_data(15, line[0+:BEAT_WIDTH], line[BEAT_WIDTH+:BEAT_WIDTH]);
+    send_atomic(DC_ATOMIC_LB, 15, 115, 5, 11, at, 1'b1);
+    wait_idle();
+    check(at_results[$].performed && row_double(row_at(115, 5, 0)) == '0,
+          "line buffer base replaces the poisoned way");
+    check_line(115, 5, "line written from the line buffer");
+  endtask
+
+  // Directed: atomics against the commands around them
+  task automatic test_atomic_order();
+    atomic_t at;
+    int first;
+    int holds_before;
+    int slot;
+    int outputs_before;
+    logic [LINE_WIDTH-1:0] line;
+
+    $display("[%0d] atomic order: atomics on one line with reads between", cycle);
+    write_line(1, 116, 0);
+    write_line(2, 116, 1);
+    wait_idle();
+    at = '0;
+    at.op = AT_ADD;
+    at.size = AT_SIZE_8;
+    at.offset = 6'd24;
+    at.operand = 64'd1;
+    for (int i = 0; i < 6; i++) begin
+      send_atomic(DC_ATOMIC, 3 + i, 116, 0, i, at);
+      send(DC_READ_RSP, 10 + i, 116, 0, 6 + i);
+      send(DC_READ_WB, 16 + i, 116, 1, i);
+    end
+    wait_idle();
+    check_line(116, 0, "counter after atomics with reads between");
+    for (int i = 1; i < 6; i++) begin
+      check(at_results[$-i+1].old_value == at_results[$-i].old_value + 1,
+            "each atomic sees the one before it");
+    end
+
+    $display("[%0d] atomic order: back-to-back atomics on one line", cycle);
+    first = at_issue_cycles.size();
+    for (int i = 0; i < 8; i++) begin
+      at.op = (i % 3 == 2) ? AT_CAS : AT_ADD;
+      at.compare = 64'd0;
+      send_atomic(DC_ATOMIC, 3 + i, 116, 0, i, at);
+    end
+    wait_idle();
+    check_line(116, 0, "counter after back-to-back atomics");
+    for (int i = first + 1; i < at_issue_cycles.size(); i++) begin
+      check(at_issue_cycles[i] - at_issue_cycles[i-1] == 9, "atomics on one line issue 9 cycles apart");
+    end
+    $display("[%0d] atomic order: one line, %0d cycles from atomic to atomic", cycle,
+             at_issue_cycles[$] - at_issue_cycles[$-1]);
+
+    $display("[%0d] atomic order: atomics on different lines back to back", cycle);
+    for (int way = 0; way < 16; way++) begin
+      write_line(way, 117, way);
+    end
+    wait_idle();
+    first = at_issue_cycles.size();
+    for (int way = 0; way < 16; way++) begin
+      at = random_atomic();
+      send_atomic(way % 2 == 0 ? DC_ATOMIC : DC_ATOMIC, 16 + way, 117, way, way, at);
+    end
+    wait_idle();
+    for (int way = 0; way < 16; way++) begin
+      check_line(117, way, "atomics on different lines");
+    end
+    $display("[%0d] atomic order: %0d atomics on different lines in %0d cycles", cycle, 16,
+             at_issue_cycles[$] - at_issue_cycles[first]);
+    check(at_issue_cycles[$] - at_issue_cycles[first] <= 15 * 5,
+          "atomics on different lines issue every 5 cycles");
+
+    $display("[%0d] atomic order: read and write of the line right behind an atomic", cycle);
+    holds_before = hold_cycles;
+    load_line(20, SRC_PUTM);
+    wait_idle();
+    at = random_atomic();
+    send_atomic(DC_ATOMIC, 1, 117, 3, 1, at);
+    send(DC_READ_RSP, 2, 117, 3, 2);
+    at = random_atomic();
+    send_atomic(DC_ATOMIC, 3, 117, 4, 3, at);
+    send(DC_WRITE, 20, 117, 4, 0);
+    send(DC_READ_IO, 4, 117, 4, 0);
+    wait_idle();
+    check(hold_cycles > holds_before, "the read and the write waited for the atomic");
+    check_line(117, 3, "read right behind an atomic");
+    check_line(117, 4, "write right behind an atomic");
+
+    $display("[%0d] atomic order: copy of an atomic's line, atomic on a copy's target", cycle);
+    at = random_atomic();
+    send_atomic(DC_ATOMIC, 5, 117, 5, 4, at);
+    send_copy(6, 117, 5, 6);
+    at = random_atomic();
+    send_atomic(DC_ATOMIC, 7, 117, 6, 5, at);
+    send(DC_READ_RSP, 8, 117, 6, 6);
+    wait_idle();
+    check_line(117, 5, "source of a copy behind an atomic");
+    check_line(117, 6, "target of a copy with an atomic behind");
+
+    $display("[%0d] atomic order: merge and atomic with no tracker hold", cycle);
+    load_port(9, random_strb(2), random_strb(1));
+    send(DC_MERGE, 9, 117, 7, 0);
+    cmd_q[$].no_hold = 1'b1;
+    at = random_atomic();
+    send_atomic(DC_ATOMIC, 10, 117, 7, 7, at, 1'b0, 0, INJ_NONE, INJ_NONE, 1'b1);
+    send(DC_READ_RSP, 11, 117, 7, 8);
+    cmd_q[$].no_hold = 1'b1;
+    load_port(12, random_strb(1), random_strb(2));
+    send(DC_MERGE, 12, 117, 7, 0);
+    cmd_q[$].no_hold = 1'b1;
+    send(DC_READ_WB, 13, 117, 7, 9);
+    cmd_q[$].no_hold = 1'b1;
+    wait_idle();
+    check_line(117, 7, "merges and an atomic on one line");
+
+    $display("[%0d] atomic order: corrected reads of other lines right behind an atomic", cycle);
+    write_line(16, 118, 0);
+    write_line(17, 118, 1);
+    wait_idle();
+    for (int i = 0; i < 2; i++) begin
+      flip_data(row_at(118, 1, i), 40 + i);
+      at = random_atomic();
+      send_atomic(DC_ATOMIC, 18, 118, 0, 12, at);
+      send(DC_READ_RSP, 19, 118, 1, 13, 1'b1, i == 0 ? INJ_SINGLE : INJ_NONE, i == 1 ? INJ_SINGLE : INJ_NONE);
+      wait_idle();
+      check_line(118, 1, "read scrubbed behind an atomic");
+      check_line(118, 0, "atomic ahead of a scrubbed read");
+    end
+
+    $display("[%0d] atomic order: the head waits for its operand beat", cycle);
+    first = at_issue_cycles.size();
+    at = random_atomic();
+    send_atomic(DC_ATOMIC, 14, 117, 8, 10, at, 1'b0, -1);
+    slot = last_slot;
+    send(DC_READ_RSP, 15, 117, 9, 11);
+    repeat (30) @(posedge i_clk);
+    outputs_before = beats_checked;
+    repeat (10) @(posedge i_clk);
+    check(at_issue_cycles.size() == first && beats_checked == outputs_before,
+          "nothing issues while the operand is missing");
+    make_ready(slot);
+    wait_idle();
+    check(at_issue_cycles.size() == first + 1, "the atomic issued once its operand arrived");
+    check_line(117, 8, "atomic after its operand wait");
+  endtask
+
+  // Random: atomics among reads, writes, merges and copies of a few sets
+  task automatic test_atomic_random(int count);
+    int lines[$];
+    $display("[%0d] atomic random: %0d commands", cycle, count);
+    for (int n = 0; n < count; n++) begin
+      int choice = $urandom_range(0, 15);
+      int entry = $urandom_range(0, TRK_ENTRIES - 1);
+      int set = 120 + $urandom_range(0, 2);
+      int way = $urandom_range(0, 5);
+      int src_way = 0;
+      data_cmd_e kind;
+      if (lines.size() == 0 || choice < 2) begin
+        kind = (choice % 2 == 1) ? DC_FILL : DC_WRITE;
+      end else if (choice < 8) begin
+        kind = (choice % 2 == 1) ? DC_ATOMIC : DC_ATOMIC_LB;
+      end else begin
+        data_cmd_e kinds[8] = '{DC_READ_RSP, DC_READ_WB, DC_READ_IO, DC_MERGE, DC_IO_WRITE,
+                                DC_COPY, DC_LB_RSP, DC_MERGE_LB};
+        kind = kinds[$urandom_range(0, 7)];
+      end
+      if (reads_array(kind)) begin
+        int pick = lines[$urandom_range(0, lines.size() - 1)];
+        set = pick / WAYS;
+        way = pick % WAYS;
+      end
+      if (kind == DC_COPY) begin
+        src_way = way;
+        way = (src_way + $urandom_range(1, 5)) % 6;
+      end
+      if (reads_lb(kind)) begin
+        reuse_or_load_line(entry);
+      end
+      if (from_port(kind)) begin
+        if (kind == DC_IO_WRITE) begin
+          new_port_line(entry, '1, '1);
+        end else begin
+          new_port_line(entry, random_strb($urandom_range(0, 3)), random_strb($urandom_range(0, 3)));
+        end
+      end
+      if (writes_merged(kind) || is_atomic(kind) || kind inside {DC_FILL, DC_WRITE}) begin
+        if (!((set * WAYS + way) inside {lines})) begin
+          lines.push_back(set * WAYS + way);
+        end
+      end
+      if (kind == DC_COPY) begin
+        send_copy(entry, set, src_way, way);
+      end else if (is_atomic(kind)) begin
+        send_atomic(kind, entry, set, way, $urandom_range(0, 15), random_atomic(),
+                    1'($urandom_range(0, 1)), $urandom_range(0, 1) ? 0 : $urandom_range(0, 12));
+      end else begin
+        send(kind, entry, set, way, $urandom_range(0, 15), 1'($urandom_range(0, 1)));
+      end
+      while (cmd_q.size() > 12) begin
+        @(posedge i_clk);
+      end
+      if ($urandom_range(0, 15) == 0) begin
+        repeat ($urandom_range(1, 12)) @(posedge i_clk);
+      end
+    end
+    wait_idle();
+    foreach (lines[i]) begin
+      check_line(lines[i] / WAYS, lines[i] % WAYS, "after random atomics");
+    end
+  endtask
+
   // Check the poison encoding of the ECC block on its own
   beat_t poison_data;
   logic [WORDS_PER_BEAT-1:0] poison_mask;
@@ -1697,6 +2396,13 @@ module tb;
     copies_sent = 0;
     copies_done = 0;
     copy_hold_cycles = 0;
+    hold_cycles = 0;
+    atomics_sent = 0;
+    atomics_done = 0;
+    slot_busy = '0;
+    for (int slot = 0; slot < AT_SLOTS; slot++) begin
+      slot_ready_cycle[slot] = -1;
+    end
     first_io_cycle = -1;
     first_wb_cycle = -1;
     i_io_wd_data = '0;
@@ -1719,6 +2425,11 @@ module tb;
     test_copy_errors();
     test_copy_order();
     test_copy_random(RANDOM_COMMANDS);
+    test_atomic_values();
+    test_atomic_ops();
+    test_atomic_errors();
+    test_atomic_order();
+    test_atomic_random(RANDOM_COMMANDS);
     test_reset();
 
     check(exp_beats.size() == 0 && exp_done.size() == 0 && exp_errs.size() == 0 &&
@@ -1730,6 +2441,9 @@ module tb;
     $display("data_array: %0d of %0d copies completed, %0d cycles of a command held behind a copy",
              copies_done, copies_sent, copy_hold_cycles);
     check(copies_done == copies_sent, "every copy completed");
+    $display("data_array: %0d of %0d atomics completed, %0d cycles of a head held", atomics_done,
+             atomics_sent, hold_cycles);
+    check(atomics_done == atomics_sent, "every atomic completed");
     if (errors == 0) begin
       $display("data_array: TEST PASSED");
     end else begin
