@@ -329,9 +329,10 @@ module gw_data_array
   logic                             at_load;
   logic       [               63:0] at_value;
   beat_strb_t                       at_strb;
-  beat_strb_t                       at_strb_r;
-  logic                             at_target_r;
-  logic       [WORD_INDEX_BITS-1:0] at_word_r;
+  logic                             at_target;
+  logic                             at_last;
+  logic                             at_fail_nxt;
+  beat_strb_t                       at_wr_strb_r      [BEATS_PER_LINE];
   beat_t                            at_data_r         [BEATS_PER_LINE];
   logic       [ WORDS_PER_BEAT-1:0] at_double_r       [BEATS_PER_LINE];
   // The atomic's steps use its entry, kind, slot, row and base flag
@@ -342,8 +343,8 @@ module gw_data_array
   logic                             at_merging;
   logic                             at_beat;
   beat_t                            at_cur_data;
-  logic                             at_clean_err;
-  logic                             at_fail;
+  logic                             at_clean_err_r;
+  logic                             at_fail_r;
   logic                             at_write_nxt;
   logic                             at_rsp_valid;
   logic                             at_done;
@@ -557,8 +558,8 @@ module gw_data_array
   end
 
   // Load the ALU from the output stage of the location's beat
-  assign at_load = out_valid_r && out_ctl_r.atomic &&
-      out_ctl_r.beat == at_field_r.offset[LINE_OFFSET_BITS-1];
+  assign at_target = at_field_r.offset[LINE_OFFSET_BITS-1];
+  assign at_load = out_valid_r && out_ctl_r.atomic && out_ctl_r.beat == at_target;
 
   gw_data_atomic u_atomic (
       .i_clk    (i_clk),
@@ -572,22 +573,29 @@ module gw_data_array
       .o_value  (at_value)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (at_load) begin
-      at_strb_r   <= at_strb;
-      at_target_r <= at_field_r.offset[LINE_OFFSET_BITS-1];
-      at_word_r   <= at_field_r.offset[4:3];
-    end
-  end
-
   // Hold both beats as read
   always_ff @(posedge i_clk) begin
     if (out_valid_r && out_ctl_r.atomic) begin
       at_data_r[out_ctl_r.beat]   <= out_data_r;
       at_double_r[out_ctl_r.beat] <= out_double_word_r;
     end
-    if (out_valid_r && out_ctl_r.atomic && out_ctl_r.beat) begin
+  end
+
+  // Decide once both beats are checked
+  // A clean line with any uncorrectable word is answered by a refill, so the
+  // atomic sends and writes nothing. A dirty line with an uncorrectable
+  // location is written back as read and answered with the error flag.
+  assign at_last = out_valid_r && out_ctl_r.atomic && out_ctl_r.beat;
+  assign at_fail_nxt = at_target ? out_double_word_r[at_field_r.offset[4:3]] :
+      at_double_r[0][at_field_r.offset[4:3]];
+
+  always_ff @(posedge i_clk) begin
+    if (at_last) begin
       at_ctl_r <= out_ctl_r;
+      at_clean_err_r <= out_ctl_r.clean_base && (at_double_r[0] != '0 || out_double_word_r != '0);
+      at_fail_r <= at_fail_nxt;
+      at_wr_strb_r[0] <= (!at_target && !at_fail_nxt) ? at_strb : '0;
+      at_wr_strb_r[1] <= (at_target && !at_fail_nxt) ? at_strb : '0;
     end
   end
 
@@ -597,7 +605,7 @@ module gw_data_array
     if (!i_rst_n) begin
       at_step_r <= '0;
     end else begin
-      at_step_r <= {at_step_r[1:0], out_valid_r && out_ctl_r.atomic && out_ctl_r.beat};
+      at_step_r <= {at_step_r[1:0], at_last};
     end
   end
 
@@ -605,14 +613,8 @@ module gw_data_array
   assign at_beat = at_step_r[1];
   assign at_cur_data = at_data_r[at_beat];
 
-  // Decide from the beats as read
-  // A clean line with any uncorrectable word is answered by a refill, so the
-  // atomic sends and writes nothing. A dirty line with an uncorrectable
-  // location is written back as read and answered with the error flag.
-  assign at_clean_err = at_ctl_r.clean_base && (at_double_r[0] != '0 || at_double_r[1] != '0);
-  assign at_fail = at_double_r[at_target_r][at_word_r];
-  assign at_write_nxt = at_merging && !at_clean_err;
-  assign at_rsp_valid = at_merging && !at_clean_err;
+  assign at_write_nxt = at_merging && !at_clean_err_r;
+  assign at_rsp_valid = at_merging && !at_clean_err_r;
   assign at_done = at_step_r[2];
 
   // Merge over the corrected base and encode
@@ -620,7 +622,7 @@ module gw_data_array
   assign merge_base = at_merging ? at_cur_data : out_data_r;
   assign merge_base_double = at_merging ? at_double_r[at_beat] : out_double_word_r;
   assign merge_port = at_merging ? {WORDS_PER_BEAT{at_value}} : wd_data_r;
-  assign merge_strb = !at_merging ? wd_strb_r : (at_beat == at_target_r && !at_fail) ? at_strb_r : '0;
+  assign merge_strb = at_merging ? at_wr_strb_r[at_beat] : wd_strb_r;
 
   gw_data_merge u_merge (
       .i_base_data  (merge_base),
@@ -752,12 +754,12 @@ module gw_data_array
   // Send zeros with an error-only answer from the line buffer, which holds
   // whatever line the entry had before
   assign o_rsp_wr_data = at_merging ? at_cur_data : out_ctl_r.io_err ? '0 : out_data_r;
-  assign o_rsp_wr_err = at_merging ? at_fail : out_double_r || out_ctl_r.io_err;
+  assign o_rsp_wr_err = at_merging ? at_fail_r : out_double_r || out_ctl_r.io_err;
 
   // Announce beat 1 from the correction stage, which always moves on to the
   // output stage in the next cycle, or from the atomic's first step
   assign o_rsp_next_valid = (cor_valid_r && cor_ctl_r.to_rsp && cor_ctl_r.beat) ||
-      (at_step_r[0] && !at_clean_err);
+      (at_step_r[0] && !at_clean_err_r);
   assign o_rsp_next_slot = at_step_r[0] ? at_ctl_r.rsp_slot : cor_ctl_r.rsp_slot;
 
   assign o_wbd_valid = out_valid_r && out_ctl_r.to_wb;
@@ -802,7 +804,7 @@ module gw_data_array
   assign o_done_valid = out_done || wr_done || at_done;
   assign o_done_entry = at_done ? at_ctl_r.entry : wr_done ? wr_ctl_r.entry : out_ctl_r.entry;
   assign o_done_kind = at_done ? at_ctl_r.kind : wr_done ? wr_ctl_r.kind : out_ctl_r.kind;
-  assign o_done_err = at_done ? at_clean_err : wr_done ? merge_err_r && wr_ctl_r.clean_base :
+  assign o_done_err = at_done ? at_clean_err_r : wr_done ? merge_err_r && wr_ctl_r.clean_base :
       done_err_r || out_double_r || (out_ctl_r.io_err && out_ctl_r.to_io);
 
   // Report data errors
@@ -876,7 +878,7 @@ module gw_data_array
   logic at_write;
   row_t at_write_row;
 
-  assign at_write = (at_step_r[1] || at_step_r[2]) && !at_clean_err;
+  assign at_write = (at_step_r[1] || at_step_r[2]) && !at_clean_err_r;
   assign at_write_row = {at_ctl_r.wr_row[ROW_BITS-1:1], at_step_r[2]};
 
   a_merge_write_matches :
@@ -924,7 +926,7 @@ module gw_data_array
       head_row_pending = 1'b1;
     end
     for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
-      if (at_step_r != '0 && !at_clean_err &&
+      if (at_step_r != '0 && !at_clean_err_r &&
           ({at_ctl_r.wr_row[ROW_BITS-1:1], beat[0]} == head_row ||
            {at_ctl_r.wr_row[ROW_BITS-1:1], beat[0]} == head_wr_row)) begin
         head_row_pending = 1'b1;
@@ -961,12 +963,12 @@ module gw_data_array
 
   a_atomic_done_with_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   at_done |-> (at_clean_err ? !merge_write : merge_write && rewrite_row_r[0]))
+                   at_done |-> (at_clean_err_r ? !merge_write : merge_write && rewrite_row_r[0]))
   else $error("atomic completed away from its last write");
 
   a_atomic_clean_err_silent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   at_merging && at_clean_err |-> !at_rsp_valid && !at_write_nxt)
+                   at_merging && at_clean_err_r |-> !at_rsp_valid && !at_write_nxt)
   else $error("atomic over a failed clean base sent or wrote a beat");
 
   a_copy_ways_differ :

@@ -204,7 +204,6 @@ module tb;
   int atomics_sent;
   int atomics_done;
   int last_slot;
-  int hold_cycles;
 
   int cycle;
   int errors;
@@ -226,6 +225,7 @@ module tb;
   int last_push_cycle;
   int first_beat_cycle;
   bit measure_latency;
+  string test_name;
   bit quiet_lb;
 
   // Clock and watchdog
@@ -1810,9 +1810,6 @@ module tb;
     if (i_rst_n && dut.issue && dut.head_atomic && !dut.head_beat) begin
       at_issue_cycles.push_back(cycle);
     end
-    if (i_rst_n && dut.head_hold && dut.u_queue.head_valid) begin
-      hold_cycles++;
-    end
   end
 
   // Load a given line into the line buffer of an idle entry
@@ -2151,7 +2148,7 @@ module tb;
           "atomics on different lines issue every 5 cycles");
 
     $display("[%0d] atomic order: read and write of the line right behind an atomic", cycle);
-    holds_before = hold_cycles;
+    holds_before = copy_hold_cycles;
     load_line(20, SRC_PUTM);
     wait_idle();
     at = random_atomic();
@@ -2162,7 +2159,7 @@ module tb;
     send(DC_WRITE, 20, 117, 4, 0);
     send(DC_READ_IO, 4, 117, 4, 0);
     wait_idle();
-    check(hold_cycles > holds_before, "the read and the write waited for the atomic");
+    check(copy_hold_cycles > holds_before, "the read and the write waited for the atomic");
     check_line(117, 3, "read right behind an atomic");
     check_line(117, 4, "write right behind an atomic");
 
@@ -2396,7 +2393,6 @@ module tb;
     copies_sent = 0;
     copies_done = 0;
     copy_hold_cycles = 0;
-    hold_cycles = 0;
     atomics_sent = 0;
     atomics_done = 0;
     slot_busy = '0;
@@ -2411,26 +2407,42 @@ module tb;
     repeat (4) @(negedge i_clk);
     i_rst_n = 1'b1;
 
-    test_poison();
-    test_check_correction();
-    test_kinds();
-    test_same_row();
-    test_errors();
-    test_contention();
-    test_random(RANDOM_COMMANDS);
-    test_io_kinds();
-    test_io_errors();
-    test_io_back_to_back();
-    test_io_random(RANDOM_COMMANDS);
-    test_copy_errors();
-    test_copy_order();
-    test_copy_random(RANDOM_COMMANDS);
-    test_atomic_values();
-    test_atomic_ops();
-    test_atomic_errors();
-    test_atomic_order();
-    test_atomic_random(RANDOM_COMMANDS);
-    test_reset();
+    // Run every test, or with +TEST=atomic the atomic tests and a longer
+    // random run of them
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "all";
+    end
+    $display("data_array: test %s", test_name);
+    if (test_name == "all") begin
+      test_poison();
+      test_check_correction();
+      test_kinds();
+      test_same_row();
+      test_errors();
+      test_contention();
+      test_random(RANDOM_COMMANDS);
+      test_io_kinds();
+      test_io_errors();
+      test_io_back_to_back();
+      test_io_random(RANDOM_COMMANDS);
+      test_copy_errors();
+      test_copy_order();
+      test_copy_random(RANDOM_COMMANDS);
+      test_atomic_values();
+      test_atomic_ops();
+      test_atomic_errors();
+      test_atomic_order();
+      test_atomic_random(RANDOM_COMMANDS);
+      test_reset();
+    end else if (test_name == "atomic") begin
+      test_atomic_values();
+      test_atomic_ops();
+      test_atomic_errors();
+      test_atomic_order();
+      test_atomic_random(4 * RANDOM_COMMANDS);
+    end else begin
+      $fatal(1, "unknown test %s", test_name);
+    end
 
     check(exp_beats.size() == 0 && exp_done.size() == 0 && exp_errs.size() == 0 &&
           exp_fetch.size() == 0, "every expected output seen");
@@ -2438,11 +2450,10 @@ module tb;
              beats_checked, dones_checked, errs_checked, scrub_writes);
     $display("data_array: %0d port read beats, %0d port fetches, %0d merged line writes checked",
              io_beats_checked, fetches_checked, merge_writes);
-    $display("data_array: %0d of %0d copies completed, %0d cycles of a command held behind a copy",
+    $display("data_array: %0d of %0d copies completed, %0d cycles of a command held at the head",
              copies_done, copies_sent, copy_hold_cycles);
     check(copies_done == copies_sent, "every copy completed");
-    $display("data_array: %0d of %0d atomics completed, %0d cycles of a head held", atomics_done,
-             atomics_sent, hold_cycles);
+    $display("data_array: %0d of %0d atomics completed", atomics_done, atomics_sent);
     check(atomics_done == atomics_sent, "every atomic completed");
     if (errors == 0) begin
       $display("data_array: TEST PASSED");
