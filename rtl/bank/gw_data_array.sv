@@ -332,9 +332,14 @@ module gw_data_array
   logic                             at_target;
   logic                             at_last;
   logic                             at_fail_nxt;
-  beat_strb_t                       at_wr_strb_r      [BEATS_PER_LINE];
-  beat_t                            at_data_r         [BEATS_PER_LINE];
-  logic       [ WORDS_PER_BEAT-1:0] at_double_r       [BEATS_PER_LINE];
+  beat_t                            at_base_r;
+  logic       [ WORDS_PER_BEAT-1:0] at_base_double_r;
+  beat_strb_t                       at_base_strb_r;
+  beat_t                            at_next_r;
+  logic       [ WORDS_PER_BEAT-1:0] at_next_double_r;
+  beat_strb_t                       at_next_strb_r;
+  logic       [ WORDS_PER_BEAT-1:0] at_merge_copy_r;
+  logic                             at_answer_r;
   // The atomic's steps use its entry, kind, slot, row and base flag
   /* verilator lint_off UNUSEDSIGNAL */
   beat_ctl_t                        at_ctl_r;
@@ -342,7 +347,6 @@ module gw_data_array
   logic       [                2:0] at_step_r;
   logic                             at_merging;
   logic                             at_beat;
-  beat_t                            at_cur_data;
   logic                             at_clean_err_r;
   logic                             at_fail_r;
   logic                             at_write_nxt;
@@ -574,10 +578,20 @@ module gw_data_array
   );
 
   // Hold both beats as read
+  // The beat to answer and merge is always in the base register, beat 0
+  // first and beat 1 behind it, so the merge stage selects between two
+  // registers only.
   always_ff @(posedge i_clk) begin
-    if (out_valid_r && out_ctl_r.atomic) begin
-      at_data_r[out_ctl_r.beat]   <= out_data_r;
-      at_double_r[out_ctl_r.beat] <= out_double_word_r;
+    if (out_valid_r && out_ctl_r.atomic && !out_ctl_r.beat) begin
+      at_base_r        <= out_data_r;
+      at_base_double_r <= out_double_word_r;
+    end else if (at_step_r[0]) begin
+      at_base_r        <= at_next_r;
+      at_base_double_r <= at_next_double_r;
+    end
+    if (at_last) begin
+      at_next_r        <= out_data_r;
+      at_next_double_r <= out_double_word_r;
     end
   end
 
@@ -587,31 +601,37 @@ module gw_data_array
   // location is written back as read and answered with the error flag.
   assign at_last = out_valid_r && out_ctl_r.atomic && out_ctl_r.beat;
   assign at_fail_nxt = at_target ? out_double_word_r[at_field_r.offset[4:3]] :
-      at_double_r[0][at_field_r.offset[4:3]];
+      at_base_double_r[at_field_r.offset[4:3]];
 
   always_ff @(posedge i_clk) begin
     if (at_last) begin
       at_ctl_r <= out_ctl_r;
-      at_clean_err_r <= out_ctl_r.clean_base && (at_double_r[0] != '0 || out_double_word_r != '0);
+      at_clean_err_r <= out_ctl_r.clean_base && (at_base_double_r != '0 || out_double_word_r != '0);
       at_fail_r <= at_fail_nxt;
-      at_wr_strb_r[0] <= (!at_target && !at_fail_nxt) ? at_strb : '0;
-      at_wr_strb_r[1] <= (at_target && !at_fail_nxt) ? at_strb : '0;
+      at_base_strb_r <= (!at_target && !at_fail_nxt) ? at_strb : '0;
+      at_next_strb_r <= (at_target && !at_fail_nxt) ? at_strb : '0;
+    end else if (at_step_r[0]) begin
+      at_base_strb_r <= at_next_strb_r;
     end
   end
 
   // Step through the cycles after the second beat: answer and merge beat 0,
   // then answer and merge beat 1 while beat 0 is written, then write beat 1
+  // Keep a copy of the merge select for each word, as the write selects do
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       at_step_r <= '0;
+      at_merge_copy_r <= '0;
+      at_answer_r <= 1'b0;
     end else begin
       at_step_r <= {at_step_r[1:0], at_last};
+      at_merge_copy_r <= {WORDS_PER_BEAT{at_last || at_step_r[0]}};
+      at_answer_r <= at_last || at_step_r[0];
     end
   end
 
   assign at_merging = at_step_r[0] || at_step_r[1];
   assign at_beat = at_step_r[1];
-  assign at_cur_data = at_data_r[at_beat];
 
   assign at_write_nxt = at_merging && !at_clean_err_r;
   assign at_rsp_valid = at_merging && !at_clean_err_r;
@@ -619,10 +639,18 @@ module gw_data_array
 
   // Merge over the corrected base and encode
   assign merge_from_out = out_valid_r && out_ctl_r.late_write;
-  assign merge_base = at_merging ? at_cur_data : out_data_r;
-  assign merge_base_double = at_merging ? at_double_r[at_beat] : out_double_word_r;
-  assign merge_port = at_merging ? {WORDS_PER_BEAT{at_value}} : wd_data_r;
-  assign merge_strb = at_merging ? at_wr_strb_r[at_beat] : wd_strb_r;
+  for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_merge_word
+    localparam int WORD_BYTES = BEAT_STRB_WIDTH / WORDS_PER_BEAT;
+
+    assign merge_base[word*WORD_WIDTH+:WORD_WIDTH] = at_merge_copy_r[word] ?
+        at_base_r[word*WORD_WIDTH+:WORD_WIDTH] : out_data_r[word*WORD_WIDTH+:WORD_WIDTH];
+    assign merge_base_double[word] = at_merge_copy_r[word] ? at_base_double_r[word] :
+        out_double_word_r[word];
+    assign merge_port[word*WORD_WIDTH+:WORD_WIDTH] = at_merge_copy_r[word] ? at_value :
+        wd_data_r[word*WORD_WIDTH+:WORD_WIDTH];
+    assign merge_strb[word*WORD_BYTES+:WORD_BYTES] = at_merge_copy_r[word] ?
+        at_base_strb_r[word*WORD_BYTES+:WORD_BYTES] : wd_strb_r[word*WORD_BYTES+:WORD_BYTES];
+  end
 
   gw_data_merge u_merge (
       .i_base_data  (merge_base),
@@ -749,12 +777,12 @@ module gw_data_array
   // Answer an atomic from its held beats. The line as read is sent once
   // both beats are checked, and the response slot is its own.
   assign o_rsp_wr_valid = (out_valid_r && out_ctl_r.to_rsp) || at_rsp_valid;
-  assign o_rsp_wr_slot = at_merging ? at_ctl_r.rsp_slot : out_ctl_r.rsp_slot;
-  assign o_rsp_wr_beat = at_merging ? at_beat : out_ctl_r.beat;
+  assign o_rsp_wr_slot = at_answer_r ? at_ctl_r.rsp_slot : out_ctl_r.rsp_slot;
+  assign o_rsp_wr_beat = at_answer_r ? at_beat : out_ctl_r.beat;
   // Send zeros with an error-only answer from the line buffer, which holds
   // whatever line the entry had before
-  assign o_rsp_wr_data = at_merging ? at_cur_data : out_ctl_r.io_err ? '0 : out_data_r;
-  assign o_rsp_wr_err = at_merging ? at_fail_r : out_double_r || out_ctl_r.io_err;
+  assign o_rsp_wr_data = at_answer_r ? at_base_r : out_ctl_r.io_err ? '0 : out_data_r;
+  assign o_rsp_wr_err = at_answer_r ? at_fail_r : out_double_r || out_ctl_r.io_err;
 
   // Announce beat 1 from the correction stage, which always moves on to the
   // output stage in the next cycle, or from the atomic's first step
@@ -956,6 +984,10 @@ module gw_data_array
                                      out_ctl_r.late_write)) &&
                    !(at_step_r[0] && cor_valid_r && cor_ctl_r.to_rsp && cor_ctl_r.beat))
   else $error("atomic answer or merge met another beat");
+
+  a_atomic_selects_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   at_merge_copy_r == {WORDS_PER_BEAT{at_merging}} && at_answer_r == at_merging);
 
   a_atomic_done_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) at_done |-> !out_done && !wr_done)
