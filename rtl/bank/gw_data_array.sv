@@ -615,9 +615,10 @@ module gw_data_array
     end
   end
 
-  // Step through the cycles after the second beat: answer and merge beat 0,
-  // then answer and merge beat 1 while beat 0 is written, then write beat 1
-  // Keep a copy of the merge select for each word, as the write selects do
+  // Step through the cycles after the second beat
+  // The first step answers and merges beat 0, the second answers and merges
+  // beat 1 while beat 0 is written, and the third writes beat 1. The merge
+  // select has a copy for each word, as the write selects do.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       at_step_r <= '0;
