@@ -2092,7 +2092,7 @@ module tb;
     int outputs_before;
     logic [LINE_WIDTH-1:0] line;
 
-    $display("[%0d] atomic order: atomics on one line with reads between", cycle);
+    $display("[%0d] atomic order: latency of one atomic", cycle);
     write_line(1, 116, 0);
     write_line(2, 116, 1);
     wait_idle();
@@ -2101,6 +2101,15 @@ module tb;
     at.size = AT_SIZE_8;
     at.offset = 6'd24;
     at.operand = 64'd1;
+    measure_latency = 1'b1;
+    send_atomic(DC_ATOMIC, 3, 116, 0, 0, at);
+    wait_idle();
+    $display("[%0d] atomic order: queue to first response beat %0d cycles, to done %0d", cycle,
+             first_beat_cycle - last_push_cycle, last_done_cycle - last_push_cycle);
+    check(first_beat_cycle - last_push_cycle == 7, "queue to first atomic response beat is 7 cycles");
+    check(last_done_cycle - last_push_cycle == 9, "queue to atomic done is 9 cycles");
+
+    $display("[%0d] atomic order: atomics on one line with reads between", cycle);
     for (int i = 0; i < 6; i++) begin
       send_atomic(DC_ATOMIC, 3 + i, 116, 0, i, at);
       send(DC_READ_RSP, 10 + i, 116, 0, 6 + i);
