@@ -775,8 +775,8 @@ module gw_data_array
       (sel_valid_r && sel_ctl_r.writes_array && sel_ctl_r.row == out_ctl_r.row) ||
       (cor_valid_r && cor_ctl_r.writes_array && cor_ctl_r.row == out_ctl_r.row);
 
-  // Answer an atomic from its held beats. The line as read is sent once
-  // both beats are checked, and the response slot is its own.
+  // Answer an atomic from its held beats, which are sent only once both
+  // are checked
   assign o_rsp_wr_valid = (out_valid_r && out_ctl_r.to_rsp) || at_rsp_valid;
   assign o_rsp_wr_slot = at_answer_r ? at_ctl_r.rsp_slot : out_ctl_r.rsp_slot;
   assign o_rsp_wr_beat = at_answer_r ? at_beat : out_ctl_r.beat;

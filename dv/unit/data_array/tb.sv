@@ -306,7 +306,7 @@ module tb;
     return line;
   endfunction
 
-  // New value of a location, worked on sign-extended values of the size
+  // Work out the new value of a location on sign-extended values of its size
   function automatic logic [63:0] atomic_value(atomic_t at, logic [63:0] old_value);
     longint unsigned mask = (at.size == AT_SIZE_8) ? 64'hffff_ffff_ffff_ffff : 64'hffff_ffff;
     longint unsigned a = old_value & mask;
@@ -1828,7 +1828,7 @@ module tb;
     end
   endtask
 
-  // Random line with a chosen value at an atomic's location
+  // Make a random line with a chosen value at an atomic's location
   function automatic logic [LINE_WIDTH-1:0] line_with(atomic_t at, logic [63:0] value);
     return put_location(random_beat(), random_beat(), at, value);
   endfunction
