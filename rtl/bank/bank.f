@@ -6,6 +6,7 @@ rtl/bank/gw_data_array.sv
 rtl/bank/gw_tag_ecc.sv
 rtl/bank/gw_repl.sv
 rtl/bank/gw_protocol.sv
+rtl/bank/gw_atomic_store.sv
 rtl/bank/gw_trk_pkg.sv
 rtl/bank/gw_trk_entry.sv
 rtl/bank/gw_trk_admit.sv

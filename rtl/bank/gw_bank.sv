@@ -55,6 +55,7 @@ module gw_bank
     input  trk_id_t i_putm_entry,
     input  logic    i_putm_beat,
     input  beat_t   i_putm_data,
+    input  logic    i_putm_atomic,
     output logic    o_putm_ready,
 
     // Response channel from the cores, routed by transaction id
@@ -239,6 +240,16 @@ module gw_bank
   data_cmd_e                      done_kind;
   logic                           done_err;
 
+  // Operand store
+  logic                           at_free;
+  logic      [ AT_SLOT_WIDTH-1:0] at_slot;
+  logic                           at_alloc;
+  logic                           trk_free_valid;
+  trk_id_t                        trk_free_entry;
+  atomic_t   [      AT_SLOTS-1:0] at_fields;
+  logic      [      AT_SLOTS-1:0] at_ready;
+  logic                           lb_putm_ready;
+
   // Error sources
   logic                           pipe_err_valid;
   err_evt_t                       pipe_err;
@@ -274,7 +285,12 @@ module gw_bank
       .i_adm_pf         (i_adm_pf),
       .o_adm_pf_take    (o_adm_pf_take),
       .o_adm_entry      (o_adm_entry),
-      .i_putm_take      (i_putm_valid && o_putm_ready),
+      .i_at_free        (at_free),
+      .i_at_slot        (at_slot),
+      .o_at_alloc       (at_alloc),
+      .o_free_valid     (trk_free_valid),
+      .o_free_entry     (trk_free_entry),
+      .i_putm_take      (i_putm_valid && !i_putm_atomic && o_putm_ready),
       .i_putm_entry     (i_putm_entry),
       .i_putm_beat      (i_putm_beat),
       .i_fill_take      (i_fill_valid && o_fill_ready),
@@ -407,6 +423,25 @@ module gw_bank
       .o_pf_event      (o_pf_event)
   );
 
+  // Take an atomic's operand beat into its slot rather than the line buffer
+  gw_atomic_store u_atomic_store (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .o_free_any   (at_free),
+      .o_alloc_slot (at_slot),
+      .i_alloc      (at_alloc),
+      .i_alloc_entry(o_adm_entry),
+      .i_write      (i_putm_valid && i_putm_atomic),
+      .i_write_entry(i_putm_entry),
+      .i_write_fields(i_putm_data[AT_FIELD_WIDTH-1:0]),
+      .i_free       (trk_free_valid),
+      .i_free_entry (trk_free_entry),
+      .o_fields     (at_fields),
+      .o_ready      (at_ready)
+  );
+
+  assign o_putm_ready = i_putm_atomic || lb_putm_ready;
+
   gw_data_array #(
       .SETS          (SETS),
       .CMD_FREE_WIDTH(CMD_FREE_WIDTH)
@@ -426,11 +461,11 @@ module gw_bank
       .i_lb_snp_beat  (lb_snp_beat),
       .i_lb_snp_data  (lb_snp_data),
       .o_lb_snp_ready (lb_snp_ready),
-      .i_lb_putm_valid(i_putm_valid),
+      .i_lb_putm_valid(i_putm_valid && !i_putm_atomic),
       .i_lb_putm_entry(i_putm_entry),
       .i_lb_putm_beat (i_putm_beat),
       .i_lb_putm_data (i_putm_data),
-      .o_lb_putm_ready(o_putm_ready),
+      .o_lb_putm_ready(lb_putm_ready),
       .o_rsp_wr_valid (o_rsp_wr_valid),
       .o_rsp_wr_slot  (o_rsp_wr_slot),
       .o_rsp_wr_beat  (o_rsp_wr_beat),

@@ -37,6 +37,7 @@ package gw_bank_pkg;
     logic resv_rsp;
     logic resv_tok;
     logic resv_wb;
+    logic [AT_SLOT_WIDTH-1:0] at_slot;
   } issue_t;
 
   // Outcome of a pass, returned to the tracker
@@ -87,6 +88,7 @@ package gw_bank_pkg;
     logic err_grant;
     logic load_short;
     logic tok_taken;
+    logic early;
   } result_t;
 
   // Decision of the protocol engine for one pass
@@ -125,6 +127,7 @@ package gw_bank_pkg;
     logic mem_err;
     logic load;
     logic load_short;
+    logic early;
   } action_t;
 
   // Protocol error info fields

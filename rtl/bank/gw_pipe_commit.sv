@@ -477,6 +477,7 @@ module gw_pipe_commit
     s5_res.tok_taken    = ld_disp && ld_tok;
     s5_res.no_fetch     = s5_act_r.no_fetch;
     s5_res.vic_addr     = tgt_line;
+    s5_res.early        = s5_act_r.early;
     if (s5_act_r.miss || ld_go) begin
       s5_res.vic_valid   = vic_valid;
       s5_res.vic_hold    = vic_valid;
@@ -516,6 +517,7 @@ module gw_pipe_commit
     s5_cmd.addr       = s5_op_r.addr;
     s5_cmd.io_err     = s5_act_r.io_err;
     s5_cmd.clean_base = s5_act_r.clean_base;
+    s5_cmd.at_slot    = s5_op_r.at_slot;
     o_cmd_valid       = s5_commit && s5_act_r.dc;
     if ((s5_act_r.miss || ld_disp) && vic_read) begin
       s5_cmd.kind = DC_READ_WB;

@@ -77,6 +77,33 @@ module gw_protocol
     return result;
   endfunction
 
+  // Perform an atomic and answer with the line as it was. Over an array line
+  // that was clean the entry keeps the line until the command is done,
+  // because a bad word there sends the atomic back as a miss.
+  function automatic action_t atomic(action_t act, data_cmd_e kind, logic clean_base);
+    action_t result;
+    result            = io_write(act, kind);
+    result.rsp        = 1'b1;
+    result.rsp_op     = RSPDN_ATOMIC_DATA;
+    result.clean_base = clean_base;
+    result.early      = !clean_base;
+    return result;
+  endfunction
+
+  // Answer an atomic with the error flag and no data
+  function automatic action_t atomic_err(action_t act);
+    action_t result;
+    result         = act;
+    result.rsp     = 1'b1;
+    result.rsp_op  = RSPDN_ATOMIC_DATA;
+    result.rsp_err = 1'b1;
+    result.io_err  = 1'b1;
+    result.dc      = 1'b1;
+    result.dc_kind = DC_LB_RSP;
+    result.next    = NX_FREE;
+    return result;
+  endfunction
+
   // Claim the way and snoop the L1 copies first
   function automatic action_t snoop(action_t act, sharers_t mask, fwd_op_e op);
     action_t result;
@@ -104,7 +131,7 @@ module gw_protocol
       // on its way even when the way holds no valid line, because a refill
       // may be about to install one there.
       PASS_REQ: begin
-        o_act.uses_way = i_hit || i_by_way;
+        o_act.uses_way = (i_hit || i_by_way) && i_op != OP_ATOMIC_BAD;
         case (i_op)
           OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE: begin
             if (!i_hit && i_set_retired) begin
@@ -219,6 +246,25 @@ module gw_protocol
               o_act            = io_write(o_act, DC_MERGE);
               o_act.clean_base = !i_state.dirty;
             end
+          end
+
+          // Every L1 copy is snooped away first, the requester's own
+          // included, and a miss allocates and performs in its fill pass
+          OP_ATOMIC: begin
+            if (!i_hit && i_set_retired) begin
+              o_act = atomic_err(o_act);
+            end else if (!i_hit) begin
+              o_act.miss = 1'b1;
+              o_act.next = NX_MISS;
+            end else if (i_sharers != '0) begin
+              o_act = snoop(o_act, i_sharers, FWD_SNP_INV);
+            end else begin
+              o_act = atomic(o_act, DC_ATOMIC, !i_state.dirty);
+            end
+          end
+
+          OP_ATOMIC_BAD: begin
+            o_act = atomic_err(o_act);
           end
 
           // A full-line stash miss allocates as a partial write miss does,
@@ -339,6 +385,10 @@ module gw_protocol
             o_act            = io_write(o_act, i_snoop_data ? DC_MERGE_LB : DC_MERGE);
             o_act.clean_base = !i_snoop_data && !i_state.dirty;
           end
+          OP_ATOMIC: begin
+            o_act = atomic(o_act, i_snoop_data ? DC_ATOMIC_LB : DC_ATOMIC,
+                           !i_snoop_data && !i_state.dirty);
+          end
           OP_MNT_CLEAN: begin
             o_act.claim         = i_snoop_data;
             o_act.dc            = i_snoop_data;
@@ -377,6 +427,19 @@ module gw_protocol
               o_act.mem_err   = 1'b1;
             end else begin
               o_act         = io_write(o_act, DC_MERGE_LB);
+              o_act.install = 1'b1;
+            end
+          end
+
+          // A refill error leaves the victim's way invalid and the atomic
+          // not performed
+          OP_ATOMIC: begin
+            if (i_fill_err) begin
+              o_act         = atomic_err(o_act);
+              o_act.claim   = 1'b1;
+              o_act.mem_err = 1'b1;
+            end else begin
+              o_act         = atomic(o_act, DC_ATOMIC_LB, 1'b0);
               o_act.install = 1'b1;
             end
           end
@@ -451,19 +514,24 @@ module gw_protocol
         endcase
       end
 
-      // Error grant taken back from the directory, or a partial write undone
-      // by dropping its line. That line was clean before the write, so memory
-      // still holds its value.
+      // Error grant taken back from the directory, or a partial write or an
+      // atomic undone by dropping its line. That line was clean before, so
+      // memory still holds its value.
       default: begin
         o_act.upd         = 1'b1;
         o_act.upd_sharers = others;
         if (others == '0) begin
           o_act.upd_state.dir = DIR_I;
         end
-        if (i_op == OP_IO_WRITE_PART) begin
+        if (i_op == OP_IO_WRITE_PART || i_op == OP_ATOMIC) begin
           o_act.drop        = 1'b1;
           o_act.upd_state   = '0;
           o_act.upd_sharers = '0;
+        end
+
+        // Decide the atomic again, now a miss that refills memory's copy
+        if (i_op == OP_ATOMIC) begin
+          o_act.next = NX_REPLAY;
         end
       end
     endcase

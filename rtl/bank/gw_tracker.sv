@@ -37,6 +37,14 @@ module gw_tracker
     output logic                     o_adm_pf_take,
     output trk_id_t                  o_adm_entry,
 
+    // Operand slots of atomics: the slot offered, its allocation, and the
+    // entry that frees
+    input  logic                     i_at_free,
+    input  logic [AT_SLOT_WIDTH-1:0] i_at_slot,
+    output logic                     o_at_alloc,
+    output logic                     o_free_valid,
+    output trk_id_t                  o_free_entry,
+
     // PutM and refill beats taken by the line buffer
     input logic    i_putm_take,
     input trk_id_t i_putm_entry,
@@ -162,6 +170,7 @@ module gw_tracker
   part_t                           adm_part;
   logic                            adm_quota;
   logic                            adm_pf;
+  logic                            adm_atomic;
   // Read only by the simulation checks
   // verilator lint_off UNUSEDSIGNAL
   logic                            pf_drop;
@@ -212,6 +221,7 @@ module gw_tracker
   logic        [      ENTRIES-1:0] set_after;
   logic                            set_spent;
   logic        [      ENTRIES-1:0] free_sel;
+  logic        [      ENTRIES-1:0] detach_sel;
   logic                            free_go;
   logic                            free_quota;
   part_t                           free_part;
@@ -225,6 +235,7 @@ module gw_tracker
   // Allocation of the previous cycle
   logic        [      ENTRIES-1:0] alloc_r;
   logic                            adm_quota_r;
+  logic        [AT_SLOT_WIDTH-1:0] adm_at_slot_r;
 
   // ---------------------------------------------------------------------
   // Units
@@ -268,13 +279,18 @@ module gw_tracker
       .o_msg            (adm_msg),
       .o_part           (adm_part),
       .o_quota          (adm_quota),
+      .o_atomic         (adm_atomic),
+      .i_at_free        (i_at_free),
       .o_pf_go          (adm_pf),
       .o_pf_drop        (pf_drop),
       .o_pf_load_block  (pf_load_block),
       .o_req_any        (req_any)
   );
 
-  assign o_adm_entry = adm_entry;
+  assign o_adm_entry  = adm_entry;
+  assign o_at_alloc   = adm_atomic;
+  assign o_free_valid = free_go;
+  assign o_free_entry = encode(entry_vec_t'(free_sel));
 
   // Register the allocation. Its entry and age order take it from these
   // registers and from the CAM stage's copy of the message in the next cycle.
@@ -286,7 +302,8 @@ module gw_tracker
         alloc_r[e] <= adm_go && adm_onehot[e];
       end
     end
-    adm_quota_r <= adm_quota;
+    adm_quota_r   <= adm_quota;
+    adm_at_slot_r <= i_at_slot;
   end
 
   gw_trk_chain #(
@@ -303,7 +320,7 @@ module gw_tracker
       .i_adm_pf        (adm_pf),
       .i_state         (state),
       .i_cond          (cond),
-      .i_free_sel      (free_sel),
+      .i_free_sel      (free_sel | detach_sel),
       .i_res_valid     (i_res_valid),
       .i_res           (i_res),
       .o_cam_id        (cam_id),
@@ -419,6 +436,7 @@ module gw_tracker
       .o_wake_level    (wake_level),
       .o_tok_wait      (o_tok_wait),
       .o_free_sel      (free_sel),
+      .o_detach_sel    (detach_sel),
       .o_free          (free_go),
       .o_free_quota    (free_quota),
       .o_free_part     (free_part),
@@ -466,6 +484,7 @@ module gw_tracker
     bus.adm_quota     = adm_quota_r;
     bus.adm_part      = cam_part;
     bus.adm_msg       = cam_msg;
+    bus.adm_at_slot   = adm_at_slot_r;
     bus.cam_id        = cam_id;
     bus.steal_id      = steal_id;
     bus.holder_id     = holder_id;
@@ -512,6 +531,7 @@ module gw_tracker
       evt[e].wake_req       = wake_req[e];
       evt[e].wake_vic       = wake_vic[e];
       evt[e].free           = free_sel[e];
+      evt[e].detach         = detach_sel[e];
       evt[e].seen           = seen[e];
     end
   end
@@ -543,6 +563,7 @@ module gw_tracker
       .i_cam_msg    (cam_msg),
       .i_cam_src    (cam_src),
       .i_cam_part   (cam_part),
+      .i_cam_at_slot(adm_at_slot_r),
       .o_issue_valid(o_issue_valid),
       .o_issue      (o_issue),
       .i_issue_take (i_issue_take),

@@ -34,6 +34,9 @@ module gw_trk_admit
     input  pf_req_t i_adm_pf,
     output logic    o_adm_pf_take,
 
+    // An operand slot is free for an atomic
+    input logic i_at_free,
+
     // Pass started by the pipeline this cycle
     input logic i_pass_start,
 
@@ -56,6 +59,7 @@ module gw_trk_admit
     output adm_msg_t                     o_msg,
     output part_t                        o_part,
     output logic                         o_quota,
+    output logic                         o_atomic,
 
     // Prefetch outcome of this cycle, and whether another source was admissible
     output logic o_pf_go,
@@ -71,6 +75,7 @@ module gw_trk_admit
   adm_msg_t [ADM_SOURCES-1:0]                  msg;
   part_t    [ADM_SOURCES-1:0]                  part;
   logic     [ADM_SOURCES-1:0]                  ok;
+  logic     [  NUM_CORES-1:0]                  at_ok;
   logic     [ADM_SOURCES-1:0]                  grant;
   logic     [  NUM_CORES-1:0]                  own_free;
   logic     [  NUM_CORES-1:0][    ENTRIES-1:0] own_pick;
@@ -181,10 +186,12 @@ module gw_trk_admit
     pool_onehot = POOL_SIZE'(lowest(entry_vec_t'(pool_free)));
   end
 
-  // Check that each source has an entry it may take
+  // Check that each source has an entry it may take, and an atomic an
+  // operand slot as well
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      ok[c] = own_free[c] || (pool_any && quota_ok_r[c]);
+      at_ok[c] = i_adm_core[c].op != OP_ATOMIC || i_at_free;
+      ok[c]    = (own_free[c] || (pool_any && quota_ok_r[c])) && at_ok[c];
     end
     ok[ADM_SRC_IO]    = pool_any && quota_ok_r[ADM_SRC_IO];
     ok[ADM_SRC_MAINT] = pool_any && (quota_ok_r[ADM_SRC_MAINT] || !mnt_load);
@@ -259,6 +266,7 @@ module gw_trk_admit
     o_part   = grant_part | (pf_go ? i_adm_pf.part : '0);
     o_onehot = grant_onehot | (pf_go ? ENTRIES'(pool_onehot) << POOL_BASE : '0);
     o_quota  = grant_quota || pf_go;
+    o_atomic = grant_go && grant_msg.op == OP_ATOMIC;
     o_entry  = encode(entry_vec_t'(grant_onehot)) |
         (pf_go ? encode(entry_vec_t'(ENTRIES'(pool_onehot) << POOL_BASE)) : '0);
   end
@@ -368,6 +376,13 @@ module gw_trk_admit
   a_mnt_count_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_free && i_free_maint && i_free_quota |-> mnt_count_r != '0);
+
+  a_atomic_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_atomic |-> i_at_free);
+
+  a_atomic_from_core :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_go && (o_msg.op == OP_ATOMIC || o_msg.op == OP_ATOMIC_BAD) |-> int'(o_src) < NUM_CORES);
 
   a_io_count_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free && i_free_io |-> io_count_r != '0);

@@ -53,6 +53,7 @@ module gw_trk_entry
     s_new.txn       = i_bus.adm_msg.txn;
     s_new.by_way    = i_bus.adm_msg.by_way;
     s_new.mway      = i_bus.adm_msg.way;
+    s_new.at_slot   = i_bus.adm_at_slot;
     s_new.age       = 32'd1;
   end
 
@@ -146,6 +147,7 @@ module gw_trk_entry
           // Only a prefetch commits while stolen, as its drop
           s_nxt.stolen    = 1'b0;
           s_nxt.err_grant = i_bus.res.err_grant;
+          s_nxt.early     = i_bus.res.early;
           s_nxt.load_short = s_cur.load_short || i_bus.res.load_short;
           s_nxt.tok_taken  = s_cur.op == OP_MNT_LOAD && i_bus.res.next == NX_DISP &&
               i_bus.res.tok_taken;
@@ -273,6 +275,15 @@ module gw_trk_entry
         s_nxt.fu_pend  = 1'b1;
         s_nxt.pass     = PASS_UNLIST;
       end
+
+      // Drop a clean line whose atomic met a bad word, then run again as a
+      // miss. Nothing was sent or written, and the entry still holds its way.
+      if (i_bus.done_err && i_bus.done_kind == DC_ATOMIC && s_cur.op == OP_ATOMIC &&
+          s_cur.phase == PH_DONE && s_cur.claim) begin
+        s_nxt.phase   = PH_READY;
+        s_nxt.fu_pend = 1'b1;
+        s_nxt.pass    = PASS_UNLIST;
+      end
     end
 
     // Take line buffer beats
@@ -390,6 +401,18 @@ module gw_trk_entry
       s_nxt.withhold   = 1'b0;
     end
 
+    // Leave the line at once after an atomic's commit. The entry stays until
+    // its data command is done, and the data array holds every later command
+    // of the row behind the atomic's write.
+    if (i_evt.detach) begin
+      s_nxt.claim      = 1'b0;
+      s_nxt.in_chain   = 1'b0;
+      s_nxt.req_succ_v = 1'b0;
+      s_nxt.hand_v     = 1'b0;
+      s_nxt.withhold   = 1'b0;
+      s_nxt.early      = 1'b0;
+    end
+
     if (i_evt.seen) begin
       s_nxt.seen = 1'b1;
     end
@@ -427,6 +450,8 @@ module gw_trk_entry
     o_cond.wbc_ready = s_cur.valid && s_cur.wbc_pend;
     o_cond.free_ready = s_cur.valid && s_cur.phase == PH_DONE && s_cur.dc_pend == '0 &&
         !s_cur.nodata_pend && !s_cur.wbc_pend && !s_cur.evicting;
+    o_cond.detach_ready = s_cur.valid && s_cur.early && s_cur.in_chain && s_cur.phase == PH_DONE &&
+        s_cur.dc_pend != '0 && !s_cur.nodata_pend && !s_cur.wbc_pend && !s_cur.evicting;
     o_cond.vic_release = vic_release;
     o_cond.wait_token = s_cur.valid && s_cur.phase == PH_WAIT && s_cur.wait_kind == W_TOKEN;
     o_cond.wait_rsp = s_cur.valid && s_cur.phase == PH_WAIT && s_cur.wait_kind == W_RSP;
@@ -495,6 +520,13 @@ module gw_trk_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s_cur.valid && s_cur.phase == PH_DISP |-> s_cur.op == OP_MNT_LOAD && s_cur.claim &&
     s_cur.evicting);
+
+  a_detach_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_evt.detach |-> s_cur.valid && s_cur.op == OP_ATOMIC && !i_evt.free);
+
+  a_early_atomic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_cur.early |-> s_cur.op == OP_ATOMIC);
 
   a_one_wake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

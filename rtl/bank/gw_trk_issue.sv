@@ -28,6 +28,7 @@ module gw_trk_issue
     // verilator lint_on UNUSEDSIGNAL
     input logic     [ADM_SRC_WIDTH-1:0] i_cam_src,
     input part_t                        i_cam_part,
+    input logic     [AT_SLOT_WIDTH-1:0] i_cam_at_slot,
 
     // Pipeline issue, and the entry it loads
     output logic                 o_issue_valid,
@@ -83,6 +84,7 @@ module gw_trk_issue
       entry_issue[e].resv_rsp   = i_hold_rsp[e];
       entry_issue[e].resv_tok   = i_hold_tok[e];
       entry_issue[e].resv_wb    = i_hold_wb[e];
+      entry_issue[e].at_slot    = i_state[e].at_slot;
       fu_ready[e]               = i_cond[e].fu_ready;
     end
     cam_issue        = '0;
@@ -94,7 +96,8 @@ module gw_trk_issue
     cam_issue.txn    = i_cam_msg.txn;
     cam_issue.part   = i_cam_part;
     cam_issue.by_way = i_cam_msg.by_way;
-    cam_issue.way    = i_cam_msg.way;
+    cam_issue.way     = i_cam_msg.way;
+    cam_issue.at_slot = i_cam_at_slot;
   end
 
   // Choose what the register loads

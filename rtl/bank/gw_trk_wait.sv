@@ -50,6 +50,7 @@ module gw_trk_wait
 
     // Entry that frees in this cycle, picked in the previous one
     output logic  [     ENTRIES-1:0] o_free_sel,
+    output logic  [     ENTRIES-1:0] o_detach_sel,
     output logic                     o_free,
     output logic                     o_free_quota,
     output part_t                    o_free_part,
@@ -418,10 +419,16 @@ module gw_trk_wait
   logic                      free_io_r;
   logic                      free_maint_r;
   logic                      free_short_r;
+  logic   [     ENTRIES-1:0] detach_only;
+  logic                      detach_r;
 
+  // Pick an atomic that leaves its line early through the same register,
+  // so its successor and its set release take the paths of a free
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      free_cand[e] = i_cond[e].free_ready && !free_sel_r[e] && !owed[e] && !rep_onehot_r[e];
+      detach_only[e] = i_cond[e].detach_ready && !i_cond[e].free_ready;
+      free_cand[e] = (i_cond[e].free_ready || i_cond[e].detach_ready) && !free_sel_r[e] &&
+          !owed[e] && !rep_onehot_r[e];
     end
     free_pick  = ENTRIES'(lowest(entry_vec_t'(free_cand)));
     free_state = select_entry(entry_vec_t'(free_pick), entries_t'(i_state));
@@ -441,8 +448,10 @@ module gw_trk_wait
       free_quota_r <= 1'b0;
       free_io_r    <= 1'b0;
       free_maint_r <= 1'b0;
+      detach_r     <= 1'b0;
     end else begin
       free_sel_r   <= free_hold ? '0 : free_pick;
+      detach_r     <= !free_hold && (free_pick & detach_only) != '0;
       free_r       <= !free_hold && free_cand != '0;
       free_claim_r <= !free_hold && (free_state.claim || free_state.withhold ||
           ((set_end_r | hold_set_r) & free_pick) != '0);
@@ -457,17 +466,18 @@ module gw_trk_wait
     free_short_r <= free_state.load_short;
   end
 
-  assign o_free_sel      = free_sel_r;
-  assign o_free          = free_r;
+  assign o_free_sel      = detach_r ? '0 : free_sel_r;
+  assign o_detach_sel    = detach_r ? free_sel_r : '0;
+  assign o_free          = free_r && !detach_r;
   assign o_free_quota    = free_quota_r;
   assign o_free_part     = free_part_r;
   assign o_free_io       = free_io_r;
   assign o_release_valid = free_r && free_claim_r;
   assign o_release_set   = free_set_r;
   assign o_free_maint    = free_maint_r;
-  assign o_mnt_done      = free_r && free_maint_r;
-  assign o_mnt_short     = free_r && free_maint_r && free_short_r;
-  assign o_io_done_valid = free_r && free_io_r;
+  assign o_mnt_done      = o_free && free_maint_r;
+  assign o_mnt_short     = o_free && free_maint_r && free_short_r;
+  assign o_io_done_valid = o_free && free_io_r;
   assign o_io_done_entry = free_id_r;
   assign o_io_done_err   = free_err_r;
 
