@@ -53,6 +53,7 @@ module tb;
   trk_id_t                               putm_entry;
   logic                                  putm_beat;
   beat_t                                 putm_data;
+  logic                                  putm_atomic;
   logic                                  putm_ready;
   logic                                  rspup_valid;
   logic       [CORE_ID_WIDTH-1:0]        rspup_core;
@@ -170,6 +171,7 @@ module tb;
     .i_putm_entry     (putm_entry),
     .i_putm_beat      (putm_beat),
     .i_putm_data      (putm_data),
+    .i_putm_atomic    (putm_atomic),
     .o_putm_ready     (putm_ready),
     .i_rspup_valid    (rspup_valid),
     .i_rspup_core     (rspup_core),
@@ -276,6 +278,7 @@ module tb;
     line_t value;
     line_addr_t addr;
     int due;
+    bit atomic;
   } putm_t;
   putm_t putm_q[$];
   int    putm_beat_n;
@@ -701,6 +704,7 @@ module tb;
     putm_entry = putm_valid ? putm_q[0].entry : trk_id_t'(cyc >> 1);
     putm_beat  = putm_valid ? 1'(putm_beat_n) : 1'(cyc);
     putm_data  = putm_valid ? putm_q[0].value[putm_beat_n*BEAT_WIDTH+:BEAT_WIDTH] : '0;
+    putm_atomic = putm_valid && putm_q[0].atomic;
     rspup_valid = rspup_q.size() != 0 && rspup_block == 0;
     rspup       = '0;
     rspup_core  = '0;
@@ -796,7 +800,7 @@ module tb;
           if (core_q[c][0].op == OP_PUTM) begin
             // Send the data up to 28 cycles after the grant
             putm_q.push_back('{adm_entry, core_val_q[c][0], core_q[c][0].addr,
-                               cyc + 4 * (int'(adm_entry) % 8)});
+                               cyc + 4 * (int'(adm_entry) % 8), 1'b0});
           end else if (core_q[c][0].op != OP_EVICT) begin
             txn_start[c][core_q[c][0].txn] = present_cyc[c];
           end
@@ -809,7 +813,7 @@ module tb;
 
       // PutM data
       if (putm_valid && putm_ready) begin
-        if (putm_beat_n == 1) begin
+        if (putm_beat_n == 1 || putm_q[0].atomic) begin
           putm_beat_n = 0;
           void'(putm_q.pop_front());
         end else begin

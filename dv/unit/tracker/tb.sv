@@ -75,6 +75,12 @@ module tb;
   logic adm_pf_take;
   trk_id_t adm_entry;
 
+  logic at_free;
+  logic [AT_SLOT_WIDTH-1:0] at_slot;
+  logic at_alloc;
+  logic trk_free_valid;
+  trk_id_t trk_free_entry;
+
   logic putm_take;
   trk_id_t putm_entry;
   logic putm_beat;
@@ -184,6 +190,11 @@ module tb;
       .i_adm_pf(adm_pf),
       .o_adm_pf_take(adm_pf_take),
       .o_adm_entry(adm_entry),
+      .i_at_free(at_free),
+      .i_at_slot(at_slot),
+      .o_at_alloc(at_alloc),
+      .o_free_valid(trk_free_valid),
+      .o_free_entry(trk_free_entry),
       .i_putm_take(putm_take),
       .i_putm_entry(putm_entry),
       .i_putm_beat(putm_beat),
@@ -2195,8 +2206,89 @@ module tb;
     forever #5 clk = !clk;
   end
 
+  // Atomic admission against the operand slots. An atomic waits while no
+  // slot is free and other sources pass it, a malformed atomic needs no slot,
+  // and the slot offered at the grant reaches the atomic's issue.
+  task automatic t_atomic_admit();
+    int granted[NUM_CORES];
+    bit issued;
+    adm_core_valid = '0;
+    adm_io_valid = 1'b0;
+    adm_maint_valid = 1'b0;
+    adm_pf_valid = 1'b0;
+    at_free = 1'b0;
+    at_slot = AT_SLOT_WIDTH'(5);
+    issue_ready = 1'b1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (24) begin
+      @(negedge clk);
+      cycle++;
+      init_done = cycle > 20;
+    end
+    $display("tracker: atomic admission, every operand slot taken");
+    for (int c = 0; c < NUM_CORES; c++) begin
+      granted[c] = -1;
+      adm_core[c] = '0;
+      adm_core[c].addr = line_addr_t'(64 + c * NUM_BANKS);
+      adm_core[c].txn = core_txn_t'(c + 1);
+    end
+    adm_core[0].op = OP_ATOMIC;
+    adm_core[1].op = OP_ATOMIC_BAD;
+    adm_core[2].op = OP_READ_SHARED;
+    adm_core_valid[2:0] = 3'b111;
+
+    // Read each grant between the edges, before the edge that takes it
+    for (int t = 0; t < 40; t++) begin
+      #1;
+      for (int c = 0; c < 3; c++) begin
+        if (adm_core_grant[c]) begin
+          granted[c] = int'(adm_entry);
+          if (at_alloc != (c == 0)) fail($sformatf("slot allocation %0b on a grant to core %0d", at_alloc, c));
+        end
+      end
+      if (at_alloc && !adm_core_grant[0]) fail("slot allocated without an atomic's grant");
+      @(negedge clk);
+      cycle++;
+      for (int c = 0; c < 3; c++) if (granted[c] >= 0) adm_core_valid[c] = 1'b0;
+    end
+    if (granted[0] >= 0) fail("atomic granted with no operand slot free");
+    if (granted[1] < 0) fail("malformed atomic held back by the operand slots");
+    if (granted[2] < 0) fail("read held back behind a waiting atomic");
+
+    $display("tracker: atomic admission, a slot frees");
+    at_free = 1'b1;
+    issued = 1'b0;
+    for (int t = 0; t < 40 && !issued; t++) begin
+      #1;
+      if (adm_core_grant[0]) begin
+        granted[0] = int'(adm_entry);
+        if (!at_alloc) fail("atomic granted without its slot allocation");
+      end
+      if (granted[0] >= 0 && issue_valid && int'(issue.entry) == granted[0]) begin
+        issued = 1'b1;
+        if (issue.op != OP_ATOMIC || issue.at_slot != AT_SLOT_WIDTH'(5))
+          fail($sformatf("atomic issued as op %0d with slot %0d", issue.op, issue.at_slot));
+      end
+      @(negedge clk);
+      cycle++;
+      if (granted[0] >= 0) begin
+        adm_core_valid[0] = 1'b0;
+        at_slot = '0;
+      end
+    end
+    if (granted[0] < 0) fail("atomic not granted once a slot was free");
+    if (!issued) fail("atomic not issued");
+    if (granted[0] >= TRK_RESERVED_PER_CORE)
+      fail($sformatf("atomic took entry %0d, not its core's reserved one", granted[0]));
+    if (errors == 0) $display("tracker: TEST PASSED");
+    else $display("tracker: TEST FAILED with %0d errors", errors);
+    $finish;
+  endtask
+
   initial begin
     int drain_start;
+    string test_name;
     trace = $test$plusargs("trace");
     // Diagnostic only: keep victims off the line issued at the same edge, to
     // look past the known failure of that case
@@ -2307,8 +2399,13 @@ module tb;
         for (int h = 0; h < 4; h++) claim_owners_hist[h][s][w] = '0;
       end
     end
+    at_free = 1'b1;
+    at_slot = '0;
     new_config();
     drive();
+    if ($value$plusargs("TEST=%s", test_name) && test_name == "atomic_admit") begin
+      t_atomic_admit();
+    end
 
     // Reset, then initialization with sources already waiting
     repeat (4) @(negedge clk);
