@@ -48,6 +48,15 @@ module gw_trk_props
         !s.wbc_pend && s.snp_pend == '0 && s.snp_wait == '0;
   endfunction
 
+  // An atomic that left its line at its commit and waits for its data
+  // command, or to free
+  function automatic logic at_detached(int f);
+    entry_t s;
+    s = state[f];
+    return s.valid && s.op == OP_ATOMIC && !s.in_chain && s.phase == PH_DONE && !s.req_succ_v &&
+        !s.hand_v && !s.vic_hold && !s.evicting && !s.stolen && !s.fu_pend && !s.claim &&
+        !s.early && !s.nodata_pend && !s.wbc_pend && s.snp_pend == '0 && s.snp_wait == '0;
+  endfunction
   // Head f of the line that entry h holds as its victim
   function automatic logic vic_head_fits(int h, int f);
     if (!(state[h].vic_hold && cond[f].head && state[f].addr == state[h].vic_addr)) begin
@@ -238,9 +247,10 @@ module gw_trk_props
         issue_ok = 1'b0;
       end
 
-      // An entry outside every chain is the one in the CAM stage, or a
-      // prefetch done there
-      if (s.valid && !s.in_chain && !(pf_dropped(e) && !in_queue[e] && !in_issue[e] &&
+      // An entry outside every chain is the one in the CAM stage, a
+      // prefetch done there, or an atomic that left its line
+      if (s.valid && !s.in_chain && !((pf_dropped(e) || at_detached(e)) && !in_queue[e] &&
+                                      !in_issue[e] &&
                                       !(u_chain.cam_valid_r && int'(u_chain.cam_id_r) == e))) begin
         if (!u_chain.cam_valid_r || int'(u_chain.cam_id_r) != e ||
             u_chain.cam_msg_r.addr != s.addr || u_chain.cam_msg_r.op != s.op ||
@@ -289,9 +299,20 @@ module gw_trk_props
         end
       end
 
-      // The registered free pick is still ready
-      if (u_wait.free_sel_r[e] && (!cond[e].free_ready || !(cond[e].head || pf_dropped(e)) ||
-                                   s.vic_hold)) begin
+      // The registered free pick is still ready, or leaves its line
+      if (u_wait.free_sel_r[e] && !u_wait.detach_r &&
+          (!cond[e].free_ready || !(cond[e].head || pf_dropped(e) || at_detached(e)) ||
+           s.vic_hold)) begin
+        free_ok = 1'b0;
+      end
+      if (u_wait.free_sel_r[e] && u_wait.detach_r &&
+          (!cond[e].head || s.op != OP_ATOMIC || s.phase != PH_DONE || s.vic_hold)) begin
+        free_ok = 1'b0;
+      end
+
+      // Only an atomic after its commit may leave its line early
+      if (s.early && !(s.valid && s.op == OP_ATOMIC && cond[e].head && s.phase == PH_DONE &&
+                       s.claim)) begin
         free_ok = 1'b0;
       end
     end

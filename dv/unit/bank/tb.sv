@@ -268,6 +268,24 @@ module tb;
   bit              txn_busy [NUM_CORES][16];
   bit              txn_putm [NUM_CORES][16];
 
+  // Atomics in flight, and the answers the bank wrote, in its order
+  typedef struct {
+    int core;
+    int txn;
+    line_addr_t addr;
+    atomic_t fields;
+    line_t old;
+    bit err;
+    int cyc;
+  } at_done_t;
+  bit              txn_at     [NUM_CORES][16];
+  bit              txn_at_bad [NUM_CORES][16];
+  bit              txn_at_err [NUM_CORES][16];
+  atomic_t         txn_at_f   [NUM_CORES][16];
+  at_done_t        at_log[$];
+  int              at_n;
+  int              at_err_n;
+
   // Messages waiting for admission per core
   adm_msg_t        core_q   [NUM_CORES][$];
   line_t           core_val_q[NUM_CORES][$];
@@ -558,6 +576,115 @@ module tb;
     end
   endfunction
 
+  // Result of an atomic on a line, computed apart from the RTL
+  function automatic line_t at_apply(line_t old, atomic_t a);
+    int bytes;
+    int bits;
+    logic [63:0] mask;
+    logic [63:0] value;
+    logic [63:0] operand;
+    logic [63:0] compare;
+    logic [63:0] result;
+    logic signed [63:0] sv;
+    logic signed [63:0] so;
+    line_t line;
+    bytes = (a.size == AT_SIZE_8) ? 8 : 4;
+    bits = bytes * 8;
+    mask = (bytes == 8) ? '1 : 64'hffff_ffff;
+    value = 64'(old >> (int'(a.offset) * 8)) & mask;
+    operand = a.operand & mask;
+    compare = a.compare & mask;
+    sv = (bytes == 8) ? $signed(value) : 64'($signed(value[31:0]));
+    so = (bytes == 8) ? $signed(operand) : 64'($signed(operand[31:0]));
+    case (a.op)
+      AT_ADD: result = value + operand;
+      AT_CLR: result = value & ~operand;
+      AT_EOR: result = value ^ operand;
+      AT_SET: result = value | operand;
+      AT_SMAX: result = (sv > so) ? value : operand;
+      AT_SMIN: result = (sv < so) ? value : operand;
+      AT_UMAX: result = (value > operand) ? value : operand;
+      AT_UMIN: result = (value < operand) ? value : operand;
+      AT_SWAP: result = operand;
+      default: result = (value == compare) ? operand : value;
+    endcase
+    result &= mask;
+    line = old;
+    for (int b = 0; b < bytes; b++) line[(int'(a.offset) + b)*8+:8] = result[b*8+:8];
+    return line;
+  endfunction
+
+  function automatic atomic_t at_fields(atomic_op_e op, int size_bytes, int offset,
+                                        logic [63:0] operand, logic [63:0] compare = '0);
+    atomic_t a;
+    a.op      = op;
+    a.size    = (size_bytes == 8) ? AT_SIZE_8 : AT_SIZE_4;
+    a.offset  = LINE_OFFSET_BITS'(offset);
+    a.operand = operand;
+    a.compare = compare;
+    return a;
+  endfunction
+
+  // Send an atomic. A malformed one is admitted as OP_ATOMIC_BAD with no
+  // operand beat, as the ingress does.
+  function automatic bit send_atomic(int c, line_addr_t addr, atomic_t a, bit bad = 0,
+                                     bit expect_err = 0);
+    adm_msg_t msg;
+    int t;
+    t = free_txn(c);
+    if (t < 0) return 0;
+    txn_busy[c][t]   = 1;
+    txn_putm[c][t]   = 0;
+    txn_addr[c][t]   = addr;
+    txn_op[c][t]     = REQ_READ_UNIQUE;
+    txn_at[c][t]     = 1;
+    txn_at_bad[c][t] = bad;
+    txn_at_err[c][t] = bad || expect_err;
+    txn_at_f[c][t]   = a;
+    pend[c][addr]    = 1;
+    msg      = '0;
+    msg.op   = bad ? OP_ATOMIC_BAD : OP_ATOMIC;
+    msg.addr = addr;
+    msg.txn  = core_txn_t'(t);
+    core_q[c].push_back(msg);
+    core_val_q[c].push_back(line_t'(a));
+    return 1;
+  endfunction
+
+  // Check an atomic's answer when the bank writes its second beat, which is
+  // the order the bank performed the atomics in
+  function automatic void at_answer(int s);
+    at_done_t d;
+    line_addr_t addr;
+    d.core = int'(slot_core[s]);
+    d.txn  = int'(slot_hdr[s].txn);
+    d.old  = {slot_data[s][1], slot_data[s][0]};
+    d.err  = slot_err[s];
+    d.cyc  = cyc;
+    if (!txn_busy[d.core][d.txn] || !txn_at[d.core][d.txn]) begin
+      fail($sformatf("core %0d AtomicData for txn %0d with no atomic", d.core, d.txn));
+      return;
+    end
+    addr = txn_addr[d.core][d.txn];
+    d.addr   = addr;
+    d.fields = txn_at_f[d.core][d.txn];
+    at_log.push_back(d);
+    if (d.err) at_err_n++;
+    else at_n++;
+    if (d.err != txn_at_err[d.core][d.txn]) begin
+      fail($sformatf("core %0d atomic on %h answered with error %0b", d.core, addr, d.err));
+    end
+    if (txn_at_bad[d.core][d.txn] && d.old != '0) begin
+      fail($sformatf("core %0d malformed atomic on %h answered with data %h", d.core, addr, d.old));
+    end
+    if (d.err) return;
+    if (!no_check.exists(addr) && d.old != gold_value(addr)) begin
+      fail($sformatf("core %0d atomic %s on %h returned %h expected %h", d.core, d.fields.op.name(),
+                     addr, d.old, gold_value(addr)));
+    end
+    gold[addr] = at_apply(d.old, d.fields);
+  endfunction
+
   // Take a grant at the core
   function automatic void take_grant(int c, rspdn_hdr_t hdr, bit has_data, beat_t data0,
                                      beat_t data1);
@@ -581,6 +708,24 @@ module tb;
     end
     addr = txn_addr[c][t];
     grants++;
+
+    // An atomic needs no CompAck, and its requester has lost any copy to the
+    // bank's snoop
+    if (txn_at[c][t] || hdr.op == RSPDN_ATOMIC_DATA) begin
+      if (!txn_at[c][t] || hdr.op != RSPDN_ATOMIC_DATA) begin
+        fail($sformatf("core %0d got op %0d for txn %0d", c, hdr.op, t));
+      end
+      if (!txn_at_bad[c][t] && state_of(c, addr) != L_I) begin
+        fail($sformatf("core %0d still holds %h after its atomic", c, addr));
+      end
+      last_grant_op[c]  = int'(hdr.op);
+      last_grant_cyc[c] = cyc;
+      last_grant_err[c] = int'(hdr.err);
+      txn_busy[c][t] = 0;
+      txn_at[c][t]   = 0;
+      pend[c][addr]  = 0;
+      return;
+    end
     last_grant_op[c]  = int'(hdr.op);
     last_grant_cyc[c] = cyc;
     last_grant_err[c] = int'(hdr.err);
@@ -801,7 +946,13 @@ module tb;
             // Send the data up to 28 cycles after the grant
             putm_q.push_back('{adm_entry, core_val_q[c][0], core_q[c][0].addr,
                                cyc + 4 * (int'(adm_entry) % 8), 1'b0});
-          end else if (core_q[c][0].op != OP_EVICT) begin
+          end
+          if (core_q[c][0].op == OP_ATOMIC) begin
+            // Send the operand beat up to three cycles after the grant
+            putm_q.push_back('{adm_entry, core_val_q[c][0], core_q[c][0].addr,
+                               cyc + 1 + int'(adm_entry) % 3, 1'b1});
+          end
+          if (core_q[c][0].op != OP_PUTM && core_q[c][0].op != OP_EVICT) begin
             txn_start[c][core_q[c][0].txn] = present_cyc[c];
           end
           void'(core_q[c].pop_front());
@@ -867,6 +1018,9 @@ module tb;
         slot_data[rsp_wr_slot][rsp_wr_beat] = rsp_wr_data;
         slot_err[rsp_wr_slot] |= rsp_wr_err;
         slot_beats[rsp_wr_slot]++;
+        if (slot_beats[rsp_wr_slot] == 2 && slot_hdr[rsp_wr_slot].op == RSPDN_ATOMIC_DATA) begin
+          at_answer(rsp_wr_slot);
+        end
         if (rsp_wr_beat == 1'b0) begin
           int c;
           int t;
@@ -965,7 +1119,9 @@ module tb;
       end else if (rd_demand) begin
         fail($sformatf("demand miss of %h without a training event", rd_demand_addr));
       end
-      rd_demand      = rd_valid && miss && !io_busy[rd_entry];
+      // Atomics do not train the prefetcher
+      rd_demand      = rd_valid && miss && !io_busy[rd_entry] &&
+          u_dut.u_tracker.state[rd_entry].op != OP_ATOMIC;
       rd_demand_addr = rd_addr;
       if (rd_valid && miss && !io_busy[rd_entry] && !txn_pending(rd_addr)) begin
         fail($sformatf("refill of %h counted as a miss with no core reading it", rd_addr));
@@ -1352,12 +1508,18 @@ module tb;
       core_q[c].delete();
       core_val_q[c].delete();
       present_cyc[c] = -1;
-      for (int t = 0; t < 16; t++) txn_busy[c][t] = 0;
+      for (int t = 0; t < 16; t++) begin
+        txn_busy[c][t] = 0;
+        txn_at[c][t] = 0;
+      end
       core_part[c] = '0;
     end
     memory.delete();
     gold.delete();
     no_check.delete();
+    at_log.delete();
+    at_n = 0;
+    at_err_n = 0;
     putm_q.delete();
     rspup_q.delete();
     fill_q.delete();
@@ -4368,6 +4530,286 @@ module tb;
     end
   endtask
 
+
+  // ---------------------------------------------------------------------
+  // Atomics
+
+  task automatic atomic(int c, line_addr_t a, atomic_t f, bit bad = 0, bit expect_err = 0);
+    if (!send_atomic(c, a, f, bad, expect_err)) fail("no free transaction id for an atomic");
+  endtask
+
+  // Check the last answer and the line the atomic left
+  task automatic expect_atomic(line_addr_t a, bit err, string what);
+    int way;
+    way_state_t st;
+    if (at_log.size() == 0 || at_log[$].addr != a) begin
+      fail($sformatf("%s: no answer for %h", what, a));
+      return;
+    end
+    if (at_log[$].err != err) fail($sformatf("%s: error flag %0b", what, at_log[$].err));
+    if (err) return;
+    way = find_way(a);
+    if (way < 0) begin
+      fail($sformatf("%s: line %h not in the bank", what, a));
+      return;
+    end
+    st = dir_state(int'(a[2+:SET_BITS]), way);
+    if (!st.valid || !st.dirty || st.dir != DIR_I || dir_sharers(int'(a[2+:SET_BITS]), way) != '0)
+      fail($sformatf("%s: line %h left valid %0b dirty %0b dir %s", what, a, st.valid, st.dirty,
+                     st.dir.name()));
+  endtask
+
+  function automatic int count_of(err_kind_e kind);
+    return err_events.exists(kind) ? err_events[kind] : 0;
+  endfunction
+
+  task automatic t_atomic_paths();
+    line_addr_t a, b, c, d;
+    int snoops;
+    test_name = "atomic_paths";
+    reset_env();
+    a = line(1, 40);
+
+    $display("[%0d] %s: miss, performed in the fill pass", cyc, test_name);
+    atomic(0, a, at_fields(AT_ADD, 8, 8, 64'd5));
+    wait_idle();
+    expect_atomic(a, 0, "miss");
+
+    $display("[%0d] %s: dirty hit with no L1 copy", cyc, test_name);
+    atomic(1, a, at_fields(AT_EOR, 4, 60, 64'hdead_beef));
+    wait_idle();
+    expect_atomic(a, 0, "dirty hit");
+
+    $display("[%0d] %s: hit on a modified L1 copy of another core", cyc, test_name);
+    req(2, REQ_READ_UNIQUE, a);
+    wait_idle();
+    expect_state(2, a, L_M);
+    snoops = snoops_seen;
+    atomic(3, a, at_fields(AT_SET, 8, 0, 64'h8000_0000_0000_0001));
+    wait_idle();
+    expect_atomic(a, 0, "hit on a modified copy");
+    expect_state(2, a, L_I);
+    if (snoops_seen != snoops + 1) fail($sformatf("%0d snoops for one L1 copy", snoops_seen - snoops));
+
+    $display("[%0d] %s: the requester's own exclusive copy", cyc, test_name);
+    load(4, a);
+    wait_idle();
+    expect_state(4, a, L_E);
+    atomic(4, a, at_fields(AT_UMAX, 4, 4, 64'hffff_fff0));
+    wait_idle();
+    expect_atomic(a, 0, "requester's own copy");
+
+    $display("[%0d] %s: the requester's own modified copy", cyc, test_name);
+    req(5, REQ_READ_UNIQUE, a);
+    wait_idle();
+    atomic(5, a, at_fields(AT_SWAP, 8, 56, 64'h0123_4567_89ab_cdef));
+    wait_idle();
+    expect_atomic(a, 0, "requester's own modified copy");
+
+    $display("[%0d] %s: shared copies, the requester's among them", cyc, test_name);
+    load(0, a);
+    wait_idle();
+    load(1, a);
+    load(6, a);
+    wait_idle();
+    snoops = snoops_seen;
+    atomic(6, a, at_fields(AT_CLR, 8, 16, 64'h00ff_00ff_00ff_00ff));
+    wait_idle();
+    expect_atomic(a, 0, "shared copies");
+    expect_state(0, a, L_I);
+    expect_state(1, a, L_I);
+    if (snoops_seen != snoops + 3) fail($sformatf("%0d snoops for three L1 copies", snoops_seen - snoops));
+
+    $display("[%0d] %s: clean hit with no L1 copy, then dirty", cyc, test_name);
+    b = line(2, 41);
+    load(0, b);
+    wait_idle();
+    void'(send_req(0, REQ_EVICT, b));
+    wait_idle();
+    atomic(1, b, at_fields(AT_SMIN, 8, 24, 64'h8000_0000_0000_0000));
+    wait_idle();
+    expect_atomic(b, 0, "clean hit");
+    atomic(2, b, at_fields(AT_SMAX, 4, 28, 64'h7fff_ffff));
+    wait_idle();
+    expect_atomic(b, 0, "dirty hit after a clean one");
+
+    $display("[%0d] %s: every operation and size, eight cores in one round", cyc, test_name);
+    c = line(3, 42);
+    load(7, c);
+    wait_idle();
+    for (int round = 0; round < 4; round++) begin
+      for (int k = 0; k < NUM_CORES; k++) begin
+        atomic_op_e op;
+        int size;
+        int offset;
+        logic [63:0] compare;
+        op = atomic_op_e'((round * NUM_CORES + k) % AT_OPS);
+        size = ((round + k) % 2 == 0) ? 8 : 4;
+        offset = ((k * 3 + round) % (LINE_BYTES / size)) * size;
+        compare = (k % 2 == 0) ? 64'(gold_value(c) >> (offset * 8)) : 64'h1234;
+        atomic(k, c, at_fields(op, size, offset, {$urandom, $urandom}, compare));
+      end
+      wait_idle();
+    end
+    load(7, c);
+    wait_idle();
+    expect_grant(7, RSPDN_DATA_E);
+
+    $display("[%0d] %s: install in the requester's partition", cyc, test_name);
+    core_part[3] = 3;
+    way_mask[3] = 16'h0f00;
+    repeat (3) @(posedge clk);
+    d = line(0, 43);
+    atomic(3, d, at_fields(AT_ADD, 4, 32, 64'd1));
+    wait_idle();
+    expect_atomic(d, 0, "miss of partition 3");
+    if (find_way(d) < 8 || find_way(d) > 11) fail($sformatf("installed in way %0d", find_way(d)));
+    else if (dir_part(0, find_way(d)) != 3) fail("installed in the wrong partition");
+    finish_test();
+  endtask
+
+  task automatic t_atomic_errors();
+    line_addr_t a, b, c, d, e, r0, r1;
+    int uncorr;
+    int mem_errs;
+    int snoops;
+    atomic_t f;
+    test_name = "atomic_errors";
+    reset_env();
+
+    $display("[%0d] %s: malformed atomic, answered with the error flag alone", cyc, test_name);
+    a = line(1, 50);
+    req(1, REQ_READ_UNIQUE, a);
+    wait_idle();
+    snoops = snoops_seen;
+    f = at_fields(AT_ADD, 8, 8, 64'd1);
+    f.op = atomic_op_e'(4'd11);
+    atomic(0, a, f, 1);
+    wait_idle();
+    expect_atomic(a, 1, "malformed atomic");
+    expect_state(1, a, L_M);
+    if (snoops_seen != snoops) fail("malformed atomic snooped");
+
+    $display("[%0d] %s: refill error", cyc, test_name);
+    b = line(1, 51);
+    mem_errs = count_of(ERR_MEM_READ);
+    fill_err_next = 1;
+    atomic(2, b, at_fields(AT_ADD, 8, 0, 64'd7), 0, 1);
+    wait_idle();
+    expect_atomic(b, 1, "refill error");
+    if (count_of(ERR_MEM_READ) != mem_errs + 1) fail("refill error not logged");
+    if (find_way(b) >= 0) fail("line installed after a refill error");
+    load(2, b);
+    wait_idle();
+    expect_grant(2, RSPDN_DATA_E);
+
+    $display("[%0d] %s: clean line with a double-bit error, redone from memory", cyc, test_name);
+    c = line(2, 52);
+    load(3, c);
+    wait_idle();
+    void'(send_req(3, REQ_EVICT, c));
+    wait_idle();
+    inject_data_error(c, 1, 3);
+    uncorr = count_of(ERR_DATA_UNCORR);
+    atomic(4, c, at_fields(AT_ADD, 8, 0, 64'd9));
+    wait_idle();
+    expect_atomic(c, 0, "clean line with a bad word");
+    if (count_of(ERR_DATA_UNCORR) != uncorr + 1)
+      fail($sformatf("%0d uncorrectable errors logged", count_of(ERR_DATA_UNCORR) - uncorr));
+    if (at_log[$].old != mem_value(c)) fail("redone atomic did not use memory's copy");
+    load(3, c);
+    wait_idle();
+    expect_grant(3, RSPDN_DATA_E);
+    if (last_grant_err[3] != 0) fail("line after the redone atomic gave an error grant");
+
+    $display("[%0d] %s: dirty line with a double-bit error in the location", cyc, test_name);
+    d = line(2, 53);
+    atomic(5, d, at_fields(AT_ADD, 8, 0, 64'd1));
+    wait_idle();
+    expect_atomic(d, 0, "dirty line set up");
+    inject_data_error(d, 1, 1);
+    uncorr = count_of(ERR_DATA_UNCORR);
+    atomic(5, d, at_fields(AT_ADD, 8, 40, 64'd3), 0, 1);
+    wait_idle();
+    expect_atomic(d, 1, "bad word in the location");
+    if (count_of(ERR_DATA_UNCORR) < uncorr + 1) fail("bad location not logged");
+    if (find_way(d) < 0 || !dir_state(2, find_way(d)).dirty) fail("dirty line not kept");
+
+    $display("[%0d] %s: dirty line with a double-bit error elsewhere", cyc, test_name);
+    e = line(2, 54);
+    atomic(6, e, at_fields(AT_ADD, 8, 0, 64'd1));
+    wait_idle();
+    inject_data_error(e, 1, 2);
+    no_check[e] = 1;
+    atomic(6, e, at_fields(AT_ADD, 8, 8, 64'd3));
+    wait_idle();
+    expect_atomic(e, 0, "bad word elsewhere");
+    if (64'(at_log[$].old >> 64) != 64'(gold[e] >> 64) - 64'd3)
+      fail("atomic beside a bad word used a wrong old value");
+
+    $display("[%0d] %s: miss in a set with a retired way", cyc, test_name);
+    r0 = line(3, 55);
+    r1 = line(3, 56);
+    req(7, REQ_READ_UNIQUE, r0);
+    wait_idle();
+    no_check[r0] = 1;
+    inject_tag_error(r0, 2);
+    atomic(0, r1, at_fields(AT_ADD, 8, 0, 64'd1), 0, 1);
+    wait_idle();
+    expect_atomic(r1, 1, "miss beside a retired way");
+    if (find_way(r1) >= 0) fail("line installed in a set with a retired way");
+    send_putm(7, r0);
+    wait_idle();
+    finish_test();
+  endtask
+
+  // Cores keep one atomic each outstanding on one line, with reads queued
+  // between them, and then on lines spread over the bank
+  task automatic t_atomic_stream(bit spread, int count, int reader_pct);
+    int sent;
+    int first;
+    int last;
+    int done_before;
+    line_addr_t counter;
+    test_name = spread ? "atomic_spread" : "atomic_counter";
+    reset_env();
+    counter = line(1, 60);
+    sent = 0;
+    done_before = at_n;
+    first = -1;
+    while (sent < count) begin
+      @(posedge clk);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        line_addr_t a;
+        a = spread ? line((c + sent) % SETS, 60 + (sent * 5 + c) % 24) : counter;
+        if (core_q[c].size() != 0 || (pend[c].exists(a) && pend[c][a])) continue;
+        if (free_txn(c) < 0) continue;
+        if (spread) begin
+          bit busy;
+          busy = 0;
+          for (int t = 0; t < 16; t++) if (txn_busy[c][t]) busy = 1;
+          if (busy) continue;
+        end
+        if (!spread && c >= NUM_CORES - 2 && $urandom % 100 < reader_pct) begin
+          if (state_of(c, a) == L_I) load(c, a);
+          else void'(send_req(c, REQ_EVICT, a));
+          continue;
+        end
+        if (!spread && c >= NUM_CORES - 2 && reader_pct != 0 && state_of(c, a) != L_I) continue;
+        atomic(c, a, at_fields(AT_ADD, 8, 8 * (c % 2), 64'd1));
+        sent++;
+        if (first < 0) first = cyc;
+      end
+    end
+    wait_idle();
+    last = at_log[$].cyc;
+    $display("[%0d] %s: %0d atomics answered in %0d cycles, one every %0.2f cycles", cyc, test_name,
+             at_n - done_before, last - first, real'(last - first) / real'(at_n - done_before));
+    if (reader_pct == 0 && real'(last - first) / real'(at_n - done_before) > (spread ? 8.0 : 16.0))
+      fail("atomic rate below its target");
+    finish_test();
+  endtask
+
   // ---------------------------------------------------------------------
   // Run
 
@@ -4427,6 +4869,13 @@ module tb;
     if (which == "all" || which == "pf_reserved") t_pf_reserved();
     if (which == "all" || which == "pf_tag") t_pf_tag();
     if (which == "all" || which == "pf_reset") t_pf_reset();
+    if (which == "all" || which == "atomic_paths") t_atomic_paths();
+    if (which == "all" || which == "atomic_errors") t_atomic_errors();
+    if (which == "all" || which == "atomic_counter") begin
+      t_atomic_stream(0, 400, 0);
+      t_atomic_stream(0, 300, 30);
+    end
+    if (which == "all" || which == "atomic_spread") t_atomic_stream(1, 400, 0);
     if (which == "seed") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 4;
