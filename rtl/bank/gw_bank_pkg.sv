@@ -38,6 +38,8 @@ package gw_bank_pkg;
     logic resv_tok;
     logic resv_wb;
     logic [AT_SLOT_WIDTH-1:0] at_slot;
+    logic rsp_held;
+    logic [RSP_SLOT_WIDTH-1:0] rsp_slot;
   } issue_t;
 
   // Outcome of a pass, returned to the tracker
@@ -89,6 +91,7 @@ package gw_bank_pkg;
     logic load_short;
     logic tok_taken;
     logic early;
+    logic [RSP_SLOT_WIDTH-1:0] rsp_slot;
   } result_t;
 
   // Decision of the protocol engine for one pass

@@ -230,6 +230,7 @@ module gw_pipe_commit
   way_mask_t                      s5_invalid;
   way_mask_t                      s5_cand;
   logic                           rsp_ok;
+  logic                           rsp_new;
   logic                           tok_ok;
   logic                           wb_ok;
   logic                           vic_found;
@@ -342,7 +343,9 @@ module gw_pipe_commit
   assign s5_set = addr_set(s5_op_r.addr);
   assign s5_core = s5_op_r.src[CORE_ID_WIDTH-1:0];
 
-  // Resources the pass may take
+  // Resources the pass may take. An atomic sent back as a miss answers in
+  // the response slot it took the first time.
+  assign rsp_new = s5_act_r.rsp && !s5_op_r.rsp_held;
   assign rsp_ok = i_rsp_slot_avail[s5_core] && !s5_rsp_blocked_r &&
       (s5_rsp_ahead_r & i_rsp_slot_avail) == '0;
   assign tok_ok = i_tok_avail[s5_op_r.part] && !s5_tok_blocked_r;
@@ -427,7 +430,7 @@ module gw_pipe_commit
       s5_kind = RES_REPLAY;
     end else if (s5_op_r.pass == PASS_REQ && s5_op_r.by_way && s5_way_written_r) begin
       s5_kind = RES_REPLAY;
-    end else if (s5_act_r.rsp && !rsp_ok) begin
+    end else if (rsp_new && !rsp_ok) begin
       s5_kind = RES_WAIT_RSP;
     end else if (s5_act_r.miss) begin
       if (!tok_ok) begin
@@ -478,6 +481,7 @@ module gw_pipe_commit
     s5_res.no_fetch     = s5_act_r.no_fetch;
     s5_res.vic_addr     = tgt_line;
     s5_res.early        = s5_act_r.early;
+    s5_res.rsp_slot     = s5_op_r.rsp_held ? s5_op_r.rsp_slot : i_rsp_slot_id;
     if (s5_act_r.miss || ld_go) begin
       s5_res.vic_valid   = vic_valid;
       s5_res.vic_hold    = vic_valid;
@@ -512,7 +516,7 @@ module gw_pipe_commit
     s5_cmd.set        = wide_set(s5_set);
     s5_cmd.way        = s5_way_r;
     s5_cmd.rsp_en     = s5_act_r.rsp;
-    s5_cmd.rsp_slot   = i_rsp_slot_id;
+    s5_cmd.rsp_slot   = s5_op_r.rsp_held ? s5_op_r.rsp_slot : i_rsp_slot_id;
     s5_cmd.wb_slot    = i_wb_slot_id;
     s5_cmd.addr       = s5_op_r.addr;
     s5_cmd.io_err     = s5_act_r.io_err;
@@ -556,7 +560,7 @@ module gw_pipe_commit
   assign o_wb_slot_alloc  = s5_commit &&
       (((s5_act_r.miss || ld_disp) && vic_need_wb) || (s5_act_r.evict && ev_need_wb) ||
        s5_act_r.wb_only);
-  assign o_rsp_slot_alloc = s5_commit && s5_act_r.rsp;
+  assign o_rsp_slot_alloc = s5_commit && rsp_new;
   assign o_rsp_slot_core = s5_core;
 
   always_comb begin

@@ -148,6 +148,9 @@ module gw_trk_entry
           s_nxt.stolen    = 1'b0;
           s_nxt.err_grant = i_bus.res.err_grant;
           s_nxt.early     = i_bus.res.early;
+          if (i_bus.res.data_cmd) begin
+            s_nxt.rsp_slot = i_bus.res.rsp_slot;
+          end
           s_nxt.load_short = s_cur.load_short || i_bus.res.load_short;
           s_nxt.tok_taken  = s_cur.op == OP_MNT_LOAD && i_bus.res.next == NX_DISP &&
               i_bus.res.tok_taken;
@@ -277,9 +280,11 @@ module gw_trk_entry
       end
 
       // Drop a clean line whose atomic met a bad word, then run again as a
-      // miss. Nothing was sent or written, and the entry still holds its way.
+      // miss. Nothing was sent or written, and the entry still holds its way
+      // and its response slot, which the answer of the second run takes.
       if (i_bus.done_err && i_bus.done_kind == DC_ATOMIC && s_cur.op == OP_ATOMIC &&
           s_cur.phase == PH_DONE && s_cur.claim) begin
+        s_nxt.rsp_held = 1'b1;
         s_nxt.phase   = PH_READY;
         s_nxt.fu_pend = 1'b1;
         s_nxt.pass    = PASS_UNLIST;

@@ -85,6 +85,8 @@ module gw_trk_issue
       entry_issue[e].resv_tok   = i_hold_tok[e];
       entry_issue[e].resv_wb    = i_hold_wb[e];
       entry_issue[e].at_slot    = i_state[e].at_slot;
+      entry_issue[e].rsp_held   = i_state[e].rsp_held;
+      entry_issue[e].rsp_slot   = i_state[e].rsp_slot;
       fu_ready[e]               = i_cond[e].fu_ready;
     end
     cam_issue        = '0;

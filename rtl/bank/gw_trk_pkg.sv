@@ -78,6 +78,8 @@ package gw_trk_pkg;
     logic [WAY_ID_WIDTH-1:0] mway;
     logic [AT_SLOT_WIDTH-1:0] at_slot;
     logic early;
+    logic rsp_held;
+    logic [RSP_SLOT_WIDTH-1:0] rsp_slot;
     logic withhold;
     logic [31:0] age;
   } entry_t;
