@@ -285,6 +285,15 @@ module tb;
   at_done_t        at_log[$];
   int              at_n;
   int              at_err_n;
+  int              at_pct;
+  int              detach_n;
+  // Atomic of each entry: its core and txn, the line before its data
+  // command, and whether a refill for it failed
+  int              at_core    [TRK_ENTRIES];
+  int              at_txn     [TRK_ENTRIES];
+  line_t           at_pre     [TRK_ENTRIES];
+  bit              at_cmd     [TRK_ENTRIES];
+  bit              at_fill_err[TRK_ENTRIES];
 
   // Messages waiting for admission per core
   adm_msg_t        core_q   [NUM_CORES][$];
@@ -651,17 +660,38 @@ module tb;
     return 1;
   endfunction
 
-  // Check an atomic's answer when the bank writes its second beat, which is
-  // the order the bank performed the atomics in
+  // Apply an atomic to the expected line when its data command is committed,
+  // which orders it against I/O writes as the data queue does
+  function automatic void at_commit(data_cmd_t cmd);
+    int e;
+    line_addr_t addr;
+    e = int'(cmd.entry);
+    addr = txn_addr[at_core[e]][at_txn[e]];
+    if (cmd.addr != addr) fail($sformatf("atomic command for %h names %h", addr, cmd.addr));
+    at_pre[e] = gold_value(addr);
+    at_cmd[e] = 1;
+    gold[addr] = at_apply(at_pre[e], txn_at_f[at_core[e]][at_txn[e]]);
+  endfunction
+
+  // Undo the expected change of an atomic that was not performed
+  function automatic void at_undo(int e);
+    if (at_cmd[e]) gold[txn_addr[at_core[e]][at_txn[e]]] = at_pre[e];
+    at_cmd[e] = 0;
+  endfunction
+
+  // Check an atomic's answer when the bank writes its second beat
   function automatic void at_answer(int s);
     at_done_t d;
     line_addr_t addr;
+    int e;
     d.core = int'(slot_core[s]);
     d.txn  = int'(slot_hdr[s].txn);
     d.old  = {slot_data[s][1], slot_data[s][0]};
     d.err  = slot_err[s];
     d.cyc  = cyc;
-    if (!txn_busy[d.core][d.txn] || !txn_at[d.core][d.txn]) begin
+    e = int'(slot_hdr[s].l2_txn.entry);
+    if (!txn_busy[d.core][d.txn] || !txn_at[d.core][d.txn] || at_core[e] != d.core ||
+        at_txn[e] != d.txn) begin
       fail($sformatf("core %0d AtomicData for txn %0d with no atomic", d.core, d.txn));
       return;
     end
@@ -671,18 +701,23 @@ module tb;
     at_log.push_back(d);
     if (d.err) at_err_n++;
     else at_n++;
-    if (d.err != txn_at_err[d.core][d.txn]) begin
+    if (d.err != (txn_at_err[d.core][d.txn] || at_fill_err[e])) begin
       fail($sformatf("core %0d atomic on %h answered with error %0b", d.core, addr, d.err));
     end
     if (txn_at_bad[d.core][d.txn] && d.old != '0) begin
       fail($sformatf("core %0d malformed atomic on %h answered with data %h", d.core, addr, d.old));
     end
-    if (d.err) return;
-    if (!no_check.exists(addr) && d.old != gold_value(addr)) begin
-      fail($sformatf("core %0d atomic %s on %h returned %h expected %h", d.core, d.fields.op.name(),
-                     addr, d.old, gold_value(addr)));
+    if (d.err) begin
+      at_undo(e);
+      return;
     end
-    gold[addr] = at_apply(d.old, d.fields);
+    if (!at_cmd[e]) begin
+      fail($sformatf("core %0d atomic on %h answered without its data command", d.core, addr));
+    end else if (!no_check.exists(addr) && d.old != at_pre[e]) begin
+      fail($sformatf("core %0d atomic %s on %h returned %h expected %h", d.core, d.fields.op.name(),
+                     addr, d.old, at_pre[e]));
+    end
+    at_cmd[e] = 0;
   endfunction
 
   // Take a grant at the core
@@ -835,6 +870,11 @@ module tb;
     end
   endfunction
 
+  // Count the atomics that leave their line at commit
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_tracker.detach_sel != '0) detach_n++;
+  end
+
   // ---------------------------------------------------------------------
   // Drive the bank inputs between clock edges
 
@@ -947,6 +987,12 @@ module tb;
             putm_q.push_back('{adm_entry, core_val_q[c][0], core_q[c][0].addr,
                                cyc + 4 * (int'(adm_entry) % 8), 1'b0});
           end
+          if (core_q[c][0].op == OP_ATOMIC || core_q[c][0].op == OP_ATOMIC_BAD) begin
+            at_core[adm_entry]     = c;
+            at_txn[adm_entry]      = int'(core_q[c][0].txn);
+            at_cmd[adm_entry]      = 0;
+            at_fill_err[adm_entry] = 0;
+          end
           if (core_q[c][0].op == OP_ATOMIC) begin
             // Send the operand beat up to three cycles after the grant
             putm_q.push_back('{adm_entry, core_val_q[c][0], core_q[c][0].addr,
@@ -1038,6 +1084,7 @@ module tb;
           fail($sformatf("stash write of %h read memory", io_live[rd_entry].addr));
         end
         fill_q.push_back('{cyc + MEM_LATENCY, rd_entry, rd_addr, fill_err_next, mem_value(rd_addr)});
+        if (fill_err_next) at_fill_err[rd_entry] = 1;
         fill_err_next = 0;
       end
       if (fill_valid && fill_ready) begin
@@ -1179,6 +1226,14 @@ module tb;
       end
       if (u_dut.u_pipe.o_cmd_valid) begin
         io_commit(u_dut.u_pipe.o_cmd);
+        if (u_dut.u_pipe.o_cmd.kind == DC_ATOMIC || u_dut.u_pipe.o_cmd.kind == DC_ATOMIC_LB) begin
+          at_commit(u_dut.u_pipe.o_cmd);
+        end
+      end
+
+      // An atomic sent back as a miss has changed nothing yet
+      if (u_dut.done_valid && u_dut.done_err && u_dut.done_kind == DC_ATOMIC) begin
+        at_undo(int'(u_dut.done_entry));
       end
       if (io_rd_valid) begin
         if (!io_busy[io_rd_entry] || io_live[io_rd_entry].op != OP_IO_READ) begin
@@ -1520,6 +1575,7 @@ module tb;
     at_log.delete();
     at_n = 0;
     at_err_n = 0;
+    detach_n = 0;
     putm_q.delete();
     rspup_q.delete();
     fill_q.delete();
@@ -4454,6 +4510,20 @@ module tb;
           continue;
         end
         done++;
+
+        // Send an atomic from any L1 state, one in sixteen malformed
+        if (at_pct != 0 && $urandom(rng) % 100 < at_pct) begin
+          atomic_t f;
+          int size;
+          bit bad;
+          size = ($urandom(rng) % 2 == 0) ? 4 : 8;
+          f = at_fields(atomic_op_e'($urandom(rng) % AT_OPS), size,
+                        ($urandom(rng) % (LINE_BYTES / size)) * size, {$urandom(rng), $urandom(rng)},
+                        ($urandom(rng) % 2 == 0) ? 64'(gold_value(a) >> 64) : 64'($urandom(rng)));
+          bad = $urandom(rng) % 16 == 0;
+          void'(send_atomic(c, a, f, bad));
+          continue;
+        end
         case (state_of(c, a))
           L_I: begin
             if (r % 3 == 0) void'(send_req(c, REQ_READ_UNIQUE, a));
@@ -4523,6 +4593,11 @@ module tb;
       if (io_pct == 0) check_occupancy();
     end
     if (io_pct != 0 && io_done_n == 0) fail("no I/O line operation ran");
+    if (at_pct != 0) begin
+      $display("[%0d] %s: %0d atomics performed, %0d answered with an error, %0d left their line early",
+               cyc, test_name, at_n, at_err_n, detach_n);
+      if (at_n == 0 || at_err_n == 0 || detach_n == 0) fail("atomics, their errors or early releases not reached");
+    end
     if (stash_pct != 0) begin
       $display("[%0d] %s: %0d stash misses, %0d stash hits", cyc, test_name, stash_miss_n,
                stash_hit_n);
@@ -4803,8 +4878,10 @@ module tb;
     end
     wait_idle();
     last = at_log[$].cyc;
-    $display("[%0d] %s: %0d atomics answered in %0d cycles, one every %0.2f cycles", cyc, test_name,
-             at_n - done_before, last - first, real'(last - first) / real'(at_n - done_before));
+    $display("[%0d] %s: %0d atomics answered in %0d cycles, one every %0.2f cycles, %0d left their line early",
+             cyc, test_name, at_n - done_before, last - first,
+             real'(last - first) / real'(at_n - done_before), detach_n);
+    if (detach_n == 0) fail("no atomic left its line at its commit");
     if (reader_pct == 0 && real'(last - first) / real'(at_n - done_before) > (spread ? 8.0 : 16.0))
       fail("atomic rate below its target");
     finish_test();
@@ -4820,6 +4897,7 @@ module tb;
     io_pct_part = 0;
     load_pct = 0;
     pf_pct = 0;
+    at_pct = 0;
     grants = 0;
     snoops_seen = 0;
     value_seq = 0;
@@ -4876,6 +4954,14 @@ module tb;
       t_atomic_stream(0, 300, 30);
     end
     if (which == "all" || which == "atomic_spread") t_atomic_stream(1, 400, 0);
+    if (which == "atomic_random") begin
+      int seed;
+      if (!$value$plusargs("RSEED=%d", seed)) seed = 31;
+      at_pct = 15;
+      t_random(seed, 3000, 8);
+      t_random(seed + 1, 3000, 24, 20);
+      at_pct = 0;
+    end
     if (which == "seed") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 4;
