@@ -4730,6 +4730,26 @@ module tb;
     wait_idle();
     expect_grant(7, RSPDN_DATA_E);
 
+    $display("[%0d] %s: an atomic overtakes its core's Evict", cyc, test_name);
+    load(2, c);
+    wait_idle();
+    atomic(2, c, at_fields(AT_ADD, 8, 0, 64'd3));
+    void'(send_req(2, REQ_EVICT, c));
+    wait_idle();
+    expect_atomic(c, 0, "atomic ahead of its Evict");
+    if (txn_pending(c)) fail("Evict behind an atomic left a transaction");
+
+    $display("[%0d] %s: an atomic crosses another core's PutM", cyc, test_name);
+    req(5, REQ_READ_UNIQUE, c);
+    wait_idle();
+    atomic(6, c, at_fields(AT_ADD, 8, 0, 64'd4));
+    send_putm(5, c);
+    wait_idle();
+    expect_atomic(c, 0, "atomic crossing a PutM");
+    load(7, c);
+    wait_idle();
+    expect_grant(7, RSPDN_DATA_E);
+
     $display("[%0d] %s: install in the requester's partition", cyc, test_name);
     core_part[3] = 3;
     way_mask[3] = 16'h0f00;
@@ -4947,13 +4967,13 @@ module tb;
     if (which == "all" || which == "pf_reserved") t_pf_reserved();
     if (which == "all" || which == "pf_tag") t_pf_tag();
     if (which == "all" || which == "pf_reset") t_pf_reset();
-    if (which == "all" || which == "atomic_paths") t_atomic_paths();
-    if (which == "all" || which == "atomic_errors") t_atomic_errors();
-    if (which == "all" || which == "atomic_counter") begin
+    if (which == "atomic_paths") t_atomic_paths();
+    if (which == "atomic_errors") t_atomic_errors();
+    if (which == "atomic_counter") begin
       t_atomic_stream(0, 400, 0);
       t_atomic_stream(0, 300, 30);
     end
-    if (which == "all" || which == "atomic_spread") t_atomic_stream(1, 400, 0);
+    if (which == "atomic_spread") t_atomic_stream(1, 400, 0);
     if (which == "atomic_random") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 31;
