@@ -4613,6 +4613,14 @@ module tb;
     if (!send_atomic(c, a, f, bad, expect_err)) fail("no free transaction id for an atomic");
   endtask
 
+  // Check that the last atomic left its line at its commit, or held it
+  task automatic expect_early(int count_before, bit early, string what);
+    if ((detach_n != count_before) != early) begin
+      fail($sformatf("%s: %s its line until its data command was done", what,
+                     early ? "held" : "did not hold"));
+    end
+  endtask
+
   // Check the last answer and the line the atomic left
   task automatic expect_atomic(line_addr_t a, bit err, string what);
     int way;
@@ -4641,28 +4649,35 @@ module tb;
   task automatic t_atomic_paths();
     line_addr_t a, b, c, d;
     int snoops;
+    int early;
     test_name = "atomic_paths";
     reset_env();
     a = line(1, 40);
 
     $display("[%0d] %s: miss, performed in the fill pass", cyc, test_name);
+    early = detach_n;
     atomic(0, a, at_fields(AT_ADD, 8, 8, 64'd5));
     wait_idle();
     expect_atomic(a, 0, "miss");
+    expect_early(early, 1, "miss");
 
     $display("[%0d] %s: dirty hit with no L1 copy", cyc, test_name);
+    early = detach_n;
     atomic(1, a, at_fields(AT_EOR, 4, 60, 64'hdead_beef));
     wait_idle();
     expect_atomic(a, 0, "dirty hit");
+    expect_early(early, 1, "dirty hit");
 
     $display("[%0d] %s: hit on a modified L1 copy of another core", cyc, test_name);
     req(2, REQ_READ_UNIQUE, a);
     wait_idle();
     expect_state(2, a, L_M);
     snoops = snoops_seen;
+    early = detach_n;
     atomic(3, a, at_fields(AT_SET, 8, 0, 64'h8000_0000_0000_0001));
     wait_idle();
     expect_atomic(a, 0, "hit on a modified copy");
+    expect_early(early, 1, "hit on a modified copy");
     expect_state(2, a, L_I);
     if (snoops_seen != snoops + 1) fail($sformatf("%0d snoops for one L1 copy", snoops_seen - snoops));
 
@@ -4701,9 +4716,11 @@ module tb;
     wait_idle();
     void'(send_req(0, REQ_EVICT, b));
     wait_idle();
+    early = detach_n;
     atomic(1, b, at_fields(AT_SMIN, 8, 24, 64'h8000_0000_0000_0000));
     wait_idle();
     expect_atomic(b, 0, "clean hit");
+    expect_early(early, 0, "clean hit");
     atomic(2, b, at_fields(AT_SMAX, 4, 28, 64'h7fff_ffff));
     wait_idle();
     expect_atomic(b, 0, "dirty hit after a clean one");
