@@ -404,6 +404,7 @@ module gw_trk_entry
       s_nxt.hand_v     = 1'b0;
       s_nxt.stolen     = 1'b0;
       s_nxt.withhold   = 1'b0;
+      s_nxt.early      = 1'b0;
     end
 
     // Leave the line at once after an atomic's commit. The entry stays until
@@ -420,6 +421,11 @@ module gw_trk_entry
 
     if (i_evt.seen) begin
       s_nxt.seen = 1'b1;
+    end
+
+    // Keep the early release only while the atomic is done and waits
+    if (s_nxt.phase != PH_DONE) begin
+      s_nxt.early = 1'b0;
     end
 
     // Count the age, up to its largest value

@@ -129,6 +129,8 @@ module gw_trk_props
   logic cam_ok;
   logic reg_ok;
   logic free_ok;
+  logic detach_ok;
+  logic early_ok;
   logic pf_ok;
   logic load_evict;
 
@@ -145,6 +147,8 @@ module gw_trk_props
     cam_ok        = 1'b1;
     reg_ok        = 1'b1;
     free_ok       = 1'b1;
+    detach_ok     = 1'b1;
+    early_ok      = 1'b1;
     pf_ok         = 1'b1;
 
     for (int e = 0; e < ENTRIES; e++) begin
@@ -307,13 +311,13 @@ module gw_trk_props
       end
       if (u_wait.free_sel_r[e] && u_wait.detach_r &&
           (!cond[e].head || s.op != OP_ATOMIC || s.phase != PH_DONE || s.vic_hold)) begin
-        free_ok = 1'b0;
+        detach_ok = 1'b0;
       end
 
       // Only an atomic after its commit may leave its line early
       if (s.early && !(s.valid && s.op == OP_ATOMIC && cond[e].head && s.phase == PH_DONE &&
                        s.claim)) begin
-        free_ok = 1'b0;
+        early_ok = 1'b0;
       end
     end
     if (u_chain.cam_valid_r && (!live_id(u_chain.cam_id_r) || !state[u_chain.cam_id_r].valid ||
@@ -478,6 +482,12 @@ module gw_trk_props
 
   a_free_pick_ready :
   assert property (@(posedge i_clk) !i_rst_n || free_ok);
+
+  a_detach_pick :
+  assert property (@(posedge i_clk) !i_rst_n || detach_ok);
+
+  a_early_atomic :
+  assert property (@(posedge i_clk) !i_rst_n || early_ok);
 
   a_prefetch_state :
   assert property (@(posedge i_clk) !i_rst_n || pf_ok);

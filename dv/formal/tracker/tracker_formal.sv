@@ -107,6 +107,9 @@ module tracker_formal
   logic maint_grant;
   logic pf_take;
   trk_id_t adm_entry;
+  logic at_alloc;
+  logic free_valid;
+  trk_id_t free_entry;
   logic rspup_ready;
   logic lb_snp_valid;
   trk_id_t lb_snp_entry;
@@ -177,6 +180,11 @@ module tracker_formal
       .i_adm_pf         (i_adm_pf),
       .o_adm_pf_take    (pf_take),
       .o_adm_entry      (adm_entry),
+      .i_at_free        (1'b1),
+      .i_at_slot        ('0),
+      .o_at_alloc       (at_alloc),
+      .o_free_valid     (free_valid),
+      .o_free_entry     (free_entry),
       .i_putm_take      (i_putm_take),
       .i_putm_entry     (i_putm_entry),
       .i_putm_beat      (i_putm_beat),
@@ -280,6 +288,18 @@ module tracker_formal
     end
     assume (i_adm_io.op != OP_PREFETCH);
     assume (i_adm_maint.op != OP_PREFETCH);
+  end
+
+  // Leave a line at commit only for an atomic that ends with its data
+  // command. It performs on a dirty or refilled line, whose command never
+  // reports the clean-base error.
+  always_comb begin
+    assume (!(i_res_valid && i_res.early) ||
+            (i_res.kind == RES_COMMIT && i_res.next == NX_FREE && i_res.data_cmd &&
+             i_res.claim && int'(i_res.entry) < ENTRIES &&
+             u_dut.state[i_res.entry].op == OP_ATOMIC));
+    assume (!(i_done_valid && i_done_err && int'(i_done_entry) < ENTRIES &&
+              u_dut.state[i_done_entry].early));
   end
 
   // Track the passes in the pipeline and the data commands of each entry
