@@ -285,9 +285,9 @@ module gw_trk_entry
       if (i_bus.done_err && i_bus.done_kind == DC_ATOMIC && s_cur.op == OP_ATOMIC &&
           s_cur.phase == PH_DONE && s_cur.claim) begin
         s_nxt.rsp_held = 1'b1;
-        s_nxt.phase   = PH_READY;
-        s_nxt.fu_pend = 1'b1;
-        s_nxt.pass    = PASS_UNLIST;
+        s_nxt.phase    = PH_READY;
+        s_nxt.fu_pend  = 1'b1;
+        s_nxt.pass     = PASS_UNLIST;
       end
     end
 
