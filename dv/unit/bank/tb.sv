@@ -4767,6 +4767,16 @@ module tb;
     wait_idle();
     expect_grant(7, RSPDN_DATA_E);
 
+    $display("[%0d] %s: maintenance on the line of an atomic", cyc, test_name);
+    for (int k = 0; k < 2; k++) begin
+      atomic(k, c, at_fields(AT_ADD, 8, 8, 64'd1));
+      mnt_addr(k == 0 ? OP_MNT_CLEAN : OP_MNT_FLUSH, c);
+      atomic(k + 3, c, at_fields(AT_EOR, 4, 12, 64'h5a5a));
+      wait_idle();
+    end
+    load(7, c);
+    wait_idle();
+
     $display("[%0d] %s: install in the requester's partition", cyc, test_name);
     core_part[3] = 3;
     way_mask[3] = 16'h0f00;
@@ -4997,6 +5007,14 @@ module tb;
       at_pct = 15;
       t_random(seed, 3000, 8);
       t_random(seed + 1, 3000, 24, 20);
+
+      // Beside Loads, and beside stash writes
+      load_pct = 10;
+      t_random(seed + 2, 3000, 12);
+      load_pct = 0;
+      io_pct_part = 1;
+      t_random(seed + 3, 3000, 12, 25, 50);
+      io_pct_part = 0;
       at_pct = 0;
     end
     if (which == "seed") begin
