@@ -53,6 +53,7 @@ module tb;
   trk_id_t                               putm_entry;
   logic                                  putm_beat;
   beat_t                                 putm_data;
+  logic                                  putm_atomic;
   logic                                  putm_ready;
   logic                                  rspup_valid;
   logic       [CORE_ID_WIDTH-1:0]        rspup_core;
@@ -170,6 +171,7 @@ module tb;
     .i_putm_entry     (putm_entry),
     .i_putm_beat      (putm_beat),
     .i_putm_data      (putm_data),
+    .i_putm_atomic    (putm_atomic),
     .o_putm_ready     (putm_ready),
     .i_rspup_valid    (rspup_valid),
     .i_rspup_core     (rspup_core),
@@ -266,6 +268,33 @@ module tb;
   bit              txn_busy [NUM_CORES][16];
   bit              txn_putm [NUM_CORES][16];
 
+  // Atomics in flight, and the answers the bank wrote, in its order
+  typedef struct {
+    int core;
+    int txn;
+    line_addr_t addr;
+    atomic_t fields;
+    line_t old;
+    bit err;
+    int cyc;
+  } at_done_t;
+  bit              txn_at     [NUM_CORES][16];
+  bit              txn_at_bad [NUM_CORES][16];
+  bit              txn_at_err [NUM_CORES][16];
+  atomic_t         txn_at_f   [NUM_CORES][16];
+  at_done_t        at_log[$];
+  int              at_n;
+  int              at_err_n;
+  int              at_pct;
+  int              detach_n;
+  // Atomic of each entry: its core and txn, the line before its data
+  // command, and whether a refill for it failed
+  int              at_core    [TRK_ENTRIES];
+  int              at_txn     [TRK_ENTRIES];
+  line_t           at_pre     [TRK_ENTRIES];
+  bit              at_cmd     [TRK_ENTRIES];
+  bit              at_fill_err[TRK_ENTRIES];
+
   // Messages waiting for admission per core
   adm_msg_t        core_q   [NUM_CORES][$];
   line_t           core_val_q[NUM_CORES][$];
@@ -276,6 +305,7 @@ module tb;
     line_t value;
     line_addr_t addr;
     int due;
+    bit atomic;
   } putm_t;
   putm_t putm_q[$];
   int    putm_beat_n;
@@ -555,6 +585,141 @@ module tb;
     end
   endfunction
 
+  // Result of an atomic on a line, computed apart from the RTL
+  function automatic line_t at_apply(line_t old, atomic_t a);
+    int bytes;
+    int bits;
+    logic [63:0] mask;
+    logic [63:0] value;
+    logic [63:0] operand;
+    logic [63:0] compare;
+    logic [63:0] result;
+    logic signed [63:0] sv;
+    logic signed [63:0] so;
+    line_t line;
+    bytes = (a.size == AT_SIZE_8) ? 8 : 4;
+    bits = bytes * 8;
+    mask = (bytes == 8) ? '1 : 64'hffff_ffff;
+    value = 64'(old >> (int'(a.offset) * 8)) & mask;
+    operand = a.operand & mask;
+    compare = a.compare & mask;
+    sv = (bytes == 8) ? $signed(value) : 64'($signed(value[31:0]));
+    so = (bytes == 8) ? $signed(operand) : 64'($signed(operand[31:0]));
+    case (a.op)
+      AT_ADD: result = value + operand;
+      AT_CLR: result = value & ~operand;
+      AT_EOR: result = value ^ operand;
+      AT_SET: result = value | operand;
+      AT_SMAX: result = (sv > so) ? value : operand;
+      AT_SMIN: result = (sv < so) ? value : operand;
+      AT_UMAX: result = (value > operand) ? value : operand;
+      AT_UMIN: result = (value < operand) ? value : operand;
+      AT_SWAP: result = operand;
+      default: result = (value == compare) ? operand : value;
+    endcase
+    result &= mask;
+    line = old;
+    for (int b = 0; b < bytes; b++) line[(int'(a.offset) + b)*8+:8] = result[b*8+:8];
+    return line;
+  endfunction
+
+  function automatic atomic_t at_fields(atomic_op_e op, int size_bytes, int offset,
+                                        logic [63:0] operand, logic [63:0] compare = '0);
+    atomic_t a;
+    a.op      = op;
+    a.size    = (size_bytes == 8) ? AT_SIZE_8 : AT_SIZE_4;
+    a.offset  = LINE_OFFSET_BITS'(offset);
+    a.operand = operand;
+    a.compare = compare;
+    return a;
+  endfunction
+
+  // Send an atomic. A malformed one is admitted as OP_ATOMIC_BAD with no
+  // operand beat, as the ingress does.
+  function automatic bit send_atomic(int c, line_addr_t addr, atomic_t a, bit bad = 0,
+                                     bit expect_err = 0);
+    adm_msg_t msg;
+    int t;
+    t = free_txn(c);
+    if (t < 0) return 0;
+    txn_busy[c][t]   = 1;
+    txn_putm[c][t]   = 0;
+    txn_addr[c][t]   = addr;
+    txn_op[c][t]     = REQ_READ_UNIQUE;
+    txn_at[c][t]     = 1;
+    txn_at_bad[c][t] = bad;
+    txn_at_err[c][t] = bad || expect_err;
+    txn_at_f[c][t]   = a;
+    pend[c][addr]    = 1;
+    msg      = '0;
+    msg.op   = bad ? OP_ATOMIC_BAD : OP_ATOMIC;
+    msg.addr = addr;
+    msg.txn  = core_txn_t'(t);
+    core_q[c].push_back(msg);
+    core_val_q[c].push_back(line_t'(a));
+    return 1;
+  endfunction
+
+  // Apply an atomic to the expected line when its data command is committed,
+  // which orders it against I/O writes as the data queue does
+  function automatic void at_commit(data_cmd_t cmd);
+    int e;
+    line_addr_t addr;
+    e = int'(cmd.entry);
+    addr = txn_addr[at_core[e]][at_txn[e]];
+    if (cmd.addr != addr) fail($sformatf("atomic command for %h names %h", addr, cmd.addr));
+    at_pre[e] = gold_value(addr);
+    at_cmd[e] = 1;
+    gold[addr] = at_apply(at_pre[e], txn_at_f[at_core[e]][at_txn[e]]);
+  endfunction
+
+  // Undo the expected change of an atomic that was not performed
+  function automatic void at_undo(int e);
+    if (at_cmd[e]) gold[txn_addr[at_core[e]][at_txn[e]]] = at_pre[e];
+    at_cmd[e] = 0;
+  endfunction
+
+  // Check an atomic's answer when the bank writes its second beat
+  function automatic void at_answer(int s);
+    at_done_t d;
+    line_addr_t addr;
+    int e;
+    d.core = int'(slot_core[s]);
+    d.txn  = int'(slot_hdr[s].txn);
+    d.old  = {slot_data[s][1], slot_data[s][0]};
+    d.err  = slot_err[s];
+    d.cyc  = cyc;
+    e = int'(slot_hdr[s].l2_txn.entry);
+    if (!txn_busy[d.core][d.txn] || !txn_at[d.core][d.txn] || at_core[e] != d.core ||
+        at_txn[e] != d.txn) begin
+      fail($sformatf("core %0d AtomicData for txn %0d with no atomic", d.core, d.txn));
+      return;
+    end
+    addr = txn_addr[d.core][d.txn];
+    d.addr   = addr;
+    d.fields = txn_at_f[d.core][d.txn];
+    at_log.push_back(d);
+    if (d.err) at_err_n++;
+    else at_n++;
+    if (d.err != (txn_at_err[d.core][d.txn] || at_fill_err[e])) begin
+      fail($sformatf("core %0d atomic on %h answered with error %0b", d.core, addr, d.err));
+    end
+    if (txn_at_bad[d.core][d.txn] && d.old != '0) begin
+      fail($sformatf("core %0d malformed atomic on %h answered with data %h", d.core, addr, d.old));
+    end
+    if (d.err) begin
+      at_undo(e);
+      return;
+    end
+    if (!at_cmd[e]) begin
+      fail($sformatf("core %0d atomic on %h answered without its data command", d.core, addr));
+    end else if (!no_check.exists(addr) && d.old != at_pre[e]) begin
+      fail($sformatf("core %0d atomic %s on %h returned %h expected %h", d.core, d.fields.op.name(),
+                     addr, d.old, at_pre[e]));
+    end
+    at_cmd[e] = 0;
+  endfunction
+
   // Take a grant at the core
   function automatic void take_grant(int c, rspdn_hdr_t hdr, bit has_data, beat_t data0,
                                      beat_t data1);
@@ -578,6 +743,24 @@ module tb;
     end
     addr = txn_addr[c][t];
     grants++;
+
+    // An atomic needs no CompAck, and its requester has lost any copy to the
+    // bank's snoop
+    if (txn_at[c][t] || hdr.op == RSPDN_ATOMIC_DATA) begin
+      if (!txn_at[c][t] || hdr.op != RSPDN_ATOMIC_DATA) begin
+        fail($sformatf("core %0d got op %0d for txn %0d", c, hdr.op, t));
+      end
+      if (!txn_at_bad[c][t] && state_of(c, addr) != L_I) begin
+        fail($sformatf("core %0d still holds %h after its atomic", c, addr));
+      end
+      last_grant_op[c]  = int'(hdr.op);
+      last_grant_cyc[c] = cyc;
+      last_grant_err[c] = int'(hdr.err);
+      txn_busy[c][t] = 0;
+      txn_at[c][t]   = 0;
+      pend[c][addr]  = 0;
+      return;
+    end
     last_grant_op[c]  = int'(hdr.op);
     last_grant_cyc[c] = cyc;
     last_grant_err[c] = int'(hdr.err);
@@ -687,6 +870,11 @@ module tb;
     end
   endfunction
 
+  // Count the atomics that leave their line at commit
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_tracker.detach_sel != '0) detach_n++;
+  end
+
   // ---------------------------------------------------------------------
   // Drive the bank inputs between clock edges
 
@@ -701,6 +889,7 @@ module tb;
     putm_entry = putm_valid ? putm_q[0].entry : trk_id_t'(cyc >> 1);
     putm_beat  = putm_valid ? 1'(putm_beat_n) : 1'(cyc);
     putm_data  = putm_valid ? putm_q[0].value[putm_beat_n*BEAT_WIDTH+:BEAT_WIDTH] : '0;
+    putm_atomic = putm_valid && putm_q[0].atomic;
     rspup_valid = rspup_q.size() != 0 && rspup_block == 0;
     rspup       = '0;
     rspup_core  = '0;
@@ -796,8 +985,20 @@ module tb;
           if (core_q[c][0].op == OP_PUTM) begin
             // Send the data up to 28 cycles after the grant
             putm_q.push_back('{adm_entry, core_val_q[c][0], core_q[c][0].addr,
-                               cyc + 4 * (int'(adm_entry) % 8)});
-          end else if (core_q[c][0].op != OP_EVICT) begin
+                               cyc + 4 * (int'(adm_entry) % 8), 1'b0});
+          end
+          if (core_q[c][0].op == OP_ATOMIC || core_q[c][0].op == OP_ATOMIC_BAD) begin
+            at_core[adm_entry]     = c;
+            at_txn[adm_entry]      = int'(core_q[c][0].txn);
+            at_cmd[adm_entry]      = 0;
+            at_fill_err[adm_entry] = 0;
+          end
+          if (core_q[c][0].op == OP_ATOMIC) begin
+            // Send the operand beat up to three cycles after the grant
+            putm_q.push_back('{adm_entry, core_val_q[c][0], core_q[c][0].addr,
+                               cyc + 1 + int'(adm_entry) % 3, 1'b1});
+          end
+          if (core_q[c][0].op != OP_PUTM && core_q[c][0].op != OP_EVICT) begin
             txn_start[c][core_q[c][0].txn] = present_cyc[c];
           end
           void'(core_q[c].pop_front());
@@ -809,7 +1010,7 @@ module tb;
 
       // PutM data
       if (putm_valid && putm_ready) begin
-        if (putm_beat_n == 1) begin
+        if (putm_beat_n == 1 || putm_q[0].atomic) begin
           putm_beat_n = 0;
           void'(putm_q.pop_front());
         end else begin
@@ -863,6 +1064,9 @@ module tb;
         slot_data[rsp_wr_slot][rsp_wr_beat] = rsp_wr_data;
         slot_err[rsp_wr_slot] |= rsp_wr_err;
         slot_beats[rsp_wr_slot]++;
+        if (slot_beats[rsp_wr_slot] == 2 && slot_hdr[rsp_wr_slot].op == RSPDN_ATOMIC_DATA) begin
+          at_answer(rsp_wr_slot);
+        end
         if (rsp_wr_beat == 1'b0) begin
           int c;
           int t;
@@ -880,6 +1084,7 @@ module tb;
           fail($sformatf("stash write of %h read memory", io_live[rd_entry].addr));
         end
         fill_q.push_back('{cyc + MEM_LATENCY, rd_entry, rd_addr, fill_err_next, mem_value(rd_addr)});
+        if (fill_err_next) at_fill_err[rd_entry] = 1;
         fill_err_next = 0;
       end
       if (fill_valid && fill_ready) begin
@@ -961,7 +1166,9 @@ module tb;
       end else if (rd_demand) begin
         fail($sformatf("demand miss of %h without a training event", rd_demand_addr));
       end
-      rd_demand      = rd_valid && miss && !io_busy[rd_entry];
+      // Atomics do not train the prefetcher
+      rd_demand      = rd_valid && miss && !io_busy[rd_entry] &&
+          u_dut.u_tracker.state[rd_entry].op != OP_ATOMIC;
       rd_demand_addr = rd_addr;
       if (rd_valid && miss && !io_busy[rd_entry] && !txn_pending(rd_addr)) begin
         fail($sformatf("refill of %h counted as a miss with no core reading it", rd_addr));
@@ -1019,6 +1226,14 @@ module tb;
       end
       if (u_dut.u_pipe.o_cmd_valid) begin
         io_commit(u_dut.u_pipe.o_cmd);
+        if (u_dut.u_pipe.o_cmd.kind == DC_ATOMIC || u_dut.u_pipe.o_cmd.kind == DC_ATOMIC_LB) begin
+          at_commit(u_dut.u_pipe.o_cmd);
+        end
+      end
+
+      // An atomic sent back as a miss has changed nothing yet
+      if (u_dut.done_valid && u_dut.done_err && u_dut.done_kind == DC_ATOMIC) begin
+        at_undo(int'(u_dut.done_entry));
       end
       if (io_rd_valid) begin
         if (!io_busy[io_rd_entry] || io_live[io_rd_entry].op != OP_IO_READ) begin
@@ -1348,12 +1563,19 @@ module tb;
       core_q[c].delete();
       core_val_q[c].delete();
       present_cyc[c] = -1;
-      for (int t = 0; t < 16; t++) txn_busy[c][t] = 0;
+      for (int t = 0; t < 16; t++) begin
+        txn_busy[c][t] = 0;
+        txn_at[c][t] = 0;
+      end
       core_part[c] = '0;
     end
     memory.delete();
     gold.delete();
     no_check.delete();
+    at_log.delete();
+    at_n = 0;
+    at_err_n = 0;
+    detach_n = 0;
     putm_q.delete();
     rspup_q.delete();
     fill_q.delete();
@@ -4288,6 +4510,20 @@ module tb;
           continue;
         end
         done++;
+
+        // Send an atomic from any L1 state, one in sixteen malformed
+        if (at_pct != 0 && $urandom(rng) % 100 < at_pct) begin
+          atomic_t f;
+          int size;
+          bit bad;
+          size = ($urandom(rng) % 2 == 0) ? 4 : 8;
+          f = at_fields(atomic_op_e'($urandom(rng) % AT_OPS), size,
+                        ($urandom(rng) % (LINE_BYTES / size)) * size, {$urandom(rng), $urandom(rng)},
+                        ($urandom(rng) % 2 == 0) ? 64'(gold_value(a) >> 64) : 64'($urandom(rng)));
+          bad = $urandom(rng) % 16 == 0;
+          void'(send_atomic(c, a, f, bad));
+          continue;
+        end
         case (state_of(c, a))
           L_I: begin
             if (r % 3 == 0) void'(send_req(c, REQ_READ_UNIQUE, a));
@@ -4357,11 +4593,345 @@ module tb;
       if (io_pct == 0) check_occupancy();
     end
     if (io_pct != 0 && io_done_n == 0) fail("no I/O line operation ran");
+    if (at_pct != 0) begin
+      $display("[%0d] %s: %0d atomics performed, %0d answered with an error, %0d left their line early",
+               cyc, test_name, at_n, at_err_n, detach_n);
+      if (at_n == 0 || at_err_n == 0 || detach_n == 0) fail("atomics, their errors or early releases not reached");
+    end
     if (stash_pct != 0) begin
       $display("[%0d] %s: %0d stash misses, %0d stash hits", cyc, test_name, stash_miss_n,
                stash_hit_n);
       if (stash_miss_n == 0 || stash_hit_n == 0) fail("stash misses or hits not reached");
     end
+  endtask
+
+
+  // ---------------------------------------------------------------------
+  // Atomics
+
+  task automatic atomic(int c, line_addr_t a, atomic_t f, bit bad = 0, bit expect_err = 0);
+    if (!send_atomic(c, a, f, bad, expect_err)) fail("no free transaction id for an atomic");
+  endtask
+
+  // Check that the last atomic left its line at its commit, or held it
+  task automatic expect_early(int count_before, bit early, string what);
+    if ((detach_n != count_before) != early) begin
+      fail($sformatf("%s: %s its line until its data command was done", what,
+                     early ? "held" : "did not hold"));
+    end
+  endtask
+
+  // Check the last answer and the line the atomic left
+  task automatic expect_atomic(line_addr_t a, bit err, string what);
+    int way;
+    way_state_t st;
+    if (at_log.size() == 0 || at_log[$].addr != a) begin
+      fail($sformatf("%s: no answer for %h", what, a));
+      return;
+    end
+    if (at_log[$].err != err) fail($sformatf("%s: error flag %0b", what, at_log[$].err));
+    if (err) return;
+    way = find_way(a);
+    if (way < 0) begin
+      fail($sformatf("%s: line %h not in the bank", what, a));
+      return;
+    end
+    st = dir_state(int'(a[2+:SET_BITS]), way);
+    if (!st.valid || !st.dirty || st.dir != DIR_I || dir_sharers(int'(a[2+:SET_BITS]), way) != '0)
+      fail($sformatf("%s: line %h left valid %0b dirty %0b dir %s", what, a, st.valid, st.dirty,
+                     st.dir.name()));
+  endtask
+
+  function automatic int count_of(err_kind_e kind);
+    return err_events.exists(kind) ? err_events[kind] : 0;
+  endfunction
+
+  task automatic t_atomic_paths();
+    line_addr_t a, b, c, d;
+    int snoops;
+    int early;
+    test_name = "atomic_paths";
+    reset_env();
+    a = line(1, 40);
+
+    $display("[%0d] %s: miss, performed in the fill pass", cyc, test_name);
+    early = detach_n;
+    atomic(0, a, at_fields(AT_ADD, 8, 8, 64'd5));
+    wait_idle();
+    expect_atomic(a, 0, "miss");
+    expect_early(early, 1, "miss");
+
+    $display("[%0d] %s: dirty hit with no L1 copy", cyc, test_name);
+    early = detach_n;
+    atomic(1, a, at_fields(AT_EOR, 4, 60, 64'hdead_beef));
+    wait_idle();
+    expect_atomic(a, 0, "dirty hit");
+    expect_early(early, 1, "dirty hit");
+
+    $display("[%0d] %s: hit on a modified L1 copy of another core", cyc, test_name);
+    req(2, REQ_READ_UNIQUE, a);
+    wait_idle();
+    expect_state(2, a, L_M);
+    snoops = snoops_seen;
+    early = detach_n;
+    atomic(3, a, at_fields(AT_SET, 8, 0, 64'h8000_0000_0000_0001));
+    wait_idle();
+    expect_atomic(a, 0, "hit on a modified copy");
+    expect_early(early, 1, "hit on a modified copy");
+    expect_state(2, a, L_I);
+    if (snoops_seen != snoops + 1) fail($sformatf("%0d snoops for one L1 copy", snoops_seen - snoops));
+
+    $display("[%0d] %s: the requester's own exclusive copy", cyc, test_name);
+    load(4, a);
+    wait_idle();
+    expect_state(4, a, L_E);
+    atomic(4, a, at_fields(AT_UMAX, 4, 4, 64'hffff_fff0));
+    wait_idle();
+    expect_atomic(a, 0, "requester's own copy");
+
+    $display("[%0d] %s: the requester's own modified copy", cyc, test_name);
+    req(5, REQ_READ_UNIQUE, a);
+    wait_idle();
+    atomic(5, a, at_fields(AT_SWAP, 8, 56, 64'h0123_4567_89ab_cdef));
+    wait_idle();
+    expect_atomic(a, 0, "requester's own modified copy");
+
+    $display("[%0d] %s: shared copies, the requester's among them", cyc, test_name);
+    load(0, a);
+    wait_idle();
+    load(1, a);
+    load(6, a);
+    wait_idle();
+    snoops = snoops_seen;
+    atomic(6, a, at_fields(AT_CLR, 8, 16, 64'h00ff_00ff_00ff_00ff));
+    wait_idle();
+    expect_atomic(a, 0, "shared copies");
+    expect_state(0, a, L_I);
+    expect_state(1, a, L_I);
+    if (snoops_seen != snoops + 3) fail($sformatf("%0d snoops for three L1 copies", snoops_seen - snoops));
+
+    $display("[%0d] %s: clean hit with no L1 copy, then dirty", cyc, test_name);
+    b = line(2, 41);
+    load(0, b);
+    wait_idle();
+    void'(send_req(0, REQ_EVICT, b));
+    wait_idle();
+    early = detach_n;
+    atomic(1, b, at_fields(AT_SMIN, 8, 24, 64'h8000_0000_0000_0000));
+    wait_idle();
+    expect_atomic(b, 0, "clean hit");
+    expect_early(early, 0, "clean hit");
+    atomic(2, b, at_fields(AT_SMAX, 4, 28, 64'h7fff_ffff));
+    wait_idle();
+    expect_atomic(b, 0, "dirty hit after a clean one");
+
+    $display("[%0d] %s: every operation and size, eight cores in one round", cyc, test_name);
+    c = line(3, 42);
+    load(7, c);
+    wait_idle();
+    for (int round = 0; round < 4; round++) begin
+      for (int k = 0; k < NUM_CORES; k++) begin
+        atomic_op_e op;
+        int size;
+        int offset;
+        logic [63:0] compare;
+        op = atomic_op_e'((round * NUM_CORES + k) % AT_OPS);
+        size = ((round + k) % 2 == 0) ? 8 : 4;
+        offset = ((k * 3 + round) % (LINE_BYTES / size)) * size;
+        compare = (k % 2 == 0) ? 64'(gold_value(c) >> (offset * 8)) : 64'h1234;
+        atomic(k, c, at_fields(op, size, offset, {$urandom, $urandom}, compare));
+      end
+      wait_idle();
+    end
+    load(7, c);
+    wait_idle();
+    expect_grant(7, RSPDN_DATA_E);
+
+    $display("[%0d] %s: an atomic overtakes its core's Evict", cyc, test_name);
+    load(2, c);
+    wait_idle();
+    atomic(2, c, at_fields(AT_ADD, 8, 0, 64'd3));
+    void'(send_req(2, REQ_EVICT, c));
+    wait_idle();
+    expect_atomic(c, 0, "atomic ahead of its Evict");
+    if (txn_pending(c)) fail("Evict behind an atomic left a transaction");
+
+    $display("[%0d] %s: an atomic crosses another core's PutM", cyc, test_name);
+    req(5, REQ_READ_UNIQUE, c);
+    wait_idle();
+    atomic(6, c, at_fields(AT_ADD, 8, 0, 64'd4));
+    send_putm(5, c);
+    wait_idle();
+    expect_atomic(c, 0, "atomic crossing a PutM");
+    load(7, c);
+    wait_idle();
+    expect_grant(7, RSPDN_DATA_E);
+
+    $display("[%0d] %s: maintenance on the line of an atomic", cyc, test_name);
+    for (int k = 0; k < 2; k++) begin
+      atomic(k, c, at_fields(AT_ADD, 8, 8, 64'd1));
+      mnt_addr(k == 0 ? OP_MNT_CLEAN : OP_MNT_FLUSH, c);
+      atomic(k + 3, c, at_fields(AT_EOR, 4, 12, 64'h5a5a));
+      wait_idle();
+    end
+    load(7, c);
+    wait_idle();
+
+    $display("[%0d] %s: install in the requester's partition", cyc, test_name);
+    core_part[3] = 3;
+    way_mask[3] = 16'h0f00;
+    repeat (3) @(posedge clk);
+    d = line(0, 43);
+    atomic(3, d, at_fields(AT_ADD, 4, 32, 64'd1));
+    wait_idle();
+    expect_atomic(d, 0, "miss of partition 3");
+    if (find_way(d) < 8 || find_way(d) > 11) fail($sformatf("installed in way %0d", find_way(d)));
+    else if (dir_part(0, find_way(d)) != 3) fail("installed in the wrong partition");
+    finish_test();
+  endtask
+
+  task automatic t_atomic_errors();
+    line_addr_t a, b, c, d, e, r0, r1;
+    int uncorr;
+    int mem_errs;
+    int snoops;
+    atomic_t f;
+    test_name = "atomic_errors";
+    reset_env();
+
+    $display("[%0d] %s: malformed atomic, answered with the error flag alone", cyc, test_name);
+    a = line(1, 50);
+    req(1, REQ_READ_UNIQUE, a);
+    wait_idle();
+    snoops = snoops_seen;
+    f = at_fields(AT_ADD, 8, 8, 64'd1);
+    f.op = atomic_op_e'(4'd11);
+    atomic(0, a, f, 1);
+    wait_idle();
+    expect_atomic(a, 1, "malformed atomic");
+    expect_state(1, a, L_M);
+    if (snoops_seen != snoops) fail("malformed atomic snooped");
+
+    $display("[%0d] %s: refill error", cyc, test_name);
+    b = line(1, 51);
+    mem_errs = count_of(ERR_MEM_READ);
+    fill_err_next = 1;
+    atomic(2, b, at_fields(AT_ADD, 8, 0, 64'd7), 0, 1);
+    wait_idle();
+    expect_atomic(b, 1, "refill error");
+    if (count_of(ERR_MEM_READ) != mem_errs + 1) fail("refill error not logged");
+    if (find_way(b) >= 0) fail("line installed after a refill error");
+    load(2, b);
+    wait_idle();
+    expect_grant(2, RSPDN_DATA_E);
+
+    $display("[%0d] %s: clean line with a double-bit error, redone from memory", cyc, test_name);
+    c = line(2, 52);
+    load(3, c);
+    wait_idle();
+    void'(send_req(3, REQ_EVICT, c));
+    wait_idle();
+    inject_data_error(c, 1, 3);
+    uncorr = count_of(ERR_DATA_UNCORR);
+    atomic(4, c, at_fields(AT_ADD, 8, 0, 64'd9));
+    wait_idle();
+    expect_atomic(c, 0, "clean line with a bad word");
+    if (count_of(ERR_DATA_UNCORR) != uncorr + 1)
+      fail($sformatf("%0d uncorrectable errors logged", count_of(ERR_DATA_UNCORR) - uncorr));
+    if (at_log[$].old != mem_value(c)) fail("redone atomic did not use memory's copy");
+    load(3, c);
+    wait_idle();
+    expect_grant(3, RSPDN_DATA_E);
+    if (last_grant_err[3] != 0) fail("line after the redone atomic gave an error grant");
+
+    $display("[%0d] %s: dirty line with a double-bit error in the location", cyc, test_name);
+    d = line(2, 53);
+    atomic(5, d, at_fields(AT_ADD, 8, 0, 64'd1));
+    wait_idle();
+    expect_atomic(d, 0, "dirty line set up");
+    inject_data_error(d, 1, 1);
+    uncorr = count_of(ERR_DATA_UNCORR);
+    atomic(5, d, at_fields(AT_ADD, 8, 40, 64'd3), 0, 1);
+    wait_idle();
+    expect_atomic(d, 1, "bad word in the location");
+    if (count_of(ERR_DATA_UNCORR) < uncorr + 1) fail("bad location not logged");
+    if (find_way(d) < 0 || !dir_state(2, find_way(d)).dirty) fail("dirty line not kept");
+
+    $display("[%0d] %s: dirty line with a double-bit error elsewhere", cyc, test_name);
+    e = line(2, 54);
+    atomic(6, e, at_fields(AT_ADD, 8, 0, 64'd1));
+    wait_idle();
+    inject_data_error(e, 1, 2);
+    no_check[e] = 1;
+    atomic(6, e, at_fields(AT_ADD, 8, 8, 64'd3));
+    wait_idle();
+    expect_atomic(e, 0, "bad word elsewhere");
+    if (64'(at_log[$].old >> 64) != 64'(gold[e] >> 64) - 64'd3)
+      fail("atomic beside a bad word used a wrong old value");
+
+    $display("[%0d] %s: miss in a set with a retired way", cyc, test_name);
+    r0 = line(3, 55);
+    r1 = line(3, 56);
+    req(7, REQ_READ_UNIQUE, r0);
+    wait_idle();
+    no_check[r0] = 1;
+    inject_tag_error(r0, 2);
+    atomic(0, r1, at_fields(AT_ADD, 8, 0, 64'd1), 0, 1);
+    wait_idle();
+    expect_atomic(r1, 1, "miss beside a retired way");
+    if (find_way(r1) >= 0) fail("line installed in a set with a retired way");
+    send_putm(7, r0);
+    wait_idle();
+    finish_test();
+  endtask
+
+  // Cores keep one atomic each outstanding on one line, with reads queued
+  // between them, and then on lines spread over the bank
+  task automatic t_atomic_stream(bit spread, int count, int reader_pct);
+    int sent;
+    int first;
+    int last;
+    int done_before;
+    line_addr_t counter;
+    test_name = spread ? "atomic_spread" : "atomic_counter";
+    reset_env();
+    counter = line(1, 60);
+    sent = 0;
+    done_before = at_n;
+    first = -1;
+    while (sent < count) begin
+      @(posedge clk);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        line_addr_t a;
+        a = spread ? line((c + sent) % SETS, 60 + (sent * 5 + c) % 24) : counter;
+        if (core_q[c].size() != 0 || (pend[c].exists(a) && pend[c][a])) continue;
+        if (free_txn(c) < 0) continue;
+        if (spread) begin
+          bit busy;
+          busy = 0;
+          for (int t = 0; t < 16; t++) if (txn_busy[c][t]) busy = 1;
+          if (busy) continue;
+        end
+        if (!spread && c >= NUM_CORES - 2 && $urandom % 100 < reader_pct) begin
+          if (state_of(c, a) == L_I) load(c, a);
+          else void'(send_req(c, REQ_EVICT, a));
+          continue;
+        end
+        if (!spread && c >= NUM_CORES - 2 && reader_pct != 0 && state_of(c, a) != L_I) continue;
+        atomic(c, a, at_fields(AT_ADD, 8, 8 * (c % 2), 64'd1));
+        sent++;
+        if (first < 0) first = cyc;
+      end
+    end
+    wait_idle();
+    last = at_log[$].cyc;
+    $display("[%0d] %s: %0d atomics answered in %0d cycles, one every %0.2f cycles, %0d left their line early",
+             cyc, test_name, at_n - done_before, last - first,
+             real'(last - first) / real'(at_n - done_before), detach_n);
+    if (detach_n == 0) fail("no atomic left its line at its commit");
+    if (reader_pct == 0 && real'(last - first) / real'(at_n - done_before) > (spread ? 8.0 : 16.0))
+      fail("atomic rate below its target");
+    finish_test();
   endtask
 
   // ---------------------------------------------------------------------
@@ -4374,6 +4944,7 @@ module tb;
     io_pct_part = 0;
     load_pct = 0;
     pf_pct = 0;
+    at_pct = 0;
     grants = 0;
     snoops_seen = 0;
     value_seq = 0;
@@ -4423,6 +4994,29 @@ module tb;
     if (which == "all" || which == "pf_reserved") t_pf_reserved();
     if (which == "all" || which == "pf_tag") t_pf_tag();
     if (which == "all" || which == "pf_reset") t_pf_reset();
+    if (which == "atomic_paths") t_atomic_paths();
+    if (which == "atomic_errors") t_atomic_errors();
+    if (which == "atomic_counter") begin
+      t_atomic_stream(0, 400, 0);
+      t_atomic_stream(0, 300, 30);
+    end
+    if (which == "atomic_spread") t_atomic_stream(1, 400, 0);
+    if (which == "atomic_random") begin
+      int seed;
+      if (!$value$plusargs("RSEED=%d", seed)) seed = 31;
+      at_pct = 15;
+      t_random(seed, 3000, 8);
+      t_random(seed + 1, 3000, 24, 20);
+
+      // Beside Loads, and beside stash writes
+      load_pct = 10;
+      t_random(seed + 2, 3000, 12);
+      load_pct = 0;
+      io_pct_part = 1;
+      t_random(seed + 3, 3000, 12, 25, 50);
+      io_pct_part = 0;
+      at_pct = 0;
+    end
     if (which == "seed") begin
       int seed;
       if (!$value$plusargs("RSEED=%d", seed)) seed = 4;
