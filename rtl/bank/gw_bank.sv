@@ -451,6 +451,8 @@ module gw_bank
       .i_cmd_valid    (cmd_valid),
       .i_cmd          (cmd),
       .o_cmd_free     (cmd_free),
+      .i_at_fields    (at_fields),
+      .i_at_ready     (at_ready),
       .i_lb_fill_valid(i_fill_valid),
       .i_lb_fill_entry(i_fill_entry),
       .i_lb_fill_beat (i_fill_beat),

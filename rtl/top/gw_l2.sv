@@ -151,9 +151,7 @@ module gw_l2
   logic       [         NUM_BANKS-1:0]                     putm_beat;
   beat_t      [         NUM_BANKS-1:0]                     putm_data;
   logic       [         NUM_BANKS-1:0]                     putm_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic       [         NUM_BANKS-1:0]                     putm_atomic;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic       [         NUM_BANKS-1:0]                     bank_rspup_valid;
   logic       [         NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] bank_rspup_core;
@@ -328,6 +326,7 @@ module gw_l2
         .o_adm_pf_take    (pf_take[b]),
         .o_adm_entry      (adm_entry[b]),
         .i_putm_valid     (putm_valid[b]),
+        .i_putm_atomic    (putm_atomic[b]),
         .i_putm_entry     (putm_entry[b]),
         .i_putm_beat      (putm_beat[b]),
         .i_putm_data      (putm_data[b]),
