@@ -201,10 +201,10 @@
           h = core_vif[c].rspdn.hdr;
           if (mon_dn_second[c]) begin
             mon_dn_second[c] = 0;
-            mon_grant[c][int'(h.l2_txn)] = model.cycle;
+            if (h.op != RSPDN_ATOMIC_DATA) mon_grant[c][int'(h.l2_txn)] = model.cycle;
           end else begin
             mon_dn_msgs[c].push_back(model.cycle);
-            if (is_data_rspdn(h.op)) mon_dn_second[c] = 1;
+            if (is_two_beat_rspdn(h.op)) mon_dn_second[c] = 1;
             else if (h.op == RSPDN_GRANT_M) mon_grant[c][int'(h.l2_txn)] = model.cycle;
           end
         end

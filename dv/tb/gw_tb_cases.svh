@@ -574,6 +574,41 @@
 
   // Random traffic with stash writes, and page streams from some cores in
   // partitions of their own with prefetching on
+  // Random traffic with atomics: a few lines every core shares, where the
+  // atomics of several cores meet, and one set of one bank that the L2 and
+  // the L1s keep evicting
+  task test_at_random();
+    pool_t pool, crowded;
+    longint held, behind_evict, snooped, errors;
+    wait_idle();
+    check_first_access();
+    pool = shared_pool(6);
+    crowded = set_pool(20, 2, 3);
+    foreach (crowded[i]) pool.push_back(crowded[i]);
+    $display("tb: at_random: random traffic with atomics on %0d lines", pool.size());
+    run_random(pool);
+    held = 0;
+    behind_evict = 0;
+    snooped = 0;
+    errors = 0;
+    foreach (l1[c]) begin
+      held += l1[c].n_at_held;
+      behind_evict += l1[c].n_at_after_evict;
+      snooped += l1[c].n_at_snooped;
+      errors += l1[c].n_at_errors;
+    end
+    $display("tb: at_random: atomics %0d, sent with the line held %0d, behind an Evict %0d, own copy snooped %0d, error %0d",
+             model.at_log.size(), held, behind_evict, snooped, errors);
+    for (int op = 0; op < AT_OPS; op++)
+      for (int wide = 0; wide < 2; wide++)
+        if (model.at_ops[op][wide] == 0)
+          model.fail($sformatf("corner not reached: no %s atomic of %0d bytes answered", atomic_op_e'(op),
+                               wide ? 8 : 4));
+    if (held == 0) model.fail("corner not reached: no atomic sent while its core held the line");
+    if (behind_evict == 0) model.fail("corner not reached: no atomic sent right behind an Evict of its line");
+    if (snooped == 0) model.fail("corner not reached: no SnpInv took the requester's own copy");
+  endtask
+
   task test_random_mix();
     pool_t pool;
     pool = shared_pool(12);

@@ -23,6 +23,14 @@ class gw_tb_cfg;
   bit split_l1;
   int fetch_pct = 40;
 
+  // Random atomics, off unless a test or a plusarg sets at_pct: the share of
+  // random operations sent as atomics, the share of random evictions
+  // followed at once by an atomic on the line, and the share of CAS whose
+  // compare is the location's value
+  int at_pct = 0;
+  int at_evict_pct = 30;
+  int at_cas_hit_pct = 50;
+
   // Stash hint reads per core, in percent
   int hint_read_pct[NUM_CORES] = '{default: 50};
 
@@ -54,6 +62,8 @@ class gw_tb_cfg;
     if ($value$plusargs("MAX_ERRORS=%d", v)) max_errors = v;
     if ($test$plusargs("VERBOSE")) verbose = 1;
     if ($value$plusargs("HINT_READ_PCT=%d", v)) foreach (hint_read_pct[c]) hint_read_pct[c] = v;
+    if ($value$plusargs("AT_PCT=%d", v)) at_pct = v;
+    if ($value$plusargs("AT_EVICT_PCT=%d", v)) at_evict_pct = v;
   endfunction
 
   function void show();
@@ -63,6 +73,9 @@ class gw_tb_cfg;
       $display("cfg: instruction and data L1 per core, %0d%% of reads are fetches", fetch_pct);
     $display("cfg: ops %0d per core, op %0d%%, store %0d%%, evict %0d per mille, credit hold %0d%%",
              ops_per_core, op_pct, store_pct, evict_permille, credit_hold_pct);
+    if (at_pct > 0)
+      $display("cfg: atomics %0d%% of random operations, after %0d%% of random evictions, CAS matching %0d%%",
+               at_pct, at_evict_pct, at_cas_hit_pct);
     $display("cfg: memory latency %0d plus up to %0d, write response within %0d, ready %0d%%, read errors %0d%%, write errors %0d%%",
              mem_latency, mem_jitter, mem_b_delay_max, mem_ready_pct, mem_rd_err_pct, mem_wr_err_pct);
   endfunction

@@ -201,6 +201,30 @@ module gw_tb_cover
     H_PF_CTRL_REFUSED,
     H_PF_FILLS_READ,
     H_PF_USEFUL_READ,
+    H_AT_ADD_4,
+    H_AT_ADD_8,
+    H_AT_CLR_4,
+    H_AT_CLR_8,
+    H_AT_EOR_4,
+    H_AT_EOR_8,
+    H_AT_SET_4,
+    H_AT_SET_8,
+    H_AT_SMAX_4,
+    H_AT_SMAX_8,
+    H_AT_SMIN_4,
+    H_AT_SMIN_8,
+    H_AT_UMAX_4,
+    H_AT_UMAX_8,
+    H_AT_UMIN_4,
+    H_AT_UMIN_8,
+    H_AT_SWAP_4,
+    H_AT_SWAP_8,
+    H_AT_CAS_4,
+    H_AT_CAS_8,
+    H_ATOMIC_DATA,
+    H_ATOMIC_DATA_ERROR,
+    H_ATOMIC_MALFORMED,
+    H_ATOMIC_FROM_HOLDER,
     H_COUNT
   } hit_e;
 
@@ -225,6 +249,8 @@ module gw_tb_cover
   line_addr_t               req_open_addr    [NUM_CORES][TXNS];
   int                       open_reqs;
   bit                       putm_open        [NUM_CORES][TXNS];
+  bit                       at_open          [NUM_CORES][TXNS];
+  line_addr_t               at_open_addr     [NUM_CORES][TXNS];
   line_addr_t               putm_open_addr   [NUM_CORES][TXNS];
   bit                       fwd_open         [NUM_CORES][L2_TXNS];
   fwd_op_e                  fwd_open_op      [NUM_CORES][L2_TXNS];
@@ -371,6 +397,7 @@ module gw_tb_cover
       for (int t = 0; t < TXNS; t++) begin
         req_open[c][t]  = 0;
         putm_open[c][t] = 0;
+        at_open[c][t]   = 0;
       end
       for (int t = 0; t < L2_TXNS; t++) fwd_open[c][t] = 0;
       evict_age[c]     = EVICT_WINDOW + 1;
@@ -449,19 +476,28 @@ module gw_tb_cover
         end
         if (evict_age[c] <= EVICT_WINDOW) evict_age[c]++;
 
-        // Track PutM on its first beat
+        // Track PutM on its first beat, and atomics, which have one beat
         if (i_wb_valid[c]) begin
           if (!wb_second[c]) begin
-            hit[H_WB_PUTM] = 1'b1;
             wb_credits[c]--;
             if (wb_credits[c] == 0) hit[H_WB_CREDITS_USED_UP] = 1'b1;
-            for (int t = 0; t < L2_TXNS; t++) begin
-              if (fwd_open[c][t] && fwd_open_addr[c][t] == i_wb[c].addr) hit[H_PUTM_CROSSES_FWD] = 1'b1;
+            if (i_wb[c].op == WB_ATOMIC) begin
+              atomic_t at;
+              at = i_wb[c].data[AT_FIELD_WIDTH-1:0];
+              if (gw_tb_pkg::at_malformed(at)) hit[H_ATOMIC_MALFORMED] = 1'b1;
+              else hit[H_AT_ADD_4+2*int'(at.op)+int'(at.size == AT_SIZE_8)] = 1'b1;
+              at_open[c][i_wb[c].txn]      = 1;
+              at_open_addr[c][i_wb[c].txn] = i_wb[c].addr;
+            end else begin
+              hit[H_WB_PUTM] = 1'b1;
+              for (int t = 0; t < L2_TXNS; t++) begin
+                if (fwd_open[c][t] && fwd_open_addr[c][t] == i_wb[c].addr) hit[H_PUTM_CROSSES_FWD] = 1'b1;
+              end
+              putm_open[c][i_wb[c].txn]      = 1;
+              putm_open_addr[c][i_wb[c].txn] = i_wb[c].addr;
             end
-            putm_open[c][i_wb[c].txn]      = 1;
-            putm_open_addr[c][i_wb[c].txn] = i_wb[c].addr;
           end
-          wb_second[c] = !wb_second[c];
+          wb_second[c] = !wb_second[c] && i_wb[c].op != WB_ATOMIC;
         end
 
         // Track rsp up messages
@@ -531,6 +567,8 @@ module gw_tb_cover
           end
           for (int t = 0; t < TXNS; t++) begin
             if (putm_open[c][t] && putm_open_addr[c][t] == addr) hit[H_PUTM_CROSSES_FWD] = 1'b1;
+            if (o_fwd[c].op == FWD_SNP_INV && at_open[c][t] && at_open_addr[c][t] == addr)
+              hit[H_ATOMIC_FROM_HOLDER] = 1'b1;
           end
           if (evict_age[c] <= EVICT_WINDOW && evict_addr[c] == addr) hit[H_EVICT_CROSSES_SNOOP] = 1'b1;
           fwd_open[c][int'(o_fwd[c].l2_txn)]      = 1;
@@ -560,15 +598,18 @@ module gw_tb_cover
               end
               RSPDN_GRANT_M: hit[H_RSPDN_GRANT_M] = 1'b1;
               RSPDN_WB_ACK:  hit[H_RSPDN_WB_ACK] = 1'b1;
+              RSPDN_ATOMIC_DATA: hit[hdr.err ? H_ATOMIC_DATA_ERROR : H_ATOMIC_DATA] = 1'b1;
               default:       ;
             endcase
             if (hdr.op == RSPDN_WB_ACK) begin
               putm_open[c][hdr.txn] = 0;
+            end else if (hdr.op == RSPDN_ATOMIC_DATA) begin
+              at_open[c][hdr.txn] = 0;
             end else if (req_open[c][hdr.txn]) begin
               req_open[c][hdr.txn] = 0;
               open_reqs--;
             end
-            rspdn_second[c] = hdr.op inside {RSPDN_DATA_S, RSPDN_DATA_E, RSPDN_DATA_M};
+            rspdn_second[c] = hdr.op inside {RSPDN_DATA_S, RSPDN_DATA_E, RSPDN_DATA_M, RSPDN_ATOMIC_DATA};
           end else begin
             rspdn_second[c] = 1'b0;
           end
@@ -861,5 +902,31 @@ module gw_tb_cover
   c_pf_ctrl_refused : cover property (@(posedge i_clk) hit_r[H_PF_CTRL_REFUSED]);
   c_pf_fills_read : cover property (@(posedge i_clk) hit_r[H_PF_FILLS_READ]);
   c_pf_useful_read : cover property (@(posedge i_clk) hit_r[H_PF_USEFUL_READ]);
+
+  // Atomics by operation and size, their answers, and the requester as a listed holder
+  c_at_add_4 : cover property (@(posedge i_clk) hit_r[H_AT_ADD_4]);
+  c_at_add_8 : cover property (@(posedge i_clk) hit_r[H_AT_ADD_8]);
+  c_at_clr_4 : cover property (@(posedge i_clk) hit_r[H_AT_CLR_4]);
+  c_at_clr_8 : cover property (@(posedge i_clk) hit_r[H_AT_CLR_8]);
+  c_at_eor_4 : cover property (@(posedge i_clk) hit_r[H_AT_EOR_4]);
+  c_at_eor_8 : cover property (@(posedge i_clk) hit_r[H_AT_EOR_8]);
+  c_at_set_4 : cover property (@(posedge i_clk) hit_r[H_AT_SET_4]);
+  c_at_set_8 : cover property (@(posedge i_clk) hit_r[H_AT_SET_8]);
+  c_at_smax_4 : cover property (@(posedge i_clk) hit_r[H_AT_SMAX_4]);
+  c_at_smax_8 : cover property (@(posedge i_clk) hit_r[H_AT_SMAX_8]);
+  c_at_smin_4 : cover property (@(posedge i_clk) hit_r[H_AT_SMIN_4]);
+  c_at_smin_8 : cover property (@(posedge i_clk) hit_r[H_AT_SMIN_8]);
+  c_at_umax_4 : cover property (@(posedge i_clk) hit_r[H_AT_UMAX_4]);
+  c_at_umax_8 : cover property (@(posedge i_clk) hit_r[H_AT_UMAX_8]);
+  c_at_umin_4 : cover property (@(posedge i_clk) hit_r[H_AT_UMIN_4]);
+  c_at_umin_8 : cover property (@(posedge i_clk) hit_r[H_AT_UMIN_8]);
+  c_at_swap_4 : cover property (@(posedge i_clk) hit_r[H_AT_SWAP_4]);
+  c_at_swap_8 : cover property (@(posedge i_clk) hit_r[H_AT_SWAP_8]);
+  c_at_cas_4 : cover property (@(posedge i_clk) hit_r[H_AT_CAS_4]);
+  c_at_cas_8 : cover property (@(posedge i_clk) hit_r[H_AT_CAS_8]);
+  c_atomic_data : cover property (@(posedge i_clk) hit_r[H_ATOMIC_DATA]);
+  c_atomic_data_error : cover property (@(posedge i_clk) hit_r[H_ATOMIC_DATA_ERROR]);
+  c_atomic_malformed : cover property (@(posedge i_clk) hit_r[H_ATOMIC_MALFORMED]);
+  c_atomic_from_holder : cover property (@(posedge i_clk) hit_r[H_ATOMIC_FROM_HOLDER]);
 
 endmodule

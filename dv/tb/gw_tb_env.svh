@@ -34,6 +34,12 @@ class gw_tb_env;
         cfg.op_pct = 20;
       end
       "random_mix": cfg.ops_per_core = 400;
+      "at_random": begin
+        cfg.ops_per_core = 400;
+        cfg.at_pct = 25;
+        cfg.evict_permille = 30;
+        cfg.mem_rd_err_pct = 1;
+      end
       "random_init": cfg.ops_per_core = 100;
       "credits_min": begin
         cfg.ops_per_core = 300;
@@ -149,6 +155,10 @@ class gw_tb_env;
         pf_preset();
         pfx_preset();
         pf_measure_preset();
+`ifdef GW_TB_AT_CASES
+        at_preset();
+        at_measure_preset();
+`endif
       end
     endcase
   endfunction
@@ -202,6 +212,7 @@ class gw_tb_env;
     case (cfg.test)
       "smoke", "random_init": test_random(shared_pool(8));
       "random_mix": test_random_mix();
+      "at_random": test_at_random();
       "credits_min": test_random(shared_pool(12));
       "dr1_victim_hit": test_victim_hit();
       "dr3_bank_saturate": test_bank_saturate();
@@ -239,6 +250,10 @@ class gw_tb_env;
         if (!known) run_pf(known);
         if (!known) run_pfx(known);
         if (!known) run_pf_measure(known);
+`ifdef GW_TB_AT_CASES
+        if (!known) run_at(known);
+        if (!known) run_at_measure(known);
+`endif
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
     endcase
@@ -420,6 +435,22 @@ class gw_tb_env;
     o.word = word < 0 ? $urandom_range(WORDS_PER_LINE - 1) : word;
     o.measure = 0;
     l1[core].directed.push_back(o);
+  endfunction
+
+  // Queue a directed atomic; it waits in the core's queue like any operation
+  function void atomic(int core, line_addr_t a, atomic_t at);
+    tb_op_t o;
+    o.kind = TB_ATOMIC;
+    o.addr = a;
+    o.word = 0;
+    o.measure = 0;
+    o.at = at;
+    l1[core].directed.push_back(o);
+  endfunction
+
+  // Atomics of every core answered so far
+  function int atomics_answered();
+    return model.at_log.size();
   endfunction
 
   // Random traffic on a pool until every core has done its operations
@@ -946,6 +977,10 @@ class gw_tb_env;
   `include "gw_tb_pf_cases.svh"
   `include "gw_tb_pfx_cases.svh"
   `include "gw_tb_pf_measure.svh"
+`ifdef GW_TB_AT_CASES
+  `include "gw_tb_at_cases.svh"
+  `include "gw_tb_at_measure.svh"
+`endif
 
   task finish();
     if (stash.used) stash_end_check("end of test");

@@ -4,7 +4,8 @@ typedef enum int {
   PEND_NONE,
   PEND_READ,
   PEND_UPGRADE,
-  PEND_PUTM
+  PEND_PUTM,
+  PEND_ATOMIC
 } gw_pend_e;
 
 typedef struct {
@@ -21,6 +22,8 @@ typedef struct {
   bit measure;
   bit hint;
   int hint_rec;
+  int at_serial;
+  tb_atomic_rec_t at_rec;
 } gw_pend_t;
 
 // One stash hint as the core took it
@@ -147,6 +150,12 @@ class gw_tb_l1;
   // Cycle of the last Upgrade sent per line
   longint upgrade_sent[line_addr_t];
 
+  // Atomics ended, in the order their AtomicData arrived, and lines
+  // whose Evict was queued last, for the random atomics that follow one
+  tb_atomic_rec_t at_log[$];
+  line_addr_t at_pool[$];
+  longint evict_queued[line_addr_t];
+
   // First request after reset
   longint first_credit;
   longint first_send;
@@ -165,6 +174,7 @@ class gw_tb_l1;
   longint n_fetches, n_inner_fills, n_silent_drops;
   longint n_hints, n_hint_reads, n_hint_drops, n_hint_grants;
   longint n_hint_held, n_hint_busy, n_hint_full, n_hint_skipped;
+  longint n_atomics, n_at_errors, n_at_held, n_at_after_evict, n_at_snooped, n_at_malformed;
 
   function new(gw_tb_cfg cfg, gw_tb_model model, int core);
     this.cfg = cfg;
@@ -193,6 +203,7 @@ class gw_tb_l1;
     hold_fwd_credit = 0;
     hint_buf.delete();
     line_txn.delete();
+    evict_queued.delete();
     outstanding = 0;
     directed.delete();
     req_credits = 0;
@@ -310,7 +321,8 @@ class gw_tb_l1;
     foreach (pend[t])
       if (pend[t].kind != PEND_NONE)
         s = {s, $sformatf(", txn %0d %s line 0x%0h", t,
-                          pend[t].kind == PEND_PUTM ? "PutM" : pend[t].op.name(), pend[t].addr)};
+                          pend[t].kind == PEND_PUTM ? "PutM" : pend[t].kind == PEND_ATOMIC ? "atomic" :
+                          pend[t].op.name(), pend[t].addr)};
     return s;
   endfunction
 
@@ -376,6 +388,7 @@ class gw_tb_l1;
       pend[t].hint = 0;
       line_txn[a] = t;
       outstanding++;
+      m.op = WB_PUTM;
       m.addr = a;
       m.txn = core_txn_t'(t);
       m.data = '0;
@@ -391,6 +404,7 @@ class gw_tb_l1;
       r.txn = -1;
       req_q.push_back(r);
       model.note_evict(core, a);
+      evict_queued[a] = model.cycle;
       n_evicts++;
     end
     set_way(idx, L1_I);
@@ -423,6 +437,96 @@ class gw_tb_l1;
     r.txn = t;
     req_q.push_back(r);
     n_reqs++;
+  endfunction
+
+  // A way whose line has an atomic outstanding, which the core may not evict
+  function bit pinned(int idx);
+    return st[idx] != L1_I && line_txn.exists(tag[idx]) && pend[line_txn[tag[idx]]].kind == PEND_ATOMIC;
+  endfunction
+
+  // Queue an atomic on the writeback channel; the caller has checked that
+  // nothing else is outstanding for the line
+  function bit send_atomic(tb_op_t o);
+    int t;
+    wb_msg_t m;
+    line_data_t beat;
+    tb_atomic_rec_t r;
+    t = alloc_txn();
+    if (t < 0 || outstanding >= cfg.max_outstanding) return 0;
+    r.core = core;
+    r.addr = o.addr;
+    r.at = o.at;
+    r.txn = t;
+    r.malformed = at_malformed(o.at);
+    r.held = find_way(o.addr) >= 0 || (cfg.split_l1 && find_way(o.addr, 1) >= 0);
+    r.after_evict = evict_queued.exists(o.addr) && model.cycle - evict_queued[o.addr] <= 32;
+    r.snooped = 0;
+    r.line = '0;
+    r.old = '0;
+    r.result = '0;
+    r.err = 0;
+    r.queued = model.cycle;
+    r.sent = -1;
+    r.answered = -1;
+    pend[t].kind = PEND_ATOMIC;
+    pend[t].addr = o.addr;
+    pend[t].slot = -1;
+    pend[t].lost_copy = 0;
+    pend[t].snooped = 0;
+    pend[t].has_op = 1;
+    pend[t].op_rec = o;
+    pend[t].measure = o.measure;
+    pend[t].accept_cycle = -1;
+    pend[t].hint = 0;
+    pend[t].hint_rec = -1;
+    pend[t].at_serial = model.atomic_sent(core, o.addr, o.at);
+    pend[t].at_rec = r;
+    line_txn[o.addr] = t;
+    outstanding++;
+
+    // One beat, the fields in the low bits and zero above
+    m.op = WB_ATOMIC;
+    m.addr = o.addr;
+    m.txn = core_txn_t'(t);
+    m.data = '0;
+    beat = '0;
+    beat[AT_FIELD_WIDTH-1:0] = o.at;
+    wb_q.push_back(m);
+    wb_data_q.push_back(beat);
+    if (r.held) n_at_held++;
+    if (r.after_evict) n_at_after_evict++;
+    if (r.malformed) n_at_malformed++;
+    `GW_TB_NOTE(model, $sformatf("core %0d: atomic line 0x%0h txn %0d queued, %s%s%s", core, o.addr, t,
+                                 at_describe(o.at), r.held ? ", line held" : "",
+                                 r.after_evict ? ", Evict on its way" : ""));
+    return 1;
+  endfunction
+
+  // Random fields of a well-formed atomic
+  function atomic_t random_atomic(line_addr_t a);
+    atomic_t at;
+    int bytes;
+    bytes = $urandom_range(1) ? 8 : 4;
+    at.op = atomic_op_e'($urandom_range(AT_OPS - 1));
+    at.size = bytes == 8 ? AT_SIZE_8 : AT_SIZE_4;
+    at.offset = LINE_OFFSET_BITS'($urandom_range(LINE_BYTES / bytes - 1) * bytes);
+    at.operand = {$urandom, $urandom};
+    at.compare = {$urandom, $urandom};
+
+    // Small values and values next to the sign change reach the compares' edges
+    case ($urandom_range(3))
+      0: at.operand = 64'($urandom_range(255));
+      1: at.operand = ~64'($urandom_range(255));
+      default: ;
+    endcase
+    if ($urandom_range(99) < cfg.at_cas_hit_pct) at.compare = at_read(model.value_of(a), at);
+    return at;
+  endfunction
+
+  function bit at_line_ok(line_addr_t a);
+    if (at_pool.size() == 0) return 1;
+    foreach (at_pool[i]) if (at_pool[i] == a) return 1;
+    return 0;
   endfunction
 
   function void do_store(int idx, tb_op_t o);
@@ -471,6 +575,7 @@ class gw_tb_l1;
       return 1;
     end
     if (line_txn.exists(a)) return 0;
+    if (o.kind == TB_ATOMIC) return send_atomic(o);
 
     // Evictions from one L1 are notified only when the other keeps nothing
     if (o.kind == OP_EVICT || o.kind == OP_EVICT_RELOAD || o.kind == OP_IEVICT) begin
@@ -546,6 +651,7 @@ class gw_tb_l1;
       return 1;
     end
     if (line_txn.exists(a)) return 0;
+    if (o.kind == TB_ATOMIC) return send_atomic(o);
 
     // Voluntary evictions
     if (o.kind == OP_EVICT || o.kind == OP_EVICT_RELOAD) begin
@@ -585,7 +691,7 @@ class gw_tb_l1;
     for (int w = 0; w < cfg.l1_ways; w++)
       if (st[base+w] == L1_I && !reserved[base+w]) victim = base + w;
     if (victim < 0) begin
-      for (int w = 0; w < cfg.l1_ways; w++) if (!reserved[base+w]) cand.push_back(base + w);
+      for (int w = 0; w < cfg.l1_ways; w++) if (!reserved[base+w] && !pinned(base + w)) cand.push_back(base + w);
       if (cand.size() == 0) return 0;
       victim = cand[$urandom_range(cand.size() - 1)];
       if (!evict_way(victim)) return 0;
@@ -631,9 +737,9 @@ class gw_tb_l1;
         if (rspdn_given == 0)
           model.fail($sformatf("core %0d: rsp down message sent without a credit", core));
         else rspdn_given--;
-        if (h.op > RSPDN_WB_ACK)
+        if (h.op > RSPDN_ATOMIC_DATA)
           model.fail($sformatf("core %0d: rsp down opcode %0d is not defined", core, h.op));
-        if (!is_data_rspdn(h.op) && h.err)
+        if (!is_two_beat_rspdn(h.op) && h.err)
           model.fail($sformatf("core %0d: error flag on %s", core, h.op.name()));
         if (cfg.log_events) begin
           tb_event_t e;
@@ -647,10 +753,10 @@ class gw_tb_l1;
         dn_cur.data = '0;
         dn_cur.first_beat = model.cycle;
         if (h.op != RSPDN_WB_ACK && pend[h.txn].kind != PEND_NONE && pend[h.txn].kind != PEND_PUTM) begin
-          ack_open[pend[h.txn].addr] = 1;
+          if (pend[h.txn].kind != PEND_ATOMIC) ack_open[pend[h.txn].addr] = 1;
           model.note_grant(h.l2_txn, pend[h.txn].addr);
         end
-        if (is_data_rspdn(h.op)) begin
+        if (is_two_beat_rspdn(h.op)) begin
           dn_cur.data[0+:BEAT_WIDTH] = vif.rspdn.data;
           dn_beat1 = 1;
           beats_in++;
@@ -729,6 +835,15 @@ class gw_tb_l1;
       return;
     end
     a = p.addr;
+    if (p.kind == PEND_ATOMIC || op == RSPDN_ATOMIC_DATA) begin
+      if (p.kind != PEND_ATOMIC)
+        model.fail($sformatf("core %0d: AtomicData answers %s of line 0x%0h", core,
+                             p.kind == PEND_PUTM ? "the PutM" : p.op.name(), a));
+      else if (op != RSPDN_ATOMIC_DATA)
+        model.fail($sformatf("core %0d: %s answers the atomic of line 0x%0h", core, op.name(), a));
+      else finish_atomic(t, it);
+      return;
+    end
 
     // Writeback acknowledgement
     if (p.kind == PEND_PUTM) begin
@@ -836,6 +951,36 @@ class gw_tb_l1;
     end
   endfunction
 
+  // AtomicData: no CompAck, and the core's own copy must have been taken
+  // by a SnpInv before the atomic was performed
+  function void finish_atomic(int t, gw_rspdn_item_t it);
+    tb_atomic_rec_t r;
+    line_addr_t a;
+    int idx;
+    a = pend[t].addr;
+    r = pend[t].at_rec;
+    r.line = it.data;
+    r.err = it.hdr.err;
+    r.answered = it.first_beat;
+    r.snooped = pend[t].snooped;
+    r.old = at_read(it.data, r.at);
+    r.result = at_result(r.at, r.old);
+    idx = find_way(a);
+    if (idx < 0 && cfg.split_l1) idx = find_way(a, 1);
+    if (idx >= 0)
+      model.fail($sformatf("core %0d: AtomicData for line 0x%0h while the core still holds it in %s, no SnpInv reached the requester",
+                           core, a, st[idx].name()));
+    model.atomic_answered(core, a, pend[t].at_serial, r);
+    line_txn.delete(a);
+    pend[t].kind = PEND_NONE;
+    outstanding--;
+    if (pend[t].has_op) ops_done++;
+    n_atomics++;
+    if (r.err) n_at_errors++;
+    if (r.snooped) n_at_snooped++;
+    at_log.push_back(r);
+  endfunction
+
   // Snoops
   function void handle_snoop(fwd_msg_t m);
     gw_rspup_item_t r;
@@ -847,6 +992,8 @@ class gw_tb_l1;
     r.data = '0;
     idx = find_way(a);
     if (idx < 0 && cfg.split_l1) idx = find_way(a, 1);
+    if (line_txn.exists(a) && pend[line_txn[a]].kind == PEND_ATOMIC && m.op == FWD_SNP_INV)
+      pend[line_txn[a]].snooped = 1;
     if (line_txn.exists(a) && pend[line_txn[a]].kind == PEND_PUTM) begin
       int t;
       t = line_txn[a];
@@ -940,7 +1087,7 @@ class gw_tb_l1;
         for (int w = 0; w < cfg.l1_ways; w++)
           if (st[base+w] == L1_I && !reserved[base+w]) victim = base + w;
         if (victim < 0) begin
-          for (int w = 0; w < cfg.l1_ways; w++) if (!reserved[base+w]) cand.push_back(base + w);
+          for (int w = 0; w < cfg.l1_ways; w++) if (!reserved[base+w] && !pinned(base + w)) cand.push_back(base + w);
           if (cand.size() > 0) begin
             int pick;
             pick = cand[$urandom_range(cand.size() - 1)];
@@ -1057,6 +1204,11 @@ class gw_tb_l1;
             OP_STORE : OP_LOAD;
         if (cfg.split_l1 && o.kind == OP_LOAD && $urandom_range(99) < cfg.fetch_pct) o.kind = OP_FETCH;
         o.measure = 0;
+        if (cfg.at_pct > 0 && $urandom_range(99) < cfg.at_pct) begin
+          if (at_pool.size() > 0) o.addr = at_pool[$urandom_range(at_pool.size() - 1)];
+          o.kind = TB_ATOMIC;
+          o.at = random_atomic(o.addr);
+        end
         if (!try_access(o)) n_blocked++;
       end
     end
@@ -1070,6 +1222,13 @@ class gw_tb_l1;
       o.kind = ($urandom_range(99) < cfg.evict_reload_pct) ? OP_EVICT_RELOAD : OP_EVICT;
       if (cfg.split_l1) o.kind = $urandom_range(1) ? OP_IEVICT : OP_EVICT;
       void'(try_op(o));
+
+      // An atomic right behind the Evict can overtake it
+      if (cfg.at_pct > 0 && $urandom_range(99) < cfg.at_evict_pct && at_line_ok(o.addr)) begin
+        o.kind = TB_ATOMIC;
+        o.at = random_atomic(o.addr);
+        void'(try_op(o));
+      end
     end
   endfunction
 
@@ -1100,6 +1259,15 @@ class gw_tb_l1;
       vif.wb_valid <= 1'b1;
       vif.wb <= m;
       wb_beat = 0;
+    end else if (wb_q.size() > 0 && wb_credits > 0 && wb_q[0].op == WB_ATOMIC) begin
+      wb_msg_t m;
+      m = wb_q.pop_front();
+      m.data = wb_data_q.pop_front()[0+:BEAT_WIDTH];
+      wb_credits--;
+      pend[int'(m.txn)].at_rec.sent = model.cycle + 1;
+      `GW_TB_NOTE(model, $sformatf("core %0d: atomic line 0x%0h txn %0d", core, m.addr, m.txn));
+      vif.wb_valid <= 1'b1;
+      vif.wb <= m;
     end else if (wb_q.size() > 0 && wb_credits > 0) begin
       wb_msg_t m;
       m = wb_q[0];
@@ -1165,6 +1333,9 @@ class gw_tb_l1;
     if (n_page_reads > 0)
       $display("core %0d: page stream reads %0d in %0d runs, %0d runs to a page end, at most %0d outstanding",
                core, n_page_reads, n_page_runs, n_page_ends, page_depth);
+    if (n_atomics > 0 || n_at_malformed > 0)
+      $display("core %0d: atomics %0d (error %0d, malformed sent %0d), sent with the line held %0d, behind an Evict %0d, own copy snooped %0d",
+               core, n_atomics, n_at_errors, n_at_malformed, n_at_held, n_at_after_evict, n_at_snooped);
     if (n_hints > 0)
       $display("core %0d: stash hints %0d, read %0d (granted %0d), dropped %0d (line held %0d, line busy %0d, no credit, id or room %0d, by choice %0d)",
                core, n_hints, n_hint_reads, n_hint_grants, n_hint_drops, n_hint_held, n_hint_busy, n_hint_full,

@@ -141,6 +141,51 @@ class gw_tb_model;
   longint clean_open[line_addr_t];
   longint clean_old_writebacks;
 
+  // Atomics sent and not yet answered, per line. The L2 decides their
+  // order, so one takes its place in the line's order when data leaving
+  // the L2 first shows its result, or else when its AtomicData arrives.
+  typedef struct {
+    int serial;
+    int core;
+    atomic_t at;
+    bit malformed;
+    bit performed;
+    bit answering;
+    line_data_t prior;
+    longint sent;
+    int first_step;
+  } at_open_t;
+  at_open_t at_open[line_addr_t][$];
+
+  // Values the line took while atomics were open, oldest first, with the
+  // I/O write that made each, so that an atomic performed ahead of I/O
+  // writes can still be placed
+  typedef struct {
+    line_data_t value;
+    bit by_io;
+    io_piece_t piece;
+    longint cycle;
+  } at_step_t;
+  at_step_t at_steps[line_addr_t][$];
+
+  // Search state of at_explain: pending I/O writes taken in order, atomics
+  // taken by mask, and the steps in the order taken (-1 for an I/O write)
+  typedef struct {
+    line_data_t value;
+    int io;
+    int mask;
+    int path[$];
+  } at_node_t;
+  bit at_io_change;
+  io_piece_t at_io_piece;
+  longint last_copy[line_addr_t];
+  int at_serial;
+
+  // Atomics answered, in the order of their AtomicData
+  tb_atomic_rec_t at_log[$];
+  longint at_performed, at_errors, at_seen_early, at_placed_late, at_noop_placed, at_dropped;
+  longint at_ops[AT_OPS][2];
+
   // Stash hint checks
   gw_tb_stash stash;
 
@@ -206,6 +251,14 @@ class gw_tb_model;
     version[a] = (version.exists(a) ? version[a] : 0) + 1;
     last_change[a] = cycle;
     golden[a] = d;
+    if (at_open.exists(a)) begin
+      at_step_t step;
+      step.value = d;
+      step.by_io = at_io_change;
+      step.piece = at_io_piece;
+      step.cycle = cycle;
+      at_steps[a].push_back(step);
+    end
   endfunction
 
   // Open a window in which the line may turn into memory's copy. Keep the
@@ -312,6 +365,7 @@ class gw_tb_model;
     if (discard_open.exists(a)) discards_seen++;
     else losses_seen++;
     `GW_TB_NOTE(this, $sformatf("line 0x%0h seen with memory's copy", a));
+    last_copy[a] = cycle;
     set_value(a, d);
 
     // I/O writes not yet answered may have been performed before the line
@@ -386,7 +440,10 @@ class gw_tb_model;
         continue;
       end
       if (has_alternatives(a) || p.maybe_lost || p.maybe_failed) copy_apply(a, p);
+      at_io_change = 1;
+      at_io_piece = p;
       set_value(a, io_apply(value_of(a), p), p.mask == '1);
+      at_io_change = 0;
     end
     if (io_pending[a].size() == 0) io_pending.delete(a);
     if (!store_count.exists(a)) store_count[a] = 0;
@@ -497,6 +554,7 @@ class gw_tb_model;
   function int io_explain(line_addr_t a, line_data_t seen);
     int found;
     found = io_prefix(a, value_of(a), seen);
+    if (found < 0 && at_open.exists(a)) found = at_explain(a, seen);
     if (found == 0 && io_pending.exists(a) && io_apply(seen, io_pending[a][0]) === seen) io_ambiguous++;
     if (found >= 0) saw_latest(a);
     if (found < 0 && has_alternatives(a)) begin
@@ -557,6 +615,7 @@ class gw_tb_model;
     serial = version.exists(a) ? version[a] : 0;
     values.push_back(d);
     keys.push_back(serial * 64);
+    if (at_open.exists(a)) at_candidates(a, d, serial * 64 + 62, values, keys);
     if (io_pending.exists(a))
       for (int i = 0; i < io_pending[a].size(); i++) begin
         if (io_pair(a, i)) begin
@@ -677,6 +736,9 @@ class gw_tb_model;
     claims_min = 0;
     claims_max = 0;
     poisoned.delete();
+    at_open.delete();
+    at_steps.delete();
+    last_copy.delete();
     pf_errors_max = 0;
     pf.reset(cycle);
     last_progress = cycle;
@@ -691,6 +753,223 @@ class gw_tb_model;
     if (st == L1_I) l1[core].delete(a);
     else l1[core][a] = st;
     touched.push_back(a);
+  endfunction
+
+  // An atomic queued by a core; returns its serial
+  function int atomic_sent(int core, line_addr_t a, atomic_t at);
+    at_open_t e;
+    if (!at_open.exists(a)) begin
+      at_step_t step;
+      step.value = value_of(a);
+      step.by_io = 0;
+      step.cycle = cycle;
+      at_steps[a].delete();
+      at_steps[a].push_back(step);
+    end
+    at_serial++;
+    e.serial = at_serial;
+    e.core = core;
+    e.at = at;
+    e.malformed = at_malformed(at);
+    e.performed = 0;
+    e.answering = 0;
+    e.prior = '0;
+    e.sent = cycle;
+    e.first_step = at_steps[a].size() - 1;
+    at_open[a].push_back(e);
+    return at_serial;
+  endfunction
+
+  function bit at_usable(line_addr_t a, int i);
+    return !at_open[a][i].performed && !at_open[a][i].malformed && !at_open[a][i].answering;
+  endfunction
+
+  // Perform open atomic i of a line on the line's value
+  function void at_commit(line_addr_t a, int i);
+    line_data_t d;
+    d = value_of(a);
+    at_open[a][i].prior = d;
+    at_open[a][i].performed = 1;
+    `GW_TB_NOTE(this, $sformatf("line 0x%0h: atomic of core %0d performed, %s", a, at_open[a][i].core,
+                                at_describe(at_open[a][i].at)));
+    set_value(a, at_apply(d, at_open[a][i].at));
+    last_store[a] = cycle;
+    if (!store_count.exists(a)) store_count[a] = 0;
+    store_count[a]++;
+    at_performed++;
+  endfunction
+
+  // Data leaving the L2 that the line's value with open atomics performed,
+  // among pending I/O writes in their order, explains. The shortest such
+  // sequence is taken, because an atomic that changes nothing can sit
+  // anywhere and is placed by its own AtomicData. Returns 0 with the
+  // sequence taken into the line's value, or -1.
+  function int at_explain(line_addr_t a, line_data_t seen);
+    at_node_t frontier[$];
+    at_node_t n, next;
+    int io_max, budget;
+    io_max = io_pending.exists(a) ? (io_pending[a].size() < 8 ? io_pending[a].size() : 8) : 0;
+    n.value = value_of(a);
+    n.io = 0;
+    n.mask = 0;
+    n.path.delete();
+    frontier.push_back(n);
+    budget = 4096;
+    while (frontier.size() > 0 && budget > 0) begin
+      n = frontier.pop_front();
+      budget--;
+      if (n.path.size() > 0 && n.value === seen) begin
+        foreach (n.path[j])
+          if (n.path[j] < 0) io_commit(a, 1);
+          else at_commit(a, n.path[j]);
+        saw_latest(a);
+        at_seen_early++;
+        return 0;
+      end
+      if (n.io < io_max) begin
+        next = n;
+        next.value = io_apply(n.value, io_pending[a][n.io]);
+        next.io++;
+        next.path.push_back(-1);
+        frontier.push_back(next);
+      end
+      foreach (at_open[a][i])
+        if (at_usable(a, i) && !n.mask[i]) begin
+          next = n;
+          next.value = at_apply(n.value, at_open[a][i].at);
+          if (next.value === n.value) continue;
+          next.mask[i] = 1'b1;
+          next.path.push_back(i);
+          frontier.push_back(next);
+        end
+    end
+    return -1;
+  endfunction
+
+  // Values an I/O read may see besides the line's value d: d with open
+  // atomics performed, up to three of them
+  function void at_candidates(line_addr_t a, line_data_t d, longint key, ref line_data_t values[$],
+                              ref longint keys[$]);
+    line_data_t level[$];
+    line_data_t next[$];
+    level.push_back(d);
+    for (int depth = 0; depth < 3; depth++) begin
+      next.delete();
+      foreach (level[l])
+        foreach (at_open[a][i])
+          if (!at_open[a][i].performed && !at_open[a][i].malformed && values.size() < 256) begin
+            line_data_t v;
+            v = at_apply(level[l], at_open[a][i].at);
+            next.push_back(v);
+            values.push_back(v);
+            keys.push_back(key);
+          end
+      level = next;
+    end
+  endfunction
+
+  // AtomicData arrived for open atomic serial of a line
+  function void atomic_answered(int core, line_addr_t a, int serial, tb_atomic_rec_t r);
+    int i;
+    at_open_t e;
+    i = -1;
+    if (at_open.exists(a)) foreach (at_open[a][k]) if (at_open[a][k].serial == serial) i = k;
+    if (i < 0) begin
+      fail($sformatf("core %0d: atomic %0d of line 0x%0h not open in the model (testbench error)", core, serial, a));
+      return;
+    end
+    at_open[a][i].answering = 1;
+    e = at_open[a][i];
+    if (!e.malformed) at_ops[int'(e.at.op)][e.at.size == AT_SIZE_8]++;
+    if (r.err) begin
+      at_errors++;
+      if (e.performed)
+        fail($sformatf("core %0d: AtomicData with the error flag for line 0x%0h, whose result data leaving the L2 showed before",
+                       core, a));
+      else if (!e.malformed && strict_errors && !take_read_error(a))
+        fail($sformatf("core %0d: AtomicData with the error flag for line 0x%0h (%s) with no memory read error or data error to answer",
+                       core, a, at_describe(e.at)));
+    end else if (e.malformed)
+      fail($sformatf("core %0d: malformed atomic on line 0x%0h (%s) answered without the error flag", core, a,
+                     at_describe(e.at)));
+    else if (e.performed) begin
+      if (r.line !== e.prior) at_line_fail(core, a, e, r.line, e.prior);
+    end else at_place(core, a, i, r.line);
+    at_log.push_back(r);
+    at_open[a].delete(i);
+    if (at_open[a].size() == 0) begin
+      at_open.delete(a);
+      at_steps.delete(a);
+    end
+    progress();
+  endfunction
+
+  // Place an atomic whose result nothing showed yet, by the line it returned
+  function void at_place(int core, line_addr_t a, int i, line_data_t seen);
+    at_open_t e;
+    e = at_open[a][i];
+
+    // Performed on the latest value, or after open atomics and I/O writes
+    // that nothing showed yet
+    if (seen === value_of(a)) begin
+      saw_latest(a);
+      at_commit(a, i);
+      return;
+    end
+    if (io_explain(a, seen) >= 0 && seen === value_of(a)) begin
+      at_commit(a, i);
+      return;
+    end
+
+    // Performed ahead of I/O writes already taken, or without effect on an
+    // earlier value
+    for (int k = at_steps[a].size() - 1; k >= e.first_step && k >= 0; k--)
+      if (at_steps[a][k].value === seen) begin
+        line_data_t d;
+        bit later_io;
+        d = at_apply(seen, e.at);
+        later_io = 1;
+        for (int j = k + 1; j < at_steps[a].size(); j++) if (!at_steps[a][j].by_io) later_io = 0;
+        if (d === seen) begin
+          at_open[a][i].prior = seen;
+          at_open[a][i].performed = 1;
+          at_noop_placed++;
+          return;
+        end
+        if (later_io) begin
+          for (int j = k + 1; j < at_steps[a].size(); j++) d = io_apply(d, at_steps[a][j].piece);
+          at_open[a][i].prior = seen;
+          at_open[a][i].performed = 1;
+          at_placed_late++;
+          set_value(a, d);
+          at_performed++;
+          return;
+        end
+      end
+
+    // Performed on a value the line then lost to memory's copy
+    if (last_copy.exists(a) && last_copy[a] >= e.sent)
+      for (int k = at_steps[a].size() - 1; k >= e.first_step && k >= 0; k--)
+        if (at_steps[a][k].value === seen) begin
+          at_open[a][i].prior = seen;
+          at_open[a][i].performed = 1;
+          at_dropped++;
+          return;
+        end
+    at_line_fail(core, a, e, seen, value_of(a));
+
+    // Go on from what the L2 returned, to keep one fault from failing every later check
+    set_value(a, at_apply(seen, e.at));
+  endfunction
+
+  function void at_line_fail(int core, line_addr_t a, at_open_t e, line_data_t seen, line_data_t exp);
+    for (int w = 0; w < WORDS_PER_LINE; w++)
+      if (seen[w*64+:64] !== exp[w*64+:64]) begin
+        fail($sformatf("core %0d AtomicData line 0x%0h (%s) word %0d: expected the line before the atomic, 0x%016h (%s), seen 0x%016h (%s)",
+                       core, a, at_describe(e.at), w, exp[w*64+:64], word_origin(exp[w*64+:64]), seen[w*64+:64],
+                       word_origin(seen[w*64+:64])));
+        break;
+      end
   endfunction
 
   // Store into the global order; only an M holder may store
@@ -972,6 +1251,9 @@ class gw_tb_model;
     $display("model: responses down:%s, error grants %0d, lines written %0d",
              s, error_grants, store_count.num());
     if (pf.enabled() || pf.ctrl_taken + pf.ctrl_refused > 0) pf.summary();
+    if (at_log.size() > 0)
+      $display("model: atomics answered %0d (error %0d), performed %0d, seen in data before their AtomicData %0d, placed ahead of I/O writes %0d, without effect placed earlier %0d, dropped with their line %0d",
+               at_log.size(), at_errors, at_performed, at_seen_early, at_placed_late, at_noop_placed, at_dropped);
     if (io_track)
       $display("model: I/O write line operations taken into the line values %0d, of them seen leaving the L2 before their response %0d, undecidable observations %0d, memory writes of an older value %0d, of a value older than the latest by a Clean %0d",
                io_commits, io_seen_early, io_ambiguous, io_old_writebacks, clean_old_writebacks);

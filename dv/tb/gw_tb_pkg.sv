@@ -20,7 +20,8 @@ package gw_tb_pkg;
     OP_EVICT,
     OP_EVICT_RELOAD,
     OP_FETCH,
-    OP_IEVICT
+    OP_IEVICT,
+    TB_ATOMIC
   } tb_op_e;
 
   typedef struct {
@@ -28,7 +29,27 @@ package gw_tb_pkg;
     line_addr_t addr;
     int word;
     bit measure;
+    atomic_t at;
   } tb_op_t;
+
+  // One atomic as its core saw it end
+  typedef struct {
+    int core;
+    line_addr_t addr;
+    atomic_t at;
+    int txn;
+    bit malformed;
+    bit held;
+    bit after_evict;
+    bit snooped;
+    line_data_t line;
+    logic [63:0] old;
+    logic [63:0] result;
+    bit err;
+    longint queued;
+    longint sent;
+    longint answered;
+  } tb_atomic_rec_t;
 
   // What a snoop found at the core
   localparam int RECALL_I = 0;
@@ -111,8 +132,88 @@ package gw_tb_pkg;
     return "unknown value";
   endfunction
 
+  // Atomic's fields
+  function automatic atomic_t make_atomic(atomic_op_e op, int bytes, int offset, logic [63:0] operand,
+                                          logic [63:0] compare = '0);
+    atomic_t at;
+    at.op = op;
+    at.size = bytes == 4 ? AT_SIZE_4 : bytes == 8 ? AT_SIZE_8 : 2'(bytes);
+    at.offset = LINE_OFFSET_BITS'(offset);
+    at.operand = operand;
+    at.compare = compare;
+    return at;
+  endfunction
+
+  function automatic bit at_malformed(atomic_t at);
+    if (int'(at.op) >= AT_OPS) return 1;
+    if (at.size != AT_SIZE_4 && at.size != AT_SIZE_8) return 1;
+    return at.size == AT_SIZE_8 ? at.offset[2:0] != 3'd0 : at.offset[1:0] != 2'd0;
+  endfunction
+
+  function automatic int at_bytes(atomic_t at);
+    return at.size == AT_SIZE_8 ? 8 : 4;
+  endfunction
+
+  // Value of the location in a line, zero-extended at size 4
+  function automatic logic [63:0] at_read(line_data_t d, atomic_t at);
+    logic [63:0] v;
+    v = '0;
+    for (int i = 0; i < at_bytes(at) && int'(at.offset) + i < LINE_BYTES; i++) v[i*8+:8] = d[(int'(at.offset)+i)*8+:8];
+    return v;
+  endfunction
+
+  // New value of the location from its old value
+  function automatic logic [63:0] at_result(atomic_t at, logic [63:0] old);
+    logic [63:0] a, b, c, r;
+    bit wide;
+    wide = at.size == AT_SIZE_8;
+    a = wide ? old : {32'h0, old[31:0]};
+    b = wide ? at.operand : {32'h0, at.operand[31:0]};
+    c = wide ? at.compare : {32'h0, at.compare[31:0]};
+    case (at.op)
+      AT_ADD: r = a + b;
+      AT_CLR: r = a & ~b;
+      AT_EOR: r = a ^ b;
+      AT_SET: r = a | b;
+      AT_SMAX, AT_SMIN: begin
+        logic [63:0] sa, sb;
+        // Flip the sign bits so that an unsigned compare orders signed values
+        sa = wide ? a ^ 64'h8000_0000_0000_0000 : a ^ 64'h8000_0000;
+        sb = wide ? b ^ 64'h8000_0000_0000_0000 : b ^ 64'h8000_0000;
+        r = (at.op == AT_SMAX) == (sa > sb) ? a : b;
+      end
+      AT_UMAX: r = a > b ? a : b;
+      AT_UMIN: r = a < b ? a : b;
+      AT_SWAP: r = b;
+      AT_CAS: r = a == c ? b : a;
+      default: r = a;
+    endcase
+    if (!wide) r[63:32] = '0;
+    return r;
+  endfunction
+
+  // Line after the atomic; only the location's bytes change
+  function automatic line_data_t at_apply(line_data_t d, atomic_t at);
+    logic [63:0] r;
+    r = at_result(at, at_read(d, at));
+    for (int i = 0; i < at_bytes(at) && int'(at.offset) + i < LINE_BYTES; i++) d[(int'(at.offset)+i)*8+:8] = r[i*8+:8];
+    return d;
+  endfunction
+
+  function automatic string at_describe(atomic_t at);
+    string op;
+    op = int'(at.op) < AT_OPS ? at.op.name() : $sformatf("op %0d", int'(at.op));
+    return $sformatf("%s size %0d offset %0d operand 0x%0h compare 0x%0h", op, int'(at.size), int'(at.offset),
+                     at.operand, at.compare);
+  endfunction
+
   function automatic bit is_data_rspdn(rspdn_op_e op);
     return op == RSPDN_DATA_S || op == RSPDN_DATA_E || op == RSPDN_DATA_M;
+  endfunction
+
+  // Messages of two beats on the response channel
+  function automatic bit is_two_beat_rspdn(rspdn_op_e op);
+    return is_data_rspdn(op) || op == RSPDN_ATOMIC_DATA;
   endfunction
 
   function automatic bit is_data_rspup(rspup_op_e op);
