@@ -84,6 +84,11 @@
     n["stash hint reads"] = 0;
     foreach (l1[c]) n["stash hint reads"] += l1[c].n_hint_reads;
     n["page stream reads"] = page_reads();
+    if (cfg.at_pct > 0) begin
+      n["atomics"] = model.at_log.size();
+      n["atomics with the error flag"] = model.at_errors;
+      n["atomics shown before their AtomicData"] = model.at_seen_early;
+    end
   endfunction
 
   function void all_show(string when);
@@ -657,6 +662,7 @@
     minimum["writes of WAY_LOCK refused"] = 1;
     minimum["writes of PF_CTRL"] = 1;
     minimum["writes of PF_CTRL refused"] = 1;
+    if (cfg.at_pct > 0) minimum["atomics"] = 100;
     foreach (minimum[k])
       if (!n.exists(k) || n[k] < minimum[k])
         model.fail($sformatf("all_mix: %0d events of kind \"%s\", at least %0d required", n.exists(k) ? n[k] : 0, k,
