@@ -502,6 +502,24 @@ class gw_tb_l1;
     return 1;
   endfunction
 
+  // The prefetch checks explain memory reads by the open requests they see
+  // on the request channel, and an atomic that misses reads memory too, so
+  // open it there as a ReadUnique sampled in the next cycle. Its AtomicData
+  // closes it as a grant would.
+  function void pf_open_atomic(int t, line_addr_t a);
+    logic [27:0] page;
+    if (model.pf.reqs[core][t].open) model.pf.count_down(model.pf.core_reads_open, model.pf.reqs[core][t].addr);
+    model.pf.reqs[core][t].open = 1;
+    model.pf.reqs[core][t].addr = a;
+    model.pf.reqs[core][t].op = int'(REQ_READ_UNIQUE);
+    model.pf.reqs[core][t].sent = model.cycle + 1;
+    if (!model.pf.core_reads_open.exists(a)) model.pf.core_reads_open[a] = 0;
+    model.pf.core_reads_open[a]++;
+    page = pf_page_of(a);
+    if (!model.pf.page_reqs[core].exists(page)) model.pf.page_reqs[core][page] = '0;
+    model.pf.page_reqs[core][page][pf_index_of(a)] = 1'b1;
+  endfunction
+
   // Random fields of a well-formed atomic
   function atomic_t random_atomic(line_addr_t a);
     atomic_t at;
@@ -1265,6 +1283,7 @@ class gw_tb_l1;
       m.data = wb_data_q.pop_front()[0+:BEAT_WIDTH];
       wb_credits--;
       pend[int'(m.txn)].at_rec.sent = model.cycle + 1;
+      pf_open_atomic(int'(m.txn), m.addr);
       `GW_TB_NOTE(model, $sformatf("core %0d: atomic line 0x%0h txn %0d", core, m.addr, m.txn));
       vif.wb_valid <= 1'b1;
       vif.wb <= m;

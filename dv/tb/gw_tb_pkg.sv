@@ -203,8 +203,9 @@ package gw_tb_pkg;
   function automatic string at_describe(atomic_t at);
     string op;
     op = int'(at.op) < AT_OPS ? at.op.name() : $sformatf("op %0d", int'(at.op));
-    return $sformatf("%s size %0d offset %0d operand 0x%0h compare 0x%0h", op, int'(at.size), int'(at.offset),
-                     at.operand, at.compare);
+    return $sformatf("%s, %s, offset %0d, operand 0x%0h, compare 0x%0h", op,
+                     at.size == AT_SIZE_4 || at.size == AT_SIZE_8 ? $sformatf("%0d bytes", at_bytes(at)) :
+                     $sformatf("size code %0d", int'(at.size)), int'(at.offset), at.operand, at.compare);
   endfunction
 
   function automatic bit is_data_rspdn(rspdn_op_e op);
