@@ -504,7 +504,7 @@ class gw_tb_l1;
 
   // The prefetch checks explain memory reads by the open requests they see
   // on the request channel, and an atomic that misses reads memory too, so
-  // open it there as a ReadUnique sampled in the next cycle. Its AtomicData
+  // open it there as a ReadUnique when the L2 samples it. Its AtomicData
   // closes it as a grant would.
   function void pf_open_atomic(int t, line_addr_t a);
     logic [27:0] page;
@@ -512,7 +512,7 @@ class gw_tb_l1;
     model.pf.reqs[core][t].open = 1;
     model.pf.reqs[core][t].addr = a;
     model.pf.reqs[core][t].op = int'(REQ_READ_UNIQUE);
-    model.pf.reqs[core][t].sent = model.cycle + 1;
+    model.pf.reqs[core][t].sent = model.cycle;
     if (!model.pf.core_reads_open.exists(a)) model.pf.core_reads_open[a] = 0;
     model.pf.core_reads_open[a]++;
     page = pf_page_of(a);
@@ -722,6 +722,7 @@ class gw_tb_l1;
 
   // Sample the L2 outputs of the cycle that just ended
   function void sample();
+    if (vif.wb_valid === 1'b1 && vif.wb.op == WB_ATOMIC) pf_open_atomic(int'(vif.wb.txn), vif.wb.addr);
     if (vif.req_credit === 1'b1) begin
       if (first_credit < 0) first_credit = model.cycle;
       req_credits++;
@@ -1283,7 +1284,6 @@ class gw_tb_l1;
       m.data = wb_data_q.pop_front()[0+:BEAT_WIDTH];
       wb_credits--;
       pend[int'(m.txn)].at_rec.sent = model.cycle + 1;
-      pf_open_atomic(int'(m.txn), m.addr);
       `GW_TB_NOTE(model, $sformatf("core %0d: atomic line 0x%0h txn %0d", core, m.addr, m.txn));
       vif.wb_valid <= 1'b1;
       vif.wb <= m;

@@ -900,6 +900,14 @@ class gw_tb_model;
     if (at_open[a].size() == 0) begin
       at_open.delete(a);
       at_steps.delete(a);
+    end else begin
+      int oldest;
+
+      // Drop the values no open atomic can have been performed on
+      oldest = at_open[a][0].first_step;
+      foreach (at_open[a][k]) if (at_open[a][k].first_step < oldest) oldest = at_open[a][k].first_step;
+      repeat (oldest) void'(at_steps[a].pop_front());
+      foreach (at_open[a][k]) at_open[a][k].first_step -= oldest;
     end
     progress();
   endfunction
