@@ -574,9 +574,9 @@
 
   // Random traffic with stash writes, and page streams from some cores in
   // partitions of their own with prefetching on
-  // Random traffic with atomics: a few lines every core shares, where the
-  // atomics of several cores meet, and one set of one bank that the L2 and
-  // the L1s keep evicting
+  // Random traffic with atomics on a few lines that every core shares, where
+  // the atomics of several cores meet, and on one set of one bank that the
+  // L2 and the L1s keep evicting
   task test_at_random();
     pool_t pool, crowded;
     longint held, behind_evict, snooped, errors;

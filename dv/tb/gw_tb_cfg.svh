@@ -23,10 +23,10 @@ class gw_tb_cfg;
   bit split_l1;
   int fetch_pct = 40;
 
-  // Random atomics, off unless a test or a plusarg sets at_pct: the share of
-  // random operations sent as atomics, the share of random evictions
-  // followed at once by an atomic on the line, and the share of CAS whose
-  // compare is the location's value
+  // Random atomics stay off unless a test or a plusarg sets at_pct, the
+  // share of random operations sent as atomics. The other two give the
+  // share of random evictions followed at once by an atomic on the line and
+  // the share of CAS that compare with the location's value.
   int at_pct = 0;
   int at_evict_pct = 30;
   int at_cas_hit_pct = 50;

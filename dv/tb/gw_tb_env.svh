@@ -437,7 +437,7 @@ class gw_tb_env;
     l1[core].directed.push_back(o);
   endfunction
 
-  // Queue a directed atomic; it waits in the core's queue like any operation
+  // Queue a directed atomic, which waits in the core's queue like any operation
   function void atomic(int core, line_addr_t a, atomic_t at);
     tb_op_t o;
     o.kind = TB_ATOMIC;

@@ -444,8 +444,8 @@ class gw_tb_l1;
     return st[idx] != L1_I && line_txn.exists(tag[idx]) && pend[line_txn[tag[idx]]].kind == PEND_ATOMIC;
   endfunction
 
-  // Queue an atomic on the writeback channel; the caller has checked that
-  // nothing else is outstanding for the line
+  // Queue an atomic on the writeback channel once the caller has checked
+  // that nothing else is outstanding for the line
   function bit send_atomic(tb_op_t o);
     int t;
     wb_msg_t m;
@@ -970,8 +970,8 @@ class gw_tb_l1;
     end
   endfunction
 
-  // AtomicData: no CompAck, and the core's own copy must have been taken
-  // by a SnpInv before the atomic was performed
+  // Take AtomicData without a CompAck. The core's own copy must have been
+  // taken by a SnpInv before the atomic was performed.
   function void finish_atomic(int t, gw_rspdn_item_t it);
     tb_atomic_rec_t r;
     line_addr_t a;

@@ -168,8 +168,9 @@ class gw_tb_model;
   } at_step_t;
   at_step_t at_steps[line_addr_t][$];
 
-  // Search state of at_explain: pending I/O writes taken in order, atomics
-  // taken by mask, and the steps in the order taken (-1 for an I/O write)
+  // Search state of at_explain, with pending I/O writes taken in order,
+  // atomics taken by mask, and the steps in the order taken (-1 for an I/O
+  // write)
   typedef struct {
     line_data_t value;
     int io;
@@ -755,7 +756,7 @@ class gw_tb_model;
     touched.push_back(a);
   endfunction
 
-  // An atomic queued by a core; returns its serial
+  // Open an atomic queued by a core and return its serial
   function int atomic_sent(int core, line_addr_t a, atomic_t at);
     at_open_t e;
     if (!at_open.exists(a)) begin
@@ -846,8 +847,8 @@ class gw_tb_model;
     return -1;
   endfunction
 
-  // Values an I/O read may see besides the line's value d: d with open
-  // atomics performed, up to three of them
+  // Values an I/O read may see besides the line's value d, which are d with
+  // up to three open atomics performed
   function void at_candidates(line_addr_t a, line_data_t d, longint key, ref line_data_t values[$],
                               ref longint keys[$]);
     line_data_t level[$];

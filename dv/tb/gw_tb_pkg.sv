@@ -192,7 +192,7 @@ package gw_tb_pkg;
     return r;
   endfunction
 
-  // Line after the atomic; only the location's bytes change
+  // Line after the atomic, which changes only the location's bytes
   function automatic line_data_t at_apply(line_data_t d, atomic_t at);
     logic [63:0] r;
     r = at_result(at, at_read(d, at));
