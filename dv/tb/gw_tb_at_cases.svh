@@ -18,10 +18,6 @@
   // Request credits taken away from a core while its channel is held
   int at_req_held[NUM_CORES];
 
-  function bit at_test();
-    return cfg.test.len() > 3 && cfg.test.substr(0, 2) == "at_";
-  endfunction
-
   function void at_preset();
     case (cfg.test)
       "at_ops", "at_states", "at_putm_cross", "at_victim", "at_errors", "at_order", "at_counter", "at_meet": begin
@@ -325,14 +321,6 @@
     if (info !== expected)
       model.fail($sformatf("%s: ERR_PROTOCOL_INFO 0x%08h, expected 0x%08h (core %0d, channel %0d, opcode %0d, cause %0d)",
                            what, info, expected, core, channel, opcode, cause));
-  endtask
-
-  // Fail when IRQ_STATUS holds any event of the mask
-  task automatic at_expect_quiet(string what, logic [APB_DATA_WIDTH-1:0] mask);
-    logic [APB_DATA_WIDTH-1:0] status;
-    rd(R_IRQ_STATUS, status);
-    if ((status & mask) != 0)
-      model.fail($sformatf("%s: IRQ_STATUS 0x%08h has unexpected events 0x%08h", what, status, status & mask));
   endtask
 
   // Operations at both sizes over limit values
