@@ -410,14 +410,24 @@
 
   // One atomic on a line prepared in a state, checked for its snoops,
   // memory reads and data
-  task automatic at_state_case(string what, int core, line_addr_t a, bit expect_read);
+  task automatic at_state_case(string what, int core, line_addr_t a, bit expect_read, bit cas_fails = 0);
     bit held[NUM_CORES];
     at_seen_t r;
+    atomic_t at;
     longint t0, first;
     int reads;
+    logic [APB_DATA_WIDTH-1:0] misses;
     at_holders(a, held);
+    at = at_make(AT_ADD, AT_SIZE_8, 8 * $urandom_range(7), 64'h1_0000_0001);
+    if (cas_fails) at = at_make(AT_CAS, AT_SIZE_8, at.offset, 64'h1234, ~at_get(at_expected(a), at));
+
+    // Clear the partition's miss count, which counts an atomic's miss
+    wr(R_MISS_COUNT, 32'h0);
     t0 = model.cycle;
-    at_do(what, core, a, at_make(AT_ADD, AT_SIZE_8, 8 * $urandom_range(7), 64'h1_0000_0001), r);
+    at_do(what, core, a, at, r);
+    rd(R_MISS_COUNT, misses);
+    if (misses != (expect_read ? 1 : 0))
+      model.fail($sformatf("%s: MISS_COUNT0 %0d after the atomic, expected %0d", what, misses, expect_read ? 1 : 0));
     at_expect_snoops(what, a, t0, held);
     at_expect_no_copy(what, a);
     reads = mem_count(0, a, t0, first);
@@ -493,6 +503,12 @@
       wait_idle();
     end
     at_state_case("at_states S at other cores", 0, a, 0);
+    a = fresh_line(4, 1);
+    for (int c = 1; c <= 2; c++) begin
+      op(c, OP_LOAD, a);
+      wait_idle();
+    end
+    at_state_case("at_states S at other cores, CAS failing", 0, a, 0, 1);
     a = fresh_line(4, 3);
     op(0, OP_LOAD, a);
     wait_idle();
@@ -800,6 +816,37 @@
     at_flush_check(what, a, at_expected(a));
   endtask
 
+  // Two atomics on a clean line with a double-bit error. The first drops
+  // the line and refills it, and the second must not lose its result.
+  task automatic at_clean_uncorr_pair(string what);
+    line_addr_t a;
+    line_data_t good, final_value;
+    line_data_t steps[$];
+    at_seen_t answers[$];
+    longint t0;
+    int row;
+    a = fresh_line(10, 3);
+    load_line(1, a);
+    good = at_expected(a);
+    at_flip(a, 1, 0, 1, good, row);
+    if (row < 0) return;
+    t0 = model.cycle;
+    atomic(3, a, at_make(AT_ADD, AT_SIZE_8, 16, 64'h1));
+    atomic(4, a, at_make(AT_ADD, AT_SIZE_8, 16, 64'h100));
+    wait_idle();
+    at_answers_all(a, t0, answers);
+    if (answers.size() != 2) model.fail($sformatf("%s: %0d AtomicData, expected 2", what, answers.size()));
+    else if (!at_chain(good, answers, final_value, steps))
+      model.fail($sformatf("%s: the two atomics on line 0x%0h returned no order from memory's copy", what, a));
+    else at_ref[a] = final_value;
+    foreach (answers[i])
+      if (answers[i].err) model.fail($sformatf("%s: core %0d got AtomicData with the error flag", what, answers[i].core));
+    expect_event(3, 0, what);
+    expect_addr_log(R_DATA_UNCORR_LO, a, what);
+    clear_event(3, what);
+    at_flush_check(what, a, at_ref[a]);
+  endtask
+
   // A dirty line with a double-bit error in another word: performed, with
   // the bad word kept as it was read
   task automatic at_dirty_uncorr_other(string what);
@@ -863,12 +910,17 @@
     line_addr_t a;
     line_data_t good, bad;
     at_seen_t r;
+    longint t0;
     int row;
     a = fresh_line(12, 0);
     op(4, OP_STORE, a);
     wait_idle();
     at_take_copy(4, a);
     op(4, OP_EVICT, a);
+    wait_idle();
+
+    // A sharer taken before the error must still lose its copy
+    op(6, OP_LOAD, a);
     wait_idle();
     good = at_expected(a);
     at_flip(a, 0, 3, 1, good, row);
@@ -877,7 +929,11 @@
     model.corrupt(a, bad);
     model.poisoned[a] = 1;
     at_ref[a] = bad;
+    t0 = model.cycle;
     at_do(what, 5, a, at_make(AT_ADD, AT_SIZE_4, 28, 64'h1), r, 1);
+    if (snoop_count(6, a, t0, FWD_SNP_INV) != 1)
+      model.fail($sformatf("%s: core 6 held line 0x%0h and got %0d SnpInv", what, a, snoop_count(6, a, t0, FWD_SNP_INV)));
+    at_expect_no_copy(what, a);
     expect_event(3, 0, what);
     expect_addr_log(R_DATA_UNCORR_LO, a, what);
     clear_event(3, what);
@@ -952,6 +1008,7 @@
     at_clean_uncorr("at_errors clean, error in the other beat", 1, 2, 8);
     at_clean_uncorr("at_errors clean, error in another word of the beat", 0, 3, 8);
     at_clean_uncorr("at_errors clean, error in the location", 0, 1, 8);
+    at_clean_uncorr_pair("at_errors clean, two atomics behind the error");
 
     $display("tb: [%0d] dirty lines with a double-bit error", model.cycle);
     at_dirty_uncorr_other("at_errors dirty, error in another word");
