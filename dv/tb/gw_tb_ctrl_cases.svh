@@ -39,7 +39,7 @@
   localparam logic [APB_ADDR_WIDTH-1:0] R_TIMEOUT_LO = 12'h434;
   localparam logic [APB_ADDR_WIDTH-1:0] R_OVERFLOW = 12'h43C;
 
-  localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4757_0004;
+  localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4757_0005;
 
   localparam int MNT_CLEAN = 1;
   localparam int MNT_INVAL = 2;

@@ -28,7 +28,7 @@
   localparam logic [APB_ADDR_WIDTH-1:0] PF_R_SLOT_QUOTA = 12'h120;
   localparam logic [APB_ADDR_WIDTH-1:0] PF_R_BW_RATE = 12'h140;
   localparam logic [APB_ADDR_WIDTH-1:0] PF_R_BW_BURST = 12'h160;
-  localparam logic [APB_DATA_WIDTH-1:0] PF_ID_VALUE = 32'h4757_0004;
+  localparam logic [APB_DATA_WIDTH-1:0] PF_ID_VALUE = 32'h4757_0005;
 
   function bit pf_test();
     return cfg.test.len() > 3 && cfg.test.substr(0, 2) == "pf_";
