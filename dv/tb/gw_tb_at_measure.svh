@@ -115,6 +115,7 @@
     store_rate = at_rate(store_cycles, counted, span);
     at_ref[x] = model.value_of(x);
     at_read_check(what, 1, x);
+    drain();
 
     report("contended atomics", $sformatf("one every %0.2f cycles over %0d atomics in the middle of %0d (%0d cycles)",
                                           rate, counted, cycles.size(), span),
@@ -172,6 +173,7 @@
                            cycles.size(), errors, per_core * NUM_CORES));
     rate = at_rate(cycles, counted, span);
     foreach (lines[i]) if (i % 8 == 0) at_read_check(what, i % NUM_CORES, lines[i]);
+    drain();
     report("atomics in one bank", $sformatf("one every %0.2f cycles over %0d atomics in the middle of %0d (%0d cycles)",
                                             rate, counted, cycles.size(), span),
            $sformatf("one every %0d cycles or fewer", AT_BANK_LIMIT), rate <= real'(AT_BANK_LIMIT));
