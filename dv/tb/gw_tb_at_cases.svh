@@ -1081,7 +1081,10 @@
       if (round % 3 != 0) load_line(6, x);
       start = at_expected(x);
       reader = 4;
-      gap = round % 4;
+
+      // An atomic takes longer than a request to reach its bank, so spread
+      // the read from ahead of the atomics to well behind them
+      gap = (round % 8) * 4;
 
       // Hits from three cores, then atomics of four cores on one line and a
       // read from a fifth
@@ -1250,7 +1253,8 @@
       fork
         io_push(b);
         begin
-          wait_cycles(round % 4);
+          // Let the write's address and data beats get ahead on some rounds
+          wait_cycles((round % 6) * 8);
           atomic(core, x, at);
         end
       join
@@ -1280,6 +1284,8 @@
     if (stash) stash_enable(8'h00);
     $display("tb: %s: atomic first %0d times, %s write first %0d times", what, atomic_first, stash ? "stash" : "I/O",
              io_first);
+    if (atomic_first == 0 || io_first == 0)
+      model.fail($sformatf("%s: corner not reached, one of the two orders never happened", what));
   endtask
 
   // An atomic beside a Load or a Clean or Flush of its line
