@@ -5013,7 +5013,7 @@ module tb;
       t_random(seed + 2, 3000, 12);
       load_pct = 0;
       io_pct_part = 1;
-      t_random(seed + 3, 3000, 12, 25, 50);
+      t_random(seed + 3, 3000, 40, 20, 50);
       io_pct_part = 0;
       at_pct = 0;
     end
