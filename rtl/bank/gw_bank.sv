@@ -287,6 +287,7 @@ module gw_bank
       .o_adm_entry      (o_adm_entry),
       .i_at_free        (at_free),
       .i_at_slot        (at_slot),
+      .i_at_ready       (at_ready),
       .o_at_alloc       (at_alloc),
       .o_free_valid     (trk_free_valid),
       .o_free_entry     (trk_free_entry),

@@ -41,6 +41,7 @@ module gw_tracker
     // entry that frees
     input  logic                     i_at_free,
     input  logic [AT_SLOT_WIDTH-1:0] i_at_slot,
+    input  logic [     AT_SLOTS-1:0] i_at_ready,
     output logic                     o_at_alloc,
     output logic                     o_free_valid,
     output trk_id_t                  o_free_entry,
@@ -485,6 +486,7 @@ module gw_tracker
     bus.adm_part      = cam_part;
     bus.adm_msg       = cam_msg;
     bus.adm_at_slot   = adm_at_slot_r;
+    bus.at_ready      = i_at_ready;
     bus.cam_id        = cam_id;
     bus.steal_id      = steal_id;
     bus.holder_id     = holder_id;

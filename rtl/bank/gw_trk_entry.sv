@@ -459,8 +459,12 @@ module gw_trk_entry
     o_cond.fwd_ready = s_cur.valid && s_cur.snp_pend != '0 && s_cur.dc_pend == '0;
     o_cond.nodata_ready = s_cur.valid && s_cur.nodata_pend;
     o_cond.wbc_ready = s_cur.valid && s_cur.wbc_pend;
+    // An atomic answered with an error before its operand beat came in
+    // waits for the beat, so that the late beat never reaches the slot of the
+    // entry's next owner
     o_cond.free_ready = s_cur.valid && s_cur.phase == PH_DONE && s_cur.dc_pend == '0 &&
-        !s_cur.nodata_pend && !s_cur.wbc_pend && !s_cur.evicting;
+        !s_cur.nodata_pend && !s_cur.wbc_pend && !s_cur.evicting &&
+        (s_cur.op != OP_ATOMIC || i_bus.at_ready[s_cur.at_slot]);
     o_cond.detach_ready = s_cur.valid && s_cur.early && s_cur.in_chain && s_cur.phase == PH_DONE &&
         s_cur.dc_pend != '0 && !s_cur.nodata_pend && !s_cur.wbc_pend && !s_cur.evicting;
     o_cond.vic_release = vic_release;

@@ -140,6 +140,7 @@ package gw_trk_pkg;
     part_t adm_part;
     adm_msg_t adm_msg;
     logic [AT_SLOT_WIDTH-1:0] adm_at_slot;
+    logic [AT_SLOTS-1:0] at_ready;
     trk_id_t cam_id;
     trk_id_t steal_id;
     trk_id_t holder_id;

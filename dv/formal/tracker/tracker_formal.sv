@@ -182,6 +182,7 @@ module tracker_formal
       .o_adm_entry      (adm_entry),
       .i_at_free        (1'b1),
       .i_at_slot        ('0),
+      .i_at_ready       ('1),
       .o_at_alloc       (at_alloc),
       .o_free_valid     (free_valid),
       .o_free_entry     (free_entry),

@@ -287,6 +287,7 @@ module tb;
   int              at_err_n;
   int              at_pct;
   int              detach_n;
+  int              at_beat_delay;
   // Atomic of each entry: its core and txn, the line before its data
   // command, and whether a refill for it failed
   int              at_core    [TRK_ENTRIES];
@@ -996,7 +997,7 @@ module tb;
           if (core_q[c][0].op == OP_ATOMIC) begin
             // Send the operand beat up to three cycles after the grant
             putm_q.push_back('{adm_entry, core_val_q[c][0], core_q[c][0].addr,
-                               cyc + 1 + int'(adm_entry) % 3, 1'b1});
+                               cyc + 1 + int'(adm_entry) % 3 + at_beat_delay, 1'b1});
           end
           if (core_q[c][0].op != OP_PUTM && core_q[c][0].op != OP_EVICT) begin
             txn_start[c][core_q[c][0].txn] = present_cyc[c];
@@ -1576,6 +1577,7 @@ module tb;
     at_n = 0;
     at_err_n = 0;
     detach_n = 0;
+    at_beat_delay = 0;
     putm_q.delete();
     rspup_q.delete();
     fill_q.delete();
@@ -4876,9 +4878,14 @@ module tb;
     wait_idle();
     no_check[r0] = 1;
     inject_tag_error(r0, 2);
+    at_beat_delay = 40;
     atomic(0, r1, at_fields(AT_ADD, 8, 0, 64'd1), 0, 1);
     wait_idle();
-    expect_atomic(r1, 1, "miss beside a retired way");
+    at_beat_delay = 0;
+    expect_atomic(r1, 1, "miss beside a retired way, its operand beat late");
+    atomic(1, r1, at_fields(AT_ADD, 8, 0, 64'd1), 0, 1);
+    wait_idle();
+    expect_atomic(r1, 1, "second miss beside a retired way");
     if (find_way(r1) >= 0) fail("line installed in a set with a retired way");
     send_putm(7, r0);
     wait_idle();

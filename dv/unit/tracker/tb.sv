@@ -192,6 +192,7 @@ module tb;
       .o_adm_entry(adm_entry),
       .i_at_free(at_free),
       .i_at_slot(at_slot),
+      .i_at_ready('1),
       .o_at_alloc(at_alloc),
       .o_free_valid(trk_free_valid),
       .o_free_entry(trk_free_entry),
