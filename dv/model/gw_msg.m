@@ -14,11 +14,14 @@ type
   ReqOp: enum {REQ_RS, REQ_RU, REQ_UPG, REQ_EVICT};
   RspUpOp: enum {UP_COMPACK, UP_RESP_I, UP_RESP_S, UP_DATA_I, UP_DATA_S};
   FwdOp: enum {SNP_SHARED, SNP_INV, STASH_HINT};
-  RspDnOp: enum {DN_DATA_S, DN_DATA_E, DN_DATA_M, DN_GRANT_M, DN_WB_ACK};
-  Op: enum {OP_RS, OP_RU, OP_UPG, OP_EVICT, OP_PUTM, OP_IO_RD, OP_IO_WF, OP_IO_WP, OP_IO_SF};
+  -- AtomicData with the error flag is its own opcode here
+  RspDnOp: enum {DN_DATA_S, DN_DATA_E, DN_DATA_M, DN_GRANT_M, DN_WB_ACK, DN_AT_DATA, DN_AT_ERR};
+  Op: enum {OP_RS, OP_RU, OP_UPG, OP_EVICT, OP_PUTM, OP_IO_RD, OP_IO_WF, OP_IO_WP, OP_IO_SF,
+            OP_ATOMIC, OP_ATOMIC_BAD};
+  WbKind: enum {WB_PUTM, WB_ATOMIC, WB_ATOMIC_BAD};
 
   ReqMsg: record op: ReqOp; line: Line; end;
-  WbMsg: record line: Line; data: Val; end;
+  WbMsg: record kind: WbKind; line: Line; data: Val; end;
   RspUpMsg: record op: RspUpOp; line: Line; data: Val; end;
   FwdMsg: record op: FwdOp; line: Line; end;
   RspDnMsg: record op: RspDnOp; line: Line; data: Val; end;
@@ -86,6 +89,8 @@ type
     vdata_valid: boolean;
     vdata: Val;
     owner: Line;
+    -- the atomic's read of a clean line will find a double-bit error
+    dbe: boolean;
   end;
 
   -- messages linked behind a busy line, kept in order per source
@@ -103,6 +108,10 @@ type
   -- a bank holds one hint per core beside its snoop queue
   HintSlot: record valid: boolean; line: Line; end;
 
+  AtRsp: enum {AR_NONE, AR_DATA, AR_ERR};
+  AtCover: enum {AC_OWN_SNOOP, AC_OVERTAKE, AC_PUTM_CROSS, AC_MISS_VICTIM, AC_SLOT_WAIT,
+                 AC_BEHIND_ATOMIC, AC_BESIDE_IO, AC_REFUSED, AC_REDO};
+
 var
   port: array [Core] of Port;
   l1: array [Core] of array [Line] of L1Line;
@@ -119,6 +128,18 @@ var
   wb_data: array [Line] of array [WbLineIdx] of Val;
   wback_pend: array [Core] of array [Line] of boolean;
   hint_slot: array [Core] of HintSlot;
+
+  -- atomics: outstanding at the core, performed, answer waiting, and resources held to the done report
+  at_out: array [Core] of array [Line] of boolean;
+  at_done: array [Core] of array [Line] of boolean;
+  at_rsp: array [Core] of array [Line] of AtRsp;
+  at_rsp_data: array [Core] of array [Line] of Val;
+  at_slots: 0..AT_SLOTS;
+  at_end_resv: array [Core] of 0..RESERVED;
+  at_end_pool: 0..POOL;
+  at_behind_evict: array [Core] of array [Line] of boolean;
+  at_redo: array [Core] of array [Line] of boolean;
+  at_redo_pool: array [Core] of array [Line] of boolean;
 
 -- Channel helpers
 
@@ -138,10 +159,11 @@ begin
   undefine port[c].req[port[c].req_n];
 end;
 
-procedure push_wb(c: Core; l: Line; d: Val);
+procedure push_wb(c: Core; k: WbKind; l: Line; d: Val);
 begin
+  port[c].wb[port[c].wb_n].kind := k;
   port[c].wb[port[c].wb_n].line := l;
-  port[c].wb[port[c].wb_n].data := d;
+  if k = WB_PUTM then port[c].wb[port[c].wb_n].data := d; end;
   port[c].wb_n := port[c].wb_n + 1;
 end;
 
@@ -212,6 +234,22 @@ begin
   wb_n[l] := wb_n[l] + 1;
 end;
 
+-- Atomic paths; a configuration without atomics marks them all at its end
+procedure at_cover(k: AtCover; hit: boolean);
+begin
+  switch k
+  case AC_OWN_SNOOP: cover hit | !(ATOMICS & CORE_OPS != 1) "atomic snoops its own requester";
+  case AC_OVERTAKE: cover hit | !(ATOMICS & CORE_OPS != 1) "Evict overtaken by an atomic is dropped";
+  case AC_PUTM_CROSS: cover hit | !ATOMICS "atomic takes the data of a PutM of another core";
+  case AC_MISS_VICTIM: cover hit | !(ATOMICS & LINES > WAYS) "atomic miss evicts a victim";
+  case AC_SLOT_WAIT: cover hit | !ATOMICS "atomic waits for an operand slot";
+  case AC_BEHIND_ATOMIC: cover hit | !(ATOMICS & AT_SLOTS > 1) "atomic waits behind an atomic of another core";
+  case AC_BESIDE_IO: cover hit | !(ATOMICS & IO_AGENT) "atomic and I/O write meet on a line";
+  case AC_REFUSED: cover hit | !(ATOMICS & AT_BAD) "malformed atomic refused";
+  case AC_REDO: cover hit | !(ATOMICS & AT_REDO) "clean line unlisted and the atomic decided again";
+  endswitch;
+end;
+
 -- Directory helpers
 
 function present(l: Line): boolean;
@@ -251,7 +289,7 @@ begin
     if !isundefined(l1[c][l].data) then l1[c][l].data := false; end;
     for i: WbIdx do
       if i < port[c].wb_n then
-        if port[c].wb[i].line = l then port[c].wb[i].data := false; end;
+        if port[c].wb[i].line = l & port[c].wb[i].kind = WB_PUTM then port[c].wb[i].data := false; end;
       end;
     end;
     for i: RspUpIdx do
@@ -259,9 +297,12 @@ begin
         if port[c].up[i].line = l & !isundefined(port[c].up[i].data) then port[c].up[i].data := false; end;
       end;
     end;
+    -- AtomicData carries the value before its atomic, which later writes do not change
     for i: RspDnIdx do
       if i < port[c].dn_n then
-        if port[c].dn[i].line = l & !isundefined(port[c].dn[i].data) then port[c].dn[i].data := false; end;
+        if port[c].dn[i].line = l & port[c].dn[i].op != DN_AT_DATA & !isundefined(port[c].dn[i].data) then
+          port[c].dn[i].data := false;
+        end;
       end;
     end;
   end;
@@ -297,6 +338,7 @@ begin
   act[l].op := o;
   act[l].pool := pool;
   act[l].stash := false;
+  act[l].dbe := false;
   if has_wdata then act[l].wdata := wdata; end;
   act[l].phase := PH_DECIDE;
   act[l].has_vic := false;
@@ -316,6 +358,14 @@ end;
 procedure enqueue(l: Line; src: Src; o: Op; pool: boolean; wdata: Val; has_wdata: boolean);
 var n: 0..CORE_WAIT;
 begin
+  if act[l].kind = ACT_OWN & !isundefined(act[l].op) then
+    if o = OP_ATOMIC then
+      at_cover(AC_BEHIND_ATOMIC, act[l].op = OP_ATOMIC & act[l].src.core != src.core);
+      at_cover(AC_BESIDE_IO, act[l].op = OP_IO_WF | act[l].op = OP_IO_WP);
+    elsif act[l].op = OP_ATOMIC & (o = OP_IO_WF | o = OP_IO_WP) then
+      at_cover(AC_BESIDE_IO, true);
+    end;
+  end;
   if act[l].kind = ACT_IDLE & !has_waiters(l) then
     start_entry(l, src, o, pool, wdata, has_wdata);
   elsif src.io then
@@ -391,6 +441,42 @@ begin
     if act[l].stash then offer_hint(act[l].target, l); end;
   end;
   release_line(l);
+end;
+
+-- Release the line of an atomic at commit; its entry and operand slot wait for the done report
+procedure commit_atomic(l: Line);
+begin
+  if act[l].pool then
+    at_end_pool := at_end_pool + 1;
+  else
+    at_end_resv[act[l].src.core] := at_end_resv[act[l].src.core] + 1;
+  end;
+  release_line(l);
+end;
+
+procedure try_atomic_rsp(c: Core; l: Line);
+begin
+  if at_rsp[c][l] != AR_NONE & port[c].dn_n < RSPDN_DEPTH then
+    if at_rsp[c][l] = AR_DATA then
+      push_dn(c, DN_AT_DATA, l, at_rsp_data[c][l], true);
+    else
+      push_dn(c, DN_AT_ERR, l, false, false);
+    end;
+    at_rsp[c][l] := AR_NONE;
+    undefine at_rsp_data[c][l];
+  end;
+end;
+
+-- Answer a malformed atomic with the error flag; nothing changes
+procedure refuse_atomic(l: Line);
+var c: Core;
+begin
+  at_cover(AC_REFUSED, true);
+  c := act[l].src.core;
+  if at_rsp[c][l] != AR_NONE then error "second AtomicData for one line"; end;
+  at_rsp[c][l] := AR_ERR;
+  free_entry(l);
+  try_atomic_rsp(c, l);
 end;
 
 function can_alloc(c: Core): boolean;
@@ -544,6 +630,28 @@ begin
     r.dirty := true;
     free_entry(l);
 
+  -- a clean line read with a double-bit error is unlisted and refilled at the done report
+  case OP_ATOMIC:
+    c := e.src.core;
+    if e.dbe & !r.dirty then
+      at_redo[c][l] := true;
+      at_redo_pool[c][l] := e.pool;
+      release_line(l);
+    else
+      if sharer_count(w) != 0 then error "atomic performed with L1 copies left"; end;
+      if at_done[c][l] then error "atomic performed twice"; end;
+      if at_rsp[c][l] != AR_NONE then error "second AtomicData for one line"; end;
+      at_done[c][l] := true;
+      at_rsp[c][l] := AR_DATA;
+      at_rsp_data[c][l] := r.data;
+      stale_all(l);
+      r.data := true;
+      r.dirty := true;
+      r.dir := DIR_I;
+      commit_atomic(l);
+      try_atomic_rsp(c, l);
+    end;
+
   else
     error "resolve of an unexpected operation";
   endswitch;
@@ -590,11 +698,12 @@ begin
         if r.sh[o] then e.to_send[o] := true; e.to_recv[o] := true; any := true; end;
       end;
     end;
-  case OP_IO_WF, OP_IO_WP, OP_IO_SF:
+  case OP_IO_WF, OP_IO_WP, OP_IO_SF, OP_ATOMIC:
     e.snp := SNP_INV;
     for o: Core do
       if r.sh[o] then e.to_send[o] := true; e.to_recv[o] := true; any := true; end;
     end;
+    if e.op = OP_ATOMIC then at_cover(AC_OWN_SNOOP, r.sh[e.src.core]); end;
   else
     error "decide of an unexpected operation";
   endswitch;
@@ -612,7 +721,7 @@ end;
 
 function needs_alloc(o: Op): boolean;
 begin
-  return o = OP_RS | o = OP_RU | o = OP_UPG | o = OP_IO_WP | o = OP_IO_SF;
+  return o = OP_RS | o = OP_RU | o = OP_UPG | o = OP_IO_WP | o = OP_IO_SF | o = OP_ATOMIC;
 end;
 
 
@@ -630,6 +739,11 @@ begin
       switch act[l].op
       case OP_EVICT:
         c := act[l].src.core;
+        if at_behind_evict[c][l] then
+          if way[w].sh[c] then error "Evict overtaken by an atomic found its core listed"; end;
+          at_cover(AC_OVERTAKE, true);
+          at_behind_evict[c][l] := false;
+        end;
         if way[w].sh[c] then
           way[w].sh[c] := false;
           if way[w].dir = DIR_X | sharer_count(w) = 0 then way[w].dir := DIR_I; end;
@@ -646,13 +760,19 @@ begin
         wback_pend[c][l] := true;
         free_entry(l);
         try_wback(c, l);
+      case OP_ATOMIC_BAD:
+        refuse_atomic(l);
       else
         decide_present(l, w);
       endswitch;
     elsif !needs_alloc(act[l].op) then
       switch act[l].op
       case OP_EVICT:
+        c := act[l].src.core;
+        at_behind_evict[c][l] := false;
         free_entry(l);
+      case OP_ATOMIC_BAD:
+        refuse_atomic(l);
       case OP_PUTM:
         c := act[l].src.core;
         wback_pend[c][l] := true;
@@ -704,6 +824,7 @@ begin
       way[w].dir := DIR_I;
       act[l].phase := PH_DECIDE;
       act[l].refill := RF_NONE;
+      act[l].dbe := false;
       undefine act[l].rdata;
       decide_present(l, w);
     end;
@@ -746,7 +867,19 @@ begin
     for l: Line do wback_pend[c][l] := false; end;
     hint_slot[c].valid := false;
     undefine hint_slot[c].line;
+    for l: Line do
+      at_out[c][l] := false;
+      at_done[c][l] := false;
+      at_rsp[c][l] := AR_NONE;
+      undefine at_rsp_data[c][l];
+      at_behind_evict[c][l] := false;
+      at_redo[c][l] := false;
+      undefine at_redo_pool[c][l];
+    end;
+    at_end_resv[c] := 0;
   end;
+  at_slots := 0;
+  at_end_pool := 0;
   for w: Way do
     undefine way[w];
     clear_way(w);
@@ -809,7 +942,7 @@ end;
 ruleset c: Core; l: Line do
 
   rule "core ReadShared"
-    l1[c][l].st = L1_I & port[c].req_n < REQ_DEPTH & core_may_request(c)
+    l1[c][l].st = L1_I & !at_out[c][l] & port[c].req_n < REQ_DEPTH & core_may_request(c)
   ==>
   begin
     core_spend(c);
@@ -818,7 +951,7 @@ ruleset c: Core; l: Line do
   end;
 
   rule "core ReadUnique"
-    l1[c][l].st = L1_I & port[c].req_n < REQ_DEPTH & core_may_request(c)
+    l1[c][l].st = L1_I & !at_out[c][l] & port[c].req_n < REQ_DEPTH & core_may_request(c)
   ==>
   begin
     core_spend(c);
@@ -827,7 +960,7 @@ ruleset c: Core; l: Line do
   end;
 
   rule "core Upgrade"
-    l1[c][l].st = L1_S & port[c].req_n < REQ_DEPTH & core_may_request(c)
+    l1[c][l].st = L1_S & !at_out[c][l] & port[c].req_n < REQ_DEPTH & core_may_request(c)
   ==>
   begin
     core_spend(c);
@@ -836,7 +969,7 @@ ruleset c: Core; l: Line do
   end;
 
   rule "core Evict"
-    (l1[c][l].st = L1_S | l1[c][l].st = L1_E) & port[c].req_n < REQ_DEPTH
+    (l1[c][l].st = L1_S | l1[c][l].st = L1_E) & !at_out[c][l] & port[c].req_n < REQ_DEPTH
   ==>
   begin
     push_req(c, REQ_EVICT, l);
@@ -845,11 +978,32 @@ ruleset c: Core; l: Line do
   end;
 
   rule "core PutM"
-    l1[c][l].st = L1_M & port[c].wb_n < WB_DEPTH
+    l1[c][l].st = L1_M & !at_out[c][l] & port[c].wb_n < WB_DEPTH
   ==>
   begin
-    push_wb(c, l, l1[c][l].data);
+    push_wb(c, WB_PUTM, l, l1[c][l].data);
     l1[c][l].st := L1_MIA;
+  end;
+
+  -- An atomic needs no grant or WbAck outstanding for its line, and the core keeps its copy
+  rule "core atomic"
+    ATOMICS & !at_out[c][l] & port[c].wb_n < WB_DEPTH & core_may_request(c)
+    & (l1[c][l].st = L1_I | l1[c][l].st = L1_S | l1[c][l].st = L1_E | l1[c][l].st = L1_M)
+  ==>
+  begin
+    core_spend(c);
+    push_wb(c, WB_ATOMIC, l, false);
+    at_out[c][l] := true;
+  end;
+
+  rule "core malformed atomic"
+    ATOMICS & AT_BAD & !at_out[c][l] & port[c].wb_n < WB_DEPTH & core_may_request(c)
+    & (l1[c][l].st = L1_I | l1[c][l].st = L1_S | l1[c][l].st = L1_E | l1[c][l].st = L1_M)
+  ==>
+  begin
+    core_spend(c);
+    push_wb(c, WB_ATOMIC_BAD, l, false);
+    at_out[c][l] := true;
   end;
 
   rule "core store"
@@ -867,7 +1021,9 @@ ruleset c: Core do
 
   -- Responses down; only a grant needs an rsp up credit for its CompAck
   rule "core takes rsp down"
-    port[c].dn_n > 0 & (port[c].dn[0].op = DN_WB_ACK | port[c].up_n < RSPUP_DEPTH)
+    port[c].dn_n > 0
+    & (port[c].dn[0].op = DN_WB_ACK | port[c].dn[0].op = DN_AT_DATA | port[c].dn[0].op = DN_AT_ERR
+       | port[c].up_n < RSPUP_DEPTH)
   ==>
   var m: RspDnMsg;
   begin
@@ -897,8 +1053,18 @@ ruleset c: Core do
       if s.st != L1_MIA & s.st != L1_IIA then error "unexpected WbAck"; end;
       s.st := L1_I;
       undefine s.data;
+    case DN_AT_DATA:
+      if !at_out[c][m.line] then error "unexpected AtomicData"; end;
+      if !at_done[c][m.line] then error "AtomicData before its atomic was performed"; end;
+      if !m.data then error "AtomicData does not carry the value before its atomic"; end;
+      at_out[c][m.line] := false;
+      at_done[c][m.line] := false;
+    case DN_AT_ERR:
+      if !at_out[c][m.line] then error "unexpected AtomicData"; end;
+      if at_done[c][m.line] then error "AtomicData with the error flag for a performed atomic"; end;
+      at_out[c][m.line] := false;
     endswitch;
-    if m.op != DN_WB_ACK then
+    if m.op != DN_WB_ACK & m.op != DN_AT_DATA & m.op != DN_AT_ERR then
       push_up(c, UP_COMPACK, m.line, false, false);
     end;
     endalias;
@@ -970,7 +1136,7 @@ ruleset c: Core do
   -- A read on a hint is an ordinary ReadShared outside the request budget
   rule "core reads on hint"
     port[c].fwd_n > 0 & port[c].fwd[0].op = STASH_HINT
-    & l1[c][port[c].fwd[0].line].st = L1_I & port[c].req_n < REQ_DEPTH
+    & l1[c][port[c].fwd[0].line].st = L1_I & !at_out[c][port[c].fwd[0].line] & port[c].req_n < REQ_DEPTH
   ==>
   var l: Line;
   begin
@@ -1037,6 +1203,11 @@ end;
 
 -- Admission; one message per grant, only with an entry free
 
+function slot_waited(): boolean;
+begin
+  return at_slots = AT_SLOTS & exists d: Core do port[d].wb_n > 0 & port[d].wb[0].kind = WB_ATOMIC end;
+end;
+
 ruleset c: Core do
   rule "admit request"
     port[c].req_n > 0 & can_alloc(c)
@@ -1058,8 +1229,9 @@ ruleset c: Core do
     progress(m.line);
   end;
 
+  -- An atomic also needs an operand slot, and its wb slot frees as the bank takes its beat
   rule "admit writeback"
-    port[c].wb_n > 0 & can_alloc(c)
+    port[c].wb_n > 0 & can_alloc(c) & (port[c].wb[0].kind != WB_ATOMIC | at_slots < AT_SLOTS)
   ==>
   var m: WbMsg;
   var pool: boolean;
@@ -1067,8 +1239,79 @@ ruleset c: Core do
     m := port[c].wb[0];
     pop_wb(c);
     alloc_core(c, pool);
-    enqueue(m.line, core_src(c), OP_PUTM, pool, m.data, true);
+    switch m.kind
+    case WB_PUTM:
+      enqueue(m.line, core_src(c), OP_PUTM, pool, m.data, true);
+    case WB_ATOMIC:
+      at_slots := at_slots + 1;
+      for i: ReqIdx do
+        if i < port[c].req_n then
+          if port[c].req[i].op = REQ_EVICT & port[c].req[i].line = m.line then
+            at_behind_evict[c][m.line] := true;
+          end;
+        end;
+      end;
+      enqueue(m.line, core_src(c), OP_ATOMIC, pool, false, false);
+    case WB_ATOMIC_BAD:
+      enqueue(m.line, core_src(c), OP_ATOMIC_BAD, pool, false, false);
+    endswitch;
     progress(m.line);
+  end;
+
+  -- An atomic admitted to an idle line may meet a double-bit error if the line is clean
+  rule "admit atomic to meet a double-bit error"
+    AT_REDO & port[c].wb_n > 0 & can_alloc(c) & port[c].wb[0].kind = WB_ATOMIC & at_slots < AT_SLOTS
+    & act[port[c].wb[0].line].kind = ACT_IDLE & !has_waiters(port[c].wb[0].line)
+  ==>
+  var m: WbMsg;
+  var pool: boolean;
+  begin
+    m := port[c].wb[0];
+    pop_wb(c);
+    alloc_core(c, pool);
+    at_slots := at_slots + 1;
+    enqueue(m.line, core_src(c), OP_ATOMIC, pool, false, false);
+    act[m.line].dbe := true;
+    progress(m.line);
+  end;
+
+  -- The done report with the error flag unlists the way and decides the atomic again as a miss
+  ruleset l: Line do
+    rule "atomic done with error"
+      at_redo[c][l]
+    ==>
+    begin
+      at_cover(AC_REDO, true);
+      for w: Way do
+        if way[w].valid then
+          if way[w].line = l then clear_way(w); end;
+        end;
+      end;
+      at_redo[c][l] := false;
+      enqueue(l, core_src(c), OP_ATOMIC, at_redo_pool[c][l], false, false);
+      undefine at_redo_pool[c][l];
+      progress(l);
+    end;
+  end;
+
+  -- The done report of an atomic's data command frees its entry and operand slot
+  rule "atomic done"
+    at_end_resv[c] > 0
+  ==>
+  begin
+    at_cover(AC_SLOT_WAIT, slot_waited());
+    at_slots := at_slots - 1;
+    at_end_resv[c] := at_end_resv[c] - 1;
+    resv_used[c] := resv_used[c] - 1;
+  end;
+
+  ruleset l: Line do
+    rule "send AtomicData"
+      at_rsp[c][l] != AR_NONE & port[c].dn_n < RSPDN_DEPTH
+    ==>
+    begin
+      try_atomic_rsp(c, l);
+    end;
   end;
 
   -- Responses up are absorbed by the tracker without waiting
@@ -1090,6 +1333,9 @@ ruleset c: Core do
       if !e.to_recv[c] | e.to_send[c] then error "unexpected snoop response"; end;
       if e.snp = SNP_INV & (m.op = UP_RESP_S | m.op = UP_DATA_S) then error "SnpInv answered S"; end;
       e.to_recv[c] := false;
+      if e.kind = ACT_OWN & e.op = OP_ATOMIC then
+        at_cover(AC_PUTM_CROSS, m.op = UP_DATA_I & l1[c][m.line].st = L1_IIA);
+      end;
       if e.kind = ACT_OWN then
         w := e.way;
       else
@@ -1116,6 +1362,16 @@ ruleset c: Core do
     end;
     endalias;
   end;
+end;
+
+rule "atomic done, pool entry"
+  at_end_pool > 0
+==>
+begin
+  at_cover(AC_SLOT_WAIT, slot_waited());
+  at_slots := at_slots - 1;
+  at_end_pool := at_end_pool - 1;
+  pool_used := pool_used - 1;
 end;
 
 -- Tracker and protocol engine
@@ -1176,6 +1432,7 @@ ruleset l: Line do
       else
         act[l].refill := RF_WAIT;
       end;
+      if act[l].op = OP_ATOMIC then at_cover(AC_MISS_VICTIM, way[w].valid); end;
       if way[w].valid then
         m := way[w].line;
         if act[m].kind = ACT_OWN & act[m].phase = PH_DECIDE then
@@ -1267,14 +1524,14 @@ end;
 -- Nothing in flight: no request waiting, no message queued, no entry held
 function quiescent(): boolean;
 begin
-  return io_out = 0 & pool_used = 0
+  return io_out = 0 & pool_used = 0 & at_slots = 0
     & forall l: Line do wb_n[l] = 0 end
     & forall c: Core do
         resv_used[c] = 0 & port[c].req_n = 0
         & port[c].wb_n = 0 & port[c].up_n = 0 & port[c].fwd_n = 0 & port[c].dn_n = 0
         & !hint_slot[c].valid
         & forall l: Line do
-            !wback_pend[c][l]
+            !wback_pend[c][l] & !at_out[c][l] & at_rsp[c][l] = AR_NONE & !at_redo[c][l]
             & l1[c][l].st != L1_IS & l1[c][l].st != L1_IM & l1[c][l].st != L1_SM
             & l1[c][l].st != L1_MIA & l1[c][l].st != L1_IIA
           end
@@ -1286,6 +1543,9 @@ rule "run ends"
   quiescent()
 ==>
 begin
+  if !ATOMICS then
+    for k: AtCover do at_cover(k, false); end;
+  end;
 end;
 
 -- Invariants

@@ -1,11 +1,18 @@
 -- Gromwell-L2 bank pipeline model
 
+const
+  -- cycles from an atomic's first read to its first write, and late writes pending at once
+  AT_WRITE: 6;
+  WR_PEND: 3;
+
 type
   Line: scalarset(LINES);
   Way: scalarset(WAYS);
   Entry: scalarset(ENTRIES);
   Stage: 3..8;
   QIdx: 0..QDEPTH - 1;
+  DqIdx: 0..DQ_DEPTH - 1;
+  WrIdx: 0..WR_PEND - 1;
 
   Phase: enum {
     P_FREE,      -- not allocated
@@ -19,13 +26,32 @@ type
     P_EVICT,     -- miss committed, victim held, snoops running
     P_REFILL,    -- miss committed, victim released, refill awaited
     P_ACK,       -- granted, waiting for CompAck
-    P_DONE       -- work done, waiting for the free pick
+    P_DONE,      -- work done, waiting for the free pick
+    P_AT_SNOOP,  -- atomic hit committed, L1 snoops running
+    P_AT_DATA    -- atomic released, waiting for the done report of its data command
   };
-  OpKind: enum {OP_LOOKUP, OP_SNOOP_END, OP_FILL};
-  Result: enum {R_HIT, R_MISS, R_MOVE, R_DECIDED, R_RELINK, R_WAIT_SET, R_WAIT_RES, R_RELEASE, R_GRANT};
-  Kind: enum {K_READ, K_EVICT, K_LOAD};
+  OpKind: enum {OP_LOOKUP, OP_SNOOP_END, OP_FILL, OP_PERFORM};
+  Result: enum {R_HIT, R_MISS, R_MOVE, R_DECIDED, R_RELINK, R_WAIT_SET, R_WAIT_RES, R_RELEASE, R_GRANT,
+                R_ATOMIC};
+  Kind: enum {K_READ, K_EVICT, K_LOAD, K_ATOMIC};
   EventKind: enum {EV_ACK, EV_SNOOPED, EV_REFILL, EV_WAKE, EV_PICK};
-  Choice: enum {C_PLAIN, C_MISSING, C_OTHER_VICTIM, C_PAUSE};
+  Choice: enum {C_PLAIN, C_MISSING, C_OTHER_VICTIM, C_PAUSE, C_L1_COPIES, C_NO_OPERAND};
+
+  -- data commands: array read, line buffer write, and the atomic's read and late write
+  DcKind: enum {DC_READ, DC_WRITE, DC_ATOMIC, DC_ATOMIC_LB};
+  DataCmd: record
+    kind: DcKind;
+    way: Way;
+    e: Entry;
+    -- committed writes of the row not yet in the array when the command was queued
+    owed: 0..DQ_DEPTH + WR_PEND;
+  end;
+  PendWrite: record
+    valid: boolean;
+    way: Way;
+    e: Entry;
+    wait: 0..AT_WRITE + 1;
+  end;
   LoadSource: enum {LD_NONE, LD_FOLLOW_UP, LD_QUEUE, LD_CAM};
 
   EntryRec: record
@@ -46,6 +72,7 @@ type
     vs: Entry;
     has_hand: boolean;
     hand: Entry;
+    released: boolean;
   end;
 
   TagRec: record valid: boolean; line: Line; end;
@@ -87,14 +114,22 @@ var
   closed: boolean;
   loads_left: 0..LOAD_LIMIT;
 
+  -- data command queue and data array
+  dq: array [DqIdx] of DataCmd;
+  dq_n: 0..DQ_DEPTH;
+  dq_gap: 0..2;
+  wr: array [WrIdx] of PendWrite;
+  owed: array [Way] of 0..DQ_DEPTH + WR_PEND;
+
 -- Entry helpers
 
 -- A Load that displaces a locked line has not yet committed on its own line.
 function committed(r: EntryRec): boolean;
 begin
   if r.disp then return false; end;
+  if r.released then return false; end;
   switch r.phase
-  case P_EVICT, P_REFILL, P_ACK, P_DONE:
+  case P_EVICT, P_REFILL, P_ACK, P_DONE, P_AT_SNOOP:
     return true;
   case P_READY, P_FLIGHT:
     return r.op != OP_LOOKUP;
@@ -103,9 +138,10 @@ begin
   endswitch;
 end;
 
+-- An atomic released at commit no longer takes part in the relations of its line
 function live(r: EntryRec): boolean;
 begin
-  return r.phase != P_FREE & r.phase != P_ALLOC;
+  return r.phase != P_FREE & r.phase != P_ALLOC & !r.released;
 end;
 
 function is_head(r: EntryRec): boolean;
@@ -138,6 +174,7 @@ begin
   ent[x].has_rs := false;
   ent[x].has_vs := false;
   ent[x].has_hand := false;
+  ent[x].released := false;
 end;
 
 procedure make_ready(x: Entry; k: OpKind);
@@ -158,6 +195,54 @@ procedure clear_slot(s: Stage);
 begin
   undefine pipe[s];
   pipe[s].valid := false;
+end;
+
+-- Data command queue and data array
+
+-- Queue a command; it owes every write of its row that is committed and not yet in the array
+procedure dq_push(k: DcKind; w: Way; e: Entry);
+begin
+  if dq_n = DQ_DEPTH then error "data command queue overflow"; end;
+  dq[dq_n].kind := k;
+  dq[dq_n].way := w;
+  dq[dq_n].e := e;
+  dq[dq_n].owed := owed[w];
+  dq_n := dq_n + 1;
+  if k != DC_READ then owed[w] := owed[w] + 1; end;
+end;
+
+procedure dq_pop();
+begin
+  for i: DqIdx do
+    if i < dq_n - 1 then dq[i] := dq[i + 1]; end;
+  end;
+  dq_n := dq_n - 1;
+  undefine dq[dq_n];
+end;
+
+-- A write reaches the array, so every later command of its row owes it no more
+procedure land(w: Way);
+begin
+  owed[w] := owed[w] - 1;
+  for i: DqIdx do
+    if i < dq_n then
+      if dq[i].way = w then
+        if dq[i].owed = 0 then error "queued command missed an older write of its row"; end;
+        dq[i].owed := dq[i].owed - 1;
+      end;
+    end;
+  end;
+end;
+
+-- Row interlock: a command waits while a late write of its row is pending
+function row_pending(w: Way): boolean;
+begin
+  return exists i: WrIdx do wr[i].valid & wr[i].way = w end;
+end;
+
+function rmw(k: DcKind): boolean;
+begin
+  return k = DC_ATOMIC | k = DC_ATOMIC_LB;
 end;
 
 -- One bank clock
@@ -204,6 +289,22 @@ var seen_hand: boolean;
 var seen_hand_free: boolean;
 var seen_hand_act: boolean;
 var seen_hand_releasing: boolean;
+var at_rel: boolean;
+var at_e: Entry;
+var hold: boolean;
+var dq_stop: boolean;
+var inflight: 0..6;
+var gap: boolean;
+var wr_cycle: boolean;
+var placed: boolean;
+var seen_at_now: boolean;
+var seen_at_perform: boolean;
+var seen_at_fill: boolean;
+var seen_at_succ: boolean;
+var seen_lock_read: boolean;
+var seen_lock_atomic: boolean;
+var seen_no_operand: boolean;
+var seen_victim_pending: boolean;
 begin
   o := ent;
   seen_wake := false;
@@ -222,14 +323,85 @@ begin
   seen_hand_free := false;
   seen_hand_act := false;
   seen_hand_releasing := false;
+  seen_at_now := false;
+  seen_at_perform := false;
+  seen_at_fill := false;
+  seen_at_succ := false;
+  seen_lock_read := false;
+  seen_lock_atomic := false;
+  seen_no_operand := false;
+  seen_victim_pending := false;
+
+  -- data array: late writes land, then the head command issues
+  if ATOMICS then
+    gap := dq_gap > 0;
+    if gap then dq_gap := dq_gap - 1; end;
+    wr_cycle := false;
+    for i: WrIdx do
+      if wr[i].valid then
+        wr[i].wait := wr[i].wait - 1;
+        -- the two write cycles hold the queue's issue
+        if wr[i].wait <= 1 then wr_cycle := true; end;
+        if wr[i].wait = 0 then
+          land(wr[i].way);
+          if ent[wr[i].e].phase != P_AT_DATA then error "done report for an entry not waiting for it"; end;
+          ent[wr[i].e].phase := P_DONE;
+          undefine wr[i];
+          wr[i].valid := false;
+        end;
+      end;
+    end;
+    if dq_n > 0 & !gap & !wr_cycle then
+      if c = C_NO_OPERAND then
+        seen_no_operand := true;
+      elsif row_pending(dq[0].way) then
+        if dq[0].kind = DC_READ then seen_lock_read := true; end;
+        if rmw(dq[0].kind) then seen_lock_atomic := true; end;
+      else
+        if dq[0].owed != 0 then
+          if dq[0].kind = DC_READ | dq[0].kind = DC_ATOMIC then
+            error "read returns a row older than a committed write";
+          else
+            error "write issues before an older write of its row";
+          end;
+        end;
+        switch dq[0].kind
+        case DC_READ:
+          dq_gap := 1;
+          dq_pop();
+        case DC_WRITE:
+          dq_gap := 1;
+          v := dq[0].way;
+          dq_pop();
+          land(v);
+        case DC_ATOMIC, DC_ATOMIC_LB:
+          dq_gap := 2;
+          placed := false;
+          for i: WrIdx do
+            if !placed & !wr[i].valid then
+              placed := true;
+              wr[i].valid := true;
+              wr[i].way := dq[0].way;
+              wr[i].e := dq[0].e;
+              wr[i].wait := AT_WRITE + 1;
+            end;
+          end;
+          if !placed then error "no room for a late write"; end;
+          dq_pop();
+        endswitch;
+      end;
+    end;
+  end;
 
   -- decode this cycle's release, act and free
   rel := pipe[8].valid & pipe[8].res = R_RELEASE;
   if rel then rel_h := pipe[8].e; end;
+  at_rel := pipe[8].valid & pipe[8].res = R_ATOMIC;
+  if at_rel then at_e := pipe[8].e; end;
   act := reg_valid & !(rel & rel_h = reg_holder);
   freeing := free_valid;
   if freeing then f := free_e; end;
-  way_rel := freeing & o[f].has_way;
+  way_rel := (freeing & o[f].has_way) | (at_rel & o[at_e].has_way);
 
   -- match the entry admitted last cycle
   cam := false;
@@ -240,7 +412,8 @@ begin
   if cam then
     cam_head := true;
     for y: Entry do
-      if y != n & live(o[y]) & o[y].line = o[n].line & !o[y].has_rs & !(freeing & y = f) then
+      if y != n & live(o[y]) & o[y].line = o[n].line & !o[y].has_rs & !(freeing & y = f)
+         & !(at_rel & y = at_e) then
         cam_head := false;
       end;
       if o[y].held & o[y].vic = o[n].line & !o[y].has_vs & !(rel & y = rel_h) then
@@ -251,8 +424,14 @@ begin
     end;
   end;
 
-  -- pick the issue register load
-  load := !pipe[3].valid | c != C_PAUSE;
+  -- pick the issue register load; issue also pauses while the data command queue lacks room
+  inflight := 0;
+  for st: Stage do
+    if st <= 7 & pipe[st].valid then inflight := inflight + 1; end;
+  end;
+  dq_stop := ATOMICS & dq_n + inflight >= DQ_DEPTH;
+  hold := pipe[3].valid & (c = C_PAUSE | dq_stop);
+  load := !hold & !dq_stop;
   ld_src := LD_NONE;
   if load then
     if has_fu then
@@ -269,7 +448,8 @@ begin
   if pipe[8].valid then
     x := pipe[8].e;
     -- check order on the line
-    if (pipe[8].res = R_HIT | pipe[8].res = R_MISS | pipe[8].res = R_MOVE | pipe[8].res = R_DECIDED)
+    if (pipe[8].res = R_HIT | pipe[8].res = R_MISS | pipe[8].res = R_MOVE | pipe[8].res = R_DECIDED
+        | pipe[8].res = R_ATOMIC)
        & !is_head(o[x]) then
       error "request committed while not the head of its line";
     end;
@@ -277,7 +457,11 @@ begin
     case R_HIT:
       ent[x].has_way := true;
       ent[x].way := pipe[8].claim;
-      ent[x].phase := P_ACK;
+      if o[x].kind = K_ATOMIC then
+        ent[x].phase := P_AT_SNOOP;
+      else
+        ent[x].phase := P_ACK;
+      end;
     case R_MISS:
       ent[x].has_way := true;
       ent[x].way := pipe[8].claim;
@@ -289,7 +473,7 @@ begin
         rg_nxt_valid := true;
         rg_nxt_holder := x;
         for y: Entry do
-          rg_nxt_match[y] := o[y].phase != P_FREE & o[y].line = pipe[8].vic;
+          rg_nxt_match[y] := o[y].phase != P_FREE & !o[y].released & o[y].line = pipe[8].vic;
         end;
       else
         ent[x].phase := P_REFILL;
@@ -350,6 +534,28 @@ begin
       else
         ent[x].phase := P_REFILL;
       end;
+    case R_ATOMIC:
+      -- release the line at commit; the entry stays until its done report
+      ent[x].has_way := false;
+      undefine ent[x].way;
+      ent[x].released := true;
+      ent[x].phase := P_AT_DATA;
+      if o[x].has_rs then
+        s := o[x].rs;
+        if o[s].phase != P_CHAINED then error "request successor not chained"; end;
+        if o[x].has_hand & !(rel & o[x].hand = rel_h) then
+          set_vs(o[x].hand, s);
+        elsif act & reg_match[x] then
+          set_vs(reg_holder, s);
+        else
+          make_ready(s, OP_LOOKUP);
+          seen_at_succ := true;
+        end;
+        ent[x].has_rs := false;
+        undefine ent[x].rs;
+      end;
+      ent[x].has_hand := false;
+      undefine ent[x].hand;
     case R_GRANT:
       if o[x].kind = K_LOAD then
         ent[x].phase := P_DONE;
@@ -366,7 +572,11 @@ begin
     case EV_ACK:
       ent[ee].phase := P_DONE;
     case EV_SNOOPED:
-      make_ready(ee, OP_SNOOP_END);
+      if o[ee].phase = P_AT_SNOOP then
+        make_ready(ee, OP_PERFORM);
+      else
+        make_ready(ee, OP_SNOOP_END);
+      end;
     case EV_REFILL:
       ent[ee].refilled := true;
       if o[ee].phase = P_REFILL then make_ready(ee, OP_FILL); end;
@@ -443,7 +653,8 @@ begin
   if cam then
     found := false;
     for y: Entry do
-      if y != n & live(o[y]) & o[y].line = o[n].line & !o[y].has_rs & !(freeing & y = f) then
+      if y != n & live(o[y]) & o[y].line = o[n].line & !o[y].has_rs & !(freeing & y = f)
+         & !(at_rel & y = at_e) then
         if found then error "two request tails on one line"; end;
         found := true;
         ent[y].has_rs := true;
@@ -529,6 +740,15 @@ begin
       pipe[7].res := R_HIT;
       pipe[7].has_claim := true;
       pipe[7].claim := pipe[7].hway;
+    elsif ent[x].kind = K_ATOMIC & pipe[7].hit & c = C_L1_COPIES then
+      -- hold the way while the L1 copies are snooped
+      pipe[7].res := R_HIT;
+      pipe[7].has_claim := true;
+      pipe[7].claim := pipe[7].hway;
+    elsif ent[x].kind = K_ATOMIC & pipe[7].hit then
+      -- performed at once, so the pass claims nothing
+      pipe[7].res := R_ATOMIC;
+      seen_at_now := true;
     else
       -- choose the victim, among unlocked ways for a miss and locked ways for a Load
       if ent[x].kind = K_READ & pipe[8].valid & pipe[8].has_src then
@@ -576,6 +796,35 @@ begin
     if pipe[7].res = R_MOVE then seen_move := true; end;
   end;
 
+  -- queue the data command of the commit
+  if ATOMICS & pipe[7].valid then
+    x := pipe[7].e;
+    switch pipe[7].op
+    case OP_LOOKUP:
+      if pipe[7].res = R_HIT & ent[x].kind = K_READ then
+        dq_push(DC_READ, pipe[7].claim, x);
+      elsif pipe[7].res = R_ATOMIC then
+        dq_push(DC_ATOMIC, pipe[7].hway, x);
+      elsif pipe[7].res = R_MOVE then
+        error "Load move with the data array modelled";
+      end;
+    case OP_SNOOP_END:
+      -- victim data to its writeback slot
+      if row_pending(ent[x].way) | owed[ent[x].way] > 0 then seen_victim_pending := true; end;
+      dq_push(DC_READ, ent[x].way, x);
+    case OP_FILL:
+      if ent[x].kind = K_ATOMIC then
+        dq_push(DC_ATOMIC_LB, ent[x].way, x);
+        seen_at_fill := true;
+      else
+        dq_push(DC_WRITE, ent[x].way, x);
+      end;
+    case OP_PERFORM:
+      dq_push(DC_ATOMIC, ent[x].way, x);
+      seen_at_perform := true;
+    endswitch;
+  end;
+
   -- write the row of a move in cycle 8
   if pipe[8].valid & pipe[8].res = R_MOVE then
     x := pipe[8].e;
@@ -593,9 +842,9 @@ begin
   pipe[7] := pipe[6];
   pipe[6] := pipe[5];
   pipe[5] := pipe[4];
-  if c = C_PAUSE & pipe[3].valid then
+  if hold then
     clear_slot(4);
-    seen_pause := true;
+    if c = C_PAUSE then seen_pause := true; end;
   else
     pipe[4] := pipe[3];
     if pipe[4].valid then
@@ -609,7 +858,13 @@ begin
       case OP_FILL:
         tags[ent[x].way].valid := true;
         tags[ent[x].way].line := ent[x].line;
-        pipe[4].res := R_GRANT;
+        if ent[x].kind = K_ATOMIC then
+          pipe[4].res := R_ATOMIC;
+        else
+          pipe[4].res := R_GRANT;
+        end;
+      case OP_PERFORM:
+        pipe[4].res := R_ATOMIC;
       case OP_LOOKUP:
         pipe[4].hit := false;
         for w: Way do
@@ -670,7 +925,7 @@ begin
   -- undefine idle fields
   for y: Entry do
     if ent[y].phase != P_READY & ent[y].phase != P_FLIGHT then undefine ent[y].op; end;
-    if ent[y].phase = P_ACK | ent[y].phase = P_DONE then ent[y].refilled := false; end;
+    if ent[y].phase = P_ACK | ent[y].phase = P_DONE | ent[y].phase = P_AT_DATA then ent[y].refilled := false; end;
   end;
 
   -- cover the paths that need resource waits or pauses
@@ -686,6 +941,16 @@ begin
   cover seen_load_kept | LOAD_LIMIT = 0 "Load finds its line locked";
   cover seen_load_wait | LOAD_LIMIT = 0 "Load waits on its set";
   cover seen_displace_steal | LOAD_LIMIT = 0 "displacing Load taken over";
+
+  -- cover the atomic's passes and the row interlock
+  cover seen_at_now | !ATOMICS "atomic performed at its lookup";
+  cover seen_at_perform | !ATOMICS "atomic performed after its snoops";
+  cover seen_at_fill | !ATOMICS "atomic performed in its fill pass";
+  cover seen_at_succ | !ATOMICS "successor readied by an atomic's release";
+  cover seen_lock_read | !ATOMICS "read held by the row interlock";
+  cover seen_lock_atomic | !ATOMICS "atomic held by the row interlock";
+  cover seen_victim_pending | !ATOMICS "victim read queued behind a late write of its row";
+  cover seen_no_operand | !ATOMICS "atomic held at the queue head for its operand";
 
   -- cover the hand paths, which need a decided entry on a victim line
   cover seen_hand | !HAND_PATHS "hand recorded";
@@ -727,6 +992,15 @@ begin
   for x: Entry do reg_match[x] := false; end;
   closed := false;
   loads_left := LOAD_LIMIT;
+  if ATOMICS & LOAD_LIMIT > 0 then error "Loads and the data array are not modelled together"; end;
+  undefine dq;
+  dq_n := 0;
+  dq_gap := 0;
+  for i: WrIdx do
+    undefine wr[i];
+    wr[i].valid := false;
+  end;
+  for w: Way do owed[w] := 0; end;
 end;
 
 -- Choices of one cycle
@@ -737,7 +1011,7 @@ begin
   case EV_ACK:
     return ent[x].phase = P_ACK;
   case EV_SNOOPED:
-    return ent[x].phase = P_EVICT;
+    return ent[x].phase = P_EVICT | ent[x].phase = P_AT_SNOOP;
   case EV_REFILL:
     return refill_due(ent[x]);
   case EV_WAKE:
@@ -766,7 +1040,7 @@ begin
   switch ent[pipe[7].e].kind
   case K_EVICT:
     return false;
-  case K_READ:
+  case K_READ, K_ATOMIC:
     if pipe[7].hit then return false; end;
   case K_LOAD:
     if ent[pipe[7].e].has_way | (pipe[7].hit & locked[pipe[7].hway]) then return false; end;
@@ -800,7 +1074,7 @@ end;
 
 function kind_ok(k: Kind): boolean;
 begin
-  return (k != K_LOAD | loads_left > 0) & (k != K_EVICT | EVICTS);
+  return (k != K_LOAD | loads_left > 0) & (k != K_EVICT | EVICTS) & (k != K_ATOMIC | ATOMICS);
 end;
 
 -- One special choice per cycle: a missing resource, the other victim or a pause
@@ -815,6 +1089,10 @@ begin
     return victim_open();
   case C_PAUSE:
     return ISSUE_PAUSE & pipe[3].valid;
+  case C_L1_COPIES:
+    return ATOMICS & pipe[7].valid & pipe[7].op = OP_LOOKUP & ent[pipe[7].e].kind = K_ATOMIC & pipe[7].hit;
+  case C_NO_OPERAND:
+    return ATOMICS & dq_n > 0 & rmw(dq[0].kind);
   endswitch;
 end;
 
@@ -937,8 +1215,15 @@ invariant "no line in two ways"
 
 invariant "tag of a granted way"
   forall a: Entry do
-    ((ent[a].phase = P_ACK | ent[a].phase = P_DONE) & ent[a].has_way)
+    ((ent[a].phase = P_ACK | ent[a].phase = P_DONE | ent[a].phase = P_AT_SNOOP) & ent[a].has_way)
       -> (tags[ent[a].way].valid & tags[ent[a].way].line = ent[a].line)
+  end;
+
+invariant "released atomic holds nothing"
+  forall a: Entry do
+    ent[a].released
+      -> (!ent[a].has_way & !ent[a].held & !ent[a].has_rs & !ent[a].has_vs & !ent[a].has_hand
+          & (ent[a].phase = P_AT_DATA | ent[a].phase = P_DONE))
   end;
 
 invariant "request successor chained on the same line"

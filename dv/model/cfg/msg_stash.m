@@ -18,3 +18,9 @@ const
   CORE_OPS: 1;
   IO_OPS: 1;
   STASH: true;
+
+  -- no atomics
+  ATOMICS: false;
+  AT_SLOTS: 1;
+  AT_BAD: false;
+  AT_REDO: false;

@@ -22,3 +22,7 @@ const
 
   -- hand paths, through decided Evicts
   HAND_PATHS: true;
+
+  -- no atomics and no data array
+  ATOMICS: false;
+  DQ_DEPTH: 1;

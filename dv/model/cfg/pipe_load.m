@@ -23,3 +23,7 @@ const
   -- A hand path needs a decided entry on a victim line, which takes a third Load here,
   -- so the hand covers are left to pipe_bank and pipe_drain.
   HAND_PATHS: false;
+
+  -- no atomics and no data array
+  ATOMICS: false;
+  DQ_DEPTH: 1;
