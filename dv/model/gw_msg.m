@@ -234,7 +234,7 @@ begin
   wb_n[l] := wb_n[l] + 1;
 end;
 
--- Atomic paths; a configuration without atomics marks them all at its end
+-- Atomic paths; a path that the configuration cannot take is marked at the run's end
 procedure at_cover(k: AtCover; hit: boolean);
 begin
   switch k
@@ -1543,9 +1543,7 @@ rule "run ends"
   quiescent()
 ==>
 begin
-  if !ATOMICS then
-    for k: AtCover do at_cover(k, false); end;
-  end;
+  for k: AtCover do at_cover(k, false); end;
 end;
 
 -- Invariants

@@ -634,9 +634,9 @@ begin
           else
             ent[y].phase := P_CHAINED;
           end;
-          cover o[y].phase = P_QUEUED "steal of a queued head";
+          cover o[y].phase = P_QUEUED | !STEAL_PATHS "steal of a queued head";
           cover o[y].phase = P_FLIGHT "steal of a head in flight";
-          cover ld_src != LD_NONE & ld = y "steal of a head loaded in the same cycle";
+          cover (ld_src != LD_NONE & ld = y) | !STEAL_PATHS "steal of a head loaded in the same cycle";
           if o[y].phase = P_READY & !(ld_src != LD_NONE & ld = y) then seen_steal_ready := true; end;
           if o[y].phase = P_WAIT_RES | o[y].phase = P_WAIT_SET then seen_steal_waiting := true; end;
         elsif is_head(o[y]) then

@@ -57,6 +57,10 @@ check msg_line gw_msg.m || failed=1
 check msg_recall gw_msg.m || failed=1
 check msg_pool gw_msg.m || failed=1
 check msg_stash gw_msg.m || failed=1
+check pipe_atomic gw_pipe.m || failed=1
+check msg_atomic gw_msg.m || failed=1
+check msg_atomic_miss gw_msg.m || failed=1
+check msg_atomic_redo gw_msg.m || failed=1
 
 if [ "$failed" -ne 0 ]; then
   echo "model: FAIL"

@@ -3,8 +3,8 @@
 const
   LINES: 2;
   WAYS: 1;
-  ENTRIES: 2;
-  QDEPTH: 2;
+  ENTRIES: 3;
+  QDEPTH: 3;
 
   -- no resource waits and no pauses beyond the data command queue's
   RESOURCE_WAITS: false;
@@ -18,6 +18,9 @@ const
   LOAD_LIMIT: 0;
   LOCKED_WAYS: 0;
   HAND_PATHS: false;
+
+  -- Both steal paths need a third line, whose liveness check does not end in five minutes.
+  STEAL_PATHS: false;
 
   -- atomics, with a data command queue of three
   ATOMICS: true;

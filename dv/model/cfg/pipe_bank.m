@@ -23,6 +23,9 @@ const
   -- hand paths, through decided Evicts
   HAND_PATHS: true;
 
+  -- steals of a queued head and of a head loaded in its steal cycle
+  STEAL_PATHS: true;
+
   -- no atomics and no data array
   ATOMICS: false;
   DQ_DEPTH: 1;

@@ -24,6 +24,9 @@ const
   -- so the hand covers are left to pipe_bank and pipe_drain.
   HAND_PATHS: false;
 
+  -- steals of a queued head and of a head loaded in its steal cycle
+  STEAL_PATHS: true;
+
   -- no atomics and no data array
   ATOMICS: false;
   DQ_DEPTH: 1;
