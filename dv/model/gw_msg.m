@@ -129,7 +129,7 @@ var
   wback_pend: array [Core] of array [Line] of boolean;
   hint_slot: array [Core] of HintSlot;
 
-  -- atomics: outstanding at the core, performed, answer waiting, and resources held to the done report
+  -- atomic state of each core and line, and the resources held until the done report
   at_out: array [Core] of array [Line] of boolean;
   at_done: array [Core] of array [Line] of boolean;
   at_rsp: array [Core] of array [Line] of AtRsp;
@@ -234,7 +234,8 @@ begin
   wb_n[l] := wb_n[l] + 1;
 end;
 
--- Atomic paths; a path that the configuration cannot take is marked at the run's end
+-- Mark an atomic path
+-- A path that the configuration cannot take is marked at the end of every run.
 procedure at_cover(k: AtCover; hit: boolean);
 begin
   switch k
@@ -443,7 +444,7 @@ begin
   release_line(l);
 end;
 
--- Release the line of an atomic at commit; its entry and operand slot wait for the done report
+-- Release an atomic's line at commit, keeping its entry and operand slot
 procedure commit_atomic(l: Line);
 begin
   if act[l].pool then
@@ -467,7 +468,7 @@ begin
   end;
 end;
 
--- Answer a malformed atomic with the error flag; nothing changes
+-- Answer a malformed atomic with the error flag
 procedure refuse_atomic(l: Line);
 var c: Core;
 begin

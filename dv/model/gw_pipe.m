@@ -37,7 +37,7 @@ type
   EventKind: enum {EV_ACK, EV_SNOOPED, EV_REFILL, EV_WAKE, EV_PICK};
   Choice: enum {C_PLAIN, C_MISSING, C_OTHER_VICTIM, C_PAUSE, C_L1_COPIES, C_NO_OPERAND};
 
-  -- data commands: array read, line buffer write, and the atomic's read and late write
+  -- data commands, with the atomic's read and late write
   DcKind: enum {DC_READ, DC_WRITE, DC_ATOMIC, DC_ATOMIC_LB};
   DataCmd: record
     kind: DcKind;
@@ -199,7 +199,7 @@ end;
 
 -- Data command queue and data array
 
--- Queue a command; it owes every write of its row that is committed and not yet in the array
+-- Queue a command, owing every committed write of its row not yet in the array
 procedure dq_push(k: DcKind; w: Way; e: Entry);
 begin
   if dq_n = DQ_DEPTH then error "data command queue overflow"; end;
@@ -234,7 +234,7 @@ begin
   end;
 end;
 
--- Row interlock: a command waits while a late write of its row is pending
+-- Hold a command while a late write of its row is pending
 function row_pending(w: Way): boolean;
 begin
   return exists i: WrIdx do wr[i].valid & wr[i].way = w end;
@@ -332,7 +332,7 @@ begin
   seen_no_operand := false;
   seen_victim_pending := false;
 
-  -- data array: late writes land, then the head command issues
+  -- land late writes, then issue the head command
   if ATOMICS then
     gap := dq_gap > 0;
     if gap then dq_gap := dq_gap - 1; end;
@@ -424,7 +424,7 @@ begin
     end;
   end;
 
-  -- pick the issue register load; issue also pauses while the data command queue lacks room
+  -- pick the issue register load, pausing also while the data command queue lacks room
   inflight := 0;
   for st: Stage do
     if st <= 7 & pipe[st].valid then inflight := inflight + 1; end;
@@ -535,7 +535,7 @@ begin
         ent[x].phase := P_REFILL;
       end;
     case R_ATOMIC:
-      -- release the line at commit; the entry stays until its done report
+      -- release the line at commit, keeping the entry until its done report
       ent[x].has_way := false;
       undefine ent[x].way;
       ent[x].released := true;
