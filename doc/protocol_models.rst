@@ -89,6 +89,49 @@ again. The model therefore queues up to two writebacks per line and writes
 them to memory in order. A miss does not choose as its victim a line that
 already has two writebacks queued.
 
+Atomics
+~~~~~~~
+
+With ``ATOMICS`` set, an L1 agent may send an atomic for a line that it
+holds in I, S, E or M, with no request, PutM or atomic for that line
+outstanding. The atomic is one message on the wb channel, takes one of the
+core's four wb slots, and spends one request of the agent's budget. The
+agent keeps its copy, may still store into an E or M copy, and answers
+snoops as before, but it sends no request, Evict or PutM for the line until
+its AtomicData arrives.
+
+The bank admits an atomic only when a tracker entry and an operand slot are
+free, and the wb slot frees at admission. The atomic is then serialized on
+its line like a request. Its decision sends SnpInv to every core in the
+sharer vector, the requester included. A miss takes a victim and refills
+like a read, and the atomic is decided again on the filled way. Once every
+snoop answer is in, the atomic is performed. The way becomes dirty with the
+directory in I, and AtomicData, which carries the line as it was, waits in
+the bank for an rsp down credit. The line is released at once, while the
+entry and the operand slot stay held until the done report of the data
+command, which is a free choice of the model. The L1 agent takes
+AtomicData without an rsp up credit and sends no CompAck.
+
+The bank takes a core's req and wb channels in either order. An Evict on
+the req channel can therefore be overtaken by an atomic that the core sent
+after it on the wb channel. The atomic's SnpInv then finds the core in I
+and is answered SnpResp_I, and the Evict arrives after the atomic and is
+dropped because the core is no longer listed. An atomic can also meet a
+PutM of another core. If the atomic is decided first, its SnpInv finds
+the other core waiting for WbAck and takes the data from its writeback
+buffer, and the PutM is decided later as stale.
+
+A malformed atomic (``AT_BAD``) is admitted without an operand slot,
+decided without a snoop or any change, and answered with AtomicData
+carrying the error flag. ``AT_REDO`` adds the data array's double-bit error
+on a clean line, described under Decisions the RTL must follow.
+
+The message model uses one or two operand slots per bank instead of eight,
+so that an atomic can wait for a slot in a small configuration.
+
+Checked properties
+~~~~~~~~~~~~~~~~~~
+
 The model checks these properties:
 
 - single writer or many readers on every line;
@@ -101,9 +144,31 @@ The model checks these properties:
   value;
 - exactly one grant per request, because a second or unrequested grant is
   an unexpected message;
+- an atomic is performed at most once, its AtomicData reaches the core only
+  after it was performed, and AtomicData with the error flag only answers
+  an atomic that was not performed;
+- AtomicData carries the value that the line held just before the atomic,
+  because the way must hold the latest value when the atomic is performed
+  (as for a partial write), and later writes do not change the answer;
+- an Evict that an atomic of its core overtook finds the core unlisted and
+  is dropped;
 - from every reachable state, a state with no request outstanding, no
   message or hint queued and no tracker entry held can be reached, and no
   state with work in flight has no enabled rule.
+
+The latest-value checks also cover the result of an atomic. Performing it
+marks every other copy stale, so its result is the latest value of the
+line from then on, and every later L1 copy, grant and I/O read must carry
+it until a newer write. Together with the check that AtomicData follows the
+perform, every access after AtomicData sees the atomic's result.
+
+Covers mark the atomic paths: an atomic that snoops its own requester, an
+overtaken Evict that is dropped, an atomic that takes the data of another
+core's PutM, an atomic miss with a victim, an atomic waiting for an operand
+slot, an atomic waiting behind another core's atomic, an atomic and an I/O
+write on one line, a malformed atomic and the unlist after a double-bit
+error. A run in which one of them is not reached fails, unless the
+configuration cannot take that path (see Results).
 
 Pipeline model
 --------------
@@ -182,6 +247,76 @@ among the locked ways.
 - A Load waits on its set while every locked way is claimed, and ends short
   without a claim when the set has no locked way.
 
+Atomics and the data array
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``ATOMICS`` set, the model admits atomics beside reads and adds the
+data command queue and the rows of the data array, one row per way. An
+atomic runs one of three paths.
+
+- A hit without L1 copies is performed by its lookup. It commits
+  ``DC_ATOMIC`` in cycle 7 without a claim, and its result in cycle 8
+  releases the line.
+- A hit with L1 copies (a free choice in cycle 7) claims its way and waits
+  for the end of its snoops, an environment event. A perform pass then
+  commits ``DC_ATOMIC`` in its cycle 7, and its result releases the line
+  and the way.
+- A miss runs as a read miss. Its fill pass writes the tag in cycle 4,
+  commits ``DC_ATOMIC_LB`` in cycle 7 and releases the line and the way in
+  cycle 8.
+
+A released atomic leaves every relation of its line. The CAM does not
+link behind it and masks it in its release cycle, a victim registration
+does not match it, and it is not a head. Its request successor is passed
+on as at a free (to the holder in ``hand``, to the registration being acted
+on, or made ready). The entry then waits for the done report of its data
+command, and only after that for the free pick. A way release by an atomic
+wakes set waits like a free.
+
+The data command queue is ``DQ_DEPTH`` deep and takes at most one command
+per cycle from cycle 7: the array read of a read hit, the line buffer
+write of a read's fill, the victim read of an eviction's snoop-end pass
+and the command of an atomic. Issue pauses while the queue and the
+operations in cycles 3 to 7 would overflow it. The head issues at the
+earliest in the cycle after it was queued, which for a hit is cycle 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Row access from issue cycle q
+     - Next issue
+   * - Array read
+     - reads in q and q+1
+     - q+2
+   * - Line buffer write
+     - writes in q and q+1
+     - q+2
+   * - ``DC_ATOMIC``, ``DC_ATOMIC_LB``
+     - reads in q and q+1 (``DC_ATOMIC`` only), writes in q+6 and q+7
+     - q+3, but not in q+6 or q+7
+
+A row counts as written when its second beat is written. The atomic's
+done report comes with that write. The write comes six cycles after the
+first read, one more than a copy, for the ALU stage. A free choice holds an
+atomic at the queue head for a cycle, which stands for an operand that is
+not yet ready. The row interlock holds the head command while a late write
+of its row is pending.
+
+Each queued command counts the writes of its row that were queued before
+it and are not yet in the array, and every write that lands takes one off
+the count of each later command of its row. A command that issues with a
+count above zero is an error: a read returns a row older than a committed
+write, or a write overtakes an older write of its row. This check does not
+use the interlock's pending-write record.
+
+Where the design leaves the timing open, the model takes these readings.
+An atomic performed by its lookup carries no claim to the passes behind
+it, so a pass one cycle behind can hit its line or take its way as a
+victim. The eviction queues its victim read in the cycle 7 of its
+snoop-end pass. Copies and merges are not modelled with the data array,
+but they follow the same interlock.
+
 The model checks the properties below. A cover statement marks each path of
 the relations (for example a steal of a queued head, a hand-off at free, a
 CAM link behind a victim holder), and a run in which one of them is never
@@ -220,8 +355,14 @@ reached fails.
    * - drain
      - From every reachable state, a state in which every entry is free can
        be reached. Only ``pipe_drain`` checks this.
+   * - released atomic
+     - A released atomic holds no way, no victim line, no successor and no
+       ``hand``, and waits for its done report or its free.
+   * - row order
+     - No command issues to a row while a write of that row queued before it
+       is not yet in the array. Only ``pipe_atomic`` checks this.
 
-The three configurations share the model. ``pipe_bank`` has resource waits
+The four configurations share the model. ``pipe_bank`` has resource waits
 and issue pauses. ``pipe_drain`` leaves both out and adds the drain check,
 which costs about as much run time as the rest of the model. Neither has a
 Load or a locked way. ``pipe_load`` locks one of the two ways and admits
@@ -244,6 +385,31 @@ only a Load of another line can displace that line. With the Load that
 first put the line into the locked way, this takes three Loads, and
 ``pipe_load`` admits two. No configuration therefore checks a hand whose
 holder is a displacing Load.
+
+``pipe_atomic`` has two lines in a one-way set, three entries, reads and
+atomics, and a data command queue of three, with no Evict, Load, resource
+wait or free-choice pause. Its covers add the three atomic paths, a
+successor readied by an atomic's release, a read and an atomic held by the
+row interlock, a victim read queued behind a late write of its row and an
+atomic held at the queue head for its operand. It leaves the four
+``hand`` covers to ``pipe_bank`` and ``pipe_drain``, and so does it with
+the steal of a queued head and the steal of a head loaded in its steal
+cycle (``STEAL_PATHS`` is false). Both steals need a third line. With three
+lines, the search of ``pipe_atomic`` reached every cover in about 100 s,
+but its liveness check still had about 55,000 constraints to prove when a
+limit of four minutes ended it.
+
+A copy of the model without the row interlock fails the row order check in
+``pipe_atomic``. In the shortest trace, an atomic of line 1 misses, and its
+fill pass queues ``DC_ATOMIC_LB`` in its cycle 7 (cycle T) into an empty
+queue. A read of line 1 is admitted in cycle T. In T+1 the atomic's result
+releases the line, the CAM masks the releasing atomic, and the read becomes
+the head and enters the issue register at once. The atomic's operand is not
+ready in T+1, so its command issues in T+2 (cycle q) with its row write due
+in q+6 and q+7. The read hits, queues its array read in its cycle 7 and
+issues it in its cycle 8, which is q+5, and returns the row as it was
+before the atomic. With the interlock, the read waits at the queue head
+until q+8.
 
 A copy of the model in which the move's result carries only the locked way
 fails the ownership check, in ``pipe_load`` with two lines. In the shortest
@@ -415,8 +581,71 @@ and then misses. The snoop-end pass that invalidates the victim issues ahead
 of the request, so the release reaches the tracker before the result of the
 request's commit.
 
+Atomics
+~~~~~~~
+
+Two counterexamples came from the atomic configurations, and neither has a
+directed test case yet. The first is the fault that the row interlock
+fixes (see Pipeline model). The line of an atomic may be released at
+commit only because the data array holds every later command of its row
+until the atomic's write is done.
+
+The second is a fault of the design as written, and ``msg_atomic_redo``
+fails on it. When an atomic's read of a clean line finds a double-bit
+error, the entry unlists the way at the done report and decides the atomic
+again as a miss. By then the line has been released at commit, and
+another request may already hold a copy.
+
+- Stimulus. Core 1 reads line A (a miss, DataE, CompAck), so A is clean
+  in the L2. Core 1 evicts A and sends an atomic for A, and the Evict is
+  decided first. The atomic hits with no L1 copy, commits ``DC_ATOMIC``
+  and releases A. A ReadShared of A from core 0 then hits, and core 0
+  takes DataE, with the directory in X and core 0 listed. The atomic's
+  read finds a double-bit error, so its done report carries the error
+  flag, and the entry invalidates the way without writeback.
+- Expected. Core 0 stays listed while it holds A, and the atomic is
+  performed once on the latest value of A.
+- Seen. The way of A is invalid while core 0 holds A in E, which fails the
+  invariant that the sharer vector lists every L1 copy. Had core 0 written
+  A in the meantime, its data would be dropped by the unlist.
+
+The model runs the unlist at the done report, as the design text gives it.
+If the entry instead waited for its line again before the unlist, it would
+find core 0 listed, and an unlist without a recall would leave the copy
+unlisted in the same way. This reading was not run.
+
+A fix is for an atomic on a clean line (L2 dirty bit clear at the
+decision) to hold its line until the done report, as a merge does, so that
+only an atomic on a dirty line releases its line at commit. Only a clean
+line is ever decided again, and a line stays dirty after its first atomic,
+so a counter shared by many cores keeps the release at commit. A copy of
+the message model that holds the line of a failed clean-line atomic until
+its done report, and then unlists the way and refills it, passes
+``msg_atomic_redo`` with 26,754 states. Holding the line for every
+clean-line atomic only adds waits, which that copy does not check.
+
 What the models leave out
 -------------------------
+
+- Far atomics in the message model, except in ``msg_atomic``,
+  ``msg_atomic_miss`` and ``msg_atomic_redo``. These use one or two
+  operand slots instead of eight, and leave out the operand beat stream,
+  the response slot, the values that the operations compute (data is one
+  bit per copy) and core transaction ids. Of the error answers, they cover
+  only the malformed atomic and the clean line's double-bit error, and not
+  the refill error, the miss in a set with a retired way or the dirty
+  line's double-bit error.
+- In ``msg_atomic``, one request per agent, so an atomic that snoops its
+  own requester and an overtaken Evict are left to ``msg_atomic_miss``.
+  ``msg_atomic_miss`` has one operand slot and no I/O agent, so a
+  malformed atomic, an atomic waiting behind another core's atomic and an
+  atomic meeting an I/O write are left to ``msg_atomic``.
+- In the pipeline model, the data array except in ``pipe_atomic``, and
+  there merges, copies, I/O commands, scrub rewrites, ECC, the operand
+  store and the writeback and response slots. Loads and the data array are
+  not modelled together. A row stands for both beats of a line, and an
+  atomic's operand readiness is a free choice. The throughput targets of
+  atomics are not modelled.
 
 - Data values, the data array, ECC and error grants. Counters (ack counts,
   occupancy, performance and timeout counters) are replaced by masks or
