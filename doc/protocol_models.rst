@@ -129,8 +129,8 @@ on a clean line, described under Decisions the RTL must follow.
 The message model uses one or two operand slots per bank instead of eight,
 so that an atomic can wait for a slot in a small configuration.
 
-Checked properties
-~~~~~~~~~~~~~~~~~~
+Properties
+~~~~~~~~~~
 
 The model checks these properties:
 
@@ -317,6 +317,18 @@ victim. The eviction queues its victim read in the cycle 7 of its
 snoop-end pass. Copies and merges are not modelled with the data array,
 but they follow the same interlock.
 
+The model has no dirty bit, so one hazard of the first reading is not
+checked. A miss one cycle behind such an atomic registers in cycle 6
+whether each way needs a writeback, from the row that it read before the
+atomic's row write. If the line was clean, the miss can take it as a victim
+without a writeback slot, and the atomic's result is lost unless the
+eviction reads the dirty bit again. The bank avoids this if
+the atomic's commit merges its way into the passes behind it as a claim,
+as every commit does, even though the tracker releases the line in cycle 8.
+
+Checked properties
+~~~~~~~~~~~~~~~~~~
+
 The model checks the properties below. A cover statement marks each path of
 the relations (for example a steal of a queued head, a hand-off at free, a
 CAM link behind a victim holder), and a run in which one of them is never
@@ -361,6 +373,9 @@ reached fails.
    * - row order
      - No command issues to a row while a write of that row queued before it
        is not yet in the array. Only ``pipe_atomic`` checks this.
+
+Configurations and copies
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The four configurations share the model. ``pipe_bank`` has resource waits
 and issue pauses. ``pipe_drain`` leaves both out and adds the drain check,
@@ -536,6 +551,9 @@ invariant on each of these paths fails in ``msg_stash``.
 Decisions the RTL must follow
 -----------------------------
 
+Coherence and pipeline
+~~~~~~~~~~~~~~~~~~~~~~
+
 Each of these came from a counterexample, and each has a directed test
 case in ``dv/tests/cases``.
 
@@ -581,8 +599,8 @@ and then misses. The snoop-end pass that invalidates the victim issues ahead
 of the request, so the release reaches the tracker before the result of the
 request's commit.
 
-Atomics
-~~~~~~~
+Atomic configurations
+~~~~~~~~~~~~~~~~~~~~~
 
 Two counterexamples came from the atomic configurations, and neither has a
 directed test case yet. The first is the fault that the row interlock
@@ -610,9 +628,10 @@ another request may already hold a copy.
   A in the meantime, its data would be dropped by the unlist.
 
 The model runs the unlist at the done report, as the design text gives it.
-If the entry instead waited for its line again before the unlist, it would
-find core 0 listed, and an unlist without a recall would leave the copy
-unlisted in the same way. This reading was not run.
+A copy of the model in which the unlist instead waits for its line, behind
+the entries admitted after the release, fails in the same way (4,232
+states). Core 0's read has been granted by then, so the unlist removes a
+listed copy without a recall.
 
 A fix is for an atomic on a clean line (L2 dirty bit clear at the
 decision) to hold its line until the done report, as a merge does, so that
