@@ -146,7 +146,8 @@ The model checks these properties:
   an unexpected message;
 - an atomic is performed at most once, its AtomicData reaches the core only
   after it was performed, and AtomicData with the error flag only answers
-  an atomic that was not performed;
+  an atomic that was not performed, so that with the liveness property
+  below every well-formed atomic is performed exactly once;
 - AtomicData carries the value that the line held just before the atomic,
   because the way must hold the latest value when the atomic is performed
   (as for a partial write), and later writes do not change the answer;
@@ -463,9 +464,10 @@ Results
 -------
 
 The figures below come from one run of ``make model`` on a shared machine,
-which took about twenty-eight minutes with compilation at a load average
-between about 10 and 40 on eight cores. Run time depends on load, and the
-target failed on two time limits.
+which took about 33 minutes with compilation at a load average between
+about 5 and 36 on eight cores. Run time depends on load. The target failed
+on the two time limits of earlier runs and on the counterexample of
+``msg_atomic_redo``.
 
 .. list-table::
    :header-rows: 1
@@ -477,8 +479,8 @@ target failed on two time limits.
      - Result
    * - ``pipe_bank``
      - one set, 2 ways, 3 lines, 3 entries, resource waits and issue pauses
-     - 125,072
-     - 269 s
+     - 121,153
+     - 259 s
      - pass
    * - ``pipe_drain``
      - one set, 2 ways, 3 lines, 3 entries, drain check
@@ -491,43 +493,71 @@ target failed on two time limits.
      - not given
      - 300 s
      - fail (time limit in the liveness check)
+   * - ``pipe_atomic``
+     - one set, 1 way, 2 lines, 3 entries, reads and atomics, data command
+       queue of 3
+     - 84,156
+     - 162 s
+     - pass
    * - ``msg_line``
      - 3 L1 agents, I/O agent, 1 line, no request limit
      - 656,491
-     - 87 s
+     - 65 s
      - pass
    * - ``msg_recall``
      - 2 L1 agents, 2 lines in a one-way set, 2 requests per agent
-     - 714,905
-     - 71 s
+     - 710,498
+     - 52 s
      - pass
    * - ``msg_pool``
      - 3 L1 agents, I/O agent, 2 lines in a one-way set, 1 request per
        agent, a pool of 1 entry
-     - 354,556
-     - 66 s
+     - 354,740
+     - 55 s
      - pass
    * - ``msg_stash``
      - 2 L1 agents, I/O agent with stash writes, 2 lines in a one-way set,
        1 request per agent
-     - 119,246
-     - 14 s
+     - 118,819
+     - 8 s
      - pass
+   * - ``msg_atomic``
+     - 3 L1 agents with atomics, I/O agent, 1 line, 1 request per agent,
+       2 operand slots, malformed atomics
+     - 80,785
+     - 9 s
+     - pass
+   * - ``msg_atomic_miss``
+     - 2 L1 agents with atomics, 2 lines in a one-way set, 2 requests per
+       agent, 1 operand slot
+     - 1,569,148
+     - 137 s
+     - pass
+   * - ``msg_atomic_redo``
+     - 2 L1 agents with atomics, 1 line, 2 requests per agent, 1 operand
+       slot, double-bit error on a clean line
+     - 7,277
+     - under 1 s
+     - fail (counterexample, see Decisions the RTL must follow)
 
-Both failures are time limits. ``pipe_drain`` and ``pipe_load`` finished
-their search, reached every cover and broke no invariant, but the liveness
-check was still running when the limit ended it. It had 119,605 of its
-constraints left to prove at its start and about 72,800 at the limit in
-``pipe_drain``, and 77,656 and about 45,500 in ``pipe_load``. The verifier
-prints its state count only at the end, so neither run gives one. Outside
-``make model``, the ``pipe_load`` verifier was run by hand without the
-limit under a falling load average, and it found no error in 489 s with
-165,731 states. In the run before the ``hand`` covers of ``pipe_load`` were
-gated, ``pipe_drain`` passed with 85,554 states in 298 s. The state counts of
-``pipe_bank`` and ``pipe_drain`` differ from those before way locking
-although neither has a Load or a locked way. rumur's default symmetry
-reduction sorts the state data and does not always find one canonical
-state, so new fields change the count.
+Both time limits fell in the liveness check. ``pipe_drain`` and
+``pipe_load`` finished their search, reached every cover and broke no
+invariant, but the liveness check was still running when the limit ended
+it. It had 117,707 of its constraints left to prove at its start and
+84,224 at the limit in ``pipe_drain``, and 77,573 and 54,455 in
+``pipe_load``. The verifier prints its state count only at the end, so
+neither run gives one. Their search took about 50 s and 100 s. In an
+earlier run, ``pipe_load`` was run by hand without the limit under a
+falling load average, and it found no error in 489 s with 165,731 states,
+and ``pipe_drain`` passed once with 85,554 states in 298 s. The state
+counts of ``pipe_bank``, ``msg_recall``, ``msg_pool`` and ``msg_stash``
+differ slightly from those before atomics, although none of them has an
+atomic. rumur's default symmetry reduction sorts the state data and does
+not always find one canonical state, so new fields change the count.
+
+``pipe_atomic`` spent about 35 s in its search and the rest in its
+liveness check, which had 29,988 constraints to prove. ``msg_atomic_redo``
+fails within its first 7,277 states.
 
 The full message configuration, with three L1 agents, the I/O agent, two
 lines and no request limit, did not finish in five minutes. It had more
@@ -547,6 +577,14 @@ stash fill while a writeback of its line is queued, a partial stash miss,
 a read on a hint, a snoop queued behind a hint and a snoop sent while a
 hint waits in its slot. A copy of the model with an error statement or an
 invariant on each of these paths fails in ``msg_stash``.
+
+The atomic configurations were cut down in trial runs with one or two
+threads. With two L1 agents, the I/O agent, two lines and two requests per
+agent, the message model had more than 8.4 million states after 266 s.
+``msg_atomic`` with two requests per agent had more than four million
+states, with about 900,000 still queued, after 290 s. ``msg_atomic`` and
+``msg_atomic_miss`` together reach every atomic cover. ``pipe_atomic``
+with three lines in two ways gave no result within 290 s.
 
 Decisions the RTL must follow
 -----------------------------
