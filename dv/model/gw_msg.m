@@ -631,7 +631,7 @@ begin
     r.dirty := true;
     free_entry(l);
 
-  -- a clean line read with a double-bit error is unlisted and refilled at the done report
+  -- perform an atomic, unless its clean line meets a double-bit error
   case OP_ATOMIC:
     c := e.src.core;
     if e.dbe & !r.dirty then
