@@ -20,3 +20,10 @@ const
 
   -- hand paths, through decided Evicts
   HAND_PATHS: true;
+
+  -- steals of a queued head and of a head loaded in its steal cycle
+  STEAL_PATHS: true;
+
+  -- no atomics and no data array
+  ATOMICS: false;
+  DQ_DEPTH: 1;
