@@ -155,10 +155,8 @@ class gw_tb_env;
         pf_preset();
         pfx_preset();
         pf_measure_preset();
-`ifdef GW_TB_AT_CASES
         at_preset();
         at_measure_preset();
-`endif
       end
     endcase
   endfunction
@@ -250,10 +248,8 @@ class gw_tb_env;
         if (!known) run_pf(known);
         if (!known) run_pfx(known);
         if (!known) run_pf_measure(known);
-`ifdef GW_TB_AT_CASES
         if (!known) run_at(known);
         if (!known) run_at_measure(known);
-`endif
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
     endcase
@@ -977,10 +973,8 @@ class gw_tb_env;
   `include "gw_tb_pf_cases.svh"
   `include "gw_tb_pfx_cases.svh"
   `include "gw_tb_pf_measure.svh"
-`ifdef GW_TB_AT_CASES
   `include "gw_tb_at_cases.svh"
   `include "gw_tb_at_measure.svh"
-`endif
 
   task finish();
     if (stash.used) stash_end_check("end of test");
