@@ -326,6 +326,9 @@ without a writeback slot, and the atomic's result is lost unless the
 eviction reads the dirty bit again. The bank avoids this if
 the atomic's commit merges its way into the passes behind it as a claim,
 as every commit does, even though the tracker releases the line in cycle 8.
+A copy of the model in which that pass carries its claim, and its result
+sets the release flag of the passes behind, passes ``pipe_atomic`` with
+84,092 states in 169 s.
 
 Checked properties
 ~~~~~~~~~~~~~~~~~~
