@@ -560,7 +560,8 @@ not always find one canonical state, so new fields change the count.
 
 ``pipe_atomic`` spent about 35 s in its search and the rest in its
 liveness check, which had 29,988 constraints to prove. ``msg_atomic_redo``
-fails within its first 7,277 states.
+stops at its first error, so its state count depends on the order in which
+the two threads explore (4,861 states in a second run).
 
 The full message configuration, with three L1 agents, the I/O agent, two
 lines and no request limit, did not finish in five minutes. It had more
