@@ -169,7 +169,7 @@ core's PutM, an atomic miss with a victim, an atomic waiting for an operand
 slot, an atomic waiting behind another core's atomic, an atomic and an I/O
 write on one line, a malformed atomic and the unlist after a double-bit
 error. A run in which one of them is not reached fails, unless the
-configuration cannot take that path (see Results).
+configuration cannot take that path (see What the models leave out).
 
 Pipeline model
 --------------
@@ -298,8 +298,8 @@ earliest in the cycle after it was queued, which for a hit is cycle 8.
      - q+3, but not in q+6 or q+7
 
 A row counts as written when its second beat is written. The atomic's
-done report comes with that write. The write comes six cycles after the
-first read, one more than a copy, for the ALU stage. A free choice holds an
+done report comes with that write. The model takes the first write six
+cycles after the first read, one more than a copy, for the ALU stage. A free choice holds an
 atomic at the queue head for a cycle, which stands for an operand that is
 not yet ready. The row interlock holds the head command while a late write
 of its row is pending.
@@ -316,7 +316,7 @@ An atomic performed by its lookup carries no claim to the passes behind
 it, so a pass one cycle behind can hit its line or take its way as a
 victim. The eviction queues its victim read in the cycle 7 of its
 snoop-end pass. Copies and merges are not modelled with the data array,
-but they follow the same interlock.
+although the design gives them the same interlock.
 
 The model has no dirty bit, so one hazard of the first reading is not
 checked. A miss one cycle behind such an atomic registers in cycle 6
