@@ -169,7 +169,7 @@ core's PutM, an atomic miss with a victim, an atomic waiting for an operand
 slot, an atomic waiting behind another core's atomic, an atomic and an I/O
 write on one line, a malformed atomic and the unlist after a double-bit
 error. A run in which one of them is not reached fails, unless the
-configuration cannot take that path (see Results).
+configuration cannot take that path (see What the models leave out).
 
 Pipeline model
 --------------
@@ -298,8 +298,8 @@ earliest in the cycle after it was queued, which for a hit is cycle 8.
      - q+3, but not in q+6 or q+7
 
 A row counts as written when its second beat is written. The atomic's
-done report comes with that write. The write comes six cycles after the
-first read, one more than a copy, for the ALU stage. A free choice holds an
+done report comes with that write. The model takes the first write six
+cycles after the first read, one more than a copy, for the ALU stage. A free choice holds an
 atomic at the queue head for a cycle, which stands for an operand that is
 not yet ready. The row interlock holds the head command while a late write
 of its row is pending.
@@ -316,7 +316,7 @@ An atomic performed by its lookup carries no claim to the passes behind
 it, so a pass one cycle behind can hit its line or take its way as a
 victim. The eviction queues its victim read in the cycle 7 of its
 snoop-end pass. Copies and merges are not modelled with the data array,
-but they follow the same interlock.
+although the design gives them the same interlock.
 
 The model has no dirty bit, so one hazard of the first reading is not
 checked. A miss one cycle behind such an atomic registers in cycle 6
@@ -326,6 +326,9 @@ without a writeback slot, and the atomic's result is lost unless the
 eviction reads the dirty bit again. The bank avoids this if
 the atomic's commit merges its way into the passes behind it as a claim,
 as every commit does, even though the tracker releases the line in cycle 8.
+A copy of the model in which that pass carries its claim, and its result
+sets the release flag of the passes behind, passes ``pipe_atomic`` with
+84,092 states in 169 s.
 
 Checked properties
 ~~~~~~~~~~~~~~~~~~
@@ -557,7 +560,8 @@ not always find one canonical state, so new fields change the count.
 
 ``pipe_atomic`` spent about 35 s in its search and the rest in its
 liveness check, which had 29,988 constraints to prove. ``msg_atomic_redo``
-fails within its first 7,277 states.
+stops at its first error, so its state count depends on the order in which
+the two threads explore (4,861 states in a second run).
 
 The full message configuration, with three L1 agents, the I/O agent, two
 lines and no request limit, did not finish in five minutes. It had more
