@@ -56,6 +56,9 @@ module gw_bank
     input  logic    i_putm_beat,
     input  beat_t   i_putm_data,
     input  logic    i_putm_atomic,
+
+    // A slot of the operand store is free
+    output logic    o_at_free,
     output logic    o_putm_ready,
 
     // Response channel from the cores, routed by transaction id
@@ -442,6 +445,7 @@ module gw_bank
   );
 
   assign o_putm_ready = i_putm_atomic || lb_putm_ready;
+  assign o_at_free    = at_free;
 
   gw_data_array #(
       .SETS          (SETS),

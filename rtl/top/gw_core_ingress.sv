@@ -28,6 +28,7 @@ module gw_core_ingress
     output logic     [NUM_BANKS-1:0][NUM_CORES-1:0] o_adm_core_valid,
     output adm_msg_t [NUM_BANKS-1:0][NUM_CORES-1:0] o_adm_core,
     input  logic     [NUM_BANKS-1:0][NUM_CORES-1:0] i_adm_core_grant,
+    input  logic     [NUM_BANKS-1:0]                i_bank_at_free,
     input  trk_id_t  [NUM_BANKS-1:0]                i_adm_entry,
 
     // PutM data and atomic operands into the banks
@@ -156,6 +157,18 @@ module gw_core_ingress
   logic       [NUM_CORES-1:0]                                       malformed_valid;
   line_addr_t [NUM_CORES-1:0]                                       malformed_addr;
 
+  // Register each bank's free operand slot flag, which only steers the
+  // choice between a core's request and wb candidates
+  logic [NUM_BANKS-1:0] at_free_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      at_free_r <= '0;
+    end else begin
+      at_free_r <= i_bank_at_free;
+    end
+  end
+
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     gw_ingress_core u_core (
         .i_clk            (i_clk),
@@ -176,6 +189,7 @@ module gw_core_ingress
         .o_adm_atomic     (core_adm_atomic[c]),
         .o_adm_wb_slot    (core_adm_wb_slot[c]),
         .i_adm_grant      (core_adm_grant[c]),
+        .i_at_free        (at_free_r),
         .i_wb_rd_en       (wb_rd_en[c]),
         .i_wb_rd_row      (wb_rd_row[c]),
         .o_wb_rd_data     (wb_rd_data[c]),

@@ -31,6 +31,9 @@ module gw_ingress_core
     output logic     [NUM_BANKS-1:0][WB_ENTRY_WIDTH-1:0] o_adm_wb_slot,
     input  logic     [NUM_BANKS-1:0]                     i_adm_grant,
 
+    // Bank has a free operand slot, a cycle late
+    input  logic     [NUM_BANKS-1:0]                     i_at_free,
+
     // Data reads of PutMs and atomics, and slot release after the bank took
     // the last beat
     input  logic                                         i_wb_rd_en,
@@ -356,10 +359,16 @@ module gw_ingress_core
 
   logic [NUM_BANKS-1:0] prefer_wb_r;
   logic [NUM_BANKS-1:0] pick_wb;
+  logic [NUM_BANKS-1:0] wb_stalled;
 
+  // Offer the request instead of an atomic that its bank cannot take for
+  // want of an operand slot, so that only wb messages wait behind it
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      pick_wb[b] = !wb_order_empty[b] && (req_order_empty[b] || prefer_wb_r[b]);
+      wb_stalled[b] = wb_hdr_r[wb_order_head[b]].atomic && !wb_hdr_r[wb_order_head[b]].malformed &&
+          !i_at_free[b];
+      pick_wb[b] = !wb_order_empty[b] &&
+          (req_order_empty[b] || (prefer_wb_r[b] && !wb_stalled[b]));
       o_adm_valid[b] = !req_order_empty[b] || !wb_order_empty[b];
       o_adm_putm[b] = pick_wb[b] && !wb_hdr_r[wb_order_head[b]].malformed;
       o_adm_atomic[b] = wb_hdr_r[wb_order_head[b]].atomic;

@@ -152,6 +152,7 @@ module gw_l2
   beat_t      [         NUM_BANKS-1:0]                     putm_data;
   logic       [         NUM_BANKS-1:0]                     putm_ready;
   logic       [         NUM_BANKS-1:0]                     putm_atomic;
+  logic       [         NUM_BANKS-1:0]                     bank_at_free;
 
   logic       [         NUM_BANKS-1:0]                     bank_rspup_valid;
   logic       [         NUM_BANKS-1:0][ CORE_ID_WIDTH-1:0] bank_rspup_core;
@@ -327,6 +328,7 @@ module gw_l2
         .o_adm_entry      (adm_entry[b]),
         .i_putm_valid     (putm_valid[b]),
         .i_putm_atomic    (putm_atomic[b]),
+        .o_at_free        (bank_at_free[b]),
         .i_putm_entry     (putm_entry[b]),
         .i_putm_beat      (putm_beat[b]),
         .i_putm_data      (putm_data[b]),
@@ -426,6 +428,7 @@ module gw_l2
       .o_adm_core_valid  (adm_core_valid),
       .o_adm_core        (adm_core),
       .i_adm_core_grant  (adm_core_grant),
+      .i_bank_at_free    (bank_at_free),
       .i_adm_entry       (adm_entry),
       .o_putm_valid      (putm_valid),
       .o_putm_entry      (putm_entry),

@@ -24,6 +24,7 @@ module ingress_formal
     input l2_txn_t              i_rspup_txn,
 
     input logic [NUM_BANKS-1:0]                     i_adm_grant,
+    input logic [NUM_BANKS-1:0]                     i_at_free,
     input logic                                     i_wb_rd_en,
     input logic [WB_ROW_WIDTH-1:0]                  i_wb_rd_row,
     input logic [NUM_BANKS-1:0]                     i_wb_free,
@@ -93,6 +94,7 @@ module ingress_formal
       .o_adm_atomic     (adm_atomic),
       .o_adm_wb_slot    (adm_wb_slot),
       .i_adm_grant      (i_adm_grant),
+      .i_at_free        (i_at_free),
       .i_wb_rd_en       (i_wb_rd_en),
       .i_wb_rd_row      (i_wb_rd_row),
       .o_wb_rd_data     (wb_rd_data),

@@ -85,6 +85,7 @@ module tb;
       .o_adm_core_valid  (adm_valid),
       .o_adm_core        (adm),
       .i_adm_core_grant  (adm_grant),
+      .i_bank_at_free    ('1),
       .i_adm_entry       (adm_entry),
       .o_putm_valid      (putm_valid),
       .o_putm_entry      (putm_entry),
