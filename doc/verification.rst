@@ -61,10 +61,11 @@ Load.
 Every ``top_bound_*`` test also runs page streams on two or three cores with
 prefetching on for their partitions, leaving out core 0 of
 ``top_bound_rsp_full``, whose credits are held, and the cores that run the
-test's own streams. During the traffic a random PF_CTRL value, taken or
-refused, is written every 300 to 2,000 cycles. PF_CTRL is the one
-configuration register that the bound allows to change under traffic,
-because it reaches no bank.
+test's own streams. Their lines set ``+AT_PCT=8``, so 8% of the random
+operations are atomics (see Far atomics). During the traffic a random
+PF_CTRL value, taken or refused, is written every 300 to 2,000 cycles.
+PF_CTRL is the one configuration register that the bound allows to change
+under traffic, because it reaches no bank.
 
 
 Testbenches
@@ -152,8 +153,8 @@ Class or module          Role
 ======================== =======================================================
 ``gw_tb_l1``             One L1 per core port, or an instruction and a data L1
                          that share the port. It follows the core rules of the
-                         specification, answers snoops and hints, and checks
-                         every data beat against the model.
+                         specification, sends atomics, answers snoops and hints,
+                         and checks every data beat against the model.
 ``gw_tb_mem``            AXI4 memory on each master port, with a latency of 60
                          plus up to 60 cycles, random ready and injected read
                          and write errors.
@@ -197,6 +198,8 @@ through, the L2 is reset with the cores and the I/O master busy, and every
 port is then used in the first cycle it can take a transfer. The test prints
 its event counts every 5,000 cycles and fails when any kind of event stays
 below its minimum, listed at the end of ``dv/tb/gw_tb_all_cases.svh``.
+Its lines in the test list set ``+AT_PCT=8``, which turns 8% of the cores'
+random operations into atomics and adds a minimum of 100 atomics.
 
 From the tenth maintenance command on, a Load of a random range of the I/O
 lines, or of one other line of the traffic, into a random partition follows
@@ -310,6 +313,26 @@ on average, which shows that the budget held them back. The test fails as
 a corner not reached when that comparison fails or when no prefetched line
 was installed in the limited windows. At the end, the count of the streams'
 reads must equal MISS_COUNT1 plus PF_FILLS1.
+
+Two tests measure far atomics. Both run with no credit or processing holds
+and with the memory ready on every cycle, and their figure is the cycles per
+AtomicData at the core ports over the middle half of the answers, sorted by
+arrival, leaving out a quarter at each end for the start and the drain.
+Every answer must come without the error flag. ``+AT_MEASURE_OPS=n`` sets
+the atomics per core.
+
+``top_at_contended`` brings one line into the L2, and eight cores each send
+64 ADDs of 1 to one 8-byte word of it. A core keeps one atomic outstanding,
+because it may have only one request open for a line. The target is at
+least one atomic every 16 cycles, and the counter must read its start plus
+512. The test then makes the same 512 increments as a ReadUnique and a
+store in the L1, each core waiting until another core has taken the line,
+and prints that rate for comparison with no target.
+
+``top_at_bank`` places 64 lines of bank 2 in the L2 with no L1 copy, eight
+for each core, and each core sends 96 atomics (ADD or EOR, 4 or 8 bytes)
+that walk its own lines, with up to 16 outstanding. The target is at least
+one atomic every 8 cycles in that bank.
 
 
 Scoreboard
@@ -585,10 +608,235 @@ The cover points ``c_pf_ctrl_taken``, ``c_pf_ctrl_refused``,
 refused and a non-zero read of PF_FILLS and of PF_USEFUL.
 
 
+Far atomics
+===========
+
+Scoreboard
+----------
+
+An atomic is a store of the requester into its line's store order. The
+model opens an entry for every atomic when the core queues it, and the L2
+decides where the atomic falls among the other writes of the line, so the
+scoreboard places it in one of two ways:
+
+* When data leaving the L2 shows a value that the line's value does not
+  explain, the scoreboard searches for the shortest sequence of open
+  atomics and pending I/O writes (the I/O writes in their own order) that
+  gives the data seen, and takes that sequence into the line's order. An
+  atomic that would not change the line is left out of the search.
+* An atomic that no data has shown yet is placed by its AtomicData. The line
+  it returns must be the line's latest value, or that value with open
+  atomics and I/O writes that nothing has shown yet. It may also be a value
+  the line held since the atomic was sent when only I/O writes followed it,
+  which are then applied again over the atomic's result.
+
+An atomic that was placed before its AtomicData arrived must return exactly
+the line as it was before it. Each mismatch is reported with the first word
+that differs, and the model then continues from the returned line. An I/O
+read may see the line with up to three open atomics performed.
+
+AtomicData must answer an atomic of that core and id, and an atomic must be
+answered by AtomicData alone. The L1 agent sends no CompAck for it, and the
+requester must hold no copy of the line when AtomicData arrives, because the
+L2's SnpInv takes the requester's own copy. A malformed atomic must be
+answered with the error flag. The error flag on a well-formed atomic must be
+explained by a memory read error of the line that is still owed an answer,
+or by a line that the case marks as poisoned, and it must not follow data
+that already showed the atomic's result. The outcomes that the scoreboard
+accepts beyond these are listed in Limits of the simulation checks.
+
+Directed cases
+--------------
+
+The eight directed cases run with 16 sets per bank and no random evictions.
+Each keeps its own copy of the line values it expects, apart from the
+scoreboard, checks every answer's old value and whole line against it, and
+reads the line back from another core after the atomic.
+
+======================== ==============================================================
+Test                     Stimulus and expected outcome
+======================== ==============================================================
+``top_at_ops``           Every operation at both sizes over 36 pairs of old value and
+                         operand drawn from 0, 1, the largest positive, the most
+                         negative, all ones and a random value. A SWAP of one core sets
+                         the location, the operation of a second core follows and a
+                         third core reads the line. The upper half of a 4-byte operand
+                         and compare is filled with noise, CAS matches on every other
+                         pair, and six 4-byte CAS have a compare that differs from the
+                         location only in that upper half. Offsets lie at the start
+                         and end of each beat.
+                         Every fifth read keeps its copy, so the next atomic meets a
+                         holder.
+``top_at_states``        One ADD of 8 bytes on a line that is absent, present with no
+                         copy, S at other cores (also with a failing CAS), S at the
+                         requester, E or M at another core, and E or M at the
+                         requester. Each holder gets exactly one SnpInv and no core a
+                         SnpShared, no L1 keeps a copy, memory is read once for the
+                         absent line only, and MISS_COUNT0 counts that miss alone.
+                         Then the requester's Evict goes one cycle ahead of its
+                         atomic, four times on an E or S line with the request channel
+                         held so that the atomic arrives first, and four times on an E
+                         line with the channel free, where the Evict may arrive first
+                         and unlist the requester.
+``top_at_putm_cross``    48 rounds in which an M holder's PutM and another core's ADD
+                         leave 0 to 3 cycles apart. The answer must be right in every
+                         round, and the case fails as a corner not reached unless at
+                         least one SnpInv finds the PutM waiting for its WbAck and at
+                         least one PutM is decided first.
+``top_at_victim``        Partition 1 holds one way. An atomic miss of core 0 evicts a
+                         victim that is modified in core 3, or dirty in the L2 and
+                         shared by cores 4 and 5. Every holder of the victim gets one
+                         SnpInv, the victim is written to memory once with its data,
+                         and the atomic's line is read once.
+``top_at_errors``        A refill error (error flag, MEM_READ logged with the line,
+                         line unchanged), misses in a set with a retired way (error
+                         flag, TAG_FATAL, success after a set and way Invalidate), six
+                         malformed atomics, double-bit errors on clean and dirty
+                         lines, two atomics behind a clean line's double-bit error,
+                         and single-bit errors in the beat the atomic does not target.
+                         The outcomes are listed below.
+``top_at_order``         24 rounds in bank 1. Cores 5 to 7 queue hits on other lines,
+                         cores 0 to 3 each send an ADD to one line and core 4 reads
+                         it 0 to 3 cycles later. The four old lines must chain from the
+                         line's value in some order, and a read that kept its copy
+                         must have seen a value of that order.
+``top_at_counter``       Eight cores each add 1 to one 8-byte word 40 times
+                         (``+AT_COUNT`` changes the count). No answer has the error
+                         flag, every old value is different and within the count, and
+                         the word reads as its start plus 320.
+``top_at_meet``          Two cores on one location in the same round, with and without
+                         copies (one pair in one cycle is required). An atomic 0 to 3
+                         cycles from an I/O write or a stash write of its line, whose
+                         answer must show one of the two orders, and the line must end
+                         in that order. An atomic 0 to 5 cycles from a Load (with
+                         WAY_LOCK ``0x0003``), a Clean or a Flush of its line, with
+                         memory checked after a final Flush.
+======================== ==============================================================
+
+``top_at_errors`` expects these outcomes:
+
+* A malformed atomic (op 10 or 15, size 0 or 1, an 8-byte location at offset
+  4, a 4-byte location at offset 34) is answered with the error flag. No
+  core is snooped, the holder keeps its E copy, memory is neither read nor
+  written, the line is unchanged and ERR_PROTOCOL_INFO holds the core,
+  channel 1, opcode 1 and cause 3.
+* A double-bit error on a clean line, in the other beat, in another word of
+  the beat or at the location, makes the atomic read its line once more from
+  memory. The answer has no error flag and carries memory's copy,
+  DATA_UNCORR is logged with the line, and memory holds the atomic's result
+  after a Flush. With two atomics behind the error, neither answer has the
+  error flag and the two old lines must chain from memory's copy.
+* A double-bit error on a dirty line in another word leaves the atomic
+  performed without the error flag. The old value and every other word must
+  be as before, and the case prints the bad word without checking it. After
+  a Flush, memory holds the atomic's result beside the bad word and
+  DATA_UNCORR is set.
+* A double-bit error on a dirty line at the location gives the error flag.
+  A sharer still loses its copy, DATA_UNCORR is logged with the line, and a
+  Flush writes the line as it was read. An atomic on memory's copy then
+  succeeds.
+* A single-bit error in the beat the atomic does not target, on a clean and
+  on a dirty line, sets ERR_DATA_CORR_COUNT to 1, logs DATA_CORR with the
+  line and leaves the row written back corrected.
+
+Random traffic
+--------------
+
+``top_at_random`` (seeds 1 and 2) runs 400 random operations per core on
+six shared lines and 20 lines of set 3 in bank 2, which the L2 and the L1s
+keep evicting. A quarter of the operations are atomics, random evictions
+come at 30 per mille and 1% of memory reads fail. Three of ten random
+evictions are followed at once by an atomic on the same line, so that the
+atomic can overtake its Evict. An atomic takes any operation and size at an
+aligned offset, a quarter of the operands are small values and a quarter
+are small values inverted, and half of the CAS compare with the location's
+value. The test fails as a corner not reached unless every operation at
+each size is answered, and unless some atomic was sent with its line held,
+some right behind an Evict of its line, and some had its requester's copy
+taken by a SnpInv.
+
+``+AT_PCT=n`` turns n% of the random operations of any top-level test into
+atomics on the same lines, and ``+AT_EVICT_PCT=n`` sets the share of
+evictions followed by an atomic (30% by default). Every ``top_all_mix`` line
+sets ``+AT_PCT=8``, and the test then requires at least 100 atomics and
+prints the atomics answered, those with the error flag and those whose
+result was seen before their AtomicData. Every ``top_bound_*`` line sets
+``+AT_PCT=8`` too, so atomics run under the life bound.
+
+Unit tests
+----------
+
+============================ ==========================================================
+Test                         What it checks
+============================ ==========================================================
+``data_array``,              Every operation, size and limit pair through DC_ATOMIC and
+``data_array_atomic``        DC_ATOMIC_LB against the testbench's own result function,
+                             which is first checked on worked values. The error cases
+                             of the data command (nothing sent or written for a clean
+                             base with a double-bit word, the error answer and kept
+                             poison for a dirty location, poison kept beside a
+                             performed atomic, a 4-byte location beside a double-bit
+                             half word, scrubbed single-bit errors, a line buffer base
+                             over a poisoned way). The order cases check 7 cycles from
+                             the queue to the first response beat and 9 to done,
+                             atomics on one line issued 9 cycles apart, 16 atomics on
+                             different lines issued within 75 cycles, a read and a
+                             write held behind an atomic's write, copies beside
+                             atomics, merges and an atomic with no tracker hold, and a
+                             head that waits for its operand.
+                             A random run mixes atomics with reads, writes, merges and
+                             copies of three sets. ``+TEST=atomic`` runs only these
+                             cases with four times the random commands.
+``bank_atomic_paths``        Miss in the fill pass, dirty and clean hits, L1 copies of
+                             another core, of the requester and shared, every operation
+                             and size from eight cores, an atomic ahead of its Evict and
+                             across a PutM, a Clean or Flush between atomics, and the
+                             install in the requester's partition. The line must end
+                             valid, dirty and directory I with no sharer. A miss, a
+                             dirty hit and a hit on a modified copy must leave their
+                             line at commit, and a clean hit must hold it until done.
+``bank_atomic_errors``       Malformed atomic, refill error, clean line redone from
+                             memory, dirty location and dirty other word with a
+                             double-bit error, and a miss in a set with a retired way.
+``bank_atomic_counter``      Eight cores with one ADD each outstanding on one counter,
+                             400 atomics at one every 16 cycles or fewer, then 300 with
+                             two cores reading the line.
+``bank_atomic_spread``       400 atomics spread over lines of the bank, at one every 8
+                             cycles or fewer.
+``bank_atomic_random``,      Random traffic with 15% atomics from any L1 state, one in
+``bank_atomic_random_s2``    16 malformed, then beside Loads and beside stash writes.
+                             The expected line changes at the atomic's data command and
+                             is restored when the command reports a clean-base error.
+                             An atomic's miss must raise no training event, and each
+                             part must reach answers with and without the error flag
+                             and an early release.
+``tracker_atomic_admit``     An atomic waits while no operand slot is free and other
+                             requests pass it, a malformed atomic needs no slot, and the
+                             slot given at the grant reaches the atomic's issue.
+``ingress``, ``ingress_s2``  Atomics and malformed atomics among PutMs, wb order per
+                             core and bank, the operand beat as beat 0 with the atomic
+                             flag, cause 3 reports with core and line, a malformed
+                             atomic dropped for want of a credit reported as cause 0,
+                             and the wb credit returned within 3 cycles after the beat
+                             is taken (at the grant for a malformed atomic).
+``egress``, ``egress_s2``    AtomicData sent as any data message, with the error flag
+                             on both beats when either beat was written with it.
+============================ ==========================================================
+
+Cover points
+------------
+
+The cover points ``c_at_<op>_4`` and ``c_at_<op>_8`` record an atomic of
+each operation and size on the writeback channel, ``c_atomic_malformed`` a
+malformed one, ``c_atomic_data`` and ``c_atomic_data_error`` AtomicData
+without and with the error flag, and ``c_atomic_from_holder`` a SnpInv that
+reaches a core whose own atomic of the line is open.
+
+
 Test list and CI
 ================
 
-``dv/tests.list`` holds every test and seed, 243 lines. ``make test`` runs
+``dv/tests.list`` holds every test and seed, 265 lines. ``make test`` runs
 the CI list, which is the same on every machine. It is the list less the
 seeds named in ``dv/regress_only.txt``, under this rule:
 
@@ -605,7 +853,7 @@ of the RTL or the testbench lands. ``make test`` checks
 ``dv/regress_only.txt`` against the rule before it starts and fails on a
 name that the rule keeps. A new line of ``dv/tests.list`` runs in ``make
 ci`` unless its name is added to ``dv/regress_only.txt``, and no line is
-taken out of ``dv/tests.list``. The CI list holds 156 tests. These 87
+taken out of ``dv/tests.list``. The CI list holds 178 tests. These 87
 seeds run only in ``make regress``:
 
 ============================ ================ =========================
@@ -677,7 +925,7 @@ line, branch and cover-point coverage, runs the tests ``JOBS`` at a time and
 merges the data of the tests that pass. It fails below 90% of the lines or
 branches of the RTL, and on a cover point of the test plan that no test
 reaches and that ``dv/coverage_exclusions.txt`` does not list with its
-reason. The 98 cover points are SystemVerilog cover properties in
+reason. The 122 cover points are SystemVerilog cover properties in
 ``dv/tb/gw_tb_cover.sv`` on the ports of ``gw_l2``. Each testbench is built
 once, one at a time on every job, and its tests start as soon as it is
 built.
@@ -743,6 +991,15 @@ committed before any run, later draws only add
 rows, and a row leaves the table only if it does not build or its line is
 gone.
 
+Rows 79 to 96 come from the lines that far atomics added. Rows 79 to 82
+were drawn with ``--since`` in the ingress, rows 83 to 88 in the data array
+and rows 91 to 96 in the bank (the operand store, the release of a line at
+commit, the response slot check and the fill pass's data command). Rows 89
+and 90 were picked by hand on the data array's error rules for atomics,
+because the draw gave no row there, and each takes the first operator of
+the list as a drawn row does. Row 96 names ``bank_atomic_paths``, which
+checks that a fill-pass atomic leaves its line at its commit.
+
 A mutant is killed when its test fails on its own, by a failed check or
 assertion or by the testbench's watchdog. A build error, a wall-clock
 time-out or a log that reaches 1 GiB is no kill. The simulator stops a
@@ -751,13 +1008,16 @@ equivalence. At most two rows may be waived, each with its reason in the
 table. Row 46 is waived. It is the elaboration check of the data command
 queue's depth, drawn before such checks were left out of the draw, and it
 only disables a parameter check that no legal depth trips. Its equivalence
-is argued, not proved. Row 66 is waived too, so the limit is reached. It widens the
-data array's hold of a command behind a copy, so commands issue later but
-read and write the same rows in the same order, and it survived
-``data_array``, ``bank_load_random`` and eight way locking tests that
-copy lines. Its equivalence is argued, not proved. Row 64 survived
-``bank_load_random``, its first test, and names ``top_lock_load_absent``,
-which kills it.
+is argued, not proved. Row 88 is waived too, so the limit is reached. It
+turns the signed compare of SMAX and SMIN from less than into less than or
+equal, which matters only when the old value equals the operand, where both
+choices give the same result. Its equivalence is argued, not proved. Row 66
+was waived before far atomics, because it only widened the data array's hold
+of a command behind a copy. The data array now holds every command behind a
+pending merge, copy or atomic write of its row, so the fault delays a
+merge's second beat, which a ``data_array`` check catches, and its waiver
+was taken out. Row 64 survived ``bank_load_random``, its first test, and
+names ``top_lock_load_absent``, which kills it.
 
 
 Formal
@@ -890,8 +1150,8 @@ The gate-level build reads the testbench list ``dv/tb/gls.f`` and defines
 ``GW_GLS``. The netlist has no RTL hierarchy, so that build leaves out the
 blocks that read or flip bits of the RAM models. The ``data_error``,
 ``ctrl_errors``, ``io_data_error``, ``error_data_shared``, ``tag_held``,
-``io_poison_evict`` and ``bound_*`` tests need those blocks or the tracker
-probe, and they stop with a failure there.
+``io_poison_evict``, ``at_errors`` and ``bound_*`` tests need those blocks
+or the tracker probe, and they stop with a failure there.
 
 
 Limits of the simulation checks
@@ -1021,6 +1281,44 @@ Prefetching
 * ``top_pf_quota`` holds partition 3's shared entries with misses whose
   memory reads are held, not with misses waiting for tokens as the review
   case P4 describes. The effect on the bank's queue is the same.
+
+Far atomics
+-----------
+
+* An atomic whose result no data shows before its AtomicData is placed in
+  the line's order by the line it returns, so the order of such atomics
+  against each other and against I/O writes is checked only through those
+  lines. An atomic that does not change the line, such as a failing CAS,
+  may be placed on any value the line held since it was sent.
+* After the line was seen with memory's copy, an atomic sent before that
+  may return any value the line held since it was sent, because it may have
+  been performed on a copy that was then lost.
+* The search that explains data by open atomics takes at most eight pending
+  I/O writes and 4,096 steps, and an I/O read is compared with at most three
+  open atomics performed (256 values). An outcome beyond these is not
+  explained by atomics.
+* A double-bit error outside the location on a dirty line is set up only in
+  ``top_at_errors`` and in the unit tests. The case leaves the bad word out
+  of its own check and prints it, but the scoreboard compares the whole
+  returned line with the line as the case stored it, so it expects that word
+  to carry exactly the stored bits, two of them flipped. It does not accept
+  any other value for that word, although the design lets such words
+  differ. The random tests place no double-bit data error on a line that
+  atomics reach.
+* The random tests send only well-formed atomics. Malformed atomics reach
+  the top level only in ``top_at_errors``, which prints, without failing, a
+  note when their AtomicData carries data other than zeros. The bank's unit
+  test requires zeros.
+* ``top_at_meet`` runs atomics beside a Load, a Clean and a Flush of their
+  line, but not beside an Invalidate. At the top level an Invalidate can
+  meet an atomic only in the random maintenance of ``top_all_mix``.
+* The prefetch checks see an atomic as a ReadUnique of its line from the
+  cycle the L2 samples it to its AtomicData, so they accept a prefetch that
+  the atomic could have trained, although atomics never train the
+  prefetcher. That rule is checked only in the bank's unit test.
+* ``top_at_contended`` and ``top_at_bank`` time AtomicData at the core
+  ports, not the data array's writes, and their figure leaves out the first
+  and last quarter of the answers.
 
 Performance not measured
 ------------------------
