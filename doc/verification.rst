@@ -331,8 +331,8 @@ and prints that rate for comparison with no target.
 
 ``top_at_bank`` places 64 lines of bank 2 in the L2 with no L1 copy, eight
 for each core, and each core sends 96 atomics (ADD or EOR, 4 or 8 bytes)
-that walk its own lines, with up to 16 outstanding. The target is at least
-one atomic every 8 cycles in that bank.
+that walk its own lines, so it can keep one atomic open on each of them.
+The target is at least one atomic every 8 cycles in that bank.
 
 
 Scoreboard
