@@ -470,7 +470,9 @@ The figures below come from one run of ``make model`` on a shared machine,
 which took about 33 minutes with compilation at a load average between
 about 5 and 36 on eight cores. Run time depends on load. The target failed
 on the two time limits of earlier runs and on the counterexample of
-``msg_atomic_redo``.
+``msg_atomic_redo`` in the model as first written. The model now holds a
+clean line through a failed atomic, as the RTL does, and
+``msg_atomic_redo`` was run again alone with it.
 
 .. list-table::
    :header-rows: 1
@@ -539,9 +541,10 @@ on the two time limits of earlier runs and on the counterexample of
    * - ``msg_atomic_redo``
      - 2 L1 agents with atomics, 1 line, 2 requests per agent, 1 operand
        slot, double-bit error on a clean line
-     - 7,277
-     - under 1 s
-     - fail (counterexample, see Decisions the RTL must follow)
+     - 26,754
+     - 1 s
+     - pass in the run of it alone, with the line held (7,277 states and a
+       counterexample in the model as first written)
 
 Both time limits fell in the liveness check. ``pipe_drain`` and
 ``pipe_load`` finished their search, reached every cover and broke no
@@ -559,9 +562,10 @@ atomic. rumur's default symmetry reduction sorts the state data and does
 not always find one canonical state, so new fields change the count.
 
 ``pipe_atomic`` spent about 35 s in its search and the rest in its
-liveness check, which had 29,988 constraints to prove. ``msg_atomic_redo``
-stops at its first error, so its state count depends on the order in which
-the two threads explore (4,861 states in a second run).
+liveness check, which had 29,988 constraints to prove. The model as first
+written stopped ``msg_atomic_redo`` at its first error, so its state count
+depended on the order in which the two threads explored (4,861 states in a
+second run).
 
 The full message configuration, with three L1 agents, the I/O agent, two
 lines and no request limit, did not finish in five minutes. It had more
@@ -650,8 +654,8 @@ fixes (see Pipeline model). The line of an atomic may be released at
 commit only because the data array holds every later command of its row
 until the atomic's write is done.
 
-The second is a fault of the design as written, and ``msg_atomic_redo``
-fails on it. When an atomic's read of a clean line finds a double-bit
+The second was a fault of the design as first written, and
+``msg_atomic_redo`` failed on it. When an atomic's read of a clean line finds a double-bit
 error, the entry unlists the way at the done report and decides the atomic
 again as a miss. By then the line has been released at commit, and
 another request may already hold a copy.
@@ -675,15 +679,16 @@ the entries admitted after the release, fails in the same way (4,232
 states). Core 0's read has been granted by then, so the unlist removes a
 listed copy without a recall.
 
-A fix is for an atomic on a clean line (L2 dirty bit clear at the
-decision) to hold its line until the done report, as a merge does, so that
-only an atomic on a dirty line releases its line at commit. Only a clean
+The fix, which the RTL and the model now follow, is for an atomic on a
+clean line (L2 dirty bit clear at the decision) to hold its line until the
+done report, as a merge does, so that only an atomic on a dirty line
+releases its line at commit. Only a clean
 line is ever decided again, and a line stays dirty after its first atomic,
-so a counter shared by many cores keeps the release at commit. A copy of
-the message model that holds the line of a failed clean-line atomic until
-its done report, and then unlists the way and refills it, passes
-``msg_atomic_redo`` with 26,754 states. Holding the line for every
-clean-line atomic only adds waits, which that copy does not check.
+so a counter shared by many cores keeps the release at commit. The message
+model now holds the line of a failed clean-line atomic until its done
+report, and then unlists the way and refills it, and it passes
+``msg_atomic_redo`` with 26,754 states. The RTL holds the line for every
+clean-line atomic, which only adds waits that the model does not check.
 
 What the models leave out
 -------------------------

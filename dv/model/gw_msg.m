@@ -637,7 +637,8 @@ begin
     if e.dbe & !r.dirty then
       at_redo[c][l] := true;
       at_redo_pool[c][l] := e.pool;
-      release_line(l);
+      -- the clean line stays held by the entry until its done report
+      e.phase := PH_WAITACK;
     else
       if sharer_count(w) != 0 then error "atomic performed with L1 copies left"; end;
       if at_done[c][l] then error "atomic performed twice"; end;
@@ -1289,7 +1290,8 @@ ruleset c: Core do
         end;
       end;
       at_redo[c][l] := false;
-      enqueue(l, core_src(c), OP_ATOMIC, at_redo_pool[c][l], false, false);
+      if act[l].kind != ACT_OWN | act[l].op != OP_ATOMIC then error "redo without its held line"; end;
+      start_entry(l, core_src(c), OP_ATOMIC, at_redo_pool[c][l], false, false);
       undefine at_redo_pool[c][l];
       progress(l);
     end;
