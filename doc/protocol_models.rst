@@ -648,8 +648,11 @@ request's commit.
 Atomic configurations
 ~~~~~~~~~~~~~~~~~~~~~
 
-Two counterexamples came from the atomic configurations, and neither has a
-directed test case yet. The first is the fault that the row interlock
+Two counterexamples came from the atomic configurations. The first is
+written as the data array unit case ``data_array_atomic`` (a read of the
+row right behind an atomic) and the top-level case ``top_at_order``, and
+the second as the clean-line double-bit case of ``top_at_errors`` with
+two atomics behind the error. The first is the fault that the row interlock
 fixes (see Pipeline model). The line of an atomic may be released at
 commit only because the data array holds every later command of its row
 until the atomic's write is done.
