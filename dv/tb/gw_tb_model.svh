@@ -398,6 +398,15 @@ class gw_tb_model;
 
   // A read showed the latest value
   function void saw_latest(line_addr_t a);
+    // When the latest value is also memory's copy, an I/O write still pending
+    // may have been performed and then dropped with the line, so keep that
+    // outcome open for its response
+    if (copy_allowed(a) && io_pending.exists(a) && value_of(a) === gw_tb_mem::read_line(a))
+      foreach (io_pending[a][i])
+        if (!io_pending[a][i].maybe_lost) begin
+          io_pending[a][i].maybe_lost = 1;
+          io_pending[a][i].lost_at = cycle;
+        end
     retire_alternatives(a);
     alt_values.delete(a);
     if (discard_open.exists(a) && discard_done.exists(a)) close_copy(a);
@@ -974,11 +983,18 @@ class gw_tb_model;
   function void at_line_fail(int core, line_addr_t a, at_open_t e, line_data_t seen, line_data_t exp);
     for (int w = 0; w < WORDS_PER_LINE; w++)
       if (seen[w*64+:64] !== exp[w*64+:64]) begin
-        fail($sformatf("core %0d AtomicData line 0x%0h (%s) word %0d: expected the line before the atomic, 0x%016h (%s), seen 0x%016h (%s)",
+        fail($sformatf("core %0d AtomicData line 0x%0h (%s) word %0d: expected the line before the atomic, 0x%016h (%s), seen 0x%016h (%s), memory holds 0x%016h",
                        core, a, at_describe(e.at), w, exp[w*64+:64], word_origin(exp[w*64+:64]), seen[w*64+:64],
-                       word_origin(seen[w*64+:64])));
+                       word_origin(seen[w*64+:64]), gw_tb_mem::read_line(a)[w*64+:64]));
         break;
       end
+
+    // Name the earlier value of the line that the returned line matches
+    if (history.exists(a))
+      foreach (history[a][k])
+        if (history[a][k].value === seen)
+          $display("model: line 0x%0h returned the value it held until cycle %0d", a, history[a][k].ended);
+    if (seen === gw_tb_mem::read_line(a)) $display("model: line 0x%0h returned memory's copy", a);
   endfunction
 
   // Store into the global order; only an M holder may store
