@@ -4,7 +4,8 @@ Gromwell-L2 is a 2 MiB, 16-way, four-bank inclusive L2 cache shared by eight
 cores, written in SystemVerilog. It keeps a MESI directory in its tags, holds
 up to 32 transactions per bank, isolates eight partitions by ways, tracker
 entries and memory bandwidth, keeps a real-time partition's working set in
-locked ways, fetches lines ahead of sequential readers, reaches memory
+locked ways, fetches lines ahead of sequential readers, performs the
+cores' atomic operations in its banks, reaches memory
 through two AXI4 masters and gives I/O masters coherent access through an
 AXI4 slave. The top module is
 `gw_l2`. The ports and registers are specified in *Gromwell-L2 interface
@@ -35,6 +36,7 @@ specification* and the design is described in *Gromwell-L2 architecture*.
 - Stashing of I/O writes into a target core's L1 by a StashHint on fwd, enabled per core in STASH_CTRL and counted in STASH_SENT and STASH_DROPPED.
 - Way locking for real-time partitions. No miss places a line in the ways named in WAY_LOCK, and the Load maintenance operation moves or reads a range of lines into the locked ways of a partition, so they stay in the L2 until maintenance removes them. LOCK_REPLACED counts lines a later Load displaces, and MNT_STATUS.LOAD_SHORT reports lines that found no locked way.
 - A prefetcher per partition, set in PF_CTRL. It finds sequential streams in each core's demand misses and first uses, two streams per core within 4 KiB pages, and fetches DEGREE lines per event up to DISTANCE lines ahead into the L2. Prefetches use only their partition's ways, slot quota and memory tokens, are admitted only when no other source asks and at least four shared entries stay free, stand aside while a bank's pipeline is busy, and are dropped rather than wait. An accuracy throttle halves or doubles the distance from the fraction of prefetched lines used, and PF_FILLS and PF_USEFUL count fills and first uses.
+- Far atomics. A core sends an atomic (ADD, CLR, EOR, SET, SMAX, SMIN, UMAX, UMIN, SWAP or CAS on an aligned 4-byte or 8-byte location) as one beat on its wb channel, and the bank that holds the line performs it and answers AtomicData, the line as it was before. The bank takes every L1 copy back with SnpInv, the requester's own included, keeps the operands of up to eight atomics in an operand store, computes the new value in an ALU stage of its own in the data array, and writes both beats back rewritten with their check bits. A row interlock in the data array lets an atomic on a dirty line release the line when its data command is queued, so atomics on one counter follow each other every nine cycles.
 - A maintenance engine for Clean, Invalidate, Flush and Load over an address range, and the first three over a set and way range or the whole cache, alongside traffic.
 - APB registers for the partition map, way masks, locked ways, slot quotas, bandwidth budgets, prefetch control, tracker timeout and stash targets, with counters, error logs and an interrupt.
 
