@@ -72,29 +72,31 @@ Each figure was measured on this machine by the make target named, on the commit
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make regress` (`top_isolation`) | 8a3f4b1 |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make regress` (`top_isolation`) | 8a3f4b1 |
 | Fairness, random misses of eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make regress` (`top_fairness`) | 8a3f4b1 |
-| Clock of the full design (`SETS=512`, 1,094,625 cells), slow corner | 480 MHz, no negative slack | +41.0 ps by the layout estimate, met, from the tracker's `alloc_r` into the wait block's `rep_age_r`, and -1,016.0 ps with an ideal clock and wide nets unbuffered | `make synth` | 98f6791 |
-| One bank (`SETS=64`, 145,334 cells and 26 macros) after layout, slow corner setup | no negative slack | +61.28 ps, met, from `i_adm_maint_valid` to the output `o_adm_entry[1]` | `make pnr` | 98f6791 |
-| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +41.79, +423.11 and +8.45 ps | `make pnr` | 98f6791 |
-| One bank after layout, routing | every net routed, no DRC | met | `make pnr` | 98f6791 |
-| Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 98f6791 |
-| Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke` passed | `make gls` | 0625eaf |
+| Clock of the full design (`SETS=512`, 1,139,556 cells), slow corner | 480 MHz, no negative slack | +1.0 ps by the layout estimate, met, from the egress's done queue `empty_r` into `rspdn_data_r`, and -1,016.0 ps with an ideal clock and wide nets unbuffered | `make synth` | 7dc8d51 |
+| One bank (`SETS=64`, 159,661 cells and 26 macros) after layout, slow corner setup | no negative slack | +52.88 ps, met, from the input `i_adm_core[231]` into the admission register `quota_ok_r[2]` | `make pnr` | 7dc8d51 |
+| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +34.14, +428.54 and +5.72 ps | `make pnr` | 7dc8d51 |
+| One bank after layout, routing | every net routed, no DRC | met | `make pnr` | 7dc8d51 |
+| Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 7dc8d51 |
+| Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke` passed | `make gls` | 7dc8d51 |
 | Stashed line at its target, full-line stash write hit | none stated | 15 cycles from the B handshake to the first DataE beat, for each of 8 lines | `make test` (`top_stash_measure`) | 6121cff |
 | Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.5% of lines (4,269 of 4,292), 99.4% of branches (1,223 of 1,230), 119 of 119 cover points, from the tests that passed | coverage part of `make regress`, run alone as `dv/coverage.sh` with no test skipped | d4d66db |
 | I/O partition at 16 lines per 1,024 cycles (BURST 4), full-line write misses | within the budget | 16 lines in each window after the first | `make test` (`top_io_write_budget_s1`) | eb3f9bf |
 | I/O port alone, 256-byte INCR bursts over four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 | `make test` (`top_io_throughput`) | 78188c4 |
 | Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own | 100% | 100% (256 of 256 L2 reads of the 1,024 loaded lines hit, no line of the working set read from memory after the Load) | `make regress` (`top_lock_measure`) | 8a3f4b1 |
 | I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | 8a3f4b1 |
-| `.ci/run` on two cores | passes within 90 minutes | not met: a run pinned to two cores of bc5bc0a beside a regression passed formal, lint, elab and 156 of 156 tests (61 minutes for the tests) and ended at 91 minutes in mutants on four moved rows, since fixed, before coverage | `make ci` | bc5bc0a |
+| `.ci/run` on two cores | passes within 90 minutes | met before far atomics: a run of a clean clone of 626bf17 pinned to two cores of the shared machine, at a load of 15 to 25 from other work, passed in 59 minutes 25 s. Not measured with far atomics, which add 22 tests to the CI list | `make ci` | 626bf17 |
 | Every test in both builds | passes | simulator 242 of 243 on bc5bc0a (`top_pf_seq` stopped at the 1,800 s limit at a load near 40); coverage build 241 of 243 on d4d66db (`top_pf_ctrl_live` failed, `top_pf_seq` stopped at the limit) | `make regress` | bc5bc0a, d4d66db |
 | Sequential read of 4 MiB by one core, at most two reads outstanding, prefetching at DEGREE 4 and DISTANCE 32 against none (16 sets) | at most half the cycles, MISS_COUNT at most 10% of the lines | 0.239 (719,146 against 3,014,644 cycles), MISS_COUNT 3.12% (2,048 of 65,536) | `make test` (`top_pf_seq`, run alone with `+PF_SEQ_FULL`) | 99288f2 |
 | Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | bc5bc0a |
 | Memory reads of a partition at BW_RATE 64 and BW_BURST 4 streaming with prefetching | within its budget, prefetches counted | worst window after the first 68 reads against 89, 55.5 per window on average | `make regress` (`top_pf_budget`) | bc5bc0a |
+| Eight cores each keeping one atomic ADD outstanding on one shared counter | at least one atomic every 16 cycles | one every 9.00 cycles (middle 255 of 512), against one every 37.00 for the same increments as ReadUnique and a store in the L1 | `make test` (`top_at_contended`) | 476620c |
+| Atomics spread over the lines of one bank, eight cores | at least one atomic every 8 cycles in that bank | one every 5.00 cycles (middle 383 of 768) | `make test` (`top_at_bank`) | 476620c |
 
 The RTL is the same at 0625eaf and 8a3f4b1. The stash latency, I/O budget and I/O throughput rows were not measured again on the design with way locking, and the two-core `.ci/run` figure is of the design before it. The memory model behind the measurements has a fixed 60-cycle read latency. The worst slack of each unit is given in *Gromwell-L2 architecture*, Budgets.
 
 ## Release status
 
-This is release 1.0 with stashing of I/O writes, way locking and the prefetcher. Every feature of the requirements is built and tested at the top level. Of their later work, stashing, way locking and the prefetcher are built, and far atomics and the coherent uplink are not. In the last `make regress` (bc5bc0a) 242 of 243 tests passed in the simulator and `top_pf_seq` was stopped at the 1,800 s limit on the loaded machine; its coverage part failed every test that writes PF_CTRL, for a fault of the testbench fixed in d4d66db, and run again on d4d66db it passed 241 of 243 (see the known issues). `.ci/run` has not been shown within 90 minutes on two cores. One bank meets 480 MHz after layout at both corners, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
+This is release 1.0 with stashing of I/O writes, way locking and the prefetcher. Every feature of the requirements is built and tested at the top level. Of their later work, stashing, way locking, the prefetcher and far atomics are built, and the coherent uplink is not. In the last `make regress` (bc5bc0a) 242 of 243 tests passed in the simulator and `top_pf_seq` was stopped at the 1,800 s limit on the loaded machine; its coverage part failed every test that writes PF_CTRL, for a fault of the testbench fixed in d4d66db, and run again on d4d66db it passed 241 of 243 (see the known issues). `.ci/run` has not been shown within 90 minutes on two cores. One bank meets 480 MHz after layout at both corners, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
 
 ## Known issues
 
@@ -112,7 +114,8 @@ Limits of the design and its checks:
 - A Load of an absent line that displaces a line takes its memory token at the displacement, so a replay that then ends short (its way unlocked or taken out of the mask meanwhile) has spent a token for nothing (*Gromwell-L2 architecture*, Way locking).
 - Which locked way a Load displaces is not visible at the ports, so the directed cases accept any displacement the pseudo-LRU order allows, and `top_lock_stream` never displaced a loaded line in its run (*Gromwell-L2 verification guide*, Way locking).
 - `top_lock_quota` sees a bank's Load entries only through their memory reads, so its quota check is a lower bound on the entries a bank holds (*Gromwell-L2 verification guide*, Way locking).
-- `make model` fails on time: on the loaded machine `pipe_drain` and `pipe_load` ran past the five-minute limit in their liveness checks after every invariant and cover had passed, and `pipe_load` has passed only in a run by hand without the limit (489 s), so neither is cut down yet (*Gromwell-L2 protocol models*).
+- `make model` fails on time: in its last full run, with the atomic configurations, `pipe_drain` and `pipe_load` ran past the five-minute limit in their liveness checks after every invariant and cover had passed, and `pipe_load` has passed only in a run by hand without the limit (489 s), so neither is cut down yet. The atomic configurations passed, except `msg_atomic_redo`, which found the fault that a clean line held through a failed atomic now fixes; the fixed model passed it in a run of that configuration alone, and `make model` was not run in full again (*Gromwell-L2 protocol models*).
+- The atomic configurations of the models use one or two operand slots, and leave out the refill error, the miss in a set with a retired way, the dirty line's double-bit error and the values the operations compute (*Gromwell-L2 protocol models*).
 - The pipeline model's `pipe_load` configuration leaves the four hand-off covers to `pipe_bank` and `pipe_drain`, because two Loads without Evicts cannot reach them (*Gromwell-L2 protocol models*).
 - A StashHint waits while any bank has a snoop queued for its core, so under steady snoops its hints can wait without limit and later ones are dropped. Hints are advisory, so only the stash is lost (*Gromwell-L2 architecture*, Core ingress and egress).
 - The full design meets 480 MHz only by the layout estimate, because synthesis leaves wide nets such as `merge_copy_r` and the tracker's `issue_r` for layout to buffer (*Gromwell-L2 architecture*, Budgets).
@@ -122,7 +125,13 @@ Limits of the design and its checks:
 - The memory interface and I/O port checks are bounded at 10, 14 and 11 cycles, because deeper or unbounded runs did not finish (*Gromwell-L2 verification guide*, Limits of the proofs).
 - The ingress proof covers one core's `gw_ingress_core` and proves delivery as safety only, because the shared streams were left to their assertions (*Gromwell-L2 verification guide*, Limits of the proofs).
 - `make formal` can fail on a heavily loaded machine, because its proofs have wall-clock limits (*Gromwell-L2 verification guide*, Limits of the proofs).
-- Mutation rows 46 and 66 are waived, the limit of two: row 46 disables an elaboration check that no legal depth trips, and row 66 only delays when the data array issues a command behind a copy, which no test observes (*Gromwell-L2 verification guide*, Mutation table).
+- Mutation rows 46 and 94 are waived, the limit of two: row 46 disables an elaboration check that no legal depth trips, and row 94 changes only the reset value of a register that no output shows in the cycle after reset. Neither is proved equivalent. Row 88 survives and is proved equivalent by eqy (`dv/mutants/equiv.sh 88`) (*Gromwell-L2 verification guide*, Mutation table).
+- The full design meets 480 MHz by the layout estimate with +1.0 ps on the design with far atomics (+50.0 ps on an earlier text of it, 320e0b3), from the egress's done queue into `rspdn_data_r`, which is less than the spread between texts that the synthesis notes give (*Gromwell-L2 architecture*, Budgets).
+- An atomic at the head of a core's wb channel whose bank has no free operand slot keeps that core's later PutMs and atomics to the bank behind it. Its requests pass it, because the ingress then offers the request instead. The message model has one or two operand slots and does not show this at eight (*Gromwell-L2 architecture*, Far atomics).
+- An atomic decided again after a double-bit error on a clean line keeps its response slot while it waits for a token, a victim and a writeback slot. No cycle of waits was found by reading, and none is proved (*Gromwell-L2 architecture*, Far atomics).
+- An atomic overtaking its core's Evict is shown at the top level only with the core's request channel held back by taking its credits, because the Evict sent beside the atomic reached the L2 first in every round of `top_at_states`; the bank unit test overtakes it directly (*Gromwell-L2 verification guide*, Far atomics).
+- No directed case meets an atomic with an Invalidate or a set and way operation, the tracker unit test's random traffic has no atomics, malformed atomics come only from directed cases, and the rule that an atomic hit on a prefetched line counts no PF_USEFUL is not checked at the ports (*Gromwell-L2 verification guide*, Far atomics).
+- The atomic throughput figures are measured at 16 sets per bank, the testbench's size (*Gromwell-L2 verification guide*, Far atomics).
 - The life bound assertion must stay off in tests that inject errors, because it cannot tell a corrected error from others (*Gromwell-L2 verification guide*, Life bound).
 - The `top_bound_*` tests catch starvation but not a slow path, because their bound at A = 31 is far above the lives seen (*Gromwell-L2 verification guide*, Life bound).
 - Some scoreboard outcomes stay open until a later read, because the ports cannot tell them apart (*Gromwell-L2 verification guide*, Limits of the simulation checks).
