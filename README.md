@@ -114,7 +114,6 @@ Limits of the design and its checks:
 - The pipeline model's `pipe_load` configuration leaves the four hand-off covers to `pipe_bank` and `pipe_drain`, because two Loads without Evicts cannot reach them (*Gromwell-L2 protocol models*).
 - A StashHint waits while any bank has a snoop queued for its core, so under steady snoops its hints can wait without limit and later ones are dropped. Hints are advisory, so only the stash is lost (*Gromwell-L2 architecture*, Core ingress and egress).
 - The full design meets 480 MHz only by the layout estimate, because synthesis leaves wide nets such as `merge_copy_r` and the tracker's `issue_r` for layout to buffer (*Gromwell-L2 architecture*, Budgets).
-- One bank after layout has +8.22 ps of setup slack, far below the spread between runs, because hold buffers on the port paths lie on the long paths too (*Gromwell-L2 architecture*, Budgets).
 - The one-owner rule is proved unbounded at two to five tracker entries only, because larger proofs have not closed, and `make formal_full` fails on its undecided 32-entry proof (*Gromwell-L2 verification guide*, Limits of the proofs).
 - No bound on a tracker entry's life is proved, because only its step properties close, at two entries (*Gromwell-L2 verification guide*, Limits of the proofs).
 - The memory interface and I/O port checks are bounded at 10, 14 and 11 cycles, because deeper or unbounded runs did not finish (*Gromwell-L2 verification guide*, Limits of the proofs).
