@@ -2244,10 +2244,10 @@ Far atomics
 Timing at sign-off
 ------------------
 
-The figures of this section are of the runs before the prefetcher was
-added. The README gives the worst slacks of the latest runs of
-``make synth`` and ``make pnr``, which met 480 MHz with more margin
-(+41.0 ps by the layout estimate, and +61.28 ps after layout of one bank).
+The figures of this section are of the runs before the prefetcher and far
+atomics were added. The README gives the worst slacks of the latest runs of
+``make synth`` and ``make pnr``, which met 480 MHz with +1.0 ps by the
+layout estimate and +52.88 ps after layout of one bank.
 
 The full design meets 480 MHz in ``make synth`` only by the layout estimate,
 which places the netlist and buffers its wide nets (+30.0 ps, from bit 17 to
