@@ -1537,6 +1537,12 @@ fields are checked on arrival. A malformed atomic is logged as a protocol
 error (channel 1, opcode 1, cause 3) and offered to its bank as
 ``OP_ATOMIC_BAD``, and a well-formed one as ``OP_ATOMIC``, each with its line
 address and core transaction id and with the same fairness as a PutM.
+The ingress keeps each core's wb messages to a bank in order, so an atomic
+whose bank has no free operand slot keeps the core's later PutMs and atomics
+to that bank behind it. It does not keep the core's requests behind it: each
+bank's flag of a free operand slot reaches the ingress one cycle late, and
+while it is low the ingress offers the core's request candidate in place of
+such an atomic.
 
 The bank admits ``OP_ATOMIC`` only when a tracker entry is free for the core
 (its reserved entries, then the pool under its partition's slot quota, as for
@@ -1598,13 +1604,20 @@ carries ``RSPDN_ATOMIC_DATA``, the atomic's transaction id and the error
 flag. The egress sends AtomicData from the slot as any two-beat data
 message.
 
-The line is released when the atomic's data command is committed to the
-queue, not when the array is written, and no CompAck is awaited. From then
+An atomic on a line that is dirty at its decision, and an atomic performed
+from the line buffer (after snoop data or a refill), releases its line when
+its data command is committed to the queue, not when the array is written,
+and no CompAck is awaited. From then
 on a successor on the line may issue and the way leaves the busy-way mask.
 The entry stays live until the done report of its data command and then
 frees with its operand slot. This is safe only because of the data array's
 row interlock, which holds the next command on the line until the atomic's
-write is done.
+write is done. An atomic on a line that is clean at its decision holds the
+line and its way until the done report, as a merge does, because its command
+can still end with the clean-base error below, and a second atomic decided
+in between would have its result discarded by the first one's unlist. A line
+stays dirty after its first atomic, so a counter shared by many cores runs
+with the release at commit.
 
 Errors follow the partial write. A refill error on a miss sends AtomicData
 with the error flag, logs MEM_READ and leaves the victim's way invalid, and a
@@ -1668,18 +1681,11 @@ targets under Budgets.
 Open points
 -----------
 
-The release at commit does not yet fit the redo of an atomic over a clean
-line. Such an atomic releases its line when its ``DC_ATOMIC`` is committed,
-but the command can still end with the clean-base error, after which the
-entry invalidates the way without a writeback. A second atomic on the line
-can be decided in between. If the first atomic's commit has marked the line
-dirty, the second is performed over the line with its double-bit error, and
-the first atomic's ``PASS_UNLIST`` then discards that result, which the
-second atomic's AtomicData reports as performed. If not, both commands end
-with the error and both entries run ``PASS_UNLIST`` on one way. Holding the
-line until the done report whenever ``clean_base`` is set, as a merge holds
-it, would close the case at the cost of a slower first atomic on each clean
-line. The design has not decided this.
+A failed clean-line atomic that is decided again keeps its response slot
+while it waits for a token, a victim and a writeback slot, so a bank's
+response slots can be held by such passes. No cycle of waits was found by
+reading, because a token's return never waits on a response slot, but none
+is proved.
 
 
 I/O-coherent port
