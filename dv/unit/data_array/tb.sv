@@ -2118,7 +2118,8 @@ module tb;
     wait_idle();
     check_line(116, 0, "counter after atomics with reads between");
     for (int i = 1; i < 6; i++) begin
-      check(at_results[$-i+1].old_value == at_results[$-i].old_value + 1,
+      check(at_results[at_results.size() - i].old_value ==
+            at_results[at_results.size() - i - 1].old_value + 1,
             "each atomic sees the one before it");
     end
 

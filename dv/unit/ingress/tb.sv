@@ -792,7 +792,13 @@ module tb;
       exp_err_core = '{3, 5, 6, 7};
       exp_err_chan = '{0, 1, 2, 1};
       exp_err_op   = '{int'(m.op), 0, int'(RSPUP_SNP_RESP_DATA_S), 1};
-      exp_err_addr = '{m.addr, w.addr, '0, a.addr};
+      // Push the addresses one by one, since the coverage build widened them
+      // in an assignment pattern
+      exp_err_addr.delete();
+      exp_err_addr.push_back(m.addr);
+      exp_err_addr.push_back(w.addr);
+      exp_err_addr.push_back('0);
+      exp_err_addr.push_back(a.addr);
     end
     wait_cycles(4);
     force_send = 0;
