@@ -67,11 +67,11 @@ Each figure was measured on this machine by the make target named, on the commit
 
 | Measurement | Target | Result | Make target (test) | Commit |
 |---|---|---|---|---|
-| Unloaded hit latency, request accepted to first data beat | at most 14 cycles | 14 cycles | `make regress` (`top_latency`) | 8a3f4b1 |
-| Hit bandwidth, eight cores, random hits, 20% rsp down backpressure | at least 85% of 128 bytes per cycle | 95.1% | `make regress` (`top_bandwidth`) | 8a3f4b1 |
-| Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make regress` (`top_isolation`) | 8a3f4b1 |
-| Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make regress` (`top_isolation`) | 8a3f4b1 |
-| Fairness, random misses of eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make regress` (`top_fairness`) | 8a3f4b1 |
+| Unloaded hit latency, request accepted to first data beat | at most 14 cycles | 14 cycles | `make regress` (`top_latency`) | 476620c |
+| Hit bandwidth, eight cores, random hits, 20% rsp down backpressure | at least 85% of 128 bytes per cycle | 95.1% | `make regress` (`top_bandwidth`) | 476620c |
+| Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make regress` (`top_isolation`) | 476620c |
+| Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make regress` (`top_isolation`) | 476620c |
+| Fairness, random misses of eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make regress` (`top_fairness`) | 476620c |
 | Clock of the full design (`SETS=512`, 1,139,556 cells), slow corner | 480 MHz, no negative slack | +1.0 ps by the layout estimate, met, from the egress's done queue `empty_r` into `rspdn_data_r`, and -1,016.0 ps with an ideal clock and wide nets unbuffered | `make synth` | 7dc8d51 |
 | One bank (`SETS=64`, 159,661 cells and 26 macros) after layout, slow corner setup | no negative slack | +52.88 ps, met, from the input `i_adm_core[231]` into the admission register `quota_ok_r[2]` | `make pnr` | 7dc8d51 |
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +34.14, +428.54 and +5.72 ps | `make pnr` | 7dc8d51 |
@@ -79,18 +79,18 @@ Each figure was measured on this machine by the make target named, on the commit
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 7dc8d51 |
 | Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke` passed | `make gls` | 7dc8d51 |
 | Stashed line at its target, full-line stash write hit | none stated | 15 cycles from the B handshake to the first DataE beat, for each of 8 lines | `make test` (`top_stash_measure`) | 6121cff |
-| Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.5% of lines (4,269 of 4,292), 99.4% of branches (1,223 of 1,230), 119 of 119 cover points, from the tests that passed | coverage part of `make regress`, run alone as `dv/coverage.sh` with no test skipped | d4d66db |
+| Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.5% of lines (4,528 of 4,552), 99.4% of branches (1,334 of 1,342), 143 of 143 cover points, from the 260 tests that passed, without the data array unit tests | coverage part of `make regress` | 476620c |
 | I/O partition at 16 lines per 1,024 cycles (BURST 4), full-line write misses | within the budget | 16 lines in each window after the first | `make test` (`top_io_write_budget_s1`) | eb3f9bf |
 | I/O port alone, 256-byte INCR bursts over four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 | `make test` (`top_io_throughput`) | 78188c4 |
-| Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own | 100% | 100% (256 of 256 L2 reads of the 1,024 loaded lines hit, no line of the working set read from memory after the Load) | `make regress` (`top_lock_measure`) | 8a3f4b1 |
-| I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | 8a3f4b1 |
+| Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own | 100% | 100% (256 of 256 L2 reads of the 1,024 loaded lines hit, no line of the working set read from memory after the Load) | `make regress` (`top_lock_measure`) | 476620c |
+| I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | 476620c |
 | `.ci/run` on two cores | passes within 90 minutes | met before far atomics: a run of a clean clone of 626bf17 pinned to two cores of the shared machine, at a load of 15 to 25 from other work, passed in 59 minutes 25 s. Not measured with far atomics, which add 22 tests to the CI list | `make ci` | 626bf17 |
-| Every test in both builds | passes | simulator 242 of 243 on bc5bc0a (`top_pf_seq` stopped at the 1,800 s limit at a load near 40); coverage build 241 of 243 on d4d66db (`top_pf_ctrl_live` failed, `top_pf_seq` stopped at the limit) | `make regress` | bc5bc0a, d4d66db |
+| Every test in both builds | passes | simulator 265 of 265 on 476620c; coverage build 260 of 265, with `top_pf_ctrl_live` (known issue), `top_bound_rsp_full_s2` (known issue, not traced) and three unit tests whose testbenches the coverage build did not take (`data_array`, `data_array_atomic`, `ingress_s2`), fixed in 5ac8f05 and then passed in both builds with `ingress` | `make regress` | 476620c, 5ac8f05 |
 | Sequential read of 4 MiB by one core, at most two reads outstanding, prefetching at DEGREE 4 and DISTANCE 32 against none (16 sets) | at most half the cycles, MISS_COUNT at most 10% of the lines | 0.239 (719,146 against 3,014,644 cycles), MISS_COUNT 3.12% (2,048 of 65,536) | `make test` (`top_pf_seq`, run alone with `+PF_SEQ_FULL`) | 99288f2 |
-| Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | bc5bc0a |
-| Memory reads of a partition at BW_RATE 64 and BW_BURST 4 streaming with prefetching | within its budget, prefetches counted | worst window after the first 68 reads against 89, 55.5 per window on average | `make regress` (`top_pf_budget`) | bc5bc0a |
-| Eight cores each keeping one atomic ADD outstanding on one shared counter | at least one atomic every 16 cycles | one every 9.00 cycles (middle 255 of 512), against one every 37.00 for the same increments as ReadUnique and a store in the L1 | `make test` (`top_at_contended`) | 476620c |
-| Atomics spread over the lines of one bank, eight cores | at least one atomic every 8 cycles in that bank | one every 5.00 cycles (middle 383 of 768) | `make test` (`top_at_bank`) | 476620c |
+| Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | 476620c |
+| Memory reads of a partition at BW_RATE 64 and BW_BURST 4 streaming with prefetching | within its budget, prefetches counted | worst window after the first 68 reads against 89, 55.5 per window on average | `make regress` (`top_pf_budget`) | 476620c |
+| Eight cores each keeping one atomic ADD outstanding on one shared counter | at least one atomic every 16 cycles | one every 9.00 cycles (middle 255 of 512), against one every 37.00 for the same increments as ReadUnique and a store in the L1 | `make regress` (`top_at_contended`) | 476620c |
+| Atomics spread over the lines of one bank, eight cores | at least one atomic every 8 cycles in that bank | one every 5.00 cycles (middle 383 of 768) | `make regress` (`top_at_bank`) | 476620c |
 
 The RTL is the same at 0625eaf and 8a3f4b1. The stash latency, I/O budget and I/O throughput rows were not measured again on the design with way locking, and the two-core `.ci/run` figure is of the design before it. The memory model behind the measurements has a fixed 60-cycle read latency. The worst slack of each unit is given in *Gromwell-L2 architecture*, Budgets.
 
@@ -104,6 +104,8 @@ A test that fails is listed here as "- `name`: reason" (or "- `name` in the cove
 
 
 - `top_pf_seq`: stopped at the 1,800 s wall-clock limit in the last `make regress`, at a load average near 40, after 699 CPU seconds. It passed in a run of its own (1,471 s). It runs only in `make regress` for its length.
+
+- `top_bound_rsp_full_s2` in the coverage build: at cycle 7509 core 0's AtomicData for line 0x21004 (SWAP, 4 bytes, offset 0) returned word 5 as core 6's store 112, where the scoreboard expected a value it could not name. It passed in the simulator. Not yet traced, so it may be a fault of the design or of the scoreboard's order of atomics and L1 stores.
 
 - `top_pf_ctrl_live` in the coverage build: at cycle 6824 it read PF_FILLS0 as 1 where its check expected 0. It passes in the simulator. Traced in its log: the case clears PF_FILLS about 100 cycles after the read whose event asked for one more prefetch, and that prefetch's fill, under the memory model's random latency of up to 120 cycles, lands after the clear, so the count of 1 is what the specification gives and the case's expectation of 0 is the fault. The fix, waiting for the prefetches to end before the clear, is a change of the testbench and is not made yet, because `make regress` could not run in full after it in the time left.
 
