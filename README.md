@@ -82,17 +82,17 @@ Each figure was measured on this machine by the make target named, on the commit
 | I/O port alone, 256-byte INCR bursts over four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 | `make test` (`top_io_throughput`) | 78188c4 |
 | Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own | 100% | 100% (256 of 256 L2 reads of the 1,024 loaded lines hit, no line of the working set read from memory after the Load) | `make regress` (`top_lock_measure`) | 8a3f4b1 |
 | I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | 8a3f4b1 |
-| `.ci/run` on two cores | passes within 90 minutes | not met: a run pinned to two cores of bc5bc0a beside a regression passed formal, lint, elab and 156 of 156 tests (61 minutes for the tests) and ended at 91 minutes in mutants on four moved rows, since fixed, before coverage | `make ci` | bc5bc0a |
+| `.ci/run` on two cores | passes within 90 minutes | met: a run of a clean clone of 626bf17 pinned to two cores of the shared machine, at a load of 15 to 25 from other work, passed in 59 minutes 25 s | `make ci` | 626bf17 |
 | Every test in both builds | passes | simulator 242 of 243 on bc5bc0a (`top_pf_seq` stopped at the 1,800 s limit at a load near 40); coverage build 241 of 243 on d4d66db (`top_pf_ctrl_live` failed, `top_pf_seq` stopped at the limit) | `make regress` | bc5bc0a, d4d66db |
 | Sequential read of 4 MiB by one core, at most two reads outstanding, prefetching at DEGREE 4 and DISTANCE 32 against none (16 sets) | at most half the cycles, MISS_COUNT at most 10% of the lines | 0.239 (719,146 against 3,014,644 cycles), MISS_COUNT 3.12% (2,048 of 65,536) | `make test` (`top_pf_seq`, run alone with `+PF_SEQ_FULL`) | 99288f2 |
 | Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | bc5bc0a |
 | Memory reads of a partition at BW_RATE 64 and BW_BURST 4 streaming with prefetching | within its budget, prefetches counted | worst window after the first 68 reads against 89, 55.5 per window on average | `make regress` (`top_pf_budget`) | bc5bc0a |
 
-The RTL is the same at 0625eaf and 8a3f4b1. The stash latency, I/O budget and I/O throughput rows were not measured again on the design with way locking, and the two-core `.ci/run` figure is of the design before it. The memory model behind the measurements has a fixed 60-cycle read latency. The worst slack of each unit is given in *Gromwell-L2 architecture*, Budgets.
+The RTL is the same at 0625eaf and 8a3f4b1. The stash latency, I/O budget and I/O throughput rows were not measured again on the design with way locking, and the two-core `.ci/run` figure is of 626bf17. The memory model behind the measurements has a fixed 60-cycle read latency. The worst slack of each unit is given in *Gromwell-L2 architecture*, Budgets.
 
 ## Release status
 
-This is release 1.0 with stashing of I/O writes, way locking and the prefetcher. Every feature of the requirements is built and tested at the top level. Of their later work, stashing, way locking and the prefetcher are built, and far atomics and the coherent uplink are not. In the last `make regress` (bc5bc0a) 242 of 243 tests passed in the simulator and `top_pf_seq` was stopped at the 1,800 s limit on the loaded machine; its coverage part failed every test that writes PF_CTRL, for a fault of the testbench fixed in d4d66db, and run again on d4d66db it passed 241 of 243 (see the known issues). `.ci/run` has not been shown within 90 minutes on two cores. One bank meets 480 MHz after layout at both corners, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
+This is release 1.0 with stashing of I/O writes, way locking and the prefetcher. Every feature of the requirements is built and tested at the top level. Of their later work, stashing, way locking and the prefetcher are built, and far atomics and the coherent uplink are not. In the last `make regress` (bc5bc0a) 242 of 243 tests passed in the simulator and `top_pf_seq` was stopped at the 1,800 s limit on the loaded machine; its coverage part failed every test that writes PF_CTRL, for a fault of the testbench fixed in d4d66db, and run again on d4d66db it passed 241 of 243 (see the known issues). `.ci/run` passed in 59 minutes 25 s on two cores of the shared machine (626bf17). One bank meets 480 MHz after layout at both corners, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
 
 ## Known issues
 
