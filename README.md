@@ -92,11 +92,11 @@ Each figure was measured on this machine by the make target named, on the commit
 | Eight cores each keeping one atomic ADD outstanding on one shared counter | at least one atomic every 16 cycles | one every 9.00 cycles (middle 255 of 512), against one every 37.00 for the same increments as ReadUnique and a store in the L1 | `make regress` (`top_at_contended`) | 476620c |
 | Atomics spread over the lines of one bank, eight cores | at least one atomic every 8 cycles in that bank | one every 5.00 cycles (middle 383 of 768) | `make regress` (`top_at_bank`) | 476620c |
 
-The RTL is the same at 0625eaf and 8a3f4b1. The stash latency, I/O budget and I/O throughput rows were not measured again on the design with way locking, and the two-core `.ci/run` figure is of the design before it. The memory model behind the measurements has a fixed 60-cycle read latency. The worst slack of each unit is given in *Gromwell-L2 architecture*, Budgets.
+The RTL is the same at 0625eaf and 8a3f4b1. The stash latency, I/O budget and I/O throughput rows were not measured again on the design with way locking, and the two-core `.ci/run` figure is of 626bf17. The memory model behind the measurements has a fixed 60-cycle read latency. The worst slack of each unit is given in *Gromwell-L2 architecture*, Budgets.
 
 ## Release status
 
-This is release 1.0 with stashing of I/O writes, way locking and the prefetcher. Every feature of the requirements is built and tested at the top level. Of their later work, stashing, way locking, the prefetcher and far atomics are built, and the coherent uplink is not. In the last `make regress` (bc5bc0a) 242 of 243 tests passed in the simulator and `top_pf_seq` was stopped at the 1,800 s limit on the loaded machine; its coverage part failed every test that writes PF_CTRL, for a fault of the testbench fixed in d4d66db, and run again on d4d66db it passed 241 of 243 (see the known issues). `.ci/run` has not been shown within 90 minutes on two cores. One bank meets 480 MHz after layout at both corners, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
+This is release 1.0 with stashing of I/O writes, way locking, the prefetcher and far atomics. Every feature of the requirements is built and tested at the top level. Of their later work, stashing, way locking, the prefetcher and far atomics are built, and the coherent uplink is not. In the last `make regress` (476620c) all 265 tests passed in the simulator, and the coverage build passed 260: `top_pf_ctrl_live` and `top_bound_rsp_full_s2` failed for faults of the testbench (see the known issues), and three unit tests could not run there until their testbenches were changed in 5ac8f05, after which every test of those two testbenches passed in both builds; `make regress` was not run in full again after that change. `.ci/run` passed in 59 minutes 25 s on two cores before far atomics (626bf17) and was not timed on two cores with them. One bank meets 480 MHz after layout at both corners, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate with +1.0 ps. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
 
 ## Known issues
 
@@ -105,7 +105,7 @@ A test that fails is listed here as "- `name`: reason" (or "- `name` in the cove
 
 - `top_pf_seq`: stopped at the 1,800 s wall-clock limit in the last `make regress`, at a load average near 40, after 699 CPU seconds. It passed in a run of its own (1,471 s). It runs only in `make regress` for its length.
 
-- `top_bound_rsp_full_s2` in the coverage build: at cycle 7509 core 0's AtomicData for line 0x21004 (SWAP, 4 bytes, offset 0) returned word 5 as core 6's store 112, where the scoreboard expected a value it could not name. It passed in the simulator. Not yet traced, so it may be a fault of the design or of the scoreboard's order of atomics and L1 stores.
+- `top_bound_rsp_full_s2` in the coverage build: at cycle 7509 the scoreboard rejected core 0's AtomicData for line 0x21004 (SWAP on word 0), which returned word 5 as core 6's store 112. It passes in the simulator. Traced in a copy with added traces: the bank performed the SWAP before a partial I/O write of word 5 that was queued behind it, as the row interlock requires, and every result reached the line. Core 2's later atomic on the line was answered first, because core 0 held back its rsp down credits, and the scoreboard placed the SWAP after the I/O write to explain it, since the two touch different bytes and both orders give that line. It then compared core 0's answer with the line after the I/O write. The fault is in the scoreboard, which must keep the earlier lines open when only I/O writes of other bytes lie between; that change of the testbench, tried in the copy, passes the run, and is not made yet because `make regress` could not run in full after it in the time left.
 
 - `top_pf_ctrl_live` in the coverage build: at cycle 6824 it read PF_FILLS0 as 1 where its check expected 0. It passes in the simulator. Traced in its log: the case clears PF_FILLS about 100 cycles after the read whose event asked for one more prefetch, and that prefetch's fill, under the memory model's random latency of up to 120 cycles, lands after the clear, so the count of 1 is what the specification gives and the case's expectation of 0 is the fault. The fix, waiting for the prefetches to end before the clear, is a change of the testbench and is not made yet, because `make regress` could not run in full after it in the time left.
 
