@@ -85,7 +85,7 @@ Each figure was measured on this machine by the make target named, on the commit
 | Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own | 100% | 100% (256 of 256 L2 reads of the 1,024 loaded lines hit, no line of the working set read from memory after the Load) | `make regress` (`top_lock_measure`) | 476620c |
 | I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | 476620c |
 | `.ci/run` on two cores | passes within 90 minutes | met before far atomics: a run of a clean clone of 626bf17 pinned to two cores of the shared machine, at a load of 15 to 25 from other work, passed in 59 minutes 25 s. Not measured with far atomics, which add 22 tests to the CI list | `make ci` | 626bf17 |
-| Every test in both builds | passes | simulator 265 of 265 on 476620c; coverage build 260 of 265, with `top_pf_ctrl_live` (known issue), `top_bound_rsp_full_s2` (known issue, not traced) and three unit tests whose testbenches the coverage build did not take (`data_array`, `data_array_atomic`, `ingress_s2`), fixed in 5ac8f05 and then passed in both builds with `ingress` | `make regress` | 476620c, 5ac8f05 |
+| Every test in both builds | passes | simulator 265 of 265 on 476620c; coverage build 260 of 265, with `top_pf_ctrl_live` (known issue), `top_bound_rsp_full_s2` (known issue, a fault of the scoreboard) and three unit tests whose testbenches the coverage build did not take (`data_array`, `data_array_atomic`, `ingress_s2`), fixed in 5ac8f05 and then passed in both builds with `ingress` | `make regress` | 476620c, 5ac8f05 |
 | Sequential read of 4 MiB by one core, at most two reads outstanding, prefetching at DEGREE 4 and DISTANCE 32 against none (16 sets) | at most half the cycles, MISS_COUNT at most 10% of the lines | 0.239 (719,146 against 3,014,644 cycles), MISS_COUNT 3.12% (2,048 of 65,536) | `make test` (`top_pf_seq`, run alone with `+PF_SEQ_FULL`) | 99288f2 |
 | Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | 476620c |
 | Memory reads of a partition at BW_RATE 64 and BW_BURST 4 streaming with prefetching | within its budget, prefetches counted | worst window after the first 68 reads against 89, 55.5 per window on average | `make regress` (`top_pf_budget`) | 476620c |
