@@ -323,6 +323,17 @@ module gw_ctrl_regs
                                               distance == '0 || 32'(distance) > PF_DISTANCE_MAX);
   end
 
+  // Return the written DISTANCE as the distance in use in the cycle after a
+  // PF_CTRLp write. The prefetcher loads it only at the end of that cycle,
+  // while a read takes its value in the setup phase.
+  logic [NUM_PARTS-1:0][PF_DISTANCE_WIDTH-1:0] pf_cur_distance;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      pf_cur_distance[p] = pf_ctrl_write_r[p] ? pf_ctrl_r[p].distance : i_pf_cur_distance[p];
+    end
+  end
+
   // Read value, map and write rules of the addressed register
   always_comb begin
     rd_value = '0;
@@ -468,7 +479,7 @@ module gw_ctrl_regs
             rd_value[PF_ADAPT_BIT]                           = pf_ctrl_r[index].adapt;
             rd_value[PF_DEGREE_LSB+:3]                       = pf_ctrl_r[index].degree;
             rd_value[PF_DISTANCE_LSB+:PF_DISTANCE_WIDTH]     = pf_ctrl_r[index].distance;
-            rd_value[PF_CUR_DISTANCE_LSB+:PF_DISTANCE_WIDTH] = i_pf_cur_distance[index];
+            rd_value[PF_CUR_DISTANCE_LSB+:PF_DISTANCE_WIDTH] = pf_cur_distance[index];
             writable                                         = 1'b1;
             refused                                          = pf_ctrl_bad;
           end
