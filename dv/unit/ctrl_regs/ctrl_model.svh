@@ -397,6 +397,7 @@ class ctrl_model;
       pf_adapt[p]    = data[1];
       pf_degree[p]   = data[6:4];
       pf_distance[p] = data[13:8];
+      cur_distance[p] = data[13:8];
       pf_writes[p]++;
       return 0;
     end

@@ -201,6 +201,14 @@ module tb;
     end
   end
 
+  // Load the distance in use as the prefetcher does, at the end of the
+  // cycle in which a PF_CTRLp write pulse reaches it
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (pf_ctrl_write[0][p] === 1'b1) pf_cur_distance[p] <= pf_ctrl[0][p].distance;
+    end
+  end
+
   function automatic void model_changed();
     irq_hold = IRQ_SETTLE;
   endfunction
@@ -1592,6 +1600,154 @@ module tb;
 `endif
   endtask
 
+  // Write a register and read one in the very next transfer, whose setup
+  // phase is the first cycle after the access phase of the write
+  task automatic write_next_read(logic [11:0] wr_addr, logic [31:0] data, logic [11:0] rd_addr);
+    bit    exp_err[DUTS];
+    string result;
+    for (int d = 0; d < DUTS; d++) exp_err[d] = model[d].write(wr_addr, data, 4'hF);
+    model_changed();
+
+    // Write
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = wr_addr;
+    pwdata  = data;
+    pstrb   = 4'hF;
+    pprot   = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    for (int d = 0; d < DUTS; d++) begin
+      if (pready[d] !== 1'b1 || pslverr[d] !== exp_err[d]) begin
+        errors++;
+        $error("ctrl_regs: dut %0d write %h to %h: PREADY %b PSLVERR %b, expected 1 %b", d, data,
+               wr_addr, pready[d], pslverr[d], exp_err[d]);
+      end
+    end
+
+    // Read with no idle cycle between
+    @(negedge clk);
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = rd_addr;
+    pwdata  = $urandom;
+    pstrb   = 4'($urandom);
+    pprot   = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    for (int d = 0; d < DUTS; d++) begin
+      if (pready[d] !== 1'b1) begin
+        errors++;
+        $error("ctrl_regs: dut %0d inserted a wait state", d);
+      end
+      result = model[d].read(rd_addr, prdata[d], pslverr[d]);
+      if (result != "") begin
+        errors++;
+        $error("ctrl_regs: dut %0d read of %h in the transfer after a write of %h to %h: %s", d,
+               rd_addr, data, wr_addr, result);
+      end
+    end
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    paddr   = 12'($urandom);
+    pwdata  = $urandom;
+  endtask
+
+  // Move the prefetcher's distance in use of a partition away from a value
+  task automatic move_cur_distance(int part, logic [5:0] avoid);
+    @(negedge clk);
+    pf_cur_distance[part] = ~avoid;
+    for (int d = 0; d < DUTS; d++) model[d].cur_distance[part] = ~avoid;
+  endtask
+
+  // Read back every register in the transfer after its write, and the
+  // registers that a write changes besides its own
+  task automatic test_next_read();
+    logic [31:0] values[$];
+    logic [11:0] addr;
+    logic [31:0] data;
+    int          other;
+    $display("ctrl_regs: reads in the transfer after a write");
+
+    // PF_CTRLp with EN set and clear, the distance in use first moved away
+    // from the new DISTANCE
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      addr = 12'h180 + 12'(4 * p);
+      values.delete();
+      values.push_back(pf_value(1, $urandom_range(0, 1), $urandom_range(1, 4), 1));
+      values.push_back(pf_value(1, $urandom_range(0, 1), $urandom_range(1, 4), 32));
+      values.push_back(pf_value(1, $urandom_range(0, 1), $urandom_range(1, 4), p + 9));
+      values.push_back(pf_value(1, $urandom_range(0, 1), $urandom_range(1, 4),
+                                $urandom_range(2, 31)));
+      values.push_back(pf_value(0, $urandom_range(0, 1), $urandom_range(0, 7), 0));
+      values.push_back(pf_value(0, $urandom_range(0, 1), $urandom_range(0, 7), 63));
+      values.push_back(pf_value(0, $urandom_range(0, 1), $urandom_range(0, 7), 2 * p + 3));
+      values.push_back(pf_value(0, $urandom_range(0, 1), $urandom_range(0, 7),
+                                $urandom_range(0, 63)));
+      values.push_back(pf_value(1, 0, 2, 33));
+      foreach (values[i]) begin
+        move_cur_distance(p, values[i][13:8]);
+        write_next_read(addr, values[i], addr);
+        reg_read(addr);
+      end
+
+      // Another partition read next keeps its own distance in use
+      other = (p + 3) % NUM_PARTS;
+      data  = pf_value(1, 1, 3, 5 + p);
+      move_cur_distance(other, model[0].pf_distance[other]);
+      write_next_read(addr, data, 12'h180 + 12'(4 * other));
+      reg_read(addr);
+    end
+    check_pf_pulses();
+
+    // Every mapped register, with no maintenance command started
+    foreach (mapped_addrs[i]) begin
+      data = random_data();
+      if (mapped_addrs[i] == 12'h200) data[31] = 1'b0;
+      write_next_read(mapped_addrs[i], data, mapped_addrs[i]);
+    end
+    check_outputs();
+
+    // Counters cleared by a write after a burst of events
+    counter_burst(30);
+    for (int p = 0; p < NUM_PARTS; p++) write_next_read(12'h320 + 12'(4 * p), $urandom,
+                                                        12'h320 + 12'(4 * p));
+    stash_burst(30);
+    write_next_read(12'h340, $urandom, 12'h340);
+    write_next_read(12'h344, $urandom, 12'h344);
+    lock_burst(30);
+    write_next_read(12'h348, $urandom, 12'h348);
+    pf_burst(60);
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      write_next_read(12'h360 + 12'(4 * p), $urandom, 12'h360 + 12'(4 * p));
+      write_next_read(12'h380 + 12'(4 * p), $urandom, 12'h380 + 12'(4 * p));
+    end
+
+    // Status, overflow and error counts cleared by a write after events
+    reg_write(12'h014, 32'h1FF);
+    for (int i = 0; i < 6; i++) error_cycle(SOURCES, 7);
+    repeat (3) @(negedge clk);
+    write_next_read(12'h400, $urandom, 12'h400);
+    write_next_read(12'h404, $urandom, 12'h404);
+    write_next_read(12'h010, 32'h0F0, 12'h010);
+    write_next_read(12'h010, 32'h1FF, 12'h43C);
+
+    // START read back in MNT_STATUS and MNT_COUNT
+    reg_write(12'h200, 32'h8000_0023);
+    finish_command();
+    write_next_read(12'h200, 32'h8000_0023, 12'h220);
+    finish_command();
+    write_next_read(12'h200, 32'h8000_0023, 12'h224);
+    finish_command();
+    reg_write(12'h010, 32'h1FF);
+    read_all();
+  endtask
+
   // Initialization status as banks finish their sweep
   task automatic test_init_status();
     $display("ctrl_regs: initialization status");
@@ -1707,6 +1863,7 @@ module tb;
     test_load_short();
     test_lock_replaced();
     test_prefetch();
+    test_next_read();
     test_random_traffic();
     check_pf_pulses();
     test_reset_mid_traffic();
