@@ -1509,7 +1509,11 @@ EN set is refused in the setup phase when DEGREE is outside 1 to 4 or
 DISTANCE outside 1 to 32. The register drives ``i_ctrl[p]`` of
 ``gw_prefetch``, and a taken write raises ``i_ctrl_write[p]`` for the one
 cycle after the access phase, in which the new value first reaches the
-prefetcher. Reads of CUR_DISTANCE take ``o_cur_distance[p]`` as it stands.
+prefetcher. The prefetcher loads the new DISTANCE into its distance in use
+only at the end of that cycle, while a read takes its value in the setup
+phase, so CUR_DISTANCE is read from the register's DISTANCE while
+``i_ctrl_write[p]`` is high and from ``o_cur_distance[p]`` otherwise. A read
+in the transfer right after the write thus returns the new distance.
 Each bank's event is sorted by kind and partition on its way into a register
 of ``gw_ctrl_counters``, so the adds behind it are as short as those of the
 StashHint counters.
@@ -2133,7 +2137,10 @@ and an assertion in ``gw_ctrl_regs`` checks this.
 
 ``gw_ctrl_regs`` decodes every write from the address taken in the setup
 phase and passes the two submodules a write strobe for each register they
-hold.
+hold. Every register, counter and status bit that a write changes is loaded
+at the end of the write's access phase, so a read in the next transfer
+returns the new value. CUR_DISTANCE is the only read value held in another
+unit (see Prefetcher, Control block).
 
 
 Reset and initialization
