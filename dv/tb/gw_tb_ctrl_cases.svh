@@ -1,6 +1,8 @@
 // Maintenance and control cases
 
   localparam logic [APB_ADDR_WIDTH-1:0] R_ID = 12'h000;
+  localparam logic [APB_ADDR_WIDTH-1:0] R_CONFIG = 12'h004;
+  localparam logic [APB_ADDR_WIDTH-1:0] R_INIT_STATUS = 12'h008;
   localparam logic [APB_ADDR_WIDTH-1:0] R_IRQ_STATUS = 12'h010;
   localparam logic [APB_ADDR_WIDTH-1:0] R_IRQ_ENABLE = 12'h014;
   localparam logic [APB_ADDR_WIDTH-1:0] R_CORE_PART = 12'h020;
@@ -118,6 +120,7 @@
         cfg.l1_sets = 16;
         cfg.max_cycles = 800000;
       end
+      "ctrl_readback": cfg.max_errors = 1000;
       "ctrl_errors": begin
         cfg.log_events = 1;
         cfg.evict_permille = 0;
@@ -139,6 +142,7 @@
       "ctrl_traffic": test_ctrl_traffic();
       "ctrl_counters": test_ctrl_counters();
       "ctrl_errors": test_ctrl_errors();
+      "ctrl_readback": test_ctrl_readback();
       default: known = 0;
     endcase
   endtask
@@ -483,4 +487,5 @@
   `include "gw_tb_ctrl_mnt.svh"
   `include "gw_tb_ctrl_part.svh"
   `include "gw_tb_ctrl_err.svh"
+  `include "gw_tb_ctrl_readback.svh"
   `include "gw_tb_lock.svh"
