@@ -161,7 +161,8 @@ Class or module          Role
 ``gw_tb_io_master``      AXI4 I/O master with every burst kind, its reference
                          memory and the response checks.
 ``gw_tb_io_scoreboard``  I/O checks against the cluster model.
-``gw_tb_apb``            APB driver for the registers and maintenance commands.
+``gw_tb_apb``            APB driver for the registers and maintenance commands,
+                         with single transfers or chains of back-to-back ones.
 ``gw_tb_stash``          StashHint checks and the stash counters.
 ``gw_tb_pf``             Port monitor for the prefetch rules, the PF_CTRL
                          register model and the counter check.
@@ -588,6 +589,15 @@ Test                     Stimulus and expected outcome
                          nothing, EN clear training nothing while first uses still
                          count, and EN set again continuing the stream's state.
                          PF_FILLS and PF_USEFUL clear on any write.
+``top_ctrl_readback``    Every RW register, PF_CTRL0 to PF_CTRL7 with EN set and
+                         clear, the write-to-clear counters, IRQ_STATUS and the
+                         read-only registers, each written and read in the very next
+                         transfer. The read must show the write (CUR_DISTANCE equal to
+                         DISTANCE, a counter zero), and a refused write must change
+                         nothing. A START is followed at once by MNT_STATUS (BUSY only),
+                         MNT_COUNT (at most 1), MNT_CTRL and refused range writes.
+                         ``top_ctrl_readback_full`` runs it with 512 sets. Neither
+                         runs a stream or the counter check.
 ``top_pf_lock``          WAY_LOCK 0x0003 and WAY_MASK0 0x000F. A Load of 128 lines into
                          partition 0 runs beside three streams of 64 lines (DEGREE 4,
                          DISTANCE 16), and three more streams follow. No loaded line is
@@ -836,7 +846,7 @@ reaches a core whose own atomic of the line is open.
 Test list and CI
 ================
 
-``dv/tests.list`` holds every test and seed, 265 lines. ``make test`` runs
+``dv/tests.list`` holds every test and seed, 267 lines. ``make test`` runs
 the CI list, which is the same on every machine. It is the list less the
 seeds named in ``dv/regress_only.txt``, under this rule:
 
@@ -853,7 +863,7 @@ of the RTL or the testbench lands. ``make test`` checks
 ``dv/regress_only.txt`` against the rule before it starts and fails on a
 name that the rule keeps. A new line of ``dv/tests.list`` runs in ``make
 ci`` unless its name is added to ``dv/regress_only.txt``, and no line is
-taken out of ``dv/tests.list``. The CI list holds 178 tests. These 87
+taken out of ``dv/tests.list``. The CI list holds 180 tests. These 87
 seeds run only in ``make regress``:
 
 ============================ ================ =========================
