@@ -589,7 +589,10 @@ Upgrade pending                             drops its copy (rule 13). The Upgrad
                                             the eviction, finds the line absent and is handled
                                             as ReadUnique (refill, then DataM).
 Evict followed at once by a request for     The request finds the Evict done, because a core's
-the same line                               requests to one bank are taken in order.
+the same line                               requests to one bank are admitted in order and
+                                            each waits behind the core's earlier messages for
+                                            its line. Requests for other lines can be decided
+                                            first.
 A request for the victim line of a miss     It waits until the eviction ends and then misses.
 A request for the line of a miss            It waits until the miss has ended with its CompAck.
 Two misses to one set                       They choose different victims. A miss that finds
@@ -845,9 +848,9 @@ values shown in the port table. Read ids are ``{bank bit, tracker entry}``
 (PA[6] of the line, then the 5-bit entry) and write ids are ``{bank bit, 0,
 writeback slot}``. Read and write ids are independent. No two reads with the
 same id are outstanding on a port, and the same holds for writes, so memory
-may return responses in any order across ids. The L2 keeps RREADY high except
-for short stalls and keeps BREADY high once initialization has ended. It sends
-the write data of a transfer in the order of the write addresses and never
+may return responses in any order across ids. The L2 keeps RREADY high once
+reset has ended and BREADY high once initialization has ended. It sends the
+write data of a transfer in the order of the write addresses and never
 before its address.
 
 A line is never read and written at the same time, and never written twice
@@ -1176,10 +1179,11 @@ as follows.
 * No stream of c covers G: the older stream of c (an unused one first) is
   replaced by an unconfirmed stream of G with last index i.
 * An unconfirmed stream covers G: an event at i = last + 1 confirms it
-  upwards and an event at i = last - 1 downwards, with the next line set to
-  i + 1 or i - 1. Any other event sets last to i.
+  upwards and an event at i = last - 1 downwards, with last set to i and the
+  next line set to i + 1 or i - 1. Any other event sets last to i.
 * A confirmed stream covers G: an event at or ahead of last in the stream's
-  direction moves last to i. An event behind last changes nothing.
+  direction moves last to i. An event behind last leaves the stream as it is,
+  and the stream then asks for lines as below.
 
 A stream that is confirmed after the event then asks for lines from its next
 line onwards in its direction, at most DEGREE of them, only lines no further

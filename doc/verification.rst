@@ -131,9 +131,8 @@ timing open:
 ``readings`` holds the cases that depend on a reading the specification
 leaves open, so that the other tests pass under either reading. It expects
 a line's tag to be the partition of CORE_PART when the event is taken, a
-next line equal to last to move past it as the specification states, an event
-behind last to ask for the lines that are still within the distance, an
-odd distance to be halved downwards, fills after the 256th of a cycle to
+next line equal to last to move past it as the specification states, an odd
+distance to be halved downwards, fills after the 256th of a cycle to
 count in the next window, ADAPT to count while EN is clear, and a write
 with EN clear to set CUR_DISTANCE to DISTANCE as written.
 
