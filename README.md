@@ -68,7 +68,7 @@ Each figure was measured on this machine by the make target named, on the commit
 | Measurement | Target | Result | Make target (test) | Commit |
 |---|---|---|---|---|
 | Unloaded hit latency, request accepted to first data beat | at most 14 cycles | 14 cycles | `make regress` (`top_latency`) | 476620c |
-| Hit bandwidth, eight cores, random hits, 20% rsp down backpressure | at least 85% of 128 bytes per cycle | 95.1% | `make regress` (`top_bandwidth`) | 476620c |
+| Hit bandwidth, eight cores, random hits, 20% rsp down backpressure (each core returns a consumed rsp down credit in a cycle with probability 0.8, with eight rsp down and four fwd credits per core) | at least 85% of 128 bytes per cycle | 95.1% | `make regress` (`top_bandwidth`) | 476620c |
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make regress` (`top_isolation`) | 476620c |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make regress` (`top_isolation`) | 476620c |
 | Fairness, random misses of eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make regress` (`top_fairness`) | 476620c |
