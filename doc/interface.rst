@@ -1290,13 +1290,15 @@ Registers
 =========
 
 The register block is an APB slave with 32-bit registers at word-aligned byte
-offsets. It inserts no wait states. PSLVERR is returned, and nothing changes,
-for an access to an unmapped or unaligned offset, a write with PSTRB other
-than 4'b1111, a write to a read-only register, and each refused write named in
-the tables. A read that gets PSLVERR returns zero. Reserved bits read as zero
+offsets. It inserts no wait states except in the reset case below. PSLVERR is
+returned, and nothing changes, for an access to an unmapped or unaligned
+offset, a write with PSTRB other than 4'b1111, a write to a read-only
+register, and each refused write named in the tables. A read that gets PSLVERR returns zero. Reserved bits read as zero
 and ignore writes. The register block works from the first cycle after reset.
 A transfer whose setup phase was sampled while ``i_rst_n`` was low completes
-with PSLVERR and changes nothing.
+with PSLVERR and changes nothing. Its access phase sees ``o_apb_pready`` low
+until the first edge that samples ``i_rst_n`` high, so it takes one wait
+state, and one more for each later edge in reset.
 
 Access types: RO is read-only, RW is read and write, W1C clears the bits
 written as one, WC clears the register on any write, and W1S starts an action
