@@ -126,7 +126,8 @@ timing open:
   holds a queue, so that the model follows every line. It assumes that the
   unit takes each event within 16 cycles and keeps a window's end 16
   cycles away from the training events of its partition. Lines of
-  different cores may enter a queue in either order.
+  different cores may enter a queue in either order. The traffic includes
+  events behind last, and the case fails if none of them asked for a line.
 
 ``readings`` holds the cases that depend on a reading the specification
 leaves open, so that the other tests pass under either reading. It expects

@@ -93,6 +93,25 @@ task automatic test_behind();
   end_case();
 endtask
 
+task automatic test_behind_asks();
+  begin_case("behind_asks", "an event behind last still asks within the distance");
+  write_ctrl(1, 1, 0, 1, 8);
+  train(1, pg(202), 10, none);
+  train(1, pg(202), 11, '{12});
+  train(1, pg(202), 5, '{13});
+  train(1, pg(202), 6, '{14});
+  train(1, pg(202), 3, '{15});
+
+  // Downwards, up to the distance from last and no further
+  write_ctrl(1, 1, 0, 3, 4);
+  train(1, pg(203), 40, none);
+  train(1, pg(203), 39, '{38, 37, 36});
+  train(1, pg(203), 45, '{35});
+  train(1, pg(203), 50, none);
+  train(1, pg(203), 38, '{34});
+  end_case();
+endtask
+
 task automatic test_page_end();
   begin_case("page_end", "no line past either end of a page");
   write_ctrl(5, 1, 0, 4, 32);
@@ -679,8 +698,8 @@ bit      core_active   [NUM_CORES];
 longint  events_sent;
 
 // Ordered traffic: the model trains on every event, so each core's events
-// are spaced, nothing is held, no event depends on an open reading, and no
-// window ends near a training event of its partition
+// are spaced, nothing is held, and no window ends near a training event of
+// its partition
 localparam int ORDER_GAP = 16;
 localparam int WINDOW_MARGIN = 16;
 bit      ordered;
@@ -772,7 +791,7 @@ task automatic random_cycle();
     else ev = make_event(PF_EV_MISS, c, addr, int'(model.core_part[c]));
     if (ordered) begin
       p = int'(model.core_part[c]);
-      if (model.is_open(ev) || cycle < window_block[p]) continue;
+      if (cycle < window_block[p]) continue;
       last_train[p] = cycle;
       walkers[c].idle_until = cycle + ORDER_GAP + $urandom_range(16);
     end
@@ -939,7 +958,7 @@ endtask
 // The model follows every line, in any order across the cores in each
 // bank's queue
 task automatic test_ordered();
-  longint cycles, lines_before;
+  longint cycles, lines_before, behind_before;
   if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 60000;
   begin_case("ordered", "spaced random traffic that the model follows line by line");
   ordered = 1;
@@ -948,6 +967,7 @@ task automatic test_ordered();
   model.lenient_tag = 1;
   events_sent = 0;
   lines_before = lines_taken;
+  behind_before = model.behind_asks;
   for (int p = 0; p < NUM_PARTS; p++) begin
     last_train[p] = -WINDOW_MARGIN - 1;
     window_block[p] = 0;
@@ -957,9 +977,11 @@ task automatic test_ordered();
   random_config(1);
   random_traffic(cycles, 1);
   quiet_check();
-  $display("prefetch: [%0d] %s: %0d events, %0d lines taken", cycle, case_name, events_sent,
-           lines_taken - lines_before);
+  $display("prefetch: [%0d] %s: %0d events, %0d lines taken, %0d events behind last asked",
+           cycle, case_name, events_sent, lines_taken - lines_before,
+           model.behind_asks - behind_before);
   if (lines_taken == lines_before) fail("no line was asked for");
+  if (model.behind_asks == behind_before) fail("no event behind last asked for a line");
   end_case();
   ordered = 0;
 endtask
@@ -1033,15 +1055,6 @@ task automatic test_readings();
   train(0, pg(201), 10, none);
   train(0, pg(201), 11, '{12, 13});
   train(0, pg(201), 14, '{15, 16});
-  end_case();
-
-  begin_case("readings_behind_asks", "an event behind last still asks within the distance");
-  write_ctrl(1, 1, 0, 1, 8);
-  train(1, pg(202), 10, none);
-  train(1, pg(202), 11, '{12});
-  train(1, pg(202), 5, '{13});
-  train(1, pg(202), 6, '{14});
-  train(1, pg(202), 3, '{15});
   end_case();
 
   throttle_setup("readings_halve_odd", "an odd distance is halved down, doubling stops at DISTANCE");

@@ -53,18 +53,17 @@ class pf_model;
   bit       lenient_tag;
   bit       no_drop;
 
-  // Events whose lines depend on a reading that the specification leaves
-  // open: lines asked for on an event behind last
-  int       open_readings;
+  // Events behind last that asked for lines, kept across resets
+  longint   behind_asks;
 
   function new();
+    behind_asks = 0;
     reset();
   endfunction
 
   function void reset();
     uses_made = 0;
     dropped = 0;
-    open_readings = 0;
     asked.delete();
     for (int p = 0; p < NUM_PARTS; p++) begin
       ctrl[p] = '0;
@@ -162,7 +161,7 @@ class pf_model;
     end
     streams[c][s].stamp = ++uses_made;
 
-    // Confirm, or move last
+    // Confirm, or move last unless the event is behind it
     behind = streams[c][s].confirmed && (index - streams[c][s].last) * streams[c][s].dir < 0;
     if (!streams[c][s].confirmed) begin
       if (index == streams[c][s].last + 1 || index == streams[c][s].last - 1) begin
@@ -188,30 +187,7 @@ class pf_model;
       ask(page, line, part_t'(p), ev.part);
       streams[c][s].next = line + streams[c][s].dir;
     end
-    if (behind && asked.size() != 0) open_readings++;
-  endfunction
-
-  // Whether an event would count in open_readings
-  function bit is_open(pf_event_t ev);
-    int c, p, index, next, last, dir;
-    page_t page;
-    if (ev.kind == PF_EV_FILL) return 0;
-    c = int'(ev.core);
-    p = int'(core_part[c]);
-    if (!ctrl[p].en) return 0;
-    page  = ev.addr[LINE_ADDR_WIDTH-1:6];
-    index = int'(ev.addr[5:0]);
-    for (int s = 0; s < PF_STREAMS_PER_CORE; s++) begin
-      if (streams[c][s].valid && streams[c][s].page == page && streams[c][s].confirmed) begin
-        last = streams[c][s].last;
-        dir  = streams[c][s].dir;
-        next = streams[c][s].next;
-        if ((index - last) * dir >= 0) return 0;
-        if ((next - last) * dir <= 0) next = last + dir;
-        return next >= 0 && next < PAGE_LINES && (next - last) * dir <= cur[p];
-      end
-    end
-    return 0;
+    if (behind && asked.size() != 0) behind_asks++;
   endfunction
 
   function int pending();
