@@ -126,14 +126,14 @@ timing open:
   holds a queue, so that the model follows every line. It assumes that the
   unit takes each event within 16 cycles and keeps a window's end 16
   cycles away from the training events of its partition. Lines of
-  different cores may enter a queue in either order.
+  different cores may enter a queue in either order. The traffic includes
+  events behind last, and the case fails if none of them asked for a line.
 
 ``readings`` holds the cases that depend on a reading the specification
 leaves open, so that the other tests pass under either reading. It expects
 a line's tag to be the partition of CORE_PART when the event is taken, a
-next line equal to last to move past it as the specification states, an event
-behind last to ask for the lines that are still within the distance, an
-odd distance to be halved downwards, fills after the 256th of a cycle to
+next line equal to last to move past it as the specification states, an odd
+distance to be halved downwards, fills after the 256th of a cycle to
 count in the next window, ADAPT to count while EN is clear, and a write
 with EN clear to set CUR_DISTANCE to DISTANCE as written.
 
