@@ -33,5 +33,10 @@ export PLACE_DENSITY ?= 0.60
 # Time the reset once the placer has built its tree
 export PRE_CTS_TCL = $(abspath $(GW_SYN_DIR)reset_timing.tcl)
 
+# Time the ports against the clock tree once it is built. The hook repairs
+# timing itself, because the flow's repair of that stage would run before it.
+export POST_CTS_TCL = $(abspath $(GW_SYN_DIR)cts_latency.tcl)
+export SKIP_CTS_REPAIR_TIMING = 1
+
 # Repair hold with a small margin at both corners
 export HOLD_SLACK_MARGIN ?= 10
