@@ -66,6 +66,16 @@ def main():
             check(f"worst {label} slack {corner} (ps)", value,
                   value is not None and value >= 0, ">= 0")
 
+    # Read the insertion delay that timed the ports of each corner
+    insertion = {v[0]: v[1:] for v in signoff.get("insertion", []) if len(v) == 4}
+    for corner in ("WC", "BC"):
+        try:
+            value, early, late = (float(x) for x in insertion[corner])
+        except (KeyError, ValueError):
+            value = early = late = None
+        check(f"port latency {corner} (ps)", value,
+              value is not None and 0 < early <= value <= late, "tree")
+
     # Read the equivalence result
     try:
         eq_rc = int(Path(eq_rc_file).read_text().strip())

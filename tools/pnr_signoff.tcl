@@ -5,8 +5,17 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
-# Report the worst slack of each corner and side, over all path groups
+# Read the procs that set the latency of the ports' virtual clocks
+source [file join [file dirname $::env(SDC_FILE)] port_latency.tcl]
+
+# Report the worst slack of each corner and side, over all path groups. Each
+# corner times its ports against its own clock tree: the virtual clocks take
+# the insertion delay of i_clk at that corner.
 foreach corner $::env(CORNERS) {
+  set latency_report $::env(REPORTS_DIR)/signoff_${corner}_latency.rpt
+  lassign [tree_insertion $corner $latency_report] early late insertion
+  set_port_latency $insertion $insertion
+  puts "signoff: insertion $corner $insertion $early $late"
   foreach side {max min} {
     set file $::env(REPORTS_DIR)/signoff_${corner}_${side}
     report_checks -path_delay $side -corner $corner -format slack_only > $file.txt
