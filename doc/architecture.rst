@@ -185,8 +185,7 @@ entry itself takes the message from those registers in the next cycle. In
 that cycle its outputs and its next state are formed from the new state, so
 every reader sees the entry as if it had been loaded in cycle 1, and the age
 order is handled in the same way (see the waits below). The admission ports
-therefore never reach the state of the 32 entries, whose paths would take on
-the hold buffers that the ports' short paths need.
+therefore never reach the state of the 32 entries.
 
 The bank registers the partition map, way masks, slot quotas and tracker
 timeout where they enter it, so that the input delay of those ports ends at a
@@ -2250,10 +2249,9 @@ Far atomics
 Timing at sign-off
 ------------------
 
-The figures of this section are of the runs before the prefetcher and far
-atomics were added. The README gives the worst slacks of the latest runs of
-``make synth`` and ``make pnr``, which met 480 MHz with +1.0 ps by the
-layout estimate and +52.88 ps after layout of one bank.
+The unit figures below are of the ``make synth`` runs before the prefetcher
+and far atomics were added, and the README gives the worst slack of the
+latest run. The layout figures are of the latest ``make pnr`` run.
 
 The full design meets 480 MHz in ``make synth`` only by the layout estimate,
 which places the netlist and buffers its wide nets (+30.0 ps, from bit 17 to
@@ -2286,19 +2284,94 @@ before the set reservation was added, and the worst path starting in the
 lookup pipeline is -264 ps now, so the commit stage is not shown to be as
 short as it was.
 
-One bank after ``make pnr`` meets 480 MHz at both corners with the least
-margin on paths from its ports. The ports carry an input budget of 625 ps
-and a minimum input delay of 5% of the period, while the clock reaches the
-registers several hundred ps after the edge, so every short path from a port
-needs hold buffers, and where the port's net also starts a long path those
-buffers lie on it. The run inserted 18,250 hold buffers (12,787 at clock tree
-synthesis and 5,463 after global routing) in 146,875 cells. The worst setup
-path at the slow corner runs from ``i_adm_core_valid`` into the admission
-quota register ``quota_ok_r`` (+8.22 ps), and the next 19 run from the rsp
-up port ``i_rspup`` into the line buffer's write data registers
-``lb_wr_data_r`` (+14.8 to +42.3 ps). That margin is far below the spread
-seen between runs, so a run with no change to the design could miss.
+Port constraints
+~~~~~~~~~~~~~~~~
 
+The constraints (``syn/constraints.sdc``) serve both ``make synth`` of the
+full design and ``make pnr`` of one bank. The clock ``i_clk`` has a period of
+2,083 ps (480 MHz), a setup uncertainty of 60 ps and a hold uncertainty of
+20 ps. Every data port has a budget of 30% of the period for the logic
+outside, and the hold limits assume that an input changes no earlier than
+5% of the period after the edge and that the register taking an output has
+no hold time:
+
+==================  ========  =========
+Port delay          Maximum   Minimum
+==================  ========  =========
+Inputs              624.9 ps  104.15 ps
+Outputs             624.9 ps  0 ps
+==================  ========  =========
+
+The registers that drive the inputs and take the outputs hang on the same
+clock tree as the bank's own, so the port delays count from the edge at
+those registers, not from the edge at ``i_clk``. They are referenced to the
+virtual clocks ``port_clk`` (input delays and the maximum output delay) and
+``output_hold_clk`` (the minimum output delay), of the same period, whose
+source latency stands for the insertion delay of the tree. Before the tree
+is built, ``i_clk`` has the same value as ideal latency (a nominal 300 ps),
+so synthesis and placement see the two cancel. After clock tree synthesis a
+hook of the layout (``syn/cts_latency.tcl``) measures the tree at each
+corner and sets the latency before it repairs timing, and the sign-off sets
+it again from the routed tree for each corner in turn
+(``syn/port_latency.tcl``). The insertion delay of a corner is taken as the
+middle of the earliest and the latest arrival of ``i_clk`` at the register
+clock pins, so a register outside is assumed to sit in the middle of the
+tree, and the clock uncertainty stands for its skew to the bank's registers.
+
+Repair takes one latency for all corners. It uses the slow corner's for
+``port_clk``, where setup is at stake, and the fast corner's for
+``output_hold_clk``, which would otherwise pad every output at the fast
+corner. Input hold at the fast corner and output hold at the slow corner
+therefore read better during repair than they are, and only the sign-off,
+which times each corner with its own insertion delay, shows them exactly.
+The hook also measures the tree on estimated wires. In the latest run it
+found 397.24 ps at WC and 254.54 ps at BC, and the routed tree came out 29
+and 26 ps earlier.
+
+A reference pin (``set_input_delay -reference_pin``) on a register's clock
+pin would follow each corner by itself, but it ties every port to one
+register, whose arrival moves with any local change of the tree and whose
+name differs between the bank and the full design. The virtual clocks work
+unchanged in synthesis and layout and need only the two scripts above.
+
+Layout of one bank
+~~~~~~~~~~~~~~~~~~
+
+``make pnr`` lays out one bank (``gw_bank`` at ``SETS=64``) and signs it off
+at the slow corner WC and the fast corner BC. In the latest run it was
+routed with no unrouted net and no DRC violation, and the routed netlist was
+proved equivalent to the RTL. It holds 26 macros and 146,049 standard cells,
+of which 4,107 are hold buffers (701 inserted after clock tree synthesis and
+3,406 after global routing). The insertion delays and worst slacks were:
+
+=======================  ==================================  ==================================
+Figure                   WC                                  BC
+=======================  ==================================  ==================================
+Insertion delay          367.98 ps (315.72 to 420.24 ps)     228.13 ps (199.35 to 256.92 ps)
+Worst setup              +119.41 ps, ``i_rspup[257]`` to     +446.61 ps, the same path
+                         ``o_putm_ready``
+Setup, port to register  +253.25 ps, ``i_rspup[257]`` to     +801.71 ps, ``i_fill_valid`` to
+                         ``lb_wr_data_r[0]``                 ``lb_wr_data_r[199]``
+Setup, register to port  +208.17 ps, ``s5_busy_r[1]`` to     +809.25 ps, to ``o_wb_slot_alloc``
+                         ``o_wb_slot_alloc``
+Setup, between           +156.89 ps, the tracker's           +1,108.47 ps, into the tracker's
+registers                ``alloc_r[14]`` to                  ``issue_r[19]``
+                         ``rsp_before_r[7][2]``
+Worst hold               +41.00 ps, ``s4_op_r[6]`` to        +9.20 ps, ``s2_op_r[51]`` to
+                         ``s5_op_r[6]``                      ``s3_op_r[51]``
+Hold, port to register   +79.70 ps, into                     +79.09 ps, into
+                         ``lb_wr_data_r[14]``                ``wd_strb_r[18]``
+Hold, register to port   +104.85 ps, ``pf_event_r[20]`` to   +34.51 ps, ``pf_event_r[24]`` to
+                         ``o_pf_event[20]``                  ``o_pf_event[24]``
+=======================  ==================================  ==================================
+
+The worst setup path of the slow corner runs through the bank from the rsp
+up port to the ready of the PutM port. Half the span of the tree is 52 ps at
+WC and 29 ps at BC, so a register outside at either end of the tree would
+move a port's slack by up to that much. At WC this is less than the setup
+uncertainty of 60 ps. At BC it is more than the hold uncertainty of 20 ps,
+and the worst port hold slacks there (+79.09 and +34.51 ps) leave room for
+it.
 
 Protocol models
 ===============
