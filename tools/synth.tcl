@@ -67,6 +67,11 @@ read_rtl {*}$rtl_args $files
 link_design
 read_sdc [setting GW_SDC]
 
+# Time the reset. The constraints leave i_rst_n untimed until the placer
+# buffers the net, and the layout estimate of synthesis buffers it in the same
+# way, so synthesis builds for its paths and counts them in the estimate.
+unset_path_exceptions -from [get_ports i_rst_n]
+
 # Build for the clock of the constraints. A unit built alone needs only its
 # timing, so it writes no stages and no netlist.
 set alone [expr {[setting GW_ALONE 0] eq "1"}]
@@ -87,6 +92,9 @@ report_design_area > $out/area.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 report_checks -path_count 20 -format full > $out/timing.rpt
 report_worst_slack -max > $out/slack.rpt
+
+# Report the paths from the reset on their own
+report_checks -from [get_ports i_rst_n] -path_count 20 -format full > $out/reset.rpt
 
 # Time the paths that end in each unit, and those that start in it. Only
 # registers and macros keep the names of their unit in the flat netlist.

@@ -47,6 +47,25 @@ def worst_path(path):
     return float(end.group(2)), start.group(1), end.group(1)
 
 
+def reset_slack(out, layout_slack):
+    """Worst slack from i_rst_n, by the layout estimate and with an ideal clock.
+
+    The estimate lists only the latest paths from ports. Where none of them
+    starts at i_rst_n, its paths are known only to be no later than the
+    worst path of the estimate, which counts them.
+    """
+    slack, start, end = worst_path(out / "reset.rpt")
+    if start != "i_rst_n":
+        fail(f"the worst path of reset.rpt starts at {start}, not at i_rst_n")
+    listed = [float(value) for value in re.findall(
+        r"^Path from i_rst_n to \S+: .*, slack (-?[\d.]+)$", read(out / "estimate.rpt"), re.M)]
+    if listed:
+        estimate = f"{min(listed):.1f}"
+    else:
+        estimate = f"at least {layout_slack:.1f} (no path from i_rst_n listed in estimate.rpt)"
+    return estimate, slack, end
+
+
 def cell_name(pin):
     """Register or macro of a pin, without the cell kind that synthesis adds."""
     name = pin.rsplit("/", 1)[0]
@@ -124,6 +143,7 @@ def main():
     worst = float(figures["worst slack"]) if figures["worst slack"] != "none" else None
     if worst is None:
         fail("no path was timed")
+    reset_estimate, reset_worst, reset_end = reset_slack(out, layout_slack)
     lines = [
         "Synthesis at the slow corner (SS, 0.63 V, 100 C), clock 2083 ps (480 MHz)",
         f"cells                 {figures['cells']}",
@@ -132,6 +152,9 @@ def main():
         f"worst slack, layout estimate (ps)      {layout_slack:.1f}",
         f"worst slack, ideal clock, wide nets unbuffered (ps)  {worst:.1f}",
         f"total negative slack, ideal clock (ps) {figures['total negative slack']}",
+        f"worst slack from i_rst_n, layout estimate (ps)  {reset_estimate}",
+        f"worst slack from i_rst_n, ideal clock (ps)      {reset_worst:.1f}",
+        f"worst path from i_rst_n, ideal clock: i_rst_n -> {cell_name(reset_end)}",
     ]
     for name in sorted(macros):
         lines.append(f"macro {name:22s}{macros[name]}")
@@ -142,7 +165,8 @@ def main():
     (out / "summary.txt").write_text(summary)
     print(summary, end="")
     # Judge the clock by the layout estimate, which buffers wide nets as the
-    # layout will. The ideal-clock slack leaves them unbuffered.
+    # layout will. The ideal-clock slack leaves them unbuffered. The estimate
+    # counts the paths from i_rst_n too.
     if layout_slack < 0:
         fail("the clock of 480 MHz is missed (paths in timing.rpt, estimate.rpt and units/)")
     print("synth: PASS, 480 MHz met at the slow corner")
