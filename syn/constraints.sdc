@@ -32,6 +32,7 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
 # The reset reaches every register through one unbuffered net until the
-# placer's repair step builds its tree. Leave it untimed until then, and the
-# layout's pre-clock-tree hook times it from that point on.
+# placer's repair step builds its tree. Leave it untimed until then. The
+# layout's pre-clock-tree hook times it from that point on, and synthesis times
+# it throughout, because its layout estimate buffers the net.
 set_false_path -from [get_ports i_rst_n]
