@@ -2286,6 +2286,17 @@ before the set reservation was added, and the worst path starting in the
 lookup pipeline is -264 ps now, so the commit stage is not shown to be as
 short as it was.
 
+``make synth`` times the release of the reset as well. The constraints leave
+``i_rst_n`` untimed until the placer has buffered the net, and synthesis
+takes that exception back because its layout estimate buffers the net in the
+same way. The reset runs from the port to every register of the design with
+no register stage on the way, so each of its paths starts at the port's input
+delay. The estimate of the whole design counts these paths, and the summary
+of ``make synth`` gives the worst of them by the estimate, where the estimate
+lists one, and with an ideal clock. Like every path from a port, a reset path
+gains the part of the clock tree's latency that the estimate counts at the
+ports, because the input delay is taken from the ideal clock edge.
+
 One bank after ``make pnr`` meets 480 MHz at both corners with the least
 margin on paths from its ports. The ports carry an input budget of 625 ps
 and a minimum input delay of 5% of the period, while the clock reaches the
