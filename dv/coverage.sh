@@ -15,7 +15,7 @@ start=$SECONDS
 list="$out/tests.list"
 grep -v '^\s*\(#\|$\)' "$full_list" >"$list"
 if [ -n "$skip" ]; then
-  awk 'NR == FNR { if ($0 !~ /^#/ && NF) drop[$1] = 1; next } !($1 in drop)' "$skip" "$list" \
+  awk 'FILENAME == ARGV[1] { if ($0 !~ /^#/ && NF) drop[$1] = 1; next } !($1 in drop)' "$skip" "$list" \
     >"$list.kept"
   mv "$list.kept" "$list"
   echo "coverage: $(grep -cv '^\s*\(#\|$\)' "$full_list") tests in $full_list," \
