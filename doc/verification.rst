@@ -937,6 +937,30 @@ unrolled build. Verilator counts no line for a continuous assignment, so the
 SECDED and ECC blocks have no line points. ``top_random_init`` runs from
 zero state in this build.
 
+Exclusions
+----------
+
+``dv/coverage_exclusions.txt`` lists the lines that no test can reach and
+the cover points that may stay unmet, each with its reason. An unmet cover
+point is given as ``cover:name``. A block of lines is given by its file and
+the text of each of its lines after a ``|``, not by line numbers, and the
+comparison ignores leading and trailing blanks:
+
+::
+
+   rtl/bank/gw_protocol.sv default arm of the first-pass case, whose items name every bank operation code
+   | default: begin
+   | end
+
+The report finds that text in the file and leaves out the lines and
+branches of the lines found, which it prints with each reason. It fails when
+the text is not in the file, when it occurs more than once and when it
+leaves out no coverage point, so an exclusion cannot slide onto other code
+as the file changes. When you change excluded code, you change its text in
+the list to match. The check compares text only, so after a change around an
+excluded block, such as a new item of that case, you also check that its
+reason still holds.
+
 Skip list
 ---------
 

@@ -42,29 +42,63 @@ def span_lines(point):
 
 
 def read_exclusions(path):
-    """Line ranges per file and unmet cover points, each with its reason."""
-    excluded = collections.defaultdict(list)
+    """Excluded line ranges per file and unmet cover points, each with its reason.
+
+    A line exclusion names a file and its reason, and the lines after it that
+    begin with "|" give the text of the excluded lines. That text must occur
+    exactly once in the file, so the exclusion cannot slide onto other code.
+    """
+    entries = []
     unmet = {}
-    count = 0
+    entry = None
     with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.strip()
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
             if not line or line.startswith("#"):
                 continue
+            if line.startswith("|"):
+                if entry is None:
+                    sys.exit(f"coverage: text on line {number} of {path} follows no file exclusion")
+                entry[2].append(line[1:].strip())
+                continue
             fields = line.split(None, 1)
-            where = fields[0]
-            if len(fields) < 2 or ":" not in where:
-                sys.exit(f"coverage: exclusion on line {number} lacks a place or a reason")
-            source, _, lines = where.rpartition(":")
-            if source == "cover":
-                unmet[lines] = fields[1]
+            if len(fields) < 2:
+                sys.exit(f"coverage: exclusion on line {number} of {path} lacks a reason")
+            entry = None
+            if fields[0].startswith("cover:"):
+                unmet[fields[0].removeprefix("cover:")] = fields[1]
             else:
-                first, _, last = lines.partition("-")
-                if not first.isdigit() or not (last or first).isdigit():
-                    sys.exit(f"coverage: exclusion on line {number} has no line range: {where}")
-                excluded[source].append((int(first), int(last or first), fields[1], where))
-            count += 1
-    return excluded, unmet, count
+                entry = (number, fields[0], [], fields[1])
+                entries.append(entry)
+
+    # Find each excluded text in its file
+    excluded = collections.defaultdict(list)
+    errors = []
+    for number, source, text, reason in entries:
+        place = f"exclusion on line {number} of {path} ({source})"
+        try:
+            with open(source, encoding="latin-1") as handle:
+                lines = [line.strip() for line in handle]
+        except OSError as error:
+            errors.append(f"coverage: {place}: {error.strerror}")
+            continue
+        found = [index + 1 for index in range(len(lines) - len(text) + 1)
+                 if text and lines[index:index + len(text)] == text]
+        if len(found) == 1:
+            first, last = found[0], found[0] + len(text) - 1
+            excluded[source].append((first, last, reason, f"{source}:{first}-{last}"))
+        elif not text:
+            errors.append(f"coverage: {place} gives no excluded lines")
+        elif not found:
+            starts = [index + 1 for index, line in enumerate(lines) if line == text[0]]
+            errors.append(f"coverage: {place}: its {len(text)} lines are not in the file, "
+                          f"its first line {text[0]!r} is at lines {starts or 'none'}")
+        else:
+            errors.append(f"coverage: {place}: its {len(text)} lines are found "
+                          f"{len(found)} times, at lines {found}")
+    if errors:
+        sys.exit("\n".join(errors))
+    return excluded, unmet, len(entries) + len(unmet)
 
 
 def is_excluded(excluded, used, source, line):
@@ -82,8 +116,8 @@ def ratio(covered, count):
 
 def main():
     data, exclusion_file, gaps_file = sys.argv[1:4]
-    points = read_points(data)
     excluded, unmet, exclusion_count = read_exclusions(exclusion_file)
+    points = read_points(data)
     used = set()
 
     # Merge instances, so a point counts once per place in the source
@@ -175,10 +209,12 @@ def main():
         print(f"coverage: {kind} {percent:.1f}% ({covered} of {count}), limit {LIMIT}%: {verdict}")
         if verdict == "FAIL":
             status = 1
-    stale = [where for ranges in excluded.values() for *_, where in ranges if where not in used]
-    for where in stale:
-        print(f"coverage: exclusion {where} matches no coverage point")
-        status = 1
+    for *_, reason, where in (entry for ranges in excluded.values() for entry in ranges):
+        if where in used:
+            print(f"coverage: lines {where} excluded: {reason}")
+        else:
+            print(f"coverage: exclusion {where} matches no coverage point")
+            status = 1
     print(f"coverage: {exclusion_count} exclusions, each with its reason in the exclusion list")
     return status
 
