@@ -2256,40 +2256,36 @@ Far atomics
 Timing at sign-off
 ------------------
 
-The unit figures below are of the ``make synth`` runs before the prefetcher
-and far atomics were added, and the README gives the worst slack of the
-latest run. The layout figures are of the latest ``make pnr`` run.
+The figures of this section are of the latest ``make synth`` and
+``make pnr`` runs, which the README's results name.
 
 The full design meets 480 MHz in ``make synth`` only by the layout estimate,
-which places the netlist and buffers its wide nets (+30.0 ps, from bit 17 to
-bit 31 of a tracker entry's state register ``s_r``). With an ideal clock and
-wide nets unbuffered it misses by 970 ps. The table gives the worst slack by
-unit in that view, from the run that the README's results name. A path
-between two units counts for both.
+which places the netlist and buffers its wide nets (+42.0 ps, from the
+atomic ALU's operand register ``old_r`` to its result ``o_value``). With an
+ideal clock and wide nets unbuffered it misses by 1,191 ps. The table gives
+the worst slack by unit in that view. A path between two units counts for
+both.
 
-==================== ======== ========== ===============================================
-Unit                 Ending   Starting   Worst path ending in the unit
-==================== ======== ========== ===============================================
-Data array           -970 ps  -970 ps    ``merge_copy_r`` to a data macro's write data
-Lookup pipeline      -429 ps  -264 ps    the tracker's ``issue_r`` to ``s2_rel_r``
-Tracker              -328 ps  -429 ps    ``issue_r`` back to itself
-I/O port             -310 ps  -310 ps    read side ``split_active_r`` to ``split_line_r``
-Core ingress         -214 ps  -214 ps    an rsp up slice's ``rd_ptr_r`` to a core's
-                                         ``wb_owed_r``
-Egress               -191 ps  -191 ps    ``rspdn_last_r`` to ``rspdn_data_r``
-Bandwidth regulator  -134 ps  -134 ps    ``over_r`` to ``level_r``
-Memory interface     -83 ps   -83 ps     a refill queue's ``rd_ptr_r`` to its
-                                         ``empty_r``
-Maintenance engine   -36 ps   +339 ps    the I/O port's write queue ``rd_ptr_r`` to
-                                         ``valid_r``
-Control block        -24 ps   -24 ps     ``evt_valid_r`` to ``tag_corr_count_r``
-==================== ======== ========== ===============================================
-
-No path from the commit result register ``s6_res_r`` is the worst of any
-unit. The worst path from that register was -157 ps with an ideal clock
-before the set reservation was added, and the worst path starting in the
-lookup pipeline is -264 ps now, so the commit stage is not shown to be as
-short as it was.
+==================== ========= ========== ===============================================
+Unit                 Ending    Starting   Worst path ending in the unit
+==================== ========= ========== ===============================================
+Data array           -1191 ps  -1191 ps   the data command queue's ``rd_ptr_r`` to a data
+                                          macro's write data
+Tracker              -555 ps   -555 ps    ``alloc_r`` to an entry's state ``s_r``
+Lookup pipeline      -429 ps   -95 ps     the tracker's ``issue_r`` to ``s2_rel_r``
+Prefetcher           -259 ps   -259 ps    ``update_core_r`` to ``streams_r``
+Egress               -160 ps   -160 ps    ``cut_core_r`` to ``rspdn_data_r``
+Memory interface     -131 ps   -131 ps    a refill queue's ``rd_ptr_r`` to another
+                                          queue's ``empty_r``
+Core ingress         -109 ps   -109 ps    a wb order queue's ``rd_ptr_r`` to a PutM
+                                          job queue
+Bandwidth regulator  -106 ps   -106 ps    ``over_r`` to ``level_r``
+I/O port             -65 ps    -65 ps     read side ``r_seq_r`` to a buffer's
+                                          ``rd_data_r``
+Control block        -60 ps    -60 ps     ``pf_fill_r`` to ``pf_fills_count_r``
+Maintenance engine   +18 ps    +334 ps    an ingress wb order queue's ``rd_ptr_r`` to
+                                          ``valid_r``
+==================== ========= ========== ===============================================
 
 ``make synth`` times the release of the reset as well. The constraints leave
 ``i_rst_n`` untimed until the placer has buffered the net, and synthesis
@@ -2298,7 +2294,8 @@ same way. The reset runs from the port to every register of the design with
 no register stage on the way, so each of its paths starts at the port's input
 delay. The estimate of the whole design counts these paths, and the summary
 of ``make synth`` gives the worst of them by the estimate, where the estimate
-lists one, and with an ideal clock.
+lists one, and with an ideal clock. In the latest run they were +111.5 ps by
+the estimate and +254.2 ps with an ideal clock.
 
 Port constraints
 ~~~~~~~~~~~~~~~~
@@ -2341,8 +2338,8 @@ corner. Input hold at the fast corner and output hold at the slow corner
 therefore read better during repair than they are, and only the sign-off,
 which times each corner with its own insertion delay, shows them exactly.
 The hook also measures the tree on estimated wires. In the latest run it
-found 397.24 ps at WC and 254.54 ps at BC, and the routed tree came out 29
-and 26 ps earlier.
+found 414.81 ps at WC and 259.29 ps at BC, and the routed tree came out 56
+and 45 ps earlier.
 
 A reference pin (``set_input_delay -reference_pin``) on a register's clock
 pin would follow each corner by itself, but it ties every port to one
@@ -2356,38 +2353,30 @@ Layout of one bank
 ``make pnr`` lays out one bank (``gw_bank`` at ``SETS=64``) and signs it off
 at the slow corner WC and the fast corner BC. In the latest run it was
 routed with no unrouted net and no DRC violation, and the routed netlist was
-proved equivalent to the RTL. It holds 26 macros and 146,049 standard cells,
-of which 4,107 are hold buffers (701 inserted after clock tree synthesis and
-3,406 after global routing). The insertion delays and worst slacks were:
+proved equivalent to the RTL. It holds 26 macros and 144,017 standard cells,
+of which 2,121 are hold buffers (1,583 inserted after clock tree synthesis
+and 538 after global routing). The insertion delays and worst slacks were:
 
 =======================  ==================================  ==================================
 Figure                   WC                                  BC
 =======================  ==================================  ==================================
-Insertion delay          367.98 ps (315.72 to 420.24 ps)     228.13 ps (199.35 to 256.92 ps)
-Worst setup              +119.41 ps, ``i_rspup[257]`` to     +446.61 ps, the same path
-                         ``o_putm_ready``
-Setup, port to register  +253.25 ps, ``i_rspup[257]`` to     +801.71 ps, ``i_fill_valid`` to
-                         ``lb_wr_data_r[0]``                 ``lb_wr_data_r[199]``
-Setup, register to port  +208.17 ps, ``s5_busy_r[1]`` to     +809.25 ps, to ``o_wb_slot_alloc``
-                         ``o_wb_slot_alloc``
-Setup, between           +156.89 ps, the tracker's           +1,108.47 ps, into the tracker's
-registers                ``alloc_r[14]`` to                  ``issue_r[19]``
-                         ``rsp_before_r[7][2]``
-Worst hold               +41.00 ps, ``s4_op_r[6]`` to        +9.20 ps, ``s2_op_r[51]`` to
-                         ``s5_op_r[6]``                      ``s3_op_r[51]``
-Hold, port to register   +79.70 ps, into                     +79.09 ps, into
-                         ``lb_wr_data_r[14]``                ``wd_strb_r[18]``
-Hold, register to port   +104.85 ps, ``pf_event_r[20]`` to   +34.51 ps, ``pf_event_r[24]`` to
-                         ``o_pf_event[20]``                  ``o_pf_event[24]``
+Insertion delay          358.93 ps (323.19 to 394.67 ps)     214.13 ps (193.04 to 235.23 ps)
+Worst setup              +138.40 ps, ``i_rspup[257]`` to     +462.04 ps, the same path
+                         ``o_rspup_ready``
+Setup, into a register   +175.72 ps, the tracker's           +840.48 ps, ``i_adm_core[43]`` to
+                         ``alloc_r[15]`` to ``issue_r[17]``  the admission's ``quota_ok_r[9]``
+Worst hold               +36.62 ps, the data array's         +8.44 ps, the data array's
+                         ``cor_ctl_r[24]`` to                ``sel_ctl_r[28]`` to
+                         ``out_ctl_r[24]``                   ``cor_ctl_r[28]``
+Hold, register to port   +95.48 ps, to ``o_pf_event[6]``     +28.49 ps, to ``o_pf_event[34]``
 =======================  ==================================  ==================================
 
 The worst setup path of the slow corner runs through the bank from the rsp
-up port to the ready of the PutM port. Half the span of the tree is 52 ps at
-WC and 29 ps at BC, so a register outside at either end of the tree would
+up port to the ready of the same port. Half the span of the tree is 36 ps at
+WC and 21 ps at BC, so a register outside at either end of the tree would
 move a port's slack by up to that much. At WC this is less than the setup
 uncertainty of 60 ps. At BC it is more than the hold uncertainty of 20 ps,
-and the worst port hold slacks there (+79.09 and +34.51 ps) leave room for
-it.
+and the worst port hold slack there (+28.49 ps) leaves room for it.
 
 Protocol models
 ===============
