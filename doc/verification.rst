@@ -630,10 +630,21 @@ scoreboard places it in one of two ways:
   the line held since the atomic was sent when only I/O writes followed it,
   which are then applied again over the atomic's result.
 
-An atomic that was placed before its AtomicData arrived must return exactly
-the line as it was before it. Each mismatch is reported with the first word
-that differs, and the model then continues from the returned line. An I/O
-read may see the line with up to three open atomics performed.
+An atomic that was placed before its AtomicData arrived must return the line
+as it was before it. It may instead return a line held earlier when only I/O
+writes lie between that give the same line in either order, such as writes
+of other bytes, because the search takes one of two equal orders. The
+atomic is then moved ahead of those writes. In ``top_bound_rsp_full_s2``
+(coverage build) a SWAP of word 0 is answered after a later atomic on its
+line, and returns word 5 from before a partial I/O write that the search
+had placed ahead of the SWAP.
+
+In both placements a line between that data leaving the L2 showed (a grant,
+a memory write or the data that placed an atomic) must also occur in the
+new order, so an answer that matches no order of the writes still fails.
+Each mismatch is reported with the first word that differs, and the model
+then continues from the returned line. An I/O read may see the line with up
+to three open atomics performed.
 
 AtomicData must answer an atomic of that core and id, and an atomic must be
 answered by AtomicData alone. The L1 agent sends no CompAck for it, and the

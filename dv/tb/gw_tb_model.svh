@@ -152,6 +152,7 @@ class gw_tb_model;
     bit performed;
     bit answering;
     line_data_t prior;
+    int prior_step;
     longint sent;
     int first_step;
   } at_open_t;
@@ -159,10 +160,12 @@ class gw_tb_model;
 
   // Values the line took while atomics were open, oldest first, with the
   // I/O write that made each, so that an atomic performed ahead of I/O
-  // writes can still be placed
+  // writes can still be placed. A value that data leaving the L2 showed is
+  // marked seen, because no atomic can then be moved ahead of it.
   typedef struct {
     line_data_t value;
     bit by_io;
+    bit seen;
     io_piece_t piece;
     longint cycle;
   } at_step_t;
@@ -184,7 +187,7 @@ class gw_tb_model;
 
   // Atomics answered, in the order of their AtomicData
   tb_atomic_rec_t at_log[$];
-  longint at_performed, at_errors, at_seen_early, at_placed_late, at_noop_placed, at_dropped;
+  longint at_performed, at_errors, at_seen_early, at_placed_late, at_noop_placed, at_dropped, at_moved;
   longint at_ops[AT_OPS][2];
 
   // Stash hint checks
@@ -256,6 +259,7 @@ class gw_tb_model;
       at_step_t step;
       step.value = d;
       step.by_io = at_io_change;
+      step.seen = 0;
       step.piece = at_io_piece;
       step.cycle = cycle;
       at_steps[a].push_back(step);
@@ -585,6 +589,7 @@ class gw_tb_model;
       io_commit(a, found);
       io_commit_earlier(id, serial);
     end
+    if (value_of(a) === seen) at_mark_seen(a);
     return found;
   endfunction
 
@@ -695,6 +700,7 @@ class gw_tb_model;
 
   function void note_mem_version(line_addr_t a);
     mem_version[a] = version.exists(a) ? version[a] : 0;
+    at_mark_seen(a);
   endfunction
 
   function void io_history_dump(line_addr_t a);
@@ -772,6 +778,7 @@ class gw_tb_model;
       at_step_t step;
       step.value = value_of(a);
       step.by_io = 0;
+      step.seen = 0;
       step.cycle = cycle;
       at_steps[a].delete();
       at_steps[a].push_back(step);
@@ -784,6 +791,7 @@ class gw_tb_model;
     e.performed = 0;
     e.answering = 0;
     e.prior = '0;
+    e.prior_step = -1;
     e.sent = cycle;
     e.first_step = at_steps[a].size() - 1;
     at_open[a].push_back(e);
@@ -799,6 +807,7 @@ class gw_tb_model;
     line_data_t d;
     d = value_of(a);
     at_open[a][i].prior = d;
+    at_open[a][i].prior_step = at_steps[a].size() - 1;
     at_open[a][i].performed = 1;
     `GW_TB_NOTE(this, $sformatf("line 0x%0h: atomic of core %0d performed, %s", a, at_open[a][i].core,
                                 at_describe(at_open[a][i].at)));
@@ -903,7 +912,7 @@ class gw_tb_model;
       fail($sformatf("core %0d: malformed atomic on line 0x%0h (%s) answered without the error flag", core, a,
                      at_describe(e.at)));
     else if (e.performed) begin
-      if (r.line !== e.prior) at_line_fail(core, a, e, r.line, e.prior);
+      if (r.line !== e.prior && !at_earlier(a, i, r.line)) at_line_fail(core, a, e, r.line, e.prior);
     end else at_place(core, a, i, r.line);
     at_log.push_back(r);
     at_open[a].delete(i);
@@ -917,7 +926,10 @@ class gw_tb_model;
       oldest = at_open[a][0].first_step;
       foreach (at_open[a][k]) if (at_open[a][k].first_step < oldest) oldest = at_open[a][k].first_step;
       repeat (oldest) void'(at_steps[a].pop_front());
-      foreach (at_open[a][k]) at_open[a][k].first_step -= oldest;
+      foreach (at_open[a][k]) begin
+        at_open[a][k].first_step -= oldest;
+        if (at_open[a][k].performed) at_open[a][k].prior_step -= oldest;
+      end
     end
     progress();
   endfunction
@@ -944,18 +956,13 @@ class gw_tb_model;
     for (int k = at_steps[a].size() - 1; k >= e.first_step && k >= 0; k--)
       if (at_steps[a][k].value === seen) begin
         line_data_t d;
-        bit later_io;
-        d = at_apply(seen, e.at);
-        later_io = 1;
-        for (int j = k + 1; j < at_steps[a].size(); j++) if (!at_steps[a][j].by_io) later_io = 0;
-        if (d === seen) begin
+        if (at_apply(seen, e.at) === seen) begin
           at_open[a][i].prior = seen;
           at_open[a][i].performed = 1;
           at_noop_placed++;
           return;
         end
-        if (later_io) begin
-          for (int j = k + 1; j < at_steps[a].size(); j++) d = io_apply(d, at_steps[a][j].piece);
+        if (at_move(a, i, k, at_steps[a].size() - 1, 0, d)) begin
           at_open[a][i].prior = seen;
           at_open[a][i].performed = 1;
           at_placed_late++;
@@ -978,6 +985,49 @@ class gw_tb_model;
 
     // Go on from what the L2 returned, to keep one fault from failing every later check
     set_value(a, at_apply(seen, e.at));
+  endfunction
+
+  // Data leaving the L2 showed the line's latest value
+  function void at_mark_seen(line_addr_t a);
+    if (at_open.exists(a) && at_steps[a].size() > 0) at_steps[a][at_steps[a].size()-1].seen = 1;
+  endfunction
+
+  // Whether atomic i of a line can have been performed on the value of step
+  // k, ahead of the I/O writes of steps k+1 to last. Every value in that run
+  // that data showed must also occur in the new order, and with same_end
+  // the new order must give the line that followed step last. The run then
+  // takes the values of the new order, and d is its last.
+  function bit at_move(line_addr_t a, int i, int k, int last, bit same_end, output line_data_t d);
+    line_data_t moved[$];
+    d = at_apply(at_steps[a][k].value, at_open[a][i].at);
+    for (int j = k + 1; j <= last; j++) begin
+      if (!at_steps[a][j].by_io) return 0;
+      d = io_apply(d, at_steps[a][j].piece);
+      if (at_steps[a][j].seen && at_steps[a][j].value !== d) return 0;
+      moved.push_back(d);
+    end
+    if (same_end && d !== at_apply(at_steps[a][last].value, at_open[a][i].at)) return 0;
+    foreach (moved[j]) at_steps[a][k+1+j].value = moved[j];
+    return 1;
+  endfunction
+
+  // AtomicData of an atomic placed by earlier data that returns a line held
+  // before its place. The atomic can have been performed there when only
+  // I/O writes that give the same line in either order, such as writes of
+  // other bytes, came between and no data showed a value between.
+  function bit at_earlier(line_addr_t a, int i, line_data_t seen);
+    line_data_t d;
+    int p;
+    p = at_open[a][i].prior_step;
+    for (int k = p - 1; k >= at_open[a][i].first_step && k >= 0; k--) begin
+      if (!at_steps[a][k+1].by_io) return 0;
+      if (at_steps[a][k].value === seen && at_move(a, i, k, p, 1, d)) begin
+        at_open[a][i].prior = seen;
+        at_moved++;
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   function void at_line_fail(int core, line_addr_t a, at_open_t e, line_data_t seen, line_data_t exp);
@@ -1175,8 +1225,10 @@ class gw_tb_model;
     exp = value_of(a);
     data_checks++;
     pf.grant_data(core, a);
-    if (seen === exp) saw_latest(a);
-    else if (io_explain(a, seen) >= 0) exp = seen;
+    if (seen === exp) begin
+      saw_latest(a);
+      at_mark_seen(a);
+    end else if (io_explain(a, seen) >= 0) exp = seen;
     if (seen !== exp) begin
       for (int w = 0; w < WORDS_PER_LINE; w++)
         if (seen[w*64+:64] !== exp[w*64+:64]) begin
@@ -1277,8 +1329,9 @@ class gw_tb_model;
              s, error_grants, store_count.num());
     if (pf.enabled() || pf.ctrl_taken + pf.ctrl_refused > 0) pf.summary();
     if (at_log.size() > 0)
-      $display("model: atomics answered %0d (error %0d), performed %0d, seen in data before their AtomicData %0d, placed ahead of I/O writes %0d, without effect placed earlier %0d, dropped with their line %0d",
-               at_log.size(), at_errors, at_performed, at_seen_early, at_placed_late, at_noop_placed, at_dropped);
+      $display("model: atomics answered %0d (error %0d), performed %0d, seen in data before their AtomicData %0d, placed ahead of I/O writes %0d, moved ahead of I/O writes by their AtomicData %0d, without effect placed earlier %0d, dropped with their line %0d",
+               at_log.size(), at_errors, at_performed, at_seen_early, at_placed_late, at_moved, at_noop_placed,
+               at_dropped);
     if (io_track)
       $display("model: I/O write line operations taken into the line values %0d, of them seen leaving the L2 before their response %0d, undecidable observations %0d, memory writes of an older value %0d, of a value older than the latest by a Clean %0d",
                io_commits, io_seen_early, io_ambiguous, io_old_writebacks, clean_old_writebacks);
