@@ -827,7 +827,9 @@
     for (; k < 44; k++) pf_read(0, base + line_addr_t'(k));
     pf_check_reads("ctrl_live, after prefetching was set on again");
 
-    // Counters clear on any write
+    // Counters clear on any write. Wait for the last event's prefetches
+    // first, because a fill that lands after the clear counts again.
+    model.pf.wait_quiet();
     wr(PF_REG_FILLS, 32'h1234_5678);
     rd(PF_REG_FILLS, v);
     if (v != 0) model.fail($sformatf("PF_FILLS0 reads %0d right after a write", v));
