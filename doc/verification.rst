@@ -639,9 +639,10 @@ atomic is then moved ahead of those writes. In ``top_bound_rsp_full_s2``
 line, and returns word 5 from before a partial I/O write that the search
 had placed ahead of the SWAP.
 
-In both placements a line between that data leaving the L2 showed (a grant,
-a memory write or the data that placed an atomic) must also occur in the
-new order, so an answer that matches no order of the writes still fails.
+When an atomic is placed or moved ahead of I/O writes in this way, every
+line between them that data leaving the L2 showed (a grant, a memory write
+or the data that placed an atomic) must also occur in the new order, so an
+answer that matches no order of the writes still fails.
 Each mismatch is reported with the first word that differs, and the model
 then continues from the returned line. An I/O read may see the line with up
 to three open atomics performed.
