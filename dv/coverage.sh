@@ -63,7 +63,7 @@ build_one() {
 run_one() {
   local test="$1" flist="$2" seed="$3"
   shift 3
-  local name args=() arg begin
+  local name args=() arg begin limit=1800 code
   name=$(model_name "$flist")
 
   # Wait for the model
@@ -76,26 +76,30 @@ run_one() {
   fi
   begin=$SECONDS
 
-  # Drop the random-start marker, since the model starts from zero state
+  # Take the markers out of the plusargs. The model starts from zero state,
+  # so the random-start marker is dropped.
   for arg in "$@"; do
-    if [ "$arg" = @RANDOM_INIT ]; then
-      echo "coverage: $test runs from zero register state, not a random one"
-    else
-      args+=("$arg")
-    fi
+    case "$arg" in
+      @RANDOM_INIT) echo "coverage: $test runs from zero register state, not a random one" ;;
+      @LIMIT=*) limit=${arg#@LIMIT=} ;;
+      *) args+=("$arg") ;;
+    esac
   done
 
   # Let a failed assertion run on to the end, so the test still writes its
   # coverage, and fail the test on any error in its log instead. Stop a run
   # whose log reaches 1 GiB, to keep it from filling the disk.
   rm -f "$out/$test.dat"
-  if (cd "$out" && ulimit -f $((1024 * 1024)) &&
+  code=0
+  (cd "$out" && ulimit -f $((1024 * 1024)) &&
     /usr/bin/time -f "%e %U %S" -o "$test.time" \
-      timeout 1800 "./$name/Vtb" +verilator+seed+"$seed" +verilator+error+limit+1000000 \
-      +verilator+coverage+file+"$test.dat" "${args[@]}" >"$test.log" 2>&1) &&
-    ! grep -q "%Error" "$out/$test.log" &&
+      timeout "$limit" "./$name/Vtb" +verilator+seed+"$seed" +verilator+error+limit+1000000 \
+      +verilator+coverage+file+"$test.dat" "${args[@]}" >"$test.log" 2>&1) || code=$?
+  if [ "$code" -eq 0 ] && ! grep -q "%Error" "$out/$test.log" &&
     grep -v "^- " "$out/$test.log" | tail -n 5 | grep -q "TEST PASSED"; then
     echo "PASS $test ($((SECONDS - begin)) s, cpu $(cpu_seconds "$out/$test.time") s)"
+  elif [ "$code" -eq 124 ]; then
+    echo "FAIL $test (wall-clock limit of $limit s, cpu $(cpu_seconds "$out/$test.time") s)"
   else
     echo "FAIL $test ($((SECONDS - begin)) s, cpu $(cpu_seconds "$out/$test.time") s)"
   fi
@@ -135,11 +139,14 @@ if ! wait "$builds"; then
   echo "coverage: a testbench did not build"
   status=1
 fi
-while read -r verdict test _; do
+while read -r verdict test detail; do
   known_line=$(grep -m 1 "^- \`$test\` in the coverage build:" README.md || true)
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
     [ -z "$known_line" ] || echo "coverage: $test passes but is listed in README.md"
+  elif [[ "$detail" == "(wall-clock limit"* ]]; then
+    failed=$((failed + 1))
+    echo "coverage: $test stopped at its wall-clock limit, see $out/$test.log"
   elif [ -n "$known_line" ]; then
     known_failed=$((known_failed + 1))
     echo "coverage: known issue: $known_line"

@@ -6,7 +6,8 @@
 # first. A test passes only when the simulator exits 0 and its log ends with
 # "TEST PASSED". A failing test named in the known-issues list of the README
 # (a line "- `name`: reason") is reported as a known issue and does not fail
-# the run.
+# the run, unless it was stopped at its wall-clock limit. That limit is
+# 1,800 s, or the seconds of an @LIMIT=s marker on the test's line.
 set -u
 
 sim="$1"
@@ -30,15 +31,17 @@ run_one() {
   shift 3
   local log="$out/$name.log"
   local start=$SECONDS
-  local args=() arg
-  # replace the random-start marker with the simulator's options for it
+  local args=() arg limit=1800 code
+  # Take the markers out of the plusargs
   for arg in "$@"; do
-    if [ "$arg" = @RANDOM_INIT ]; then
-      # shellcheck disable=SC2206
-      args+=($RANDOM_INIT)
-    else
-      args+=("$arg")
-    fi
+    case "$arg" in
+      @RANDOM_INIT)
+        # shellcheck disable=SC2206
+        args+=($RANDOM_INIT)
+        ;;
+      @LIMIT=*) limit=${arg#@LIMIT=} ;;
+      *) args+=("$arg") ;;
+    esac
   done
   # Stop a run whose log reaches the limit, to keep a failing test from
   # filling the disk
@@ -46,10 +49,13 @@ run_one() {
 
   # Record wall and CPU seconds of the run beside its log
   # shellcheck disable=SC2086
-  if /usr/bin/time -f "%e %U %S" -o "$out/$name.time" \
-    timeout 1800 $sim "$flist" "$seed" "${args[@]}" >"$log" 2>&1 &&
-    tail -n 5 "$log" | grep -q "TEST PASSED"; then
+  /usr/bin/time -f "%e %U %S" -o "$out/$name.time" \
+    timeout "$limit" $sim "$flist" "$seed" "${args[@]}" >"$log" 2>&1
+  code=$?
+  if [ "$code" -eq 0 ] && tail -n 5 "$log" | grep -q "TEST PASSED"; then
     echo "PASS $name ($((SECONDS - start)) s, cpu $(cpu_seconds "$name") s)"
+  elif [ "$code" -eq 124 ]; then
+    echo "FAIL $name (wall-clock limit of $limit s, cpu $(cpu_seconds "$name") s, log $log)"
   else
     echo "FAIL $name ($((SECONDS - start)) s, cpu $(cpu_seconds "$name") s, log $log)"
     if [ "$(stat -c %s "$log")" -ge $((log_limit_kb * 1024)) ]; then
@@ -79,12 +85,15 @@ bash dv/order_tests.sh "$times" "$list" |
 passed=0
 failed=0
 known_failed=0
-while read -r verdict name _; do
+while read -r verdict name detail; do
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
     if grep -q "^- \`$name\`:" "$known" 2>/dev/null; then
       echo "note: $name passes but is listed in $known"
     fi
+  elif [[ "$detail" == "(wall-clock limit"* ]]; then
+    failed=$((failed + 1))
+    echo "failed: $name, stopped at its wall-clock limit"
   elif grep -q "^- \`$name\`:" "$known" 2>/dev/null; then
     known_failed=$((known_failed + 1))
     echo "known issue: $(grep "^- \`$name\`:" "$known")"
