@@ -103,12 +103,6 @@ This is release 1.0 with stashing of I/O writes, way locking, the prefetcher and
 A test that fails is listed here as "- `name`: reason" (or "- `name` in the coverage build: reason"), stays in the suite, and is reported by the test runner as a known issue without failing the run.
 
 
-- `top_pf_seq`: stopped at the 1,800 s wall-clock limit in the last `make regress`, at a load average near 40, after 699 CPU seconds. It passed in a run of its own (1,471 s). It runs only in `make regress` for its length.
-
-- `top_bound_rsp_full_s2` in the coverage build: at cycle 7509 the scoreboard rejected core 0's AtomicData for line 0x21004 (SWAP on word 0), which returned word 5 as core 6's store 112. It passes in the simulator. Traced in a copy with added traces: the bank performed the SWAP before a partial I/O write of word 5 that was queued behind it, as the row interlock requires, and every result reached the line. Core 2's later atomic on the line was answered first, because core 0 held back its rsp down credits, and the scoreboard placed the SWAP after the I/O write to explain it, since the two touch different bytes and both orders give that line. It then compared core 0's answer with the line after the I/O write. The fault is in the scoreboard, which must keep the earlier lines open when only I/O writes of other bytes lie between; that change of the testbench, tried in the copy, passes the run, and is not made yet because `make regress` could not run in full after it in the time left.
-
-- `top_pf_ctrl_live` in the coverage build: at cycle 6824 it read PF_FILLS0 as 1 where its check expected 0. It passes in the simulator. Traced in its log: the case clears PF_FILLS about 100 cycles after the read whose event asked for one more prefetch, and that prefetch's fill, under the memory model's random latency of up to 120 cycles, lands after the clear, so the count of 1 is what the specification gives and the case's expectation of 0 is the fault. The fix, waiting for the prefetches to end before the clear, is a change of the testbench and is not made yet, because `make regress` could not run in full after it in the time left.
-
 Limits of the design and its checks:
 
 - A Load's displacement and replay are proved in the tracker harness at two and three entries only, and `make formal_full`'s four-entry proof with them has not closed, because its induction step ran past 900 s (*Gromwell-L2 verification guide*, Limits of the proofs).
