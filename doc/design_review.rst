@@ -1312,3 +1312,85 @@ status is entered once they have run on the merged design.
      - ``data_array_atomic`` and ``top_at_errors`` (an atomic on one beat
        with a single-bit error in the other, with the array's check bits
        read back clean). Written with the feature, no result yet.
+
+Review of the sign-off
+======================
+
+The released design was reviewed against the interface specification and
+its sign-off runs by a reviewer who had no part in them, looking for rules
+that the RTL breaks at the ports and for checks that are weaker than the
+README claims. Each finding below was accepted and mended in the RTL, the
+constraints or the checks, with a test or run that fails before the mend.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - PF_CTRL1 holds DISTANCE 15. A write of DISTANCE 14 has its access
+       phase in cycle T+1 and a read of PF_CTRL1 its setup phase in T+2.
+       The read returns CUR_DISTANCE 15, because the prefetcher loads the
+       distance in use from the control block's registered write strobe,
+       one cycle after the register block takes the read value.
+     - Medium
+     - The control block returns the written DISTANCE as CUR_DISTANCE
+       while that partition's write strobe is set. No other register reads
+       a value that another unit loads from a delayed write.
+     - ``ctrl_regs`` (every register written and read in the next
+       transfer, PF_CTRLp of each partition with EN set and clear) and
+       ``top_ctrl_readback`` and ``top_ctrl_readback_full`` (the same at the
+       ports at 16 and 512 sets), failing before the mend and passing
+       after it.
+   * - R2
+     - The bank's port delays were referenced to the ideal edge of
+       ``i_clk``, while after clock tree synthesis its registers are
+       clocked several hundred ps later. Every input setup path was
+       credited with the insertion delay and every input hold path charged
+       with it, although the registers outside hang on the same tree. The
+       sign-off's worst setup path ran from ``i_adm_core`` with a margin
+       the chip would not have, through hold buffers that answered a
+       violation it would not have.
+     - High
+     - The port delays are referenced to virtual clocks whose source
+       latency is the insertion delay of the tree, set after clock tree
+       synthesis and again at sign-off for each corner from the tree that
+       was built (architecture, Timing at sign-off).
+     - ``make pnr``: met at both corners under the new constraints, with
+       2,121 hold buffers against 18,250 before.
+   * - R3
+     - ``make synth`` read the reset's false path, which the constraints
+       keep until the placer buffers the net, although synthesis has no
+       placer. The full design was timed without the release of its
+       synchronous reset.
+     - Medium
+     - Synthesis takes the exception back, because its layout estimate
+       buffers the net, and reports the worst reset path, failing when the
+       figure is missing.
+     - ``make synth``: the reset met by the layout estimate.
+   * - R4
+     - A known-issue entry for ``top_pf_seq`` named a wall-clock stop of
+       one run, while the test runner excuses every failure of a listed
+       test, so any later failure of the sequential-read measurement, its
+       scoreboard included, would have passed as known.
+     - Medium
+     - The entry is gone. The runner reports a test stopped at its
+       wall-clock limit apart from other failures and never as a known
+       issue, and a test line can raise its own limit. The 4 MiB
+       measurement is a line of the test list, run by ``make regress``.
+     - ``make regress`` (``top_pf_seq_full``).
+   * - R5
+     - A coverage exclusion named lines 254 and 255 of the protocol table
+       as the default arm of its case. After the table grew, those lines
+       were the error path of an atomic that misses in a set with a
+       retired way, and the real default arm was counted.
+     - Low
+     - Exclusions name the text of their lines, and the coverage report
+       fails when that text is missing, found more than once, or excludes
+       no point.
+     - The coverage part of ``make regress``, and a shifted and an edited
+       exclusion on a copy, each failing with its message.
