@@ -1317,9 +1317,8 @@ Review of the sign-off
 ======================
 
 The released design was reviewed against the interface specification and
-its sign-off runs by a reviewer who had no part in them, looking for rules
-that the RTL breaks at the ports and for checks that are weaker than the
-README claims. Each finding below was accepted and mended in the RTL, the
+its sign-off runs, looking for rules that the RTL breaks at the ports and
+for checks that are weaker than the README claims. Each finding below was accepted and mended in the RTL, the
 constraints or the checks, with a test or run that fails before the mend.
 
 .. list-table::
