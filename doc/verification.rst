@@ -33,7 +33,12 @@ A test passes when the simulator exits with status 0 and one of the last
 five lines of its log reads ``TEST PASSED``. The log is written to
 ``build/test/<name>.log``, with the test's wall and CPU seconds beside it. A
 run is stopped after 1,800 s or when its log reaches 1 GiB, and either
-fails the test. ``make test`` leaves out the seeds named in
+fails the test. A line can set a longer wall-clock limit with the marker
+``@LIMIT=s`` among its plusargs, which the runner takes out before it starts
+the simulator. A run stopped at its limit is reported as
+``FAIL name (wall-clock limit of s s, ...)`` and fails the run even when the
+README lists the test as a known issue, in the simulator and in the coverage
+build. ``make test`` leaves out the seeds named in
 ``dv/regress_only.txt``, so you run one of those with
 ``make regress TESTS=...``, which runs it in the simulator and then in the
 coverage build.
@@ -286,11 +291,13 @@ it, or when MISS_COUNT0 of the run with it exceeds 10% of the lines read.
 It also checks that the run without prefetching counts one miss per line
 and no prefetch. That run starts no read after twice the cycles of the
 first, because the target is then met, and the test prints the lines it
-read by then. With ``+PF_SEQ_FULL`` it reads all 65,536 lines, which
-gives the exact ratio, and the test then runs about 3.7 million cycles
-instead of 2.2 million. The test uses 16 sets per bank to keep its run short. A read in
-order meets each line once, so the cache size does not change the
-figure.
+read by then. ``top_pf_seq_full`` runs the same test with
+``+PF_SEQ_FULL``, so that the run without prefetching reads all 65,536 lines
+and the test gives the exact ratio. It runs about 3.7 million cycles
+instead of 2.2 million, and its line sets a wall-clock limit of 10,800 s.
+The README's figure is that of ``top_pf_seq_full``. Both tests use 16 sets
+per bank to keep their runs short. A read in order meets each line once, so
+the cache size does not change the figure.
 
 ``top_isolation_pf`` repeats ``top_isolation`` with PF_CTRL1 set and with
 cores 1 to 7 reading their 8 MiB regions in address order, so that the
@@ -836,7 +843,7 @@ reaches a core whose own atomic of the line is open.
 Test list and CI
 ================
 
-``dv/tests.list`` holds every test and seed, 265 lines. ``make test`` runs
+``dv/tests.list`` holds every test and seed, 266 lines. ``make test`` runs
 the CI list, which is the same on every machine. It is the list less the
 seeds named in ``dv/regress_only.txt``, under this rule:
 
@@ -853,7 +860,7 @@ of the RTL or the testbench lands. ``make test`` checks
 ``dv/regress_only.txt`` against the rule before it starts and fails on a
 name that the rule keeps. A new line of ``dv/tests.list`` runs in ``make
 ci`` unless its name is added to ``dv/regress_only.txt``, and no line is
-taken out of ``dv/tests.list``. The CI list holds 178 tests. These 87
+taken out of ``dv/tests.list``. The CI list holds 178 tests. These 88
 seeds run only in ``make regress``:
 
 ============================ ================ =========================
@@ -880,11 +887,12 @@ Test                         Seeds in CI      Seeds only in regress
 ``top_way_mask_shrink``      1                2
 ``top_all_mix``              1                2 to 8
 ``top_pf_seq``               none             1
+``top_pf_seq_full``          none             1
 ============================ ================ =========================
 
-``top_pf_seq`` leaves the CI list for its run time (about 1,100 CPU
-seconds). The seeds that stay beyond the lowest are named by mutation rows
-or kept by ``make coverage``.
+``top_pf_seq`` and ``top_pf_seq_full`` leave the CI list for their run
+times (about 1,100 and 2,100 CPU seconds). The seeds that stay beyond the
+lowest are named by mutation rows or kept by ``make coverage``.
 
 ``make ci`` runs the proofs of ``make formal`` first, with only ``lint`` and
 ``elab`` beside them at the lowest priority, because each proof has a
