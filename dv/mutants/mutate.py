@@ -208,7 +208,11 @@ def run_one(row, sim, lint, build, tests):
 def try_row(row, sim, lint, build, tests):
     root = os.path.join(build, f"m{row['id']}")
     shutil.rmtree(root, ignore_errors=True)
-    shutil.copytree(".", root, ignore=shutil.ignore_patterns("build", ".git"))
+    # Copy only the sources a test reads, so that no build folder, whatever
+    # its name, is copied into the mutant's own
+    for folder in ("rtl", "dv", "tools"):
+        shutil.copytree(folder, os.path.join(root, folder),
+                        ignore=shutil.ignore_patterns("build"))
     if not apply(row, root):
         return row, "gone", "line no longer matches"
     flist, seed, plusargs = tests[row["test"]]
