@@ -72,19 +72,19 @@ Each figure was measured on this machine by the make target named, on the commit
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make regress` (`top_isolation`) | 476620c |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make regress` (`top_isolation`) | 476620c |
 | Fairness, random misses of eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make regress` (`top_fairness`) | 476620c |
-| Clock of the full design (`SETS=512`, 1,139,556 cells), slow corner | 480 MHz, no negative slack | +1.0 ps by the layout estimate, met, from the egress's done queue `empty_r` into `rspdn_data_r`, and -1,016.0 ps with an ideal clock and wide nets unbuffered | `make synth` | 7dc8d51 |
-| One bank (`SETS=64`, 159,661 cells and 26 macros) after layout, slow corner setup | no negative slack | +52.88 ps, met, from the input `i_adm_core[231]` into the admission register `quota_ok_r[2]` | `make pnr` | 7dc8d51 |
-| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +34.14, +428.54 and +5.72 ps | `make pnr` | 7dc8d51 |
-| One bank after layout, routing | every net routed, no DRC | met | `make pnr` | 7dc8d51 |
-| Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 7dc8d51 |
-| Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke` passed | `make gls` | 7dc8d51 |
+| Clock of the full design (`SETS=512`, 1,137,028 cells), slow corner | 480 MHz, no negative slack | +42.0 ps by the layout estimate, met, from the atomic ALU's operand register `old_r` into its result `o_value`, and -1,191.1 ps with an ideal clock and wide nets unbuffered. The reset is timed: its worst path has +111.5 ps by the layout estimate and +254.2 ps with an ideal clock | `make synth` | ec6b0c6 |
+| One bank (`SETS=64`, 144,017 cells and 26 macros) after layout, slow corner setup, with the port delays counted from the clock tree's insertion delay at each corner | no negative slack | +138.40 ps, met, from the input `i_rspup[257]` to the output `o_rspup_ready`; +175.72 ps into a register (the tracker's `alloc_r[15]` to `issue_r[17]`) | `make pnr` | ec6b0c6 |
+| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +36.62, +462.04 and +8.44 ps, with 2,121 hold buffers | `make pnr` | ec6b0c6 |
+| One bank after layout, routing | every net routed, no DRC | met | `make pnr` | ec6b0c6 |
+| Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | ec6b0c6 |
+| Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke` passed | `make gls` | ec6b0c6 |
 | Stashed line at its target, full-line stash write hit | none stated | 15 cycles from the B handshake to the first DataE beat, for each of 8 lines | `make test` (`top_stash_measure`) | 6121cff |
 | Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.5% of lines (4,528 of 4,552), 99.4% of branches (1,334 of 1,342), 143 of 143 cover points, from the 260 tests that passed, without the data array unit tests | coverage part of `make regress` | 476620c |
 | I/O partition at 16 lines per 1,024 cycles (BURST 4), full-line write misses | within the budget | 16 lines in each window after the first | `make test` (`top_io_write_budget_s1`) | eb3f9bf |
 | I/O port alone, 256-byte INCR bursts over four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 | `make test` (`top_io_throughput`) | 78188c4 |
 | Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own | 100% | 100% (256 of 256 L2 reads of the 1,024 loaded lines hit, no line of the working set read from memory after the Load) | `make regress` (`top_lock_measure`) | 476620c |
 | I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | 476620c |
-| `.ci/run` on two cores | passes within 90 minutes | met before far atomics: a run of a clean clone of 626bf17 pinned to two cores of the shared machine, at a load of 15 to 25 from other work, passed in 59 minutes 25 s. Not measured with far atomics, which add 22 tests to the CI list | `make ci` | 626bf17 |
+| `.ci/run` on two cores | passes within 90 minutes | met with far atomics: a run of a clean clone of 5d8e7ab pinned to two cores of the shared machine passed in 59 minutes 36 s. Not measured on two cores since, with two more tests in the CI list | `make ci` | 5d8e7ab |
 | Every test in both builds | passes | simulator 265 of 265 on 476620c; coverage build 260 of 265, with `top_pf_ctrl_live` (known issue), `top_bound_rsp_full_s2` (known issue, a fault of the scoreboard) and three unit tests whose testbenches the coverage build did not take (`data_array`, `data_array_atomic`, `ingress_s2`), fixed in 5ac8f05 and then passed in both builds with `ingress` | `make regress` | 476620c, 5ac8f05 |
 | Sequential read of 4 MiB by one core, at most two reads outstanding, prefetching at DEGREE 4 and DISTANCE 32 against none (16 sets) | at most half the cycles, MISS_COUNT at most 10% of the lines | 0.239 (719,146 against 3,014,644 cycles), MISS_COUNT 3.12% (2,048 of 65,536) | `make test` (`top_pf_seq`, run alone with `+PF_SEQ_FULL`) | 99288f2 |
 | Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | 476620c |
@@ -92,7 +92,7 @@ Each figure was measured on this machine by the make target named, on the commit
 | Eight cores each keeping one atomic ADD outstanding on one shared counter | at least one atomic every 16 cycles | one every 9.00 cycles (middle 255 of 512), against one every 37.00 for the same increments as ReadUnique and a store in the L1 | `make regress` (`top_at_contended`) | 476620c |
 | Atomics spread over the lines of one bank, eight cores | at least one atomic every 8 cycles in that bank | one every 5.00 cycles (middle 383 of 768) | `make regress` (`top_at_bank`) | 476620c |
 
-The RTL is the same at 0625eaf and 8a3f4b1. The stash latency, I/O budget and I/O throughput rows were not measured again on the design with way locking, and the two-core `.ci/run` figure is of 626bf17. The memory model behind the measurements has a fixed 60-cycle read latency. The worst slack of each unit is given in *Gromwell-L2 architecture*, Budgets.
+The stash latency, I/O budget and I/O throughput rows were not measured again on the design with way locking. The memory model behind the measurements has a fixed 60-cycle read latency. The worst slack of each unit and the port constraints of the layout are given in *Gromwell-L2 architecture*, Timing at sign-off.
 
 ## Release status
 
@@ -121,7 +121,7 @@ Limits of the design and its checks:
 - The ingress proof covers one core's `gw_ingress_core` and proves delivery as safety only, because the shared streams were left to their assertions (*Gromwell-L2 verification guide*, Limits of the proofs).
 - `make formal` can fail on a heavily loaded machine, because its proofs have wall-clock limits (*Gromwell-L2 verification guide*, Limits of the proofs).
 - Mutation rows 46 and 94 are waived, the limit of two: row 46 disables an elaboration check that no legal depth trips, and row 94 changes only the reset value of a register that no output shows in the cycle after reset. Neither is proved equivalent. Row 88 survives and is proved equivalent by eqy (`dv/mutants/equiv.sh 88`) (*Gromwell-L2 verification guide*, Mutation table).
-- The full design meets 480 MHz by the layout estimate with +1.0 ps on the design with far atomics (+50.0 ps on an earlier text of it, 320e0b3), from the egress's done queue into `rspdn_data_r`, which is less than the spread between texts that the synthesis notes give (*Gromwell-L2 architecture*, Budgets).
+- The full design meets 480 MHz by the layout estimate with +42.0 ps (ec6b0c6), from the atomic ALU's operand register into its result, which is less than the spread between texts that the synthesis notes give (*Gromwell-L2 architecture*, Timing at sign-off).
 - An atomic at the head of a core's wb channel whose bank has no free operand slot keeps that core's later PutMs and atomics to the bank behind it. Its requests pass it, because the ingress then offers the request instead. The message model has one or two operand slots and does not show this at eight (*Gromwell-L2 architecture*, Far atomics).
 - An atomic decided again after a double-bit error on a clean line keeps its response slot while it waits for a token, a victim and a writeback slot. No cycle of waits was found by reading, and none is proved (*Gromwell-L2 architecture*, Far atomics).
 - An atomic overtaking its core's Evict is shown at the top level only with the core's request channel held back by taking its credits, because the Evict sent beside the atomic reached the L2 first in every round of `top_at_states`; the bank unit test overtakes it directly (*Gromwell-L2 verification guide*, Far atomics).
