@@ -38,7 +38,9 @@ fails the test. A line can set a longer wall-clock limit with the marker
 the simulator. A run stopped at its limit is reported as
 ``FAIL name (wall-clock limit of s s, ...)`` and fails the run even when the
 README lists the test as a known issue, in the simulator and in the coverage
-build. ``make test`` leaves out the seeds named in
+build. ``top_pf_seq`` and ``top_pf_seq_full`` carry such limits, because
+they run for 15 and 35 CPU minutes in the simulator and longer in the
+coverage build. ``make test`` leaves out the seeds named in
 ``dv/regress_only.txt``, so you run one of those with
 ``make regress TESTS=...``, which runs it in the simulator and then in the
 coverage build.
