@@ -67,11 +67,11 @@ Each figure was measured on this machine by the make target named, on the commit
 
 | Measurement | Target | Result | Make target (test) | Commit |
 |---|---|---|---|---|
-| Unloaded hit latency, request accepted to first data beat | at most 14 cycles | 14 cycles | `make regress` (`top_latency`) | 476620c |
-| Hit bandwidth, eight cores, random hits, 20% rsp down backpressure (each core returns a consumed rsp down credit in a cycle with probability 0.8, with eight rsp down and four fwd credits per core) | at least 85% of 128 bytes per cycle | 95.1% | `make regress` (`top_bandwidth`) | 476620c |
-| Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make regress` (`top_isolation`) | 476620c |
-| Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make regress` (`top_isolation`) | 476620c |
-| Fairness, random misses of eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make regress` (`top_fairness`) | 476620c |
+| Unloaded hit latency, request accepted to first data beat | at most 14 cycles | 14 cycles | `make regress` (`top_latency`) | ee8bfeb |
+| Hit bandwidth, eight cores, random hits, 20% rsp down backpressure (each core returns a consumed rsp down credit in a cycle with probability 0.8, with eight rsp down and four fwd credits per core) | at least 85% of 128 bytes per cycle | 95.1% | `make regress` (`top_bandwidth`) | ee8bfeb |
+| Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make regress` (`top_isolation`) | ee8bfeb |
+| Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make regress` (`top_isolation`) | ee8bfeb |
+| Fairness, random misses of eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make regress` (`top_fairness`) | ee8bfeb |
 | Clock of the full design (`SETS=512`, 1,137,028 cells), slow corner | 480 MHz, no negative slack | +42.0 ps by the layout estimate, met, from the atomic ALU's operand register `old_r` into its result `o_value`, and -1,191.1 ps with an ideal clock and wide nets unbuffered. The reset is timed: its worst path has +111.5 ps by the layout estimate and +254.2 ps with an ideal clock | `make synth` | ec6b0c6 |
 | One bank (`SETS=64`, 144,017 cells and 26 macros) after layout, slow corner setup, with the port delays counted from the clock tree's insertion delay at each corner | no negative slack | +138.40 ps, met, from the input `i_rspup[257]` to the output `o_rspup_ready`; +175.72 ps into a register (the tracker's `alloc_r[15]` to `issue_r[17]`) | `make pnr` | ec6b0c6 |
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +36.62, +462.04 and +8.44 ps, with 2,121 hold buffers | `make pnr` | ec6b0c6 |
@@ -82,26 +82,25 @@ Each figure was measured on this machine by the make target named, on the commit
 | Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.5% of lines (4,528 of 4,552), 99.4% of branches (1,334 of 1,342), 143 of 143 cover points, from the 260 tests that passed, without the data array unit tests | coverage part of `make regress` | 476620c |
 | I/O partition at 16 lines per 1,024 cycles (BURST 4), full-line write misses | within the budget | 16 lines in each window after the first | `make test` (`top_io_write_budget_s1`) | eb3f9bf |
 | I/O port alone, 256-byte INCR bursts over four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 | `make test` (`top_io_throughput`) | 78188c4 |
-| Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own | 100% | 100% (256 of 256 L2 reads of the 1,024 loaded lines hit, no line of the working set read from memory after the Load) | `make regress` (`top_lock_measure`) | 476620c |
-| I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | 476620c |
+| Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own | 100% | 100% (256 of 256 L2 reads of the 1,024 loaded lines hit, no line of the working set read from memory after the Load) | `make regress` (`top_lock_measure`) | ee8bfeb |
+| I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | ee8bfeb |
 | `.ci/run` on two cores | passes within 90 minutes | met with far atomics: a run of a clean clone of 5d8e7ab pinned to two cores of the shared machine passed in 59 minutes 36 s. Not measured on two cores since, with two more tests in the CI list | `make ci` | 5d8e7ab |
-| Every test in both builds | passes | simulator 265 of 265 on 476620c; coverage build 260 of 265, with `top_pf_ctrl_live` (known issue), `top_bound_rsp_full_s2` (known issue, a fault of the scoreboard) and three unit tests whose testbenches the coverage build did not take (`data_array`, `data_array_atomic`, `ingress_s2`), fixed in 5ac8f05 and then passed in both builds with `ingress` | `make regress` | 476620c, 5ac8f05 |
-| Sequential read of 4 MiB by one core, at most two reads outstanding, prefetching at DEGREE 4 and DISTANCE 32 against none (16 sets) | at most half the cycles, MISS_COUNT at most 10% of the lines | 0.239 (719,146 against 3,014,644 cycles), MISS_COUNT 3.12% (2,048 of 65,536) | `make test` (`top_pf_seq`, run alone with `+PF_SEQ_FULL`) | 99288f2 |
-| Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | 476620c |
-| Memory reads of a partition at BW_RATE 64 and BW_BURST 4 streaming with prefetching | within its budget, prefetches counted | worst window after the first 68 reads against 89, 55.5 per window on average | `make regress` (`top_pf_budget`) | 476620c |
-| Eight cores each keeping one atomic ADD outstanding on one shared counter | at least one atomic every 16 cycles | one every 9.00 cycles (middle 255 of 512), against one every 37.00 for the same increments as ReadUnique and a store in the L1 | `make regress` (`top_at_contended`) | 476620c |
-| Atomics spread over the lines of one bank, eight cores | at least one atomic every 8 cycles in that bank | one every 5.00 cycles (middle 383 of 768) | `make regress` (`top_at_bank`) | 476620c |
+| Every test in both builds | passes | simulator 268 of 268 on ee8bfeb, 264 in the run and four run again after their failures: three logs cut short when a disk filled during the run, and `top_pf_seq` stopped at its 1,800 s limit under load. Coverage build: not finished when this was written, with `top_pf_seq` stopped at the same limit there (its line now has a limit of 5,400 s) | `make regress` | ee8bfeb |
+| Sequential read of 4 MiB by one core, at most two reads outstanding, prefetching at DEGREE 4 and DISTANCE 32 against none (16 sets) | at most half the cycles, MISS_COUNT at most 10% of the lines | 0.239 (719,100 against 3,014,643 cycles), MISS_COUNT 3.12% (2,048 of 65,536) | `make regress` (`top_pf_seq_full`) | ee8bfeb |
+| Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | ee8bfeb |
+| Memory reads of a partition at BW_RATE 64 and BW_BURST 4 streaming with prefetching | within its budget, prefetches counted | worst window after the first 68 reads against 89, 55.5 per window on average | `make regress` (`top_pf_budget`) | ee8bfeb |
+| Eight cores each keeping one atomic ADD outstanding on one shared counter | at least one atomic every 16 cycles | one every 9.00 cycles (middle 255 of 512), against one every 37.00 for the same increments as ReadUnique and a store in the L1 | `make regress` (`top_at_contended`) | ee8bfeb |
+| Atomics spread over the lines of one bank, eight cores | at least one atomic every 8 cycles in that bank | one every 5.00 cycles (middle 383 of 768) | `make regress` (`top_at_bank`) | ee8bfeb |
 
 The stash latency, I/O budget and I/O throughput rows were not measured again on the design with way locking. The memory model behind the measurements has a fixed 60-cycle read latency. The worst slack of each unit and the port constraints of the layout are given in *Gromwell-L2 architecture*, Timing at sign-off.
 
 ## Release status
 
-This is release 1.0 with stashing of I/O writes, way locking, the prefetcher and far atomics. Every feature of the requirements is built and tested at the top level. Of their later work, stashing, way locking, the prefetcher and far atomics are built, and the coherent uplink is not. In the last `make regress` (476620c) all 265 tests passed in the simulator, and the coverage build passed 260: `top_pf_ctrl_live` and `top_bound_rsp_full_s2` failed for faults of the testbench (see the known issues), and three unit tests could not run there until their testbenches were changed in 5ac8f05, after which every test of those two testbenches passed in both builds; `make regress` was not run in full again after that change. `.ci/run` passed in 59 minutes 25 s on two cores before far atomics (626bf17) and was not timed on two cores with them. One bank meets 480 MHz after layout at both corners, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate with +1.0 ps. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
+This is release 1.0 with stashing of I/O writes, way locking, the prefetcher and far atomics. Every feature of the requirements is built and tested at the top level. Of their later work, stashing, way locking, the prefetcher and far atomics are built, and the coherent uplink is not. In the last `make regress` (ee8bfeb) all 268 tests passed in the simulator, four of them in a second run after a full disk and a wall-clock stop under load; the coverage part of that run had not ended when this was written. `.ci/run` passed in 59 minutes 36 s on two cores with far atomics (5d8e7ab) and was not timed on two cores since. One bank meets 480 MHz after layout at both corners, with its port delays counted from the clock tree's insertion delay at each corner, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate with +42.0 ps, with its reset timed. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
 
 ## Known issues
 
-A test that fails is listed here as "- `name`: reason" (or "- `name` in the coverage build: reason"), stays in the suite, and is reported by the test runner as a known issue without failing the run.
-
+A test that fails is listed here as "- `name`: reason" (or "- `name` in the coverage build: reason"), stays in the suite, and is reported by the test runner as a known issue without failing the run. A test stopped at its wall-clock limit fails the run even when it is listed. No test is listed now.
 
 Limits of the design and its checks:
 
@@ -129,6 +128,7 @@ Limits of the design and its checks:
 - The atomic throughput figures are measured at 16 sets per bank, the testbench's size (*Gromwell-L2 verification guide*, Far atomics).
 - The life bound assertion must stay off in tests that inject errors, because it cannot tell a corrected error from others (*Gromwell-L2 verification guide*, Life bound).
 - The `top_bound_*` tests catch starvation but not a slow path, because their bound at A = 31 is far above the lives seen (*Gromwell-L2 verification guide*, Life bound).
+- The scoreboard lets an atomic's AtomicData return a line from before I/O writes of other bytes that were decided after it, unless data that left the L2 showed a line between. No planted wrong answer was run against that rule, I/O reads do not count as data that showed a line, and an atomic between another atomic and such an I/O write can be rejected falsely (*Gromwell-L2 verification guide*, Far atomics).
 - Some scoreboard outcomes stay open until a later read, because the ports cannot tell them apart (*Gromwell-L2 verification guide*, Limits of the simulation checks).
 - The way field of ERR_TAG_FATAL_LOC is not checked, because the tag entries' positions in a row are not specified (*Gromwell-L2 verification guide*, Error cases).
 - A double-bit tag error on a held way is logged only at the next lookup of its set, and the way of a maintenance operation has no directed case, because the error is handled by the lookup (*Gromwell-L2 verification guide*, Error cases).
