@@ -106,13 +106,11 @@ module gw_bw_regulator
 
   level_t   [NUM_PARTS-1:0]                level_r;
   logic     [NUM_PARTS-1:0]                full_r;
-  logic     [NUM_PARTS-1:0]                over_r;
   logic     [NUM_BANKS-1:0][NUM_PARTS-1:0] stock_r;
   logic     [NUM_BANKS-1:0][NUM_PARTS-1:0] lent_r;
   bank_id_t [NUM_PARTS-1:0]                bank_ptr_r;
   part_t                                   spare_ptr_r;
   spare_t                                  spare_r;
-  logic                                    spare_over_r;
 
   level_t   [NUM_PARTS-1:0]                cap;
   logic     [NUM_PARTS-1:0]                own_avail;
@@ -268,16 +266,21 @@ module gw_bw_regulator
     end
   end
 
-  // Fill a bucket that is not full, cut one that went over its burst, and
-  // hold an unlimited one full. The full and over flags are a cycle old, so
-  // a bucket can pass its burst by two cycles of gain before it is cut.
+  // Fill a bucket that is not full, cut one that is above its burst, and
+  // hold an unlimited one full. The full flag is a cycle old, so a bucket can
+  // pass its burst by two cycles of gain before it is cut. Both sums are
+  // formed and the comparison picks one, to keep it off the adder's path.
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      level_t base;
       level_t gain;
-      base = over_r[p] ? cap[p] : level_r[p];
+      level_t spent;
+      level_t from_cap;
+      level_t from_level;
       gain = full_r[p] ? '0 : level_t'(bw_rate_r[p]);
-      level_nxt[p] = base + gain - (level_t'(consume[p]) <<< FRAC_BITS);
+      spent = level_t'(consume[p]) <<< FRAC_BITS;
+      from_cap = cap[p] + gain - spent;
+      from_level = level_r[p] + gain - spent;
+      level_nxt[p] = level_r[p] > cap[p] ? from_cap : from_level;
       if (bw_unlimited_r[p]) begin
         level_nxt[p] = cap[p];
       end
@@ -288,13 +291,11 @@ module gw_bw_regulator
     if (!i_rst_n) begin
       level_r <= '0;
       full_r  <= '0;
-      over_r  <= '0;
     end else begin
       level_r <= level_nxt;
       for (int p = 0; p < NUM_PARTS; p++) begin
         full_r[p] <= whole_t'(level_r[p] >>> FRAC_BITS) >=
             whole_t'(bw_burst_r[p]) - whole_t'(own_held[p]);
-        over_r[p] <= level_r[p] > cap[p];
       end
     end
   end
@@ -338,15 +339,24 @@ module gw_bw_regulator
     end
   end
 
-  // Fill the pool up to its cap and lend from it
+  spare_t spare_from_cap;
+  spare_t spare_from_pool;
+  spare_t spare_nxt;
+
+  // Fill the pool, cut it to its cap and lend from it
+  always_comb begin
+    spare_t spent;
+    spent = spare_give_any ? SPARE_ONE : '0;
+    spare_from_cap = SPARE_CAP + spare_t'(spare_in_r) - spent;
+    spare_from_pool = spare_r + spare_t'(spare_in_r) - spent;
+    spare_nxt = spare_r > SPARE_CAP ? spare_from_cap : spare_from_pool;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      spare_r      <= '0;
-      spare_over_r <= 1'b0;
+      spare_r <= '0;
     end else begin
-      spare_r <= (spare_over_r ? SPARE_CAP : spare_r) + spare_t'(spare_in_r) -
-          (spare_give_any ? SPARE_ONE : '0);
-      spare_over_r <= spare_r > SPARE_CAP;
+      spare_r <= spare_nxt;
     end
   end
 
@@ -354,11 +364,13 @@ module gw_bw_regulator
   // Assertions
 
 `ifndef SYNTHESIS
-  logic [NUM_PARTS-1:0][NUM_BANKS-1:0] give_of_part;
-  logic [NUM_PARTS-1:0][NUM_BANKS-1:0] lend_of_part;
-  logic [NUM_PARTS-1:0][NUM_BANKS-1:0] stock_of_part;
-  logic [NUM_PARTS-1:0][ BW_WIDTH*2:0] budget_last_r;
-  logic [NUM_PARTS-1:0][          1:0] quiet_r;
+  logic   [NUM_PARTS-1:0][NUM_BANKS-1:0] give_of_part;
+  logic   [NUM_PARTS-1:0][NUM_BANKS-1:0] lend_of_part;
+  logic   [NUM_PARTS-1:0][NUM_BANKS-1:0] stock_of_part;
+  logic   [NUM_PARTS-1:0][ BW_WIDTH*2:0] budget_last_r;
+  logic   [NUM_PARTS-1:0][          1:0] quiet_r;
+  level_t [NUM_PARTS-1:0]                level_ceiling;
+  spare_t                                spare_ceiling;
 
   // Count the cycles since a budget last changed
   always_ff @(posedge i_clk) begin
@@ -370,6 +382,15 @@ module gw_bw_regulator
         quiet_r[p] <= quiet_r[p] + 1'b1;
       end
     end
+  end
+
+  // Bound each next level by the gain less the tokens taken, with no cut
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      level_ceiling[p] = level_r[p] + (full_r[p] ? '0 : level_t'(bw_rate_r[p])) -
+          (level_t'(consume[p]) <<< FRAC_BITS);
+    end
+    spare_ceiling = spare_r + spare_t'(spare_in_r) - (spare_give_any ? SPARE_ONE : '0);
   end
 
   always_comb begin
@@ -417,7 +438,19 @@ module gw_bw_regulator
             budget_last_r[p] == {bw_unlimited_r[p], bw_rate_r[p], bw_burst_r[p]} |->
             level_r[p] <= cap[p] + 3 * level_t'(bw_rate_r[p]))
     else $error("bucket of partition %0d above its burst", p);
+
+    // A cut only lowers a level, so every token handed out leaves its bucket
+    a_bucket_charged :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !bw_unlimited_r[p] |=> level_r[p] <= $past(
+        level_ceiling[p]
+    ))
+    else $error("bucket of partition %0d rose by more than its gain", p);
   end
+
+  a_spare_charged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> spare_r <= $past(spare_ceiling))
+  else $error("spare pool rose by more than its gain");
 
   a_spare_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(spare_part))
