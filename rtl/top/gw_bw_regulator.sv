@@ -106,11 +106,13 @@ module gw_bw_regulator
 
   level_t   [NUM_PARTS-1:0]                level_r;
   logic     [NUM_PARTS-1:0]                full_r;
+  logic     [NUM_PARTS-1:0]                over_r;
   logic     [NUM_BANKS-1:0][NUM_PARTS-1:0] stock_r;
   logic     [NUM_BANKS-1:0][NUM_PARTS-1:0] lent_r;
   bank_id_t [NUM_PARTS-1:0]                bank_ptr_r;
   part_t                                   spare_ptr_r;
   spare_t                                  spare_r;
+  logic                                    spare_over_r;
 
   level_t   [NUM_PARTS-1:0]                cap;
   logic     [NUM_PARTS-1:0]                own_avail;
@@ -266,10 +268,13 @@ module gw_bw_regulator
     end
   end
 
-  // Fill a bucket that is not full, cut one that is above its burst, and
-  // hold an unlimited one full. The full flag is a cycle old, so a bucket can
-  // pass its burst by two cycles of gain before it is cut. Both sums are
-  // formed and the comparison picks one, to keep it off the adder's path.
+  // Fill a bucket that is not full, cut one that went over its burst and is
+  // still over it, and hold an unlimited one full. The full and over flags are
+  // a cycle old, so a bucket can pass its burst by two cycles of gain before
+  // it is cut. A level that a token took back under the burst is kept, since
+  // at BURST 1 a token leaves in the very cycle the level passes the burst.
+  // Both sums are formed and the compare picks one, to keep it off the
+  // adder's path.
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
       level_t gain;
@@ -280,7 +285,7 @@ module gw_bw_regulator
       spent = level_t'(consume[p]) <<< FRAC_BITS;
       from_cap = cap[p] + gain - spent;
       from_level = level_r[p] + gain - spent;
-      level_nxt[p] = level_r[p] > cap[p] ? from_cap : from_level;
+      level_nxt[p] = over_r[p] && level_r[p] > cap[p] ? from_cap : from_level;
       if (bw_unlimited_r[p]) begin
         level_nxt[p] = cap[p];
       end
@@ -291,11 +296,13 @@ module gw_bw_regulator
     if (!i_rst_n) begin
       level_r <= '0;
       full_r  <= '0;
+      over_r  <= '0;
     end else begin
       level_r <= level_nxt;
       for (int p = 0; p < NUM_PARTS; p++) begin
         full_r[p] <= whole_t'(level_r[p] >>> FRAC_BITS) >=
             whole_t'(bw_burst_r[p]) - whole_t'(own_held[p]);
+        over_r[p] <= level_r[p] > cap[p];
       end
     end
   end
@@ -343,20 +350,22 @@ module gw_bw_regulator
   spare_t spare_from_pool;
   spare_t spare_nxt;
 
-  // Fill the pool, cut it to its cap and lend from it
+  // Fill the pool, cut it to its cap once it stays over it, and lend from it
   always_comb begin
     spare_t spent;
     spent = spare_give_any ? SPARE_ONE : '0;
     spare_from_cap = SPARE_CAP + spare_t'(spare_in_r) - spent;
     spare_from_pool = spare_r + spare_t'(spare_in_r) - spent;
-    spare_nxt = spare_r > SPARE_CAP ? spare_from_cap : spare_from_pool;
+    spare_nxt = spare_over_r && spare_r > SPARE_CAP ? spare_from_cap : spare_from_pool;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      spare_r <= '0;
+      spare_r      <= '0;
+      spare_over_r <= 1'b0;
     end else begin
-      spare_r <= spare_nxt;
+      spare_r      <= spare_nxt;
+      spare_over_r <= spare_r > SPARE_CAP;
     end
   end
 
@@ -431,12 +440,12 @@ module gw_bw_regulator
         bw_unlimited_r[p] || bw_rate_r[p] != '0)
     else $error("partition %0d regulated at rate zero", p);
 
-    // Allow three cycles of gain past the burst, from the stale flags
+    // Allow two cycles of gain past the burst, from the stale flags
     a_bucket_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         quiet_r[p] == 2'd3 &&
             budget_last_r[p] == {bw_unlimited_r[p], bw_rate_r[p], bw_burst_r[p]} |->
-            level_r[p] <= cap[p] + 3 * level_t'(bw_rate_r[p]))
+            level_r[p] <= cap[p] + 2 * level_t'(bw_rate_r[p]))
     else $error("bucket of partition %0d above its burst", p);
 
     // A cut only lowers a level, so every token handed out leaves its bucket
