@@ -14,12 +14,17 @@ module tb;
   // token being handed out and the one being spent at either edge.
   localparam longint TOLERANCE = STOCKS + 2;
 
+  // Small-burst cases: rates that do not divide 1024
+  localparam int SMALL_RATES[6] = '{37, 86, 100, 150, 86, 150};
+  localparam int SMALL_BURSTS[6] = '{1, 1, 1, 1, 2, 2};
+
   logic                                 clk;
   logic                                 rst_n;
   logic  [NUM_PARTS-1:0]                bw_unlimited;
   logic  [NUM_PARTS-1:0][ BW_WIDTH-1:0] bw_rate;
   logic  [NUM_PARTS-1:0][ BW_WIDTH-1:0] bw_burst;
   logic  [NUM_BANKS-1:0][NUM_PARTS-1:0] tok_avail;
+  logic  [NUM_BANKS-1:0][NUM_PARTS-1:0] tok_own;
   logic  [NUM_BANKS-1:0]                tok_spend;
   part_t [NUM_BANKS-1:0]                tok_part;
   logic  [NUM_BANKS-1:0][NUM_PARTS-1:0] tok_wait;
@@ -38,7 +43,7 @@ module tb;
       .i_bw_rate        (bw_rate),
       .i_bw_burst       (bw_burst),
       .o_tok_avail      (tok_avail),
-      .o_tok_own        (),
+      .o_tok_own        (tok_own),
       .i_tok_spend      (tok_spend),
       .i_tok_part       (tok_part),
       .i_tok_wait       (tok_wait),
@@ -71,6 +76,9 @@ module tb;
   logic                   wait_tied;
   longint                 spent     [NUM_PARTS];
   longint                 bank_spent[NUM_BANKS] [NUM_PARTS];
+  longint                 borrowed  [NUM_PARTS];
+  longint                 spend_cycle[NUM_PARTS][$];
+  logic                   recording;
   int                     bank_ptr  [NUM_BANKS];
   int                     errors;
 
@@ -87,6 +95,7 @@ module tb;
     errors          = 0;
     demand          = '0;
     wait_tied       = 1'b0;
+    recording       = 1'b0;
     tok_spend       = '0;
     tok_part        = '0;
     tok_wait        = '0;
@@ -94,7 +103,10 @@ module tb;
     wb_commit_drop  = '0;
     wb_commit_part  = '0;
     wb_commit_paid  = '0;
-    for (int p = 0; p < NUM_PARTS; p++) spent[p] = 0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      spent[p]    = 0;
+      borrowed[p] = 0;
+    end
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank_ptr[b] = b;
       for (int p = 0; p < NUM_PARTS; p++) bank_spent[b][p] = 0;
@@ -118,6 +130,8 @@ module tb;
             bank_ptr[b]  = (p + 1) % NUM_PARTS;
             spent[p]++;
             bank_spent[b][p]++;
+            if (!tok_own[b][p]) borrowed[p]++;
+            if (recording) spend_cycle[p].push_back(cycle);
           end
         end
       end
@@ -152,7 +166,9 @@ module tb;
     bw_unlimited = '1;
     bw_rate      = '0;
     bw_burst     = {NUM_PARTS{BW_WIDTH'(64)}};
+    recording    = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) wb_queue[b].delete();
+    for (int p = 0; p < NUM_PARTS; p++) spend_cycle[p].delete();
     wait_cycles(3);
     @(negedge clk);
     rst_n = 1'b1;
@@ -187,6 +203,48 @@ module tb;
   function automatic longint expected(longint rate, longint cycles);
     return (rate * cycles) / WINDOW;
   endfunction
+
+  // Check the recorded spends of a partition against its arrival curve.
+  // Every run of spends i..j must fit in RATE x (t_j - t_i) / 1024 + BURST
+  // + 20, plus one for the spend at t_i. Only the pair with the largest
+  // excess is reported, and the whole set passes exactly when it does.
+  task automatic check_arrival(string what, int part, longint rate, longint burst);
+    longint lowest;
+    longint lowest_index;
+    longint excess;
+    longint worst;
+    longint worst_first;
+    longint worst_last;
+    longint level;
+    if (spend_cycle[part].size() < 2) begin
+      errors++;
+      $error("bw_regulator: %s: only %0d spends recorded", what, spend_cycle[part].size());
+      return;
+    end
+    lowest       = -rate * spend_cycle[part][0];
+    lowest_index = 0;
+    worst        = -(longint'(1) << 62);
+    worst_first  = 0;
+    worst_last   = 0;
+    for (int j = 1; j < spend_cycle[part].size(); j++) begin
+      level  = WINDOW * j - rate * spend_cycle[part][j];
+      excess = level - lowest;
+      if (excess > worst) begin
+        worst       = excess;
+        worst_first = lowest_index;
+        worst_last  = j;
+      end
+      if (level < lowest) begin
+        lowest       = level;
+        lowest_index = j;
+      end
+    end
+    check($sformatf("%s, worst run of %0d spends in cycles %0d to %0d", what,
+                    spend_cycle[part].size(), spend_cycle[part][worst_first],
+                    spend_cycle[part][worst_last]), worst_last - worst_first + 1, 1,
+          (rate * (spend_cycle[part][worst_last] - spend_cycle[part][worst_first]) +
+           WINDOW * (burst + 21)) / WINDOW);
+  endtask
 
   // ---------------------------------------------------------------------
   // Tests
@@ -474,6 +532,98 @@ module tb;
     demand = '0;
   endtask
 
+  // Small bursts at rates that do not divide 1024, alone or beside seven
+  // unlimited partitions that stream as well
+  task automatic test_small_burst(int rate, int burst, logic crowded);
+    longint got[NUM_PARTS];
+    longint borrowed_start;
+    if (crowded) $display("bw_regulator: burst %0d at %0d, every partition streaming", burst, rate);
+    else $display("bw_regulator: burst %0d at %0d, alone", burst, rate);
+    apply_reset();
+    set_budget(3, rate, burst);
+    wait_cycles(2 * WINDOW);
+
+    // Stream from a full bucket and record every spend
+    @(posedge clk);
+    recording = 1'b1;
+    demand    = crowded ? '1 : 8'h08;
+    wait_cycles(2 * WINDOW);
+    borrowed_start = borrowed[3];
+    measure(32 * WINDOW, got);
+    @(posedge clk);
+    recording = 1'b0;
+    demand    = '0;
+    $display("bw_regulator:   tokens of partition 3 lent from the pool: %0d",
+             borrowed[3] - borrowed_start);
+    check($sformatf("partition 3 in %0d cycles", 32 * WINDOW), got[3],
+          expected(rate, 32 * WINDOW) - TOLERANCE, expected(rate, 32 * WINDOW) + TOLERANCE);
+    check_arrival("arrival curve of partition 3", 3, rate, burst);
+  endtask
+
+  // The spare pool passes its cap while it lends. A lender with a full
+  // bucket fills the pool during each idle spell of the borrower, and each
+  // busy spell starts by draining a full pool.
+  task automatic test_spare_cap(int lender_rate);
+    localparam int SPELLS = 200;
+    localparam longint BUSY = 64;
+    localparam longint IDLE = 128;
+    localparam longint BORROWER_RATE = 1;
+    localparam longint BORROWER_BURST = 1;
+    longint start;
+    longint borrowed_start;
+    longint count;
+    longint bound;
+    longint worst;
+    longint worst_spell;
+    longint over;
+    longint total;
+    longint lender_start;
+    longint first_cycle;
+    $display("bw_regulator: spare pool at its cap, lender at %0d, %0d spells", lender_rate, SPELLS);
+    apply_reset();
+    set_budget(1, lender_rate, 16);
+    set_budget(2, int'(BORROWER_RATE), int'(BORROWER_BURST));
+    wait_cycles(2 * WINDOW);
+
+    // Alternate busy and idle spells of the borrower
+    bound          = expected(lender_rate + BORROWER_RATE, BUSY) + BORROWER_BURST + 20;
+    worst          = 0;
+    worst_spell    = 0;
+    over           = 0;
+    total          = 0;
+    borrowed_start = borrowed[2];
+    lender_start   = spent[1];
+    first_cycle    = cycle;
+    for (int spell = 0; spell < SPELLS; spell++) begin
+      @(posedge clk);
+      start     = spent[2];
+      demand[2] = 1'b1;
+      wait_cycles(BUSY);
+      demand[2] = 1'b0;
+      count     = spent[2] - start;
+      total += count;
+      if (count > bound) over++;
+      if (count > worst) begin
+        worst       = count;
+        worst_spell = spell;
+      end
+      wait_cycles(IDLE);
+    end
+
+    check($sformatf("most tokens in a busy spell of %0d cycles (spell %0d)", BUSY, worst_spell),
+          worst, SPARE_MAX, bound);
+    check("busy spells over the bound", over, 0, 0);
+
+    // Bound the total by a full pool at the start of each spell, the
+    // lender's gain while the borrower waits and the borrower's own bucket.
+    // What the pool gains above its cap in the idle spells is lost.
+    check("tokens over all spells", total, SPELLS * SPARE_MAX,
+          SPELLS * SPARE_MAX + expected(lender_rate, SPELLS * BUSY) +
+          expected(BORROWER_RATE, cycle - first_cycle) + BORROWER_BURST + TOLERANCE);
+    check("tokens lent over all spells", borrowed[2] - borrowed_start, SPELLS * SPARE_MAX, total);
+    check("lender with no demand", spent[1] - lender_start, 0, 0);
+  endtask
+
   initial begin
     rst_n        = 1'b0;
     bw_unlimited = '1;
@@ -490,6 +640,12 @@ module tb;
     test_fairness();
     test_rate_change();
     test_reset_under_traffic();
+    foreach (SMALL_RATES[i]) begin
+      test_small_burst(SMALL_RATES[i], SMALL_BURSTS[i], 1'b0);
+      test_small_burst(SMALL_RATES[i], SMALL_BURSTS[i], 1'b1);
+    end
+    test_spare_cap(512);
+    test_spare_cap(300);
     if (errors != 0) begin
       $fatal(1, "bw_regulator: TEST FAILED with %0d errors", errors);
     end
