@@ -1526,7 +1526,8 @@ the spare pool. A partition switched from UNLIMITED to a rate starts with a
 full bucket.
 
 The spare pool holds at most 16 lines. After an idle spell a partition can
-take at most BURST + 20 lines before its rate limits it.
+take at most BURST + 20 lines beyond its rate and beyond the spare tokens
+that the full buckets of other partitions pass to the pool meanwhile.
 
 Maintenance registers
 ---------------------
