@@ -157,6 +157,7 @@ class gw_tb_env;
         pf_measure_preset();
         at_preset();
         at_measure_preset();
+        bw_preset();
       end
     endcase
   endfunction
@@ -250,6 +251,7 @@ class gw_tb_env;
         if (!known) run_pf_measure(known);
         if (!known) run_at(known);
         if (!known) run_at_measure(known);
+        if (!known) run_bw(known);
         if (!known) model.fail($sformatf("unknown test %s", cfg.test));
       end
     endcase
@@ -975,6 +977,7 @@ class gw_tb_env;
   `include "gw_tb_pf_measure.svh"
   `include "gw_tb_at_cases.svh"
   `include "gw_tb_at_measure.svh"
+  `include "gw_tb_bw_cases.svh"
 
   task finish();
     if (stash.used) stash_end_check("end of test");
