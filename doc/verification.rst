@@ -344,6 +344,65 @@ for each core, and each core sends 96 atomics (ADD or EOR, 4 or 8 bytes)
 that walk its own lines, so it can keep one atomic open on each of them.
 The target is at least one atomic every 8 cycles in that bank.
 
+Bandwidth regulation tests
+--------------------------
+
+``top_bw_small_burst`` places core 1 alone in partition 1 (CORE_PART
+``0x00000010``) and leaves every other partition unlimited. The memory
+answers every read 30 cycles after its address and is always ready, and the
+cores hold no credit and delay no response. Core 1 sends a ReadShared for a
+line that no cache holds in every cycle in which it has a request credit and
+fewer than 12 requests outstanding, stepping through all four banks and two
+sets, and sends an Evict for each line as soon as its data has arrived. The
+test counts the AR handshakes of core 1's lines in 1,024-cycle windows from
+200 cycles after the BW_RATE1 write and prints each window as it closes.
+Each sub-case writes BW_BURST1 and then BW_RATE1 while the partition is
+unlimited, so its bucket starts full. BW_RATE1 is written unlimited again as
+soon as the last window ends, so the drain adds nothing to the spare pool,
+and the partition stays idle for 200 cycles before the next sub-case.
+
+===== ==== ======= ===================================
+BURST RATE Windows Other traffic
+===== ==== ======= ===================================
+1     86   4       none
+1     37   4       none
+1     100  4       none
+1     150  4       none
+2     86   4       none
+2     150  4       none
+2     37   4       none
+1     86   8       core 0 streams misses in partition 0
+===== ==== ======= ===================================
+
+Each sub-case must pass two checks:
+
+* For every two reads i < j at cycles t_i and t_j, reads i to j must
+  number at most RATE x (t_j - t_i) / 1024 + BURST + 21. This is the
+  BURST + 20 lines that the specification allows after an idle spell, and
+  one more for the read at t_i.
+* The sub-case must read at least 95% of RATE lines per window, because its
+  misses wait for every token. The gains of a window can fall one either
+  side of it, and the reads lag their tokens at both ends, which comes to
+  about three lines. The 5% margin allows 7 lines at RATE 37 over four
+  windows.
+
+The test then streams for two windows with BW_RATE1 unlimited. It fails as
+a corner not reached unless the stream reads more per window than the
+largest window bound of the sub-cases (173 lines), because otherwise the
+stream and not the rate would have limited the reads.
+``top_bw_small_burst_full`` runs the same test with 512 sets.
+
+``top_bw_burst_random`` draws BW_BURST1 from 1 to 4 and BW_RATE1 from 20 to
+150 lines per 1,024 cycles, a rate that does not divide 1,024, from the
+seed. The other seven cores are placed in random partitions other than 1,
+all unlimited. Core 0 and some of the others stream misses, and core 2 and
+the rest make random loads, stores and evictions on 48 shared lines. The
+memory latency is 30 plus up to 8 cycles, the memory is ready in 90% of
+cycles, and every core holds credits and responses 5% of the time. Core 1
+runs the stream of ``top_bw_small_burst`` for six windows, with the same
+two checks. The rate stays at 150 or below because the stream reads about
+200 lines per window when it is unlimited.
+
 
 Scoreboard
 ==========
@@ -867,7 +926,7 @@ reaches a core whose own atomic of the line is open.
 Test list and CI
 ================
 
-``dv/tests.list`` holds every test and seed, 268 lines. ``make test`` runs
+``dv/tests.list`` holds every test and seed, 272 lines. ``make test`` runs
 the CI list, which is the same on every machine. It is the list less the
 seeds named in ``dv/regress_only.txt``, under this rule:
 
@@ -884,7 +943,7 @@ of the RTL or the testbench lands. ``make test`` checks
 ``dv/regress_only.txt`` against the rule before it starts and fails on a
 name that the rule keeps. A new line of ``dv/tests.list`` runs in ``make
 ci`` unless its name is added to ``dv/regress_only.txt``, and no line is
-taken out of ``dv/tests.list``. The CI list holds 180 tests. These 88
+taken out of ``dv/tests.list``. The CI list holds 184 tests. These 88
 seeds run only in ``make regress``:
 
 ============================ ================ =========================
