@@ -6,13 +6,13 @@ module gw_data_atomic
     input logic i_clk,
 
     // Location word and fields, taken when i_load is set
-    input logic             i_load,
-    input atomic_op_e       i_op,
-    input logic       [1:0] i_size,
-    input logic             i_high,
-    input logic      [63:0] i_word,
-    input logic      [63:0] i_operand,
-    input logic      [63:0] i_compare,
+    input logic              i_load,
+    input atomic_op_e        i_op,
+    input logic       [ 1:0] i_size,
+    input logic              i_high,
+    input logic       [63:0] i_word,
+    input logic       [63:0] i_operand,
+    input logic       [63:0] i_compare,
 
     // New value, repeated in both halves of the word at size 4
     output logic [63:0] o_value
@@ -23,7 +23,14 @@ module gw_data_atomic
   logic       [63:0] old_r;
   logic       [63:0] operand_r;
   logic       [63:0] compare_r;
+  logic       [32:0] sum_low;
+  logic       [31:0] sum_high;
+  logic       [31:0] sum_high_carry;
   logic       [63:0] sum;
+  logic              high_less_signed;
+  logic              high_less_unsigned;
+  logic              high_equal;
+  logic              low_less;
   logic              less_signed;
   logic              less_unsigned;
   logic              equal;
@@ -49,10 +56,20 @@ module gw_data_atomic
     end
   end
 
-  // Compute the new value
-  assign sum = old_r + operand_r;
-  assign less_signed = $signed(old_r) < $signed(operand_r);
-  assign less_unsigned = old_r < operand_r;
+  // Add and compare in halves. The upper half's sum is formed for either
+  // carry and its compares beside the lower half's, since one 64-bit carry
+  // chain through the op select was the slowest path of the design.
+  assign sum_low = {1'b0, old_r[31:0]} + {1'b0, operand_r[31:0]};
+  assign sum_high = old_r[63:32] + operand_r[63:32];
+  assign sum_high_carry = old_r[63:32] + operand_r[63:32] + 32'd1;
+  assign sum = {sum_low[32] ? sum_high_carry : sum_high, sum_low[31:0]};
+
+  assign high_less_signed = $signed(old_r[63:32]) < $signed(operand_r[63:32]);
+  assign high_less_unsigned = old_r[63:32] < operand_r[63:32];
+  assign high_equal = old_r[63:32] == operand_r[63:32];
+  assign low_less = old_r[31:0] < operand_r[31:0];
+  assign less_signed = high_less_signed || (high_equal && low_less);
+  assign less_unsigned = high_less_unsigned || (high_equal && low_less);
   assign equal = old_r == compare_r;
 
   always_comb begin
