@@ -1643,7 +1643,10 @@ is ready. Both beats are read and corrected, and the word of the location
 with the slot's fields goes through the ALU stage (``gw_data_atomic``). The
 stage has registered inputs and outputs and takes a full cycle at 480 MHz,
 because a 64-bit add or a compare and select takes over half the period, and
-it lies on neither the read path nor the merge path. Both beats are then
+it lies on neither the read path nor the merge path. It adds and compares in
+32-bit halves, with the upper half's sum formed for either carry in, because
+one 64-bit carry chain through the op select is too slow for the layout
+estimate of the full design at 480 MHz. Both beats are then
 written back through the merge stage with their check bits encoded again,
 so the command costs two reads, two writes and one idle cycle, like a merge.
 The two beats as read (corrected) are written to the response slot only
@@ -2260,30 +2263,30 @@ The figures of this section are of the latest ``make synth`` and
 ``make pnr`` runs, which the README's results name.
 
 The full design meets 480 MHz in ``make synth`` only by the layout estimate,
-which places the netlist and buffers its wide nets (+42.0 ps, from the
-atomic ALU's operand register ``old_r`` to its result ``o_value``). With an
-ideal clock and wide nets unbuffered it misses by 1,191 ps. The table gives
-the worst slack by unit in that view. A path between two units counts for
-both.
+which places the netlist and buffers its wide nets (+33.0 ps, from the
+atomic ALU's operand register ``old_r`` through its lower half to its result
+``o_value``). With an ideal clock and wide nets unbuffered it misses by
+1,024 ps. The table gives the worst slack by unit in that view. A path
+between two units counts for both.
 
 ==================== ========= ========== ===============================================
 Unit                 Ending    Starting   Worst path ending in the unit
 ==================== ========= ========== ===============================================
-Data array           -1191 ps  -1191 ps   the data command queue's ``rd_ptr_r`` to a data
-                                          macro's write data
-Tracker              -555 ps   -555 ps    ``alloc_r`` to an entry's state ``s_r``
-Lookup pipeline      -429 ps   -95 ps     the tracker's ``issue_r`` to ``s2_rel_r``
-Prefetcher           -259 ps   -259 ps    ``update_core_r`` to ``streams_r``
-Egress               -160 ps   -160 ps    ``cut_core_r`` to ``rspdn_data_r``
-Memory interface     -131 ps   -131 ps    a refill queue's ``rd_ptr_r`` to another
-                                          queue's ``empty_r``
-Core ingress         -109 ps   -109 ps    a wb order queue's ``rd_ptr_r`` to a PutM
-                                          job queue
-Bandwidth regulator  -106 ps   -106 ps    ``over_r`` to ``level_r``
-I/O port             -65 ps    -65 ps     read side ``r_seq_r`` to a buffer's
-                                          ``rd_data_r``
-Control block        -60 ps    -60 ps     ``pf_fill_r`` to ``pf_fills_count_r``
-Maintenance engine   +18 ps    +334 ps    an ingress wb order queue's ``rd_ptr_r`` to
+Data array           -1024 ps  -1024 ps   ``merge_copy_r`` to a data macro's write data
+Lookup pipeline      -429 ps   -190 ps    the tracker's ``issue_r`` to ``s2_rel_r``
+Tracker              -349 ps   -429 ps    ``alloc_r`` to the wait unit's ``rep_age_r``
+Memory interface     -307 ps   -307 ps    a read queue's ``rd_ptr_r`` to its ``empty_r``
+Egress               -216 ps   -216 ps    ``cut_core_r`` to ``rspdn_data_r``
+Prefetcher           -195 ps   -195 ps    ``update_core_r`` to ``pf_r``
+Control block        -103 ps   -103 ps    the error log's ``evt_valid_r`` to
+                                          ``data_corr_count_r``
+I/O port             -101 ps   -81 ps     an ingress wb order queue's ``rd_ptr_r`` to
+                                          the write side's ``entry_valid_r``
+Bandwidth regulator  -84 ps    -84 ps     ``full_r`` through the gain's adder to
+                                          ``level_r``
+Core ingress         -58 ps    -101 ps    a wb order queue's ``rd_ptr_r`` to a PutM job
+                                          queue
+Maintenance engine   -45 ps    +339 ps    an ingress wb order queue's ``rd_ptr_r`` to
                                           ``valid_r``
 ==================== ========= ========== ===============================================
 
@@ -2294,8 +2297,8 @@ same way. The reset runs from the port to every register of the design with
 no register stage on the way, so each of its paths starts at the port's input
 delay. The estimate of the whole design counts these paths, and the summary
 of ``make synth`` gives the worst of them by the estimate, where the estimate
-lists one, and with an ideal clock. In the latest run they were +111.5 ps by
-the estimate and +254.2 ps with an ideal clock.
+lists one, and with an ideal clock. In the latest run they were +106.8 ps by
+the estimate and +289.8 ps with an ideal clock.
 
 Port constraints
 ~~~~~~~~~~~~~~~~

@@ -403,6 +403,18 @@ runs the stream of ``top_bw_small_burst`` for six windows, with the same
 two checks. The rate stays at 150 or below because the stream reads about
 200 lines per window when it is unlimited.
 
+The regulator's unit test (``bw_regulator``) runs the same small budgets at
+its ports: BURST 1 at RATE 37, 86, 100 and 150 and BURST 2 at 86 and 150,
+with partition 3 alone and with every partition streaming, and checks the
+count over 32 windows against the rate within six lines as well as the
+bound on every two spends. It then lets a borrower at RATE 1 and BURST 1
+draw on a pool that a full lender at RATE 512 or 300 keeps at its cap, in
+200 idle and busy spells. Its count checks tell a pool that loses the
+charge of a lend at its cap only at RATE 300. The assertions
+``a_bucket_charged`` and ``a_spare_charged`` in the regulator, which check
+that no level rises by more than its gain less the tokens taken, fire at
+both rates on such a pool.
+
 
 Scoreboard
 ==========
@@ -1113,7 +1125,11 @@ commit, the response slot check and the fill pass's data command). Rows 89
 and 90 were picked by hand on the data array's error rules for atomics,
 because the draw gave no row there, and each takes the first operator of
 the list as a drawn row does. Row 96 names ``bank_atomic_paths``, which
-checks that a fill-pass atomic leaves its line at its commit.
+checks that a fill-pass atomic leaves its line at its commit. Row 88 left
+the table when the ALU came to add and compare in halves, because its line
+is gone. Rows 97 and 98 were drawn with ``--since`` from the lines of the
+bandwidth regulator's cut of its buckets and spare pool, and rows 99 and 100
+from the lines of the ALU's halves.
 
 A mutant is killed when its test fails on its own, by a failed check or
 assertion or by the testbench's watchdog. A build error, a wall-clock
@@ -1123,10 +1139,10 @@ equivalence. At most two rows may be waived, each with its reason in the
 table. Row 46 is waived. It is the elaboration check of the data command
 queue's depth, drawn before such checks were left out of the draw, and it
 only disables a parameter check that no legal depth trips. Its equivalence
-is argued, not proved. Row 88 is waived too, so the limit is reached. It
-turns the signed compare of SMAX and SMIN from less than into less than or
-equal, which matters only when the old value equals the operand, where both
-choices give the same result. Its equivalence is argued, not proved. Row 66
+is argued, not proved. Row 94 is waived too, so the limit is reached. It
+changes only the reset value of the tracker wait unit's ``detach_r``, which
+no output shows in the cycle after reset. Its equivalence is argued, not
+proved. Row 66
 was waived before far atomics, because it only widened the data array's hold
 of a command behind a copy. The data array now holds every command behind a
 pending merge, copy or atomic write of its row, so the fault delays a
