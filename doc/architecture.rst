@@ -2341,8 +2341,8 @@ corner. Input hold at the fast corner and output hold at the slow corner
 therefore read better during repair than they are, and only the sign-off,
 which times each corner with its own insertion delay, shows them exactly.
 The hook also measures the tree on estimated wires. In the latest run it
-found 414.81 ps at WC and 259.29 ps at BC, and the routed tree came out 56
-and 45 ps earlier.
+found 370.36 ps at WC and 226.50 ps at BC, and the routed tree came out 43
+and 38 ps earlier.
 
 A reference pin (``set_input_delay -reference_pin``) on a register's clock
 pin would follow each corner by itself, but it ties every port to one
@@ -2356,30 +2356,31 @@ Layout of one bank
 ``make pnr`` lays out one bank (``gw_bank`` at ``SETS=64``) and signs it off
 at the slow corner WC and the fast corner BC. In the latest run it was
 routed with no unrouted net and no DRC violation, and the routed netlist was
-proved equivalent to the RTL. It holds 26 macros and 144,017 standard cells,
-of which 2,121 are hold buffers (1,583 inserted after clock tree synthesis
-and 538 after global routing). The insertion delays and worst slacks were:
+proved equivalent to the RTL. It holds 26 macros and 142,022 standard cells,
+of which 1,382 are hold buffers (734 inserted after clock tree synthesis
+and 648 after global routing). The insertion delays and worst slacks were:
 
 =======================  ==================================  ==================================
 Figure                   WC                                  BC
 =======================  ==================================  ==================================
-Insertion delay          358.93 ps (323.19 to 394.67 ps)     214.13 ps (193.04 to 235.23 ps)
-Worst setup              +138.40 ps, ``i_rspup[257]`` to     +462.04 ps, the same path
-                         ``o_rspup_ready``
-Setup, into a register   +175.72 ps, the tracker's           +840.48 ps, ``i_adm_core[43]`` to
-                         ``alloc_r[15]`` to ``issue_r[17]``  the admission's ``quota_ok_r[9]``
-Worst hold               +36.62 ps, the data array's         +8.44 ps, the data array's
-                         ``cor_ctl_r[24]`` to                ``sel_ctl_r[28]`` to
-                         ``out_ctl_r[24]``                   ``cor_ctl_r[28]``
-Hold, register to port   +95.48 ps, to ``o_pf_event[6]``     +28.49 ps, to ``o_pf_event[34]``
+Insertion delay          327.13 ps (279.90 to 374.37 ps)     188.48 ps (157.70 to 219.26 ps)
+Worst setup              +110.66 ps, ``i_rspup[256]`` to     +445.66 ps, ``i_rspup[259]`` to
+                         ``o_putm_ready``                    ``o_putm_ready``
+Setup, into a register   +163.35 ps, the atomic ALU's        +831.10 ps, ``i_rspup[258]`` to
+                         ``operand_r[32]`` to                an entry's ``s_r[38]``
+                         ``o_value[31]``
+Worst hold               +40.32 ps, the pipeline's           +9.13 ps, the commit stage's
+                         ``s3_op_r[72]`` to ``s4_op_r[72]``  ``s5_act_r[47]`` to
+                                                             ``s6_res_r[76]``
+Hold, register to port   +119.07 ps, to ``o_pf_event[4]``    +47.36 ps, to ``o_pf_event[37]``
 =======================  ==================================  ==================================
 
 The worst setup path of the slow corner runs through the bank from the rsp
-up port to the ready of the same port. Half the span of the tree is 36 ps at
-WC and 21 ps at BC, so a register outside at either end of the tree would
+up port to the ready of the PutM port. Half the span of the tree is 47 ps at
+WC and 31 ps at BC, so a register outside at either end of the tree would
 move a port's slack by up to that much. At WC this is less than the setup
 uncertainty of 60 ps. At BC it is more than the hold uncertainty of 20 ps,
-and the worst port hold slack there (+28.49 ps) leaves room for it.
+and the worst port hold slack there (+47.36 ps) leaves room for it.
 
 Protocol models
 ===============
