@@ -1368,7 +1368,9 @@ lines, which fills at the partition's rate up to its burst size. It hands
 tokens out to a small stock per partition in each bank, and a miss spends one
 from its bank's stock before it claims a victim. Every read that reaches the
 memory interface therefore already holds its token, and the read queues never
-wait on the regulator. A full-line I/O write miss spends a token in the same
+wait on the regulator. A partition's own tokens in the stocks count toward
+its burst, so its bucket is full once its level and those tokens reach
+BURST. A full-line I/O write miss spends a token in the same
 commit stage before it reserves its writeback slot, and the commit of that
 slot carries ``o_wb_commit_paid``, so the regulator does not charge the write
 a second time. A partition whose bucket is full passes the tokens it
