@@ -72,12 +72,12 @@ Each figure was measured on this machine by the make target named, on the commit
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make regress` (`top_isolation`) | ee8bfeb |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make regress` (`top_isolation`) | ee8bfeb |
 | Fairness, random misses of eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make regress` (`top_fairness`) | ee8bfeb |
-| Clock of the full design (`SETS=512`, 1,137,028 cells), slow corner | 480 MHz, no negative slack | +42.0 ps by the layout estimate, met, from the atomic ALU's operand register `old_r` into its result `o_value`, and -1,191.1 ps with an ideal clock and wide nets unbuffered. The reset is timed: its worst path has +111.5 ps by the layout estimate and +254.2 ps with an ideal clock | `make synth` | ec6b0c6 |
-| One bank (`SETS=64`, 144,017 cells and 26 macros) after layout, slow corner setup, with the port delays counted from the clock tree's insertion delay at each corner | no negative slack | +138.40 ps, met, from the input `i_rspup[257]` to the output `o_rspup_ready`; +175.72 ps into a register (the tracker's `alloc_r[15]` to `issue_r[17]`) | `make pnr` | ec6b0c6 |
-| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +36.62, +462.04 and +8.44 ps, with 2,121 hold buffers | `make pnr` | ec6b0c6 |
-| One bank after layout, routing | every net routed, no DRC | met | `make pnr` | ec6b0c6 |
-| Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | ec6b0c6 |
-| Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke` passed | `make gls` | ec6b0c6 |
+| Clock of the full design (`SETS=512`, 1,138,290 cells), slow corner | 480 MHz, no negative slack | +33.0 ps by the layout estimate, met, from the atomic ALU's operand register `old_r` through its lower half into its result `o_value`, and -1,023.7 ps with an ideal clock and wide nets unbuffered. The reset is timed: its worst path has +106.8 ps by the layout estimate and +289.8 ps with an ideal clock | `make synth` | 929bdc0 |
+| One bank (`SETS=64`, 142,022 cells and 26 macros) after layout, slow corner setup, with the port delays counted from the clock tree's insertion delay at each corner | no negative slack | +110.66 ps, met, from the input `i_rspup[256]` to the output `o_putm_ready`; +163.35 ps into a register (the atomic ALU's `operand_r[32]` to `o_value[31]`) | `make pnr` | 929bdc0 |
+| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +40.32, +445.66 and +9.13 ps, with 1,382 hold buffers | `make pnr` | 929bdc0 |
+| One bank after layout, routing | every net routed, no DRC | met | `make pnr` | 929bdc0 |
+| Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 929bdc0 |
+| Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke`, `io_random` and `stash_burst` passed | `make gls` | 929bdc0 |
 | Stashed line at its target, full-line stash write hit | none stated | 15 cycles from the B handshake to the first DataE beat, for each of 8 lines | `make test` (`top_stash_measure`) | 6121cff |
 | Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.5% of lines (4,533 of 4,556), 99.4% of branches (1,336 of 1,344), 143 of 143 cover points, from the 267 tests that passed in the coverage build | coverage part of `make regress` | ee8bfeb |
 | I/O partition at 16 lines per 1,024 cycles (BURST 4), full-line write misses | within the budget | 16 lines in each window after the first | `make test` (`top_io_write_budget_s1`) | eb3f9bf |
@@ -112,6 +112,9 @@ Limits of the design and its checks:
 - `make model` fails on time: in its last full run, with the atomic configurations, `pipe_drain` and `pipe_load` ran past the five-minute limit in their liveness checks after every invariant and cover had passed, and `pipe_load` has passed only in a run by hand without the limit (489 s), so neither is cut down yet. The atomic configurations passed, except `msg_atomic_redo`, which found the fault that a clean line held through a failed atomic now fixes; the fixed model passed it in a run of that configuration alone, and `make model` was not run in full again (*Gromwell-L2 protocol models*).
 - The atomic configurations of the models use one or two operand slots, and leave out the refill error, the miss in a set with a retired way, the dirty line's double-bit error and the values the operations compute (*Gromwell-L2 protocol models*).
 - The pipeline model's `pipe_load` configuration leaves the four hand-off covers to `pipe_bank` and `pipe_drain`, because two Loads without Evicts cannot reach them (*Gromwell-L2 protocol models*).
+- At BW_BURST 1 a partition's bucket counts as full while its one token waits in a bank's stock, so its gain in those cycles goes to the spare pool. When another regulated partition borrows from the pool, a partition at BURST 1 with misses waiting gets less than its RATE. A probe of the regulator alone, outside the test list, gave it 3,198 of the 3,440 lines that RATE 86 gives in 40 windows beside a borrower at RATE 16 (5,320 of 6,000 at RATE 150). At BURST 2 and above it got its rate exactly. The project's tests leave every other partition unlimited at BURST 1, so none of them sees this (*Gromwell-L2 architecture*, Bandwidth regulator).
+- The regulator unit test's spare-pool cases tell a pool that loses the charge of a lend at its cap by their counts only at a lender rate of 300, and at 512 only through the assertion `a_spare_charged` (*Gromwell-L2 verification guide*, Bandwidth regulation tests).
+- `top_bw_small_burst` starts each sub-case from a switch out of UNLIMITED, never from an idle spell with the spare pool filled, so its bound of BURST + 20 is never approached (worst margin 20 lines) and the pool's share of that bound is checked only in the regulator's unit test (*Gromwell-L2 verification guide*, Bandwidth regulation tests).
 - A StashHint waits while any bank has a snoop queued for its core, so under steady snoops its hints can wait without limit and later ones are dropped. Hints are advisory, so only the stash is lost (*Gromwell-L2 architecture*, Core ingress and egress).
 - The full design meets 480 MHz only by the layout estimate, because synthesis leaves wide nets such as `merge_copy_r` and the tracker's `issue_r` for layout to buffer (*Gromwell-L2 architecture*, Budgets).
 - The one-owner rule is proved unbounded at two to five tracker entries only, because larger proofs have not closed, and `make formal_full` fails on its undecided 32-entry proof (*Gromwell-L2 verification guide*, Limits of the proofs).
@@ -119,8 +122,8 @@ Limits of the design and its checks:
 - The memory interface and I/O port checks are bounded at 10, 14 and 11 cycles, because deeper or unbounded runs did not finish (*Gromwell-L2 verification guide*, Limits of the proofs).
 - The ingress proof covers one core's `gw_ingress_core` and proves delivery as safety only, because the shared streams were left to their assertions (*Gromwell-L2 verification guide*, Limits of the proofs).
 - `make formal` can fail on a heavily loaded machine, because its proofs have wall-clock limits (*Gromwell-L2 verification guide*, Limits of the proofs).
-- Mutation rows 46 and 94 are waived, the limit of two: row 46 disables an elaboration check that no legal depth trips, and row 94 changes only the reset value of a register that no output shows in the cycle after reset. Neither is proved equivalent. Row 88 survives and is proved equivalent by eqy (`dv/mutants/equiv.sh 88`) (*Gromwell-L2 verification guide*, Mutation table).
-- The full design meets 480 MHz by the layout estimate with +42.0 ps (ec6b0c6), from the atomic ALU's operand register into its result, which is less than the spread between texts that the synthesis notes give (*Gromwell-L2 architecture*, Timing at sign-off).
+- Mutation rows 46 and 94 are waived, the limit of two: row 46 disables an elaboration check that no legal depth trips, and row 94 changes only the reset value of a register that no output shows in the cycle after reset. Neither is proved equivalent (*Gromwell-L2 verification guide*, Mutation table).
+- The full design meets 480 MHz by the layout estimate with +33.0 ps (929bdc0), from the atomic ALU's operand register through its lower half into its result, which is less than the spread between texts that the synthesis notes give (*Gromwell-L2 architecture*, Timing at sign-off).
 - An atomic at the head of a core's wb channel whose bank has no free operand slot keeps that core's later PutMs and atomics to the bank behind it. Its requests pass it, because the ingress then offers the request instead. The message model has one or two operand slots and does not show this at eight (*Gromwell-L2 architecture*, Far atomics).
 - An atomic decided again after a double-bit error on a clean line keeps its response slot while it waits for a token, a victim and a writeback slot. No cycle of waits was found by reading, and none is proved (*Gromwell-L2 architecture*, Far atomics).
 - An atomic overtaking its core's Evict is shown at the top level only with the core's request channel held back by taking its credits, because the Evict sent beside the atomic reached the L2 first in every round of `top_at_states`; the bank unit test overtakes it directly (*Gromwell-L2 verification guide*, Far atomics).
