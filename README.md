@@ -79,13 +79,13 @@ Each figure was measured on this machine by the make target named, on the commit
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 929bdc0 |
 | Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke`, `io_random` and `stash_burst` passed | `make gls` | 929bdc0 |
 | Stashed line at its target, full-line stash write hit | none stated | 15 cycles from the B handshake to the first DataE beat, for each of 8 lines | `make regress` (`top_stash_measure`) | 929bdc0 |
-| Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.5% of lines (4,533 of 4,556), 99.4% of branches (1,336 of 1,344), 143 of 143 cover points, from the 267 tests that passed in the coverage build | coverage part of `make regress` | 929bdc0 |
+| Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.5% of lines (4,547 of 4,570), 99.4% of branches (1,340 of 1,348), 143 of 143 cover points, from all 272 tests in the coverage build | coverage part of `make regress` | 929bdc0 |
 | I/O partition at 16 lines per 1,024 cycles (BURST 4), full-line write misses | within the budget | 16 lines in each window after the first | `make regress` (`top_io_write_budget_s1`) | 929bdc0 |
 | I/O port alone, 256-byte INCR bursts over four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 | `make regress` (`top_io_throughput`) | 929bdc0 |
 | Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own | 100% | 100% (256 of 256 L2 reads of the 1,024 loaded lines hit, no line of the working set read from memory after the Load) | `make regress` (`top_lock_measure`) | 929bdc0 |
 | I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | 929bdc0 |
-| `.ci/run` on two cores | passes within 90 minutes | met with far atomics: a run of a clean clone of 5d8e7ab pinned to two cores of the shared machine passed in 59 minutes 36 s. Not measured on two cores since, with two more tests in the CI list. On all eight cores, at a load from other work, a clean clone of 09015ea with an empty HOME passed in 72 minutes 31 s (180 tests, 84 mutants killed, 86 coverage tests, 143 of 143 cover points) | `make ci` | 5d8e7ab, 09015ea |
-| Every test in both builds | passes | simulator 268 of 268 on ee8bfeb, 264 in the run and four run again after their failures: three logs cut short when a disk filled during the run, and `top_pf_seq` stopped at its 1,800 s limit under load. Coverage build 267 of 268 in the run, with `top_pf_seq` stopped at the same limit; run again alone in that build it passed in 3,679 s (2,311 CPU s), and its line now has a limit of 5,400 s | `make regress` | 929bdc0 |
+| `.ci/run` on two cores | passes within 90 minutes | met: a clean clone of 929bdc0 with an empty HOME, pinned to two cores of the shared machine while `make regress` ran on the other six, passed in 78 minutes 2 s (184 tests, 88 mutants killed and the two waived rows survived, 90 coverage tests with 99.4% of lines, 99.3% of branches and 143 of 143 cover points) | `make ci` | 929bdc0 |
+| Every test in both builds | passes | 272 of 272 in the simulator (2,026 s) and 272 of 272 in the coverage build (2,893 s), with five jobs on six cores of the shared machine | `make regress` | 929bdc0 |
 | Sequential read of 4 MiB by one core, at most two reads outstanding, prefetching at DEGREE 4 and DISTANCE 32 against none (16 sets) | at most half the cycles, MISS_COUNT at most 10% of the lines | 0.239 (719,100 against 3,014,643 cycles), MISS_COUNT 3.12% (2,048 of 65,536) | `make regress` (`top_pf_seq_full`) | 929bdc0 |
 | Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | 929bdc0 |
 | Memory reads of a partition at BW_RATE 64 and BW_BURST 4 streaming with prefetching | within its budget, prefetches counted | worst window after the first 68 reads against 89, 55.5 per window on average | `make regress` (`top_pf_budget`) | 929bdc0 |
@@ -93,11 +93,11 @@ Each figure was measured on this machine by the make target named, on the commit
 | Eight cores each keeping one atomic ADD outstanding on one shared counter | at least one atomic every 16 cycles | one every 9.00 cycles (middle 255 of 512), against one every 37.00 for the same increments as ReadUnique and a store in the L1 | `make regress` (`top_at_contended`) | 929bdc0 |
 | Atomics spread over the lines of one bank, eight cores | at least one atomic every 8 cycles in that bank | one every 5.00 cycles (middle 383 of 768) | `make regress` (`top_at_bank`) | 929bdc0 |
 
-The memory model behind the measurements has a fixed 60-cycle read latency. The worst slack of each unit and the port constraints of the layout are given in *Gromwell-L2 architecture*, Timing at sign-off.
+The memory model behind the measurements has a fixed 60-cycle read latency, except in the row of BW_BURST 1 and 2, where it answers every read after 30 cycles. The worst slack of each unit and the port constraints of the layout are given in *Gromwell-L2 architecture*, Timing at sign-off.
 
 ## Release status
 
-This is release 1.0 with stashing of I/O writes, way locking, the prefetcher and far atomics. Every feature of the requirements is built and tested at the top level. Of their later work, stashing, way locking, the prefetcher and far atomics are built, and the coherent uplink is not. In the last `make regress` (ee8bfeb) all 268 tests passed in the simulator, four of them in a second run after a full disk and a wall-clock stop under load, and the coverage build passed 267, with `top_pf_seq` stopped at its limit there and passing when run again. `.ci/run` passed in 59 minutes 36 s on two cores with far atomics (5d8e7ab) and was not timed on two cores since. One bank meets 480 MHz after layout at both corners, with its port delays counted from the clock tree's insertion delay at each corner, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate with +42.0 ps, with its reset timed. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
+This is release 1.0 with stashing of I/O writes, way locking, the prefetcher and far atomics. Every feature of the requirements is built and tested at the top level. Of their later work, stashing, way locking, the prefetcher and far atomics are built, and the coherent uplink is not. In the last `make regress` (929bdc0) all 272 tests passed in the simulator and in the coverage build. `.ci/run` passed in 78 minutes 2 s on two cores (929bdc0). One bank meets 480 MHz after layout at both corners, with its port delays counted from the clock tree's insertion delay at each corner, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate with +33.0 ps, with its reset timed. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
 
 ## Known issues
 
