@@ -109,6 +109,7 @@ module gw_bw_regulator
   logic     [NUM_PARTS-1:0]                over_r;
   logic     [NUM_BANKS-1:0][NUM_PARTS-1:0] stock_r;
   logic     [NUM_BANKS-1:0][NUM_PARTS-1:0] lent_r;
+  logic     [NUM_BANKS-1:0][NUM_PARTS-1:0] parked_r;
   bank_id_t [NUM_PARTS-1:0]                bank_ptr_r;
   part_t                                   spare_ptr_r;
   spare_t                                  spare_r;
@@ -134,6 +135,7 @@ module gw_bw_regulator
   logic [NUM_BANKS-1:0][NUM_PARTS-1:0] own_give;
   logic [NUM_BANKS-1:0][NUM_PARTS-1:0] spare_give;
   logic [NUM_PARTS-1:0]                own_give_any;
+  logic [NUM_PARTS-1:0]                own_claim;
   logic [NUM_PARTS-1:0]                spare_want;
   logic [NUM_PARTS-1:0]                spare_part;
   logic                                spare_avail;
@@ -163,6 +165,7 @@ module gw_bw_regulator
       end
       chosen = pick_bank(waiting != '0 ? waiting : empty, bank_ptr_r[p]);
       own_give_any[p] = !bw_unlimited_r[p] && own_avail[p] && empty != '0;
+      own_claim[p] = own_give_any[p] && waiting != '0;
       spare_want[p] = !bw_unlimited_r[p] && !own_avail[p] && waiting != '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         own_give[b][p] = own_give_any[p] && chosen[b];
@@ -206,19 +209,22 @@ module gw_bw_regulator
   end
 
   // Fill, spend and clear the stocks. A stock of an unlimited partition
-  // stays empty, because its banks never wait.
+  // stays empty, because its banks never wait. An own token is parked when
+  // no miss waited for it in its bank.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stock_r <= '0;
-      lent_r  <= '0;
+      stock_r  <= '0;
+      lent_r   <= '0;
+      parked_r <= '0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         for (int p = 0; p < NUM_PARTS; p++) begin
           if (bw_unlimited_r[p]) begin
             stock_r[b][p] <= 1'b0;
           end else if (own_give[b][p] || spare_give[b][p]) begin
-            stock_r[b][p] <= 1'b1;
-            lent_r[b][p]  <= spare_give[b][p];
+            stock_r[b][p]  <= 1'b1;
+            lent_r[b][p]   <= spare_give[b][p];
+            parked_r[b][p] <= own_give[b][p] && !tok_wait_r[b][p];
           end else if (spend_hit[b][p]) begin
             stock_r[b][p] <= 1'b0;
           end
@@ -251,30 +257,39 @@ module gw_bw_regulator
   end
 
   logic   [NUM_PARTS-1:0][CONSUME_WIDTH-1:0] consume;
-  logic   [NUM_PARTS-1:0][   HELD_WIDTH-1:0] own_held;
+  logic   [NUM_PARTS-1:0][CONSUME_WIDTH-1:0] taken;
+  logic   [NUM_PARTS-1:0][   HELD_WIDTH-1:0] parked;
+  logic   [NUM_PARTS-1:0][   HELD_WIDTH-1:0] parked_spent;
   level_t [NUM_PARTS-1:0]                    level_nxt;
 
-  // Count the tokens leaving each bucket and the own tokens in the stocks
+  // Count the tokens leaving each bucket, and those that leave its burst
+  // for good: writebacks and tokens handed to a waiting miss. Count the
+  // parked tokens in the stocks, which still count toward the burst.
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      consume[p]  = CONSUME_WIDTH'(own_give_any[p]);
-      own_held[p] = '0;
+      consume[p] = CONSUME_WIDTH'(own_give_any[p]);
+      taken[p]   = CONSUME_WIDTH'(own_claim[p]);
+      parked[p]  = '0;
+      parked_spent[p] = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (commit_r[b] && commit_part_r[b] == part_t'(p) && !floor_hit[p]) begin
           consume[p] = consume[p] + 1'b1;
+          taken[p]   = taken[p] + 1'b1;
         end
-        own_held[p] = own_held[p] + HELD_WIDTH'(stock_r[b][p] && !lent_r[b][p]);
+        parked[p] = parked[p] + HELD_WIDTH'(stock_r[b][p] && parked_r[b][p]);
+        parked_spent[p] = parked_spent[p] +
+            HELD_WIDTH'(spend_hit[b][p] && stock_r[b][p] && parked_r[b][p]);
       end
     end
   end
 
   // Fill a bucket that is not full, cut one that went over its burst and is
-  // still over it, and hold an unlimited one full. The full and over flags are
-  // a cycle old, so a bucket can pass its burst by two cycles of gain before
-  // it is cut. A level that a token took back under the burst is kept, since
-  // at BURST 1 a token leaves in the very cycle the level passes the burst.
-  // Both sums are formed and the compare picks one, to keep it off the
-  // adder's path.
+  // still over it, and hold an unlimited one full. The full and over flags
+  // are registered without the gain of their cycle, so a bucket can pass its
+  // burst by two cycles of gain before it is cut. A level that a token took
+  // back under the burst is kept, since at BURST 1 a token leaves in the very
+  // cycle the level passes the burst. Both sums are formed and the compare
+  // picks one, to keep it off the adder's path.
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
       level_t gain;
@@ -292,6 +307,23 @@ module gw_bw_regulator
     end
   end
 
+  whole_t [NUM_PARTS-1:0] full_margin;
+  logic   [NUM_PARTS-1:0] full_nxt;
+
+  // A bucket is full when its whole lines and its parked tokens still reach
+  // the burst once this cycle's tokens have left. Spends reach the regulator
+  // late from the banks' commit stages, so the parked ones are compared with
+  // the margin's low bits only.
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      full_margin[p] = whole_t'(level_r[p] >>> FRAC_BITS) + whole_t'(parked[p]) -
+          whole_t'(bw_burst_r[p]) - whole_t'(taken[p]);
+      full_nxt[p] = !full_margin[p][INT_BITS] &&
+          (full_margin[p][INT_BITS-1:HELD_WIDTH] != '0 ||
+           full_margin[p][HELD_WIDTH-1:0] >= parked_spent[p]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       level_r <= '0;
@@ -299,9 +331,8 @@ module gw_bw_regulator
       over_r  <= '0;
     end else begin
       level_r <= level_nxt;
+      full_r  <= full_nxt;
       for (int p = 0; p < NUM_PARTS; p++) begin
-        full_r[p] <= whole_t'(level_r[p] >>> FRAC_BITS) >=
-            whole_t'(bw_burst_r[p]) - whole_t'(own_held[p]);
         over_r[p] <= level_r[p] > cap[p];
       end
     end
