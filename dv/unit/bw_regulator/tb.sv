@@ -18,6 +18,13 @@ module tb;
   localparam int SMALL_RATES[6] = '{37, 86, 100, 150, 86, 150};
   localparam int SMALL_BURSTS[6] = '{1, 1, 1, 1, 2, 2};
 
+  // Waiting-miss cases of partition 1, beside partition 2 at RATE 16 and BURST 1
+  localparam int WAIT_RATES[5] = '{86, 150, 86, 150, 150};
+  localparam int WAIT_BURSTS[5] = '{1, 1, 2, 2, 4};
+  localparam int PAIR_RATE = 16;
+  localparam int PAIR_BURST = 1;
+  localparam longint WAIT_WINDOWS = 32;
+
   logic                                 clk;
   logic                                 rst_n;
   logic  [NUM_PARTS-1:0]                bw_unlimited;
@@ -71,6 +78,7 @@ module tb;
   // ---------------------------------------------------------------------
   // Bank models: each bank spends at most one token per cycle, for a
   // partition that has misses waiting and a token in that bank's stock.
+  // With misses_wait set, each miss instead waits for its token at commit.
 
   logic   [NUM_PARTS-1:0] demand;
   logic                   wait_tied;
@@ -81,6 +89,23 @@ module tb;
   logic                   recording;
   int                     bank_ptr  [NUM_BANKS];
   int                     errors;
+
+  // Waiting misses, per bank and partition
+  typedef enum logic [1:0] {
+    MISS_NONE,
+    MISS_COMMIT,
+    MISS_WAIT,
+    MISS_WOKEN
+  } miss_state_t;
+
+  logic                   misses_wait;
+  int                     wake_delay;
+  int                     miss_limit;
+  int                     bank_misses[NUM_BANKS] [NUM_PARTS];
+  miss_state_t            miss_state [NUM_BANKS] [NUM_PARTS];
+  int                     wake_count [NUM_BANKS] [NUM_PARTS];
+  int                     next_bank  [NUM_PARTS];
+  int                     outstanding[NUM_PARTS];
 
   typedef struct {
     part_t part;
@@ -95,6 +120,7 @@ module tb;
     errors          = 0;
     demand          = '0;
     wait_tied       = 1'b0;
+    misses_wait     = 1'b0;
     recording       = 1'b0;
     tok_spend       = '0;
     tok_part        = '0;
@@ -113,26 +139,104 @@ module tb;
     end
   end
 
+  // Spend a token of bank b's stock for partition p
+  function automatic void take_token(int b, int p);
+    tok_spend[b] = 1'b1;
+    tok_part[b]  = part_t'(p);
+    bank_ptr[b]  = (p + 1) % NUM_PARTS;
+    spent[p]++;
+    bank_spent[b][p]++;
+    if (!tok_own[b][p]) borrowed[p]++;
+    if (recording) spend_cycle[p].push_back(cycle);
+  endfunction
+
+  // Drop every miss in flight
+  function automatic void clear_misses();
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      next_bank[p]   = 0;
+      outstanding[p] = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bank_misses[b][p] = 0;
+        miss_state[b][p]  = MISS_NONE;
+        wake_count[b][p]  = 0;
+      end
+    end
+  endfunction
+
+  // Start the misses of each streaming partition. With no limit every bank
+  // holds one miss of the partition, else misses go to the banks in turn.
+  function automatic void issue_misses();
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (demand[p] && miss_limit == 0) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (bank_misses[b][p] == 0) begin
+            bank_misses[b][p] = 1;
+            outstanding[p]++;
+          end
+        end
+      end else if (demand[p] && outstanding[p] < miss_limit) begin
+        bank_misses[next_bank[p]][p]++;
+        outstanding[p]++;
+        next_bank[p] = (next_bank[p] + 1) % NUM_BANKS;
+      end
+    end
+  endfunction
+
+  // Move the misses of bank b on, as the commit stage does. A miss that
+  // finds no token waits, and the token wakes it. The woken miss reaches
+  // commit wake_delay cycles later, so the token stays in the stock
+  // meanwhile.
+  function automatic void step_misses(int b);
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      case (miss_state[b][p])
+        MISS_NONE: if (bank_misses[b][p] != 0) miss_state[b][p] = MISS_COMMIT;
+        MISS_WAIT:
+        if (tok_avail[b][p]) begin
+          wake_count[b][p] = wake_delay;
+          miss_state[b][p] = wake_delay == 0 ? MISS_COMMIT : MISS_WOKEN;
+        end
+        MISS_WOKEN: begin
+          wake_count[b][p]--;
+          if (wake_count[b][p] == 0) miss_state[b][p] = MISS_COMMIT;
+        end
+        default: ;
+      endcase
+    end
+
+    // Spend one token at commit, or wait when the stock is empty
+    for (int step = 0; step < NUM_PARTS; step++) begin
+      int p;
+      p = (bank_ptr[b] + step) % NUM_PARTS;
+      if (miss_state[b][p] == MISS_COMMIT) begin
+        if (!tok_avail[b][p]) begin
+          miss_state[b][p] = MISS_WAIT;
+        end else if (!tok_spend[b]) begin
+          take_token(b, p);
+          bank_misses[b][p]--;
+          outstanding[p]--;
+          miss_state[b][p] = MISS_NONE;
+        end
+      end
+    end
+    for (int p = 0; p < NUM_PARTS; p++) tok_wait[b][p] = miss_state[b][p] == MISS_WAIT;
+  endfunction
+
   always @(negedge clk) begin
+    if (!rst_n) clear_misses();
+    else if (misses_wait) issue_misses();
     for (int b = 0; b < NUM_BANKS; b++) begin
       tok_spend[b] = 1'b0;
       tok_part[b]  = '0;
       for (int p = 0; p < NUM_PARTS; p++) begin
         tok_wait[b][p] = wait_tied || demand[p];
       end
-      if (rst_n) begin
+      if (rst_n && misses_wait) begin
+        step_misses(b);
+      end else if (rst_n) begin
         for (int step = 0; step < NUM_PARTS; step++) begin
           int p;
           p = (bank_ptr[b] + step) % NUM_PARTS;
-          if (!tok_spend[b] && demand[p] && tok_avail[b][p]) begin
-            tok_spend[b] = 1'b1;
-            tok_part[b]  = part_t'(p);
-            bank_ptr[b]  = (p + 1) % NUM_PARTS;
-            spent[p]++;
-            bank_spent[b][p]++;
-            if (!tok_own[b][p]) borrowed[p]++;
-            if (recording) spend_cycle[p].push_back(cycle);
-          end
+          if (!tok_spend[b] && demand[p] && tok_avail[b][p]) take_token(b, p);
         end
       end
 
@@ -624,11 +728,85 @@ module tb;
     check("lender with no demand", spent[1] - lender_start, 0, 0);
   endtask
 
+  // Two regulated partitions whose misses wait in the banks. Neither ever
+  // has an idle budget, so neither passes gain to the pool, and each must
+  // spend at least 97% of its rate.
+  task automatic test_waiting_pair(int rate, int burst);
+    longint got[NUM_PARTS];
+    longint borrowed_start[NUM_PARTS];
+    longint cycles;
+    longint low_1;
+    longint low_2;
+    longint high_1;
+    longint high_2;
+    string  stream;
+    if (miss_limit == 0) stream = "one miss per bank";
+    else stream = $sformatf("%0d misses per partition", miss_limit);
+    stream = $sformatf("%s, spend %0d cycles after the token", stream, wake_delay);
+    $display("bw_regulator: burst %0d at %0d beside burst %0d at %0d, %s", burst, rate, PAIR_BURST,
+             PAIR_RATE, stream);
+    apply_reset();
+    misses_wait = 1'b1;
+    set_budget(1, rate, burst);
+    set_budget(2, PAIR_RATE, PAIR_BURST);
+    wait_cycles(2 * WINDOW);
+
+    // Stream both partitions from full buckets and record every spend
+    @(posedge clk);
+    recording = 1'b1;
+    demand    = 8'b0000_0110;
+    wait_cycles(2 * WINDOW);
+    borrowed_start = borrowed;
+    cycles = WAIT_WINDOWS * WINDOW;
+    fork
+      measure(cycles, got);
+      begin
+        longint last[NUM_PARTS];
+        @(negedge clk);
+        last = spent;
+        for (int window = 0; window < WAIT_WINDOWS; window++) begin
+          wait_cycles(WINDOW);
+          @(negedge clk);
+          $display("bw_regulator:   window %0d: partition 1 %0d, partition 2 %0d", window,
+                   spent[1] - last[1], spent[2] - last[2]);
+          last = spent;
+        end
+      end
+    join
+    @(posedge clk);
+    recording   = 1'b0;
+    demand      = '0;
+    misses_wait = 1'b0;
+    $display("bw_regulator:   tokens lent from the pool: partition 1 %0d, partition 2 %0d",
+             borrowed[1] - borrowed_start[1], borrowed[2] - borrowed_start[2]);
+
+    // Beyond its gain and burst a partition can spend a full pool of 16
+    // lines and the tolerance, which holds one token in each of its four
+    // bank stocks and one at either edge of the count. The pair shares
+    // one pool.
+    low_1  = (expected(rate, cycles) * 97 + 99) / 100;
+    low_2  = (expected(PAIR_RATE, cycles) * 97 + 99) / 100;
+    high_1 = expected(rate, cycles) + burst + SPARE_MAX + TOLERANCE;
+    high_2 = expected(PAIR_RATE, cycles) + PAIR_BURST + SPARE_MAX + TOLERANCE;
+    check($sformatf("partition 1 in %0d cycles", cycles), got[1], low_1, high_1);
+    check($sformatf("partition 2 in %0d cycles", cycles), got[2], low_2, high_2);
+    check("partitions 1 and 2 together", got[1] + got[2], low_1 + low_2,
+          expected(rate + PAIR_RATE, cycles) + burst + PAIR_BURST + SPARE_MAX + 2 * TOLERANCE);
+    check_arrival("arrival curve of partition 1", 1, rate, burst);
+  endtask
+
   initial begin
     rst_n        = 1'b0;
     bw_unlimited = '1;
     bw_rate      = '0;
     bw_burst     = '0;
+
+    // Set the delay from token to spend and the misses per partition (0 for
+    // one per bank). Few misses with a long delay spend less than RATE, so
+    // the waiting cases then fail on their stimulus.
+    if (!$value$plusargs("WAKE_DELAY=%d", wake_delay)) wake_delay = 7;
+    if (!$value$plusargs("MISSES=%d", miss_limit)) miss_limit = 0;
+
     test_unlimited_at_reset();
     test_long_run_rate();
     test_burst_limit();
@@ -646,6 +824,7 @@ module tb;
     end
     test_spare_cap(512);
     test_spare_cap(300);
+    foreach (WAIT_RATES[i]) test_waiting_pair(WAIT_RATES[i], WAIT_BURSTS[i]);
     if (errors != 0) begin
       $fatal(1, "bw_regulator: TEST FAILED with %0d errors", errors);
     end
