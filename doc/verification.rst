@@ -415,6 +415,37 @@ charge of a lend at its cap only at RATE 300. The assertions
 that no level rises by more than its gain less the tokens taken, fire at
 both rates on such a pool.
 
+The last cases of the unit test model the banks' waiting misses. A miss
+that finds no token in its bank raises that bank's wait for its partition,
+the token's arrival drops the wait, and the woken miss spends the token 7
+cycles later, when it reaches the commit stage. Each bank holds one miss of
+each streaming partition and takes a new one in the cycle after the last
+one spent. Partition 1 streams at each budget of the table below beside
+partition 2 at BURST 1 and RATE 16, and every other partition is unlimited
+and idle.
+
+===== ====
+BURST RATE
+===== ====
+1     86
+1     150
+2     86
+2     150
+4     150
+===== ====
+
+Both partitions wait all the time, so neither has an idle budget or passes
+gain to the pool. Over 32 windows each must spend at least 97% of its rate,
+and at most its rate and burst plus 22 lines. The 22 lines are a full pool
+of 16, one token in each of the partition's four bank stocks and one at
+either edge of the count. The pair must spend at most both rates and both
+bursts plus 28 lines, which are the one pool and the twelve stock and edge
+tokens of the two partitions. Partition 1 must also meet the bound on every
+two spends. The plusarg ``+WAKE_DELAY`` sets the delay from token to spend,
+and ``+MISSES`` sends that number of misses per partition to the banks in
+turn instead. Note that a stream of few misses with a long delay spends
+less than RATE, so these cases then fail on their stimulus.
+
 
 Scoreboard
 ==========
