@@ -25,6 +25,13 @@ module tb;
   localparam int PAIR_BURST = 1;
   localparam longint WAIT_WINDOWS = 32;
 
+  // Idle and busy spells at one line per cycle, so that every gain is a
+  // whole line and the count of own tokens is exact
+  localparam int SPELL_RATE = 1024;
+  localparam int SPELL_BURSTS[2] = '{1, 2};
+  localparam int SPELL_COUNT = 200;
+  localparam longint SPELL_CYCLES = 64;
+
   logic                                 clk;
   logic                                 rst_n;
   logic  [NUM_PARTS-1:0]                bw_unlimited;
@@ -795,6 +802,42 @@ module tb;
     check_arrival("arrival curve of partition 1", 1, rate, burst);
   endtask
 
+  // Busy spells that each follow an idle spell. The bucket refills while
+  // the partition is idle and parks its last tokens in the bank stocks, and
+  // each busy spell spends those first. The bucket is not full once they
+  // leave, so it must gain in every cycle of the spell.
+  task automatic test_idle_spells(int burst);
+    longint own_start;
+    longint own;
+    longint lent_start;
+    longint low;
+    longint high;
+    $display("bw_regulator: burst %0d at %0d, %0d busy spells of %0d cycles after idle ones", burst,
+             SPELL_RATE, SPELL_COUNT, SPELL_CYCLES);
+    apply_reset();
+    set_budget(1, SPELL_RATE, burst);
+    wait_cycles(2 * WINDOW);
+
+    // Alternate busy and idle spells of the same length
+    own_start  = spent[1] - borrowed[1];
+    lent_start = borrowed[1];
+    for (int spell = 0; spell < SPELL_COUNT; spell++) begin
+      @(posedge clk);
+      demand[1] = 1'b1;
+      wait_cycles(SPELL_CYCLES);
+      demand[1] = 1'b0;
+      wait_cycles(SPELL_CYCLES);
+    end
+    @(negedge clk);
+    own = spent[1] - borrowed[1] - own_start;
+    $display("bw_regulator:   tokens lent from the pool: %0d", borrowed[1] - lent_start);
+
+    // Each spell takes its burst and the gain of its busy cycles
+    low  = SPELL_COUNT * burst + expected(SPELL_RATE, SPELL_COUNT * SPELL_CYCLES) - TOLERANCE;
+    high = SPELL_COUNT * burst + expected(SPELL_RATE, SPELL_COUNT * SPELL_CYCLES) + TOLERANCE;
+    check("own tokens over all busy spells", own, low, high);
+  endtask
+
   initial begin
     rst_n        = 1'b0;
     bw_unlimited = '1;
@@ -825,6 +868,7 @@ module tb;
     test_spare_cap(512);
     test_spare_cap(300);
     foreach (WAIT_RATES[i]) test_waiting_pair(WAIT_RATES[i], WAIT_BURSTS[i]);
+    foreach (SPELL_BURSTS[i]) test_idle_spells(SPELL_BURSTS[i]);
     if (errors != 0) begin
       $fatal(1, "bw_regulator: TEST FAILED with %0d errors", errors);
     end
