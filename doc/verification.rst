@@ -415,7 +415,7 @@ charge of a lend at its cap only at RATE 300. The assertions
 that no level rises by more than its gain less the tokens taken, fire at
 both rates on such a pool.
 
-The last cases of the unit test model the banks' waiting misses. A miss
+The next cases of the unit test model the banks' waiting misses. A miss
 that finds no token in its bank raises that bank's wait for its partition,
 the token's arrival drops the wait, and the woken miss spends the token 7
 cycles later, when it reaches the commit stage. Each bank holds one miss of
@@ -445,6 +445,17 @@ two spends. The plusarg ``+WAKE_DELAY`` sets the delay from token to spend,
 and ``+MISSES`` sends that number of misses per partition to the banks in
 turn instead. Note that a stream of few misses with a long delay spends
 less than RATE, so these cases then fail on their stimulus.
+
+The final case streams partition 1 alone at RATE 1,024, one line per cycle,
+in 200 busy spells of 64 cycles, each after an idle spell of 64 cycles. The
+bucket refills in each idle spell and parks its last tokens in the bank
+stocks, and each busy spell spends those first. From then on the bucket is
+below its burst and must gain in every cycle. At this rate every gain is a
+whole line, so the partition's own tokens over all spells must come within
+six lines of 200 x (BURST + 64). It runs at BURST 1 and 2. Larger bursts are
+left out, because at one line per cycle the bucket gains as fast as the
+regulator hands out own tokens, so the part of a burst that stays in the
+bucket is never spent.
 
 
 Scoreboard
@@ -1160,7 +1171,11 @@ checks that a fill-pass atomic leaves its line at its commit. Row 88 left
 the table when the ALU came to add and compare in halves, because its line
 is gone. Rows 97 and 98 were drawn with ``--since`` from the lines of the
 bandwidth regulator's cut of its buckets and spare pool, and rows 99 and 100
-from the lines of the ALU's halves.
+from the lines of the ALU's halves. Rows 101 to 104 were drawn with ``--since``
+from the lines of the regulator's full-bucket mend. Row 101 keeps a bucket
+full in the cycle that the parked tokens which held it at its burst are
+spent. It survived ``bw_regulator`` until that test gained its busy spells
+after idle ones, which kill it.
 
 A mutant is killed when its test fails on its own, by a failed check or
 assertion or by the testbench's watchdog. A build error, a wall-clock
