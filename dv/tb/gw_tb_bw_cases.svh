@@ -8,24 +8,36 @@
   localparam int BW_SETTLE = 200;
   localparam int BW_STOCK = 20;
   localparam int BW_TOTAL_PERCENT = 95;
+  localparam int BW_POOL = 16;
+  localparam int BW_PAIR_CORE = 2;
+  localparam int BW_PAIR_PART = 2;
+  localparam int BW_PAIR_BURST = 1;
+  localparam int BW_PAIR_RATE = 16;
+  localparam int BW_PAIR_SETTLE = 300;
+  localparam int BW_PAIR_WINDOWS = 8;
+  localparam int BW_PAIR_PERCENT = 97;
 
   // Miss streams of the cases, one per core
   bit bw_stream_on[NUM_CORES];
   int bw_stream_running[NUM_CORES];
   longint bw_stream_sent[NUM_CORES];
 
-  // AR handshakes of the regulated core's lines, by cycle
-  bit bw_watched[line_addr_t];
+  // AR handshakes of the watched lines, by cycle, with the core that streams
+  // each line. Reads of BW_CORE's lines go to bw_reads and those of any
+  // other watched core to bw_pair_reads.
+  int bw_watched[line_addr_t];
   bit bw_watch_on;
   longint bw_watch_start;
   int bw_watch_windows;
   int bw_watch_rate;
   string bw_watch_what;
+  bit bw_watch_pair;
   longint bw_reads[$];
+  longint bw_pair_reads[$];
   longint bw_full_cycles;
 
   function bit bw_test();
-    return cfg.test == "bw_small_burst" || cfg.test == "bw_burst_random";
+    return cfg.test == "bw_small_burst" || cfg.test == "bw_burst_random" || cfg.test == "bw_wait_pair";
   endfunction
 
   function void bw_preset();
@@ -37,8 +49,8 @@
     cfg.l1_ways = 4;
     cfg.ops_per_core = 1 << 30;
     cfg.max_cycles = 1000000;
-    if (cfg.test == "bw_small_burst") begin
-      cfg.active = 8'h03;
+    if (cfg.test == "bw_small_burst" || cfg.test == "bw_wait_pair") begin
+      cfg.active = cfg.test == "bw_small_burst" ? 8'h03 : 8'h06;
       cfg.mem_jitter = 0;
       cfg.mem_ready_pct = 100;
       cfg.credit_hold_pct = 0;
@@ -59,6 +71,7 @@
     case (cfg.test)
       "bw_small_burst": test_bw_small_burst();
       "bw_burst_random": test_bw_burst_random();
+      "bw_wait_pair": test_bw_wait_pair();
       default: known = 0;
     endcase
   endtask
@@ -86,7 +99,7 @@
       while (bw_stream_on[core] && l1[core].directed.size() < 2) begin
         line_addr_t a;
         a = fresh_line(first_set + (step / NUM_BANKS) % 2, step % NUM_BANKS);
-        if (watch) bw_watched[a] = 1;
+        if (watch) bw_watched[a] = core;
         op(core, OP_LOAD, a, 0);
         sent.push_back(a);
         bw_stream_sent[core]++;
@@ -121,8 +134,9 @@
   // Record the AR handshakes of watched lines, and print each window once it
   // has closed. A read in the cycle that closes a window counts in the next.
   task bw_read_monitor();
-    int window, in_window;
-    longint total;
+    int window, in_window, pair_in_window;
+    longint total, pair_total;
+    line_addr_t a;
     forever begin
       next_cycle();
       if (!bw_watch_on || model.cycle < bw_watch_start) continue;
@@ -130,34 +144,48 @@
         window = 0;
         in_window = 0;
         total = 0;
+        pair_in_window = 0;
+        pair_total = 0;
       end
       if (model.cycle >= bw_watch_start + longint'((window + 1) * BW_WINDOW)) begin
         total += in_window;
         $display("tb: [%0d] %s: window %0d: %0d reads (rate %0.1f), %0d in windows 0 to %0d (rate %0.1f)",
                  model.cycle, bw_watch_what, window, in_window, real'(bw_watch_rate), total, window,
                  real'(bw_watch_rate) * (window + 1));
+        if (bw_watch_pair) begin
+          pair_total += pair_in_window;
+          $display("tb: [%0d] %s: window %0d: core %0d %0d reads (rate %0.1f), %0d in windows 0 to %0d (rate %0.1f)",
+                   model.cycle, bw_watch_what, window, BW_PAIR_CORE, pair_in_window, real'(BW_PAIR_RATE), pair_total,
+                   window, real'(BW_PAIR_RATE) * (window + 1));
+        end
         window++;
         in_window = 0;
+        pair_in_window = 0;
         if (window >= bw_watch_windows) begin
           bw_watch_on = 0;
           continue;
         end
       end
       if (l1[BW_CORE].outstanding >= BW_OUTSTANDING) bw_full_cycles++;
-      for (int p = 0; p < NUM_MEM_PORTS; p++)
-        if (mem_vif[p].arvalid === 1'b1 && mem_vif[p].arready === 1'b1
-            && bw_watched.exists(mem_vif[p].araddr[PA_WIDTH-1:LINE_OFFSET_BITS])) begin
+      for (int p = 0; p < NUM_MEM_PORTS; p++) begin
+        a = mem_vif[p].araddr[PA_WIDTH-1:LINE_OFFSET_BITS];
+        if (mem_vif[p].arvalid !== 1'b1 || mem_vif[p].arready !== 1'b1 || !bw_watched.exists(a)) continue;
+        if (bw_watched[a] == BW_CORE) begin
           bw_reads.push_back(model.cycle);
           in_window++;
+        end else begin
+          bw_pair_reads.push_back(model.cycle);
+          pair_in_window++;
         end
+      end
     end
   endtask
 
   // Every other partition must read as unlimited
-  task automatic bw_others_unlimited(string what);
+  task automatic bw_others_unlimited(string what, int also_regulated = BW_PART);
     logic [APB_DATA_WIDTH-1:0] v;
     for (int p = 0; p < NUM_PARTS; p++)
-      if (p != BW_PART) begin
+      if (p != BW_PART && p != also_regulated) begin
         rd(R_BW_RATE + 12'(4 * p), v);
         if (v !== 32'h8000_0000)
           model.fail($sformatf("%s: BW_RATE%0d reads 0x%08h, expected the unlimited reset value 0x80000000", what,
@@ -380,5 +408,119 @@
     bw_subcase(what, burst, rate, windows, 0, total, margin);
     $display("tb: %s: total %0d reads in %0d cycles against %0d by the rate, worst pair margin %0.2f lines", what,
              total, windows * BW_WINDOW, rate * windows, margin);
+    drain();
+  endtask
+
+  // One pair sub-case, with both streams running: BW_RATE1 written
+  // unlimited, then BW_BURST1 and BW_RATE1, so partition 1 starts full,
+  // while partition 2 keeps its budget. Both streams are counted over the
+  // windows from BW_PAIR_SETTLE cycles after the last write.
+  task automatic bw_pair_subcase(string what, int burst, int rate, output int total, output int pair_total);
+    longint written;
+    int expected, pair_expected, low, pair_low, pair_high, both_high;
+    real margin;
+    $display("tb: %s: BW_BURST%0d %0d, BW_RATE%0d %0d (0x%08h) beside BW_BURST%0d %0d, BW_RATE%0d %0d, cores %0d and %0d streaming, %0d windows of %0d cycles",
+             what, BW_PART, burst, BW_PART, rate, 32'(rate), BW_PAIR_PART, BW_PAIR_BURST, BW_PAIR_PART,
+             BW_PAIR_RATE, BW_CORE, BW_PAIR_CORE, BW_PAIR_WINDOWS, BW_WINDOW);
+    wr(R_BW_RATE + 12'(4 * BW_PART), 32'h8000_0000);
+    wr(R_BW_BURST + 12'(4 * BW_PART), 32'(burst));
+    wr(R_BW_RATE + 12'(4 * BW_PART), 32'(rate));
+    written = model.cycle;
+
+    // Count both streams
+    bw_reads.delete();
+    bw_pair_reads.delete();
+    bw_full_cycles = 0;
+    bw_watch_what = what;
+    bw_watch_rate = rate;
+    bw_watch_windows = BW_PAIR_WINDOWS;
+    bw_watch_pair = 1;
+    bw_watch_start = written + BW_PAIR_SETTLE;
+    bw_watch_on = 1;
+    while (bw_watch_on) next_cycle();
+    bw_watch_pair = 0;
+    bw_check(what, burst, rate, BW_PAIR_WINDOWS, total, margin);
+    pair_total = bw_pair_reads.size();
+
+    // Both partitions wait for every token, so neither bucket is full and
+    // neither gain may reach the spare pool. Partition 2 may add to its rate
+    // its burst and the BURST + 20 that the specification allows after an
+    // idle spell (the pool's 16 lines and 4 more), plus the read at the
+    // start. The pair shares one pool, so its total adds the pool once, 4
+    // lines and the read at the start for each partition.
+    expected = rate * BW_PAIR_WINDOWS;
+    pair_expected = BW_PAIR_RATE * BW_PAIR_WINDOWS;
+    low = BW_PAIR_PERCENT * expected / 100;
+    pair_low = BW_PAIR_PERCENT * pair_expected / 100;
+    pair_high = pair_expected + BW_PAIR_BURST + BW_STOCK + 1;
+    both_high = expected + pair_expected + burst + BW_PAIR_BURST + BW_POOL + 2 * (BW_STOCK - BW_POOL + 1);
+    $display("tb: %s: partition %0d %0d reads (rate gives %0d, at least %0d), partition %0d %0d reads (rate gives %0d, %0d to %0d), pair %0d (at most %0d), %0d cycles with core %0d full",
+             what, BW_PART, total, expected, low, BW_PAIR_PART, pair_total, pair_expected, pair_low, pair_high,
+             total + pair_total, both_high, bw_full_cycles, BW_CORE);
+    if (total < low)
+      model.fail($sformatf("%s: partition %0d read %0d lines in %0d cycles, below %0d%% of the %0d that RATE %0d gives",
+                           what, BW_PART, total, BW_PAIR_WINDOWS * BW_WINDOW, BW_PAIR_PERCENT, expected, rate));
+    if (pair_total < pair_low)
+      model.fail($sformatf("%s: partition %0d read %0d lines in %0d cycles, below %0d%% of the %0d that RATE %0d gives",
+                           what, BW_PAIR_PART, pair_total, BW_PAIR_WINDOWS * BW_WINDOW, BW_PAIR_PERCENT,
+                           pair_expected, BW_PAIR_RATE));
+    if (pair_total > pair_high)
+      model.fail($sformatf("%s: partition %0d read %0d lines in %0d cycles, above %0d = RATE %0d x %0d + BURST %0d + 20 + 1, although partition %0d had no idle budget to lend",
+                           what, BW_PAIR_PART, pair_total, BW_PAIR_WINDOWS * BW_WINDOW, pair_high, BW_PAIR_RATE,
+                           BW_PAIR_WINDOWS, BW_PAIR_BURST, BW_PART));
+    if (total + pair_total > both_high)
+      model.fail($sformatf("%s: partitions %0d and %0d read %0d lines together in %0d cycles, above %0d = both rates, both bursts, the pool of %0d and %0d",
+                           what, BW_PART, BW_PAIR_PART, total + pair_total, BW_PAIR_WINDOWS * BW_WINDOW, both_high,
+                           BW_POOL, 2 * (BW_STOCK - BW_POOL + 1)));
+  endtask
+
+  // Core 1 in partition 1 at small bursts beside core 2 in partition 2 at
+  // BURST 1 RATE 16, both streaming misses that wait for tokens, with BURST 4
+  // as the control
+  task test_bw_wait_pair();
+    int bursts[$], rates[$], totals[$], pair_totals[$];
+    int total, pair_total;
+    bit ok;
+    string what;
+    bursts = '{1, 1, 2, 2, 4};
+    rates = '{86, 150, 86, 150, 150};
+    wait_idle();
+    check_first_access();
+    reg_write(R_CORE_PART, 32'(BW_PART) << (4 * BW_CORE) | 32'(BW_PAIR_PART) << (4 * BW_PAIR_CORE), ok);
+    if (!ok) return;
+    wr(R_BW_BURST + 12'(4 * BW_PAIR_PART), 32'(BW_PAIR_BURST));
+    wr(R_BW_RATE + 12'(4 * BW_PAIR_PART), 32'(BW_PAIR_RATE));
+    bw_others_unlimited(cfg.test, BW_PAIR_PART);
+    $display("tb: %s: SETS %0d, core %0d in partition %0d, core %0d in partition %0d at BURST %0d RATE %0d, memory latency %0d, at most %0d misses outstanding",
+             cfg.test, cfg.sets, BW_CORE, BW_PART, BW_PAIR_CORE, BW_PAIR_PART, BW_PAIR_BURST, BW_PAIR_RATE,
+             cfg.mem_latency, BW_OUTSTANDING);
+    fork
+      bw_read_monitor();
+    join_none
+    bw_idle(200);
+
+    // Run the sub-cases one after another on the same two streams
+    bw_stream_start(BW_CORE, 2, 1);
+    bw_stream_start(BW_PAIR_CORE, 4, 1);
+    foreach (rates[k]) begin
+      what = $sformatf("%s BURST %0d RATE %0d", cfg.test, bursts[k], rates[k]);
+      bw_pair_subcase(what, bursts[k], rates[k], total, pair_total);
+      totals.push_back(total);
+      pair_totals.push_back(pair_total);
+    end
+
+    // Lift both budgets, so that the last misses drain at once
+    wr(R_BW_RATE + 12'(4 * BW_PART), 32'h8000_0000);
+    wr(R_BW_RATE + 12'(4 * BW_PAIR_PART), 32'h8000_0000);
+    bw_stream_stop(BW_CORE);
+    bw_stream_stop(BW_PAIR_CORE);
+    $display("tb: [%0d] %s: streams stopped, %0d lines asked for by core %0d, %0d by core %0d", model.cycle,
+             cfg.test, bw_stream_sent[BW_CORE], BW_CORE, bw_stream_sent[BW_PAIR_CORE], BW_PAIR_CORE);
+
+    // Print the counts of every sub-case
+    foreach (rates[k])
+      $display("tb: %s: BURST %0d RATE %0d: partition %0d %0d reads of %0d, partition %0d %0d reads of %0d",
+               cfg.test, bursts[k], rates[k], BW_PART, totals[k], rates[k] * BW_PAIR_WINDOWS, BW_PAIR_PART,
+               pair_totals[k], BW_PAIR_RATE * BW_PAIR_WINDOWS);
     drain();
   endtask
