@@ -392,6 +392,26 @@ largest window bound of the sub-cases (173 lines), because otherwise the
 stream and not the rate would have limited the reads.
 ``top_bw_small_burst_full`` runs the same test with 512 sets.
 
+``top_bw_wait_pair`` runs the stream of ``top_bw_small_burst`` on core 1
+in partition 1 and a second one on core 2 in partition 2 (CORE_PART
+``0x00000210``), which is held at BURST 1 and RATE 16 throughout. Every
+other partition is unlimited. Both streams run through five sub-cases, each
+of which writes BW_RATE1 unlimited, then BW_BURST1 and BW_RATE1, and counts
+the reads of each core's lines over 8 windows from 300 cycles after the last
+write. Partition 1 takes (BURST, RATE) 1 and 86, 1 and 150, 2 and 86, 2 and
+150, and 4 and 150. Core 1 keeps 12 misses outstanding throughout, so both
+partitions wait for every token and neither may pass gain to the spare pool.
+Each sub-case must pass these checks:
+
+* Partition 1 passes both checks of ``top_bw_small_burst`` and reads at
+  least 97% of its rate.
+* Partition 2 reads at least 97% of its rate and at most its rate plus
+  BURST + 21 lines.
+* The two together read at most both rates and both bursts, the pool's 16
+  lines, and 4 lines and the read at the window's start for each partition.
+
+``top_bw_wait_pair_full`` runs the same test with 512 sets.
+
 ``top_bw_burst_random`` draws BW_BURST1 from 1 to 4 and BW_RATE1 from 20 to
 150 lines per 1,024 cycles, a rate that does not divide 1,024, from the
 seed. The other seven cores are placed in random partitions other than 1,
@@ -980,7 +1000,7 @@ reaches a core whose own atomic of the line is open.
 Test list and CI
 ================
 
-``dv/tests.list`` holds every test and seed, 272 lines. ``make test`` runs
+``dv/tests.list`` holds every test and seed, 274 lines. ``make test`` runs
 the CI list, which is the same on every machine. It is the list less the
 seeds named in ``dv/regress_only.txt``, under this rule:
 
@@ -997,7 +1017,7 @@ of the RTL or the testbench lands. ``make test`` checks
 ``dv/regress_only.txt`` against the rule before it starts and fails on a
 name that the rule keeps. A new line of ``dv/tests.list`` runs in ``make
 ci`` unless its name is added to ``dv/regress_only.txt``, and no line is
-taken out of ``dv/tests.list``. The CI list holds 184 tests. These 88
+taken out of ``dv/tests.list``. The CI list holds 186 tests. These 88
 seeds run only in ``make regress``:
 
 ============================ ================ =========================
