@@ -113,7 +113,6 @@ Limits of the design and its checks:
 - `make model` fails on time: in its last full run, with the atomic configurations, `pipe_drain` and `pipe_load` ran past the five-minute limit in their liveness checks after every invariant and cover had passed, and `pipe_load` has passed only in a run by hand without the limit (489 s), so neither is cut down yet. The atomic configurations passed, except `msg_atomic_redo`, which found the fault that a clean line held through a failed atomic now fixes; the fixed model passed it in a run of that configuration alone, and `make model` was not run in full again (*Gromwell-L2 protocol models*).
 - The atomic configurations of the models use one or two operand slots, and leave out the refill error, the miss in a set with a retired way, the dirty line's double-bit error and the values the operations compute (*Gromwell-L2 protocol models*).
 - The pipeline model's `pipe_load` configuration leaves the four hand-off covers to `pipe_bank` and `pipe_drain`, because two Loads without Evicts cannot reach them (*Gromwell-L2 protocol models*).
-- At BW_BURST 1 a partition's bucket counts as full while its one token waits in a bank's stock, so its gain in those cycles goes to the spare pool. When another regulated partition borrows from the pool, a partition at BURST 1 with misses waiting gets less than its RATE. A probe of the regulator alone, outside the test list, gave it 3,198 of the 3,440 lines that RATE 86 gives in 40 windows beside a borrower at RATE 16 (5,320 of 6,000 at RATE 150). At BURST 2 and above it got its rate exactly. The project's tests leave every other partition unlimited at BURST 1, so none of them sees this (*Gromwell-L2 architecture*, Bandwidth regulator).
 - The regulator unit test's spare-pool cases tell a pool that loses the charge of a lend at its cap by their counts only at a lender rate of 300, and at 512 only through the assertion `a_spare_charged` (*Gromwell-L2 verification guide*, Bandwidth regulation tests).
 - `top_bw_small_burst` starts each sub-case from a switch out of UNLIMITED, never from an idle spell with the spare pool filled, so its bound of BURST + 20 is never approached (worst margin 20 lines) and the pool's share of that bound is checked only in the regulator's unit test (*Gromwell-L2 verification guide*, Bandwidth regulation tests).
 - A StashHint waits while any bank has a snoop queued for its core, so under steady snoops its hints can wait without limit and later ones are dropped. Hints are advisory, so only the stash is lost (*Gromwell-L2 architecture*, Core ingress and egress).
