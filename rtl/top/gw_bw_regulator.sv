@@ -135,7 +135,6 @@ module gw_bw_regulator
   logic [NUM_BANKS-1:0][NUM_PARTS-1:0] own_give;
   logic [NUM_BANKS-1:0][NUM_PARTS-1:0] spare_give;
   logic [NUM_PARTS-1:0]                own_give_any;
-  logic [NUM_PARTS-1:0]                own_claim;
   logic [NUM_PARTS-1:0]                spare_want;
   logic [NUM_PARTS-1:0]                spare_part;
   logic                                spare_avail;
@@ -165,7 +164,6 @@ module gw_bw_regulator
       end
       chosen = pick_bank(waiting != '0 ? waiting : empty, bank_ptr_r[p]);
       own_give_any[p] = !bw_unlimited_r[p] && own_avail[p] && empty != '0;
-      own_claim[p] = own_give_any[p] && waiting != '0;
       spare_want[p] = !bw_unlimited_r[p] && !own_avail[p] && waiting != '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         own_give[b][p] = own_give_any[p] && chosen[b];
@@ -257,29 +255,28 @@ module gw_bw_regulator
   end
 
   logic   [NUM_PARTS-1:0][CONSUME_WIDTH-1:0] consume;
-  logic   [NUM_PARTS-1:0][CONSUME_WIDTH-1:0] taken;
+  logic   [NUM_PARTS-1:0][CONSUME_WIDTH-1:0] charged;
   logic   [NUM_PARTS-1:0][   HELD_WIDTH-1:0] parked;
   logic   [NUM_PARTS-1:0][   HELD_WIDTH-1:0] parked_spent;
   level_t [NUM_PARTS-1:0]                    level_nxt;
+  logic   [NUM_PARTS-1:0]                    cut;
 
-  // Count the tokens leaving each bucket, and those that leave its burst
-  // for good: writebacks and tokens handed to a waiting miss. Count the
-  // parked tokens in the stocks, which still count toward the burst.
+  // Count the tokens leaving each bucket and the writebacks among them,
+  // and the parked tokens in the stocks and those spent in this cycle
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      consume[p] = CONSUME_WIDTH'(own_give_any[p]);
-      taken[p]   = CONSUME_WIDTH'(own_claim[p]);
+      charged[p] = '0;
       parked[p]  = '0;
       parked_spent[p] = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (commit_r[b] && commit_part_r[b] == part_t'(p) && !floor_hit[p]) begin
-          consume[p] = consume[p] + 1'b1;
-          taken[p]   = taken[p] + 1'b1;
+          charged[p] = charged[p] + 1'b1;
         end
         parked[p] = parked[p] + HELD_WIDTH'(stock_r[b][p] && parked_r[b][p]);
         parked_spent[p] = parked_spent[p] +
             HELD_WIDTH'(spend_hit[b][p] && stock_r[b][p] && parked_r[b][p]);
       end
+      consume[p] = charged[p] + CONSUME_WIDTH'(own_give_any[p]);
     end
   end
 
@@ -300,27 +297,40 @@ module gw_bw_regulator
       spent = level_t'(consume[p]) <<< FRAC_BITS;
       from_cap = cap[p] + gain - spent;
       from_level = level_r[p] + gain - spent;
-      level_nxt[p] = over_r[p] && level_r[p] > cap[p] ? from_cap : from_level;
+      cut[p] = over_r[p] && level_r[p] > cap[p];
+      level_nxt[p] = cut[p] ? from_cap : from_level;
       if (bw_unlimited_r[p]) begin
         level_nxt[p] = cap[p];
       end
     end
   end
 
-  whole_t [NUM_PARTS-1:0] full_margin;
+  typedef logic signed [4:0] small_t;
+
+  whole_t [NUM_PARTS-1:0] above_burst;
+  small_t [NUM_PARTS-1:0] full_need;
+  logic   [NUM_PARTS-1:0] waits_any;
   logic   [NUM_PARTS-1:0] full_nxt;
 
-  // A bucket is full when its whole lines and its parked tokens still reach
-  // the burst once this cycle's tokens have left. Spends reach the regulator
-  // late from the banks' commit stages, so the parked ones are compared with
-  // the margin's low bits only.
+  // A bucket is full when its whole lines, after any cut, still reach the
+  // burst once this cycle's tokens have left, with its parked tokens counted
+  // only while none of its misses waits. Parked tokens in banks that its
+  // misses do not reach would otherwise keep a waiting partition full. The
+  // level against the burst is formed from registers alone, and the late
+  // terms (spends come from the banks' commit stages) meet only its low bits.
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      full_margin[p] = whole_t'(level_r[p] >>> FRAC_BITS) + whole_t'(parked[p]) -
-          whole_t'(bw_burst_r[p]) - whole_t'(taken[p]);
-      full_nxt[p] = !full_margin[p][INT_BITS] &&
-          (full_margin[p][INT_BITS-1:HELD_WIDTH] != '0 ||
-           full_margin[p][HELD_WIDTH-1:0] >= parked_spent[p]);
+      logic sign_run;
+      waits_any[p] = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        waits_any[p] = waits_any[p] || tok_wait_r[b][p];
+      end
+      above_burst[p] = cut[p] ? '0 : whole_t'(level_r[p] >>> FRAC_BITS) - whole_t'(bw_burst_r[p]);
+      full_need[p] = waits_any[p] ? small_t'(consume[p]) :
+          small_t'(charged[p]) - small_t'(parked[p]) + small_t'(parked_spent[p]);
+      sign_run = above_burst[p][INT_BITS:4] == '0 || above_burst[p][INT_BITS:4] == '1;
+      full_nxt[p] = sign_run ? small_t'(above_burst[p][4:0]) >= full_need[p] :
+          !above_burst[p][INT_BITS];
     end
   end
 
@@ -478,6 +488,15 @@ module gw_bw_regulator
             budget_last_r[p] == {bw_unlimited_r[p], bw_rate_r[p], bw_burst_r[p]} |->
             level_r[p] <= cap[p] + 2 * level_t'(bw_rate_r[p]))
     else $error("bucket of partition %0d above its burst", p);
+
+    // A bucket with a miss waiting counts as full only while its level alone
+    // holds the burst
+    a_waiting_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        quiet_r[p] == 2'd3 && !bw_unlimited_r[p] && full_r[p] && $past(
+        waits_any[p]
+    ) |-> level_r[p] >= cap[p])
+    else $error("bucket of partition %0d full with a miss waiting", p);
 
     // A cut only lowers a level, so every token handed out leaves its bucket
     a_bucket_charged :
