@@ -101,6 +101,18 @@ module gw_bw_regulator
     end
   end
 
+  logic [NUM_PARTS-1:0] waits_any;
+
+  // Find the partitions with a miss waiting in some bank
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      waits_any[p] = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        waits_any[p] = waits_any[p] || tok_wait_r[b][p];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------
   // State
 
@@ -208,7 +220,8 @@ module gw_bw_regulator
 
   // Fill, spend and clear the stocks. A stock of an unlimited partition
   // stays empty, because its banks never wait. An own token is parked when
-  // no miss waited for it in its bank.
+  // no miss of its partition waits, and a wait in any bank takes every
+  // token of the partition out of the parked ones for good.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stock_r  <= '0;
@@ -222,9 +235,14 @@ module gw_bw_regulator
           end else if (own_give[b][p] || spare_give[b][p]) begin
             stock_r[b][p]  <= 1'b1;
             lent_r[b][p]   <= spare_give[b][p];
-            parked_r[b][p] <= own_give[b][p] && !tok_wait_r[b][p];
-          end else if (spend_hit[b][p]) begin
-            stock_r[b][p] <= 1'b0;
+            parked_r[b][p] <= own_give[b][p] && !waits_any[p];
+          end else begin
+            if (spend_hit[b][p]) begin
+              stock_r[b][p] <= 1'b0;
+            end
+            if (waits_any[p]) begin
+              parked_r[b][p] <= 1'b0;
+            end
           end
         end
       end
@@ -307,30 +325,30 @@ module gw_bw_regulator
 
   typedef logic signed [4:0] small_t;
 
-  whole_t [NUM_PARTS-1:0] above_burst;
-  small_t [NUM_PARTS-1:0] full_need;
-  logic   [NUM_PARTS-1:0] waits_any;
-  logic   [NUM_PARTS-1:0] full_nxt;
+  whole_t [NUM_PARTS-1:0]              above_burst;
+  small_t [NUM_PARTS-1:0]              full_need;
+  logic   [NUM_PARTS-1:0][NUM_BANKS:0] full_if_spent;
+  logic   [NUM_PARTS-1:0]              full_nxt;
 
   // A bucket is full when its whole lines, after any cut, still reach the
   // burst once this cycle's tokens have left, with its parked tokens counted
-  // only while none of its misses waits. Parked tokens in banks that its
-  // misses do not reach would otherwise keep a waiting partition full. The
-  // level against the burst is formed from registers alone, and the late
-  // terms (spends come from the banks' commit stages) meet only its low bits.
+  // while none of its misses waits. Parked tokens in banks that its misses
+  // do not reach would otherwise keep a waiting partition full. The level
+  // against the burst is formed from registers alone. Spends of parked
+  // tokens come late from the banks' commit stages, so the flag is formed
+  // for every count of them and the count only picks one.
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
       logic sign_run;
-      waits_any[p] = 1'b0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        waits_any[p] = waits_any[p] || tok_wait_r[b][p];
-      end
       above_burst[p] = cut[p] ? '0 : whole_t'(level_r[p] >>> FRAC_BITS) - whole_t'(bw_burst_r[p]);
       full_need[p] = waits_any[p] ? small_t'(consume[p]) :
-          small_t'(charged[p]) - small_t'(parked[p]) + small_t'(parked_spent[p]);
+          small_t'(charged[p]) - small_t'(parked[p]);
       sign_run = above_burst[p][INT_BITS:4] == '0 || above_burst[p][INT_BITS:4] == '1;
-      full_nxt[p] = sign_run ? small_t'(above_burst[p][4:0]) >= full_need[p] :
-          !above_burst[p][INT_BITS];
+      for (int k = 0; k <= NUM_BANKS; k++) begin
+        full_if_spent[p][k] = sign_run ?
+            small_t'(above_burst[p][4:0]) >= full_need[p] + small_t'(k) : !above_burst[p][INT_BITS];
+      end
+      full_nxt[p] = full_if_spent[p][waits_any[p] ? '0 : parked_spent[p]];
     end
   end
 
