@@ -95,7 +95,7 @@ mem_if       Memory interface
 ingress      Core ingress credit buffers
 egress       Core egress, with the snoop queues and hint slots
 ctrl_regs    APB control block, counters and error logs
-bw_regulator Bandwidth regulator
+bw_regulator Bandwidth regulator, with one group of cases selected by ``+TEST``
 maint        Maintenance engine
 bank         One bank, with directed cases selected by ``+TEST``
 tracker      Transaction tracker
@@ -466,16 +466,40 @@ and ``+MISSES`` sends that number of misses per partition to the banks in
 turn instead. Note that a stream of few misses with a long delay spends
 less than RATE, so these cases then fail on their stimulus.
 
-The final case streams partition 1 alone at RATE 1,024, one line per cycle,
-in 200 busy spells of 64 cycles, each after an idle spell of 64 cycles. The
-bucket refills in each idle spell and parks its last tokens in the bank
-stocks, and each busy spell spends those first. From then on the bucket is
-below its burst and must gain in every cycle. At this rate every gain is a
-whole line, so the partition's own tokens over all spells must come within
-six lines of 200 x (BURST + 64). It runs at BURST 1 and 2. Larger bursts are
-left out, because at one line per cycle the bucket gains as fast as the
-regulator hands out own tokens, so the part of a burst that stays in the
-bucket is never spent.
+The test ``bw_regulator_some_banks`` (``+TEST=some_banks``) runs the same
+pair with the misses of partition 1 sent to some banks only, one miss in each,
+so that own tokens of partition 1 can stay in the stocks of banks that its
+misses never reach. Partition 2 keeps one miss in every bank. Both
+partitions idle for two windows before they stream, with partition 1 at
+the fill burst of the table below, which is its BURST except in the last
+row. That row places an own token of partition 1 in each of the four stocks
+and then writes BURST 2, and it must find all four tokens before the write.
+
+===== ==== ========== ==========
+BURST RATE Banks      Fill burst
+===== ==== ========== ==========
+1     86   0          1
+2     86   0          2
+3     86   0          3
+2     86   0 and 1    2
+2     86   0          8
+===== ==== ========== ==========
+
+Each miss of partition 1 still waits for its token once the token parked in
+its bank is spent, so the checks of the waiting pair apply unchanged. The regulator fails the four rows
+with bank 0 alone in ``make test``, and the README lists the test as a known
+issue in the simulator and in the coverage build.
+
+The final case of the default run streams partition 1 alone at RATE 1,024,
+one line per cycle, in 200 busy spells of 64 cycles, each after an idle
+spell of 64 cycles. The bucket refills in each idle spell and parks its last
+tokens in the bank stocks, and each busy spell spends those first. From then
+on the bucket is below its burst and must gain in every cycle. At this rate
+every gain is a whole line, so the partition's own tokens over all spells
+must come within six lines of 200 x (BURST + 64). It runs at BURST 1 and 2.
+Larger bursts are left out, because at one line per cycle the bucket gains
+as fast as the regulator hands out own tokens, so the part of a burst that
+stays in the bucket is never spent.
 
 
 Scoreboard
@@ -1017,7 +1041,7 @@ of the RTL or the testbench lands. ``make test`` checks
 ``dv/regress_only.txt`` against the rule before it starts and fails on a
 name that the rule keeps. A new line of ``dv/tests.list`` runs in ``make
 ci`` unless its name is added to ``dv/regress_only.txt``, and no line is
-taken out of ``dv/tests.list``. The CI list holds 186 tests. These 88
+taken out of ``dv/tests.list``. The CI list holds 187 tests. These 88
 seeds run only in ``make regress``:
 
 ============================ ================ =========================

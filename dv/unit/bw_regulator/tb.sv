@@ -25,6 +25,14 @@ module tb;
   localparam int PAIR_BURST = 1;
   localparam longint WAIT_WINDOWS = 32;
 
+  // The same pair with the misses of partition 1 in some banks only. The
+  // last case fills the bucket at BURST 8 before it writes BURST 2, and a
+  // fill burst of 0 keeps BURST throughout.
+  localparam int BANK_RATES[5] = '{86, 86, 86, 86, 86};
+  localparam int BANK_BURSTS[5] = '{1, 2, 3, 2, 2};
+  localparam int BANK_FILL_BURSTS[5] = '{0, 0, 0, 0, 8};
+  localparam logic [NUM_BANKS-1:0] BANK_MASKS[5] = '{4'b0001, 4'b0001, 4'b0001, 4'b0011, 4'b0001};
+
   // Idle and busy spells at one line per cycle, so that every gain is a
   // whole line and the count of own tokens is exact
   localparam int SPELL_RATE = 1024;
@@ -113,6 +121,7 @@ module tb;
   int                     wake_count [NUM_BANKS] [NUM_PARTS];
   int                     next_bank  [NUM_PARTS];
   int                     outstanding[NUM_PARTS];
+  logic   [NUM_BANKS-1:0] miss_banks [NUM_PARTS];
 
   typedef struct {
     part_t part;
@@ -137,8 +146,9 @@ module tb;
     wb_commit_part  = '0;
     wb_commit_paid  = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
-      spent[p]    = 0;
-      borrowed[p] = 0;
+      spent[p]      = 0;
+      borrowed[p]   = 0;
+      miss_banks[p] = '1;
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank_ptr[b] = b;
@@ -170,18 +180,20 @@ module tb;
     end
   endfunction
 
-  // Start the misses of each streaming partition. With no limit every bank
-  // holds one miss of the partition, else misses go to the banks in turn.
+  // Start the misses of each streaming partition in the banks of its
+  // miss_banks. With no limit each of these banks holds one miss of the
+  // partition, else misses go to them in turn.
   function automatic void issue_misses();
     for (int p = 0; p < NUM_PARTS; p++) begin
       if (demand[p] && miss_limit == 0) begin
         for (int b = 0; b < NUM_BANKS; b++) begin
-          if (bank_misses[b][p] == 0) begin
+          if (miss_banks[p][b] && bank_misses[b][p] == 0) begin
             bank_misses[b][p] = 1;
             outstanding[p]++;
           end
         end
-      end else if (demand[p] && outstanding[p] < miss_limit) begin
+      end else if (demand[p] && miss_banks[p] != '0 && outstanding[p] < miss_limit) begin
+        while (!miss_banks[p][next_bank[p]]) next_bank[p] = (next_bank[p] + 1) % NUM_BANKS;
         bank_misses[next_bank[p]][p]++;
         outstanding[p]++;
         next_bank[p] = (next_bank[p] + 1) % NUM_BANKS;
@@ -313,6 +325,21 @@ module tb;
 
   function automatic longint expected(longint rate, longint cycles);
     return (rate * cycles) / WINDOW;
+  endfunction
+
+  // Name a set of banks, such as "banks 0 and 1"
+  function automatic string bank_names(logic [NUM_BANKS-1:0] banks);
+    int    numbers[$];
+    string names;
+    for (int b = 0; b < NUM_BANKS; b++) if (banks[b]) numbers.push_back(b);
+    if (numbers.size() == 1) return $sformatf("bank %0d", numbers[0]);
+    names = "banks";
+    foreach (numbers[i]) begin
+      if (i == 0) names = $sformatf("%s %0d", names, numbers[i]);
+      else if (i == numbers.size() - 1) names = $sformatf("%s and %0d", names, numbers[i]);
+      else names = $sformatf("%s, %0d", names, numbers[i]);
+    end
+    return names;
   endfunction
 
   // Check the recorded spends of a partition against its arrival curve.
@@ -737,8 +764,12 @@ module tb;
 
   // Two regulated partitions whose misses wait in the banks. Neither ever
   // has an idle budget, so neither passes gain to the pool, and each must
-  // spend at least 97% of its rate.
-  task automatic test_waiting_pair(int rate, int burst);
+  // spend at least 97% of its rate. The misses of partition 1 go only to
+  // the banks set in banks. With fill_burst set, its bucket fills at that
+  // burst before the burst is written, so own tokens of partition 1 can sit
+  // in the stocks of banks that its misses never reach.
+  task automatic test_waiting_pair(int rate, int burst, logic [NUM_BANKS-1:0] banks = '1,
+                                   int fill_burst = 0);
     longint got[NUM_PARTS];
     longint borrowed_start[NUM_PARTS];
     longint cycles;
@@ -746,17 +777,31 @@ module tb;
     longint low_2;
     longint high_1;
     longint high_2;
+    longint stocked;
     string  stream;
     if (miss_limit == 0) stream = "one miss per bank";
     else stream = $sformatf("%0d misses per partition", miss_limit);
+    if (banks != '1) stream = $sformatf("%s, partition 1 in %s only", stream, bank_names(banks));
+    if (fill_burst != 0) stream = $sformatf("%s, filled at burst %0d", stream, fill_burst);
     stream = $sformatf("%s, spend %0d cycles after the token", stream, wake_delay);
     $display("bw_regulator: burst %0d at %0d beside burst %0d at %0d, %s", burst, rate, PAIR_BURST,
              PAIR_RATE, stream);
     apply_reset();
-    misses_wait = 1'b1;
-    set_budget(1, rate, burst);
+    misses_wait   = 1'b1;
+    miss_banks[1] = banks;
+    set_budget(1, rate, fill_burst != 0 ? fill_burst : burst);
     set_budget(2, PAIR_RATE, PAIR_BURST);
     wait_cycles(2 * WINDOW);
+
+    // Lower the burst while own tokens sit in the stocks
+    if (fill_burst != 0) begin
+      stocked = 0;
+      @(negedge clk);
+      for (int b = 0; b < NUM_BANKS; b++) if (tok_avail[b][1] && tok_own[b][1]) stocked++;
+      check("bank stocks holding an own token of partition 1 before the write", stocked, NUM_BANKS,
+            NUM_BANKS);
+      set_budget(1, rate, burst);
+    end
 
     // Stream both partitions from full buckets and record every spend
     @(posedge clk);
@@ -781,9 +826,10 @@ module tb;
       end
     join
     @(posedge clk);
-    recording   = 1'b0;
-    demand      = '0;
-    misses_wait = 1'b0;
+    recording     = 1'b0;
+    demand        = '0;
+    misses_wait   = 1'b0;
+    miss_banks[1] = '1;
     $display("bw_regulator:   tokens lent from the pool: partition 1 %0d, partition 2 %0d",
              borrowed[1] - borrowed_start[1], borrowed[2] - borrowed_start[2]);
 
@@ -839,6 +885,7 @@ module tb;
   endtask
 
   initial begin
+    string test;
     rst_n        = 1'b0;
     bw_unlimited = '1;
     bw_rate      = '0;
@@ -850,25 +897,38 @@ module tb;
     if (!$value$plusargs("WAKE_DELAY=%d", wake_delay)) wake_delay = 7;
     if (!$value$plusargs("MISSES=%d", miss_limit)) miss_limit = 0;
 
-    test_unlimited_at_reset();
-    test_long_run_rate();
-    test_burst_limit();
-    test_spare_lending(1'b0);
-    test_spare_lending(1'b1);
-    test_spare_sharing();
-    test_writeback_debt();
-    test_paid_writebacks();
-    test_fairness();
-    test_rate_change();
-    test_reset_under_traffic();
-    foreach (SMALL_RATES[i]) begin
-      test_small_burst(SMALL_RATES[i], SMALL_BURSTS[i], 1'b0);
-      test_small_burst(SMALL_RATES[i], SMALL_BURSTS[i], 1'b1);
+    // Pick the cases. +TEST=some_banks runs the pairs with misses in some
+    // banks only, a known issue, and the default run, which the mutation
+    // runs use, runs every other case.
+    if (!$value$plusargs("TEST=%s", test)) test = "";
+    if (test == "some_banks") begin
+      foreach (BANK_RATES[i]) begin
+        test_waiting_pair(BANK_RATES[i], BANK_BURSTS[i], BANK_MASKS[i], BANK_FILL_BURSTS[i]);
+      end
+    end else if (test == "") begin
+      test_unlimited_at_reset();
+      test_long_run_rate();
+      test_burst_limit();
+      test_spare_lending(1'b0);
+      test_spare_lending(1'b1);
+      test_spare_sharing();
+      test_writeback_debt();
+      test_paid_writebacks();
+      test_fairness();
+      test_rate_change();
+      test_reset_under_traffic();
+      foreach (SMALL_RATES[i]) begin
+        test_small_burst(SMALL_RATES[i], SMALL_BURSTS[i], 1'b0);
+        test_small_burst(SMALL_RATES[i], SMALL_BURSTS[i], 1'b1);
+      end
+      test_spare_cap(512);
+      test_spare_cap(300);
+      foreach (WAIT_RATES[i]) test_waiting_pair(WAIT_RATES[i], WAIT_BURSTS[i]);
+      foreach (SPELL_BURSTS[i]) test_idle_spells(SPELL_BURSTS[i]);
+    end else begin
+      $fatal(1, "bw_regulator: unknown test %s", test);
     end
-    test_spare_cap(512);
-    test_spare_cap(300);
-    foreach (WAIT_RATES[i]) test_waiting_pair(WAIT_RATES[i], WAIT_BURSTS[i]);
-    foreach (SPELL_BURSTS[i]) test_idle_spells(SPELL_BURSTS[i]);
+    $display("bw_regulator: done at cycle %0d, watchdog at %0d", cycle, WATCHDOG_CYCLES);
     if (errors != 0) begin
       $fatal(1, "bw_regulator: TEST FAILED with %0d errors", errors);
     end
