@@ -1369,13 +1369,16 @@ tokens out to a small stock per partition in each bank, and a miss spends one
 from its bank's stock before it claims a victim. Every read that reaches the
 memory interface therefore already holds its token, and the read queues never
 wait on the regulator. An own token handed to a bank in which no miss of
-its partition waits is parked in that stock and counts toward the burst, so
-the bucket is full once its level and its parked tokens reach BURST. A token
-handed to a bank in which a miss of its partition waits leaves the bucket for
-good, although it stays in the stock until the woken miss reaches the commit
-stage, so the gain of a partition whose misses wait for every token stays
-in its bucket and never reaches the spare pool. The full flag is registered
-from the level less the tokens that leave in the same cycle. A full-line
+its partition waits is parked in that stock. While no miss of the partition
+waits in any bank, its parked tokens count toward the burst, so the bucket
+is full once its level and its parked tokens reach BURST. While one waits,
+the bucket is full only when its level alone holds BURST, because tokens
+parked in banks that its misses do not reach would otherwise keep it full. A
+token handed to a bank in which a miss waits leaves the bucket for good,
+although it stays in the stock until the woken miss reaches the commit
+stage. The gain of a partition whose misses wait for every token therefore
+stays in its bucket and never reaches the spare pool. The full flag is
+registered from the level after the cycle's hand-outs and any cut. A full-line
 I/O write miss spends a token in the same commit stage before it reserves
 its writeback slot, and the commit of that slot carries ``o_wb_commit_paid``, so the regulator does not charge the write
 a second time. A partition whose bucket is full passes the tokens it

@@ -486,9 +486,7 @@ BURST RATE Banks      Fill burst
 ===== ==== ========== ==========
 
 Each miss of partition 1 still waits for its token once the token parked in
-its bank is spent, so the checks of the waiting pair apply unchanged. The regulator fails the four rows
-with bank 0 alone in ``make test``, and the README lists the test as a known
-issue in the simulator and in the coverage build.
+its bank is spent, so the checks of the waiting pair apply unchanged.
 
 The final case of the default run streams partition 1 alone at RATE 1,024,
 one line per cycle, in 200 busy spells of 64 cycles, each after an idle

@@ -101,10 +101,7 @@ This is release 1.0 with stashing of I/O writes, way locking, the prefetcher and
 
 ## Known issues
 
-A test that fails is listed here as "- `name`: reason" (or "- `name` in the coverage build: reason"), stays in the suite, and is reported by the test runner as a known issue without failing the run. A test stopped at its wall-clock limit fails the run even when it is listed. These tests are listed now:
-
-- `bw_regulator_some_banks`: with its misses in bank 0 alone, partition 1 at RATE 86 and BURST 1, 2 or 3, or with BURST lowered from 8 to 2, spends 2,048 lines in 32 windows, where at least 2,670 (97% of its rate) are required. Only 1,376 of them are its own tokens, half its gain, and the spare pool lends the other half to it and to partition 2, which spends 1,216 lines against a limit of 535. Its one miss has no wait raised in about half the cycles, while it moves from its token to the commit stage, and its own tokens stay in the stocks of banks 1 to 3. With its misses in banks 0 and 1 it passes (*Gromwell-L2 verification guide*, Bandwidth regulation tests).
-- `bw_regulator_some_banks` in the coverage build: the same failure, with the same counts.
+A test that fails is listed here as "- `name`: reason" (or "- `name` in the coverage build: reason"), stays in the suite, and is reported by the test runner as a known issue without failing the run. A test stopped at its wall-clock limit fails the run even when it is listed. No test is listed now.
 
 Limits of the design and its checks:
 
