@@ -1022,7 +1022,7 @@ reaches a core whose own atomic of the line is open.
 Test list and CI
 ================
 
-``dv/tests.list`` holds every test and seed, 274 lines. ``make test`` runs
+``dv/tests.list`` holds every test and seed, 275 lines. ``make test`` runs
 the CI list, which is the same on every machine. It is the list less the
 seeds named in ``dv/regress_only.txt``, under this rule:
 
