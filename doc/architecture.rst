@@ -1368,17 +1368,17 @@ lines, which fills at the partition's rate up to its burst size. It hands
 tokens out to a small stock per partition in each bank, and a miss spends one
 from its bank's stock before it claims a victim. Every read that reaches the
 memory interface therefore already holds its token, and the read queues never
-wait on the regulator. An own token handed to a bank in which no miss of
-its partition waits is parked in that stock. While no miss of the partition
-waits in any bank, its parked tokens count toward the burst, so the bucket
-is full once its level and its parked tokens reach BURST. While one waits,
-the bucket is full only when its level alone holds BURST, because tokens
-parked in banks that its misses do not reach would otherwise keep it full. A
-token handed to a bank in which a miss waits leaves the bucket for good,
-although it stays in the stock until the woken miss reaches the commit
-stage. The gain of a partition whose misses wait for every token therefore
-stays in its bucket and never reaches the spare pool. The full flag is
-registered from the level after the cycle's hand-outs and any cut. A full-line
+wait on the regulator. An own token handed to a stock while no miss of its
+partition waits in any bank is parked there, and counts toward the burst, so
+the bucket of a partition whose misses find their tokens is full once its
+level and its parked tokens reach BURST. Once a miss of the partition waits,
+none of its tokens in the stocks counts again, and its bucket is full only
+when its level alone holds BURST. A partition whose misses wait for their
+tokens therefore keeps its whole gain, even while the woken miss takes its
+token to the commit stage or its own tokens sit in banks that its misses do
+not reach. Tokens in the stocks that no longer count add at most one line
+per bank beyond the burst. The full flag is registered from the level after
+the cycle's hand-outs and any cut. A full-line
 I/O write miss spends a token in the same commit stage before it reserves
 its writeback slot, and the commit of that slot carries ``o_wb_commit_paid``, so the regulator does not charge the write
 a second time. A partition whose bucket is full passes the tokens it
