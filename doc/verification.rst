@@ -1213,11 +1213,13 @@ checks that a fill-pass atomic leaves its line at its commit. Row 88 left
 the table when the ALU came to add and compare in halves, because its line
 is gone. Rows 97 and 98 were drawn with ``--since`` from the lines of the
 bandwidth regulator's cut of its buckets and spare pool, and rows 99 and 100
-from the lines of the ALU's halves. Rows 101 to 104 were drawn with ``--since``
-from the lines of the regulator's full-bucket mend. Row 101 keeps a bucket
-full in the cycle that the parked tokens which held it at its burst are
-spent. It survived ``bw_regulator`` until that test gained its busy spells
-after idle ones, which kill it.
+from the lines of the ALU's halves. Row 98 left the table when the
+regulator's full-bucket mend moved its compare into the bucket's cut flag.
+Rows 101 to 106 were drawn with ``--since`` from the final lines of that
+mend, and the existing cases of ``bw_regulator`` kill all six, so none
+needed a new case. Row 102 parks the tokens of a partition whose misses wait,
+where they should leave the parked ones, and only the busy spells after
+idle ones at BURST 2 catch it.
 
 A mutant is killed when its test fails on its own, by a failed check or
 assertion or by the testbench's watchdog. A build error, a wall-clock
