@@ -27,10 +27,10 @@ module gw_data_atomic
   logic       [31:0] sum_high;
   logic       [31:0] sum_high_carry;
   logic       [63:0] sum;
-  logic              high_less_signed;
-  logic              high_less_unsigned;
-  logic              high_equal;
-  logic              low_less;
+  logic       [ 3:0] part_less;
+  logic       [ 3:1] part_equal;
+  logic              top_less_signed;
+  logic              below_less;
   logic              less_signed;
   logic              less_unsigned;
   logic              equal;
@@ -56,20 +56,26 @@ module gw_data_atomic
     end
   end
 
-  // Add and compare in halves. The upper half's sum is formed for either
-  // carry and its compares beside the lower half's, since one 64-bit carry
-  // chain through the op select was the slowest path of the design.
+  // Add in halves and compare in quarters. The upper half's sum is formed
+  // for either carry and each quarter's compares beside the others, since a
+  // long carry chain through the op select was the slowest path of the design.
   assign sum_low = {1'b0, old_r[31:0]} + {1'b0, operand_r[31:0]};
   assign sum_high = old_r[63:32] + operand_r[63:32];
   assign sum_high_carry = old_r[63:32] + operand_r[63:32] + 32'd1;
   assign sum = {sum_low[32] ? sum_high_carry : sum_high, sum_low[31:0]};
 
-  assign high_less_signed = $signed(old_r[63:32]) < $signed(operand_r[63:32]);
-  assign high_less_unsigned = old_r[63:32] < operand_r[63:32];
-  assign high_equal = old_r[63:32] == operand_r[63:32];
-  assign low_less = old_r[31:0] < operand_r[31:0];
-  assign less_signed = high_less_signed || (high_equal && low_less);
-  assign less_unsigned = high_less_unsigned || (high_equal && low_less);
+  for (genvar q = 0; q < 4; q++) begin : g_quarter
+    assign part_less[q] = old_r[16*q+:16] < operand_r[16*q+:16];
+  end
+  for (genvar q = 1; q < 4; q++) begin : g_equal
+    assign part_equal[q] = old_r[16*q+:16] == operand_r[16*q+:16];
+  end
+
+  assign top_less_signed = $signed(old_r[63:48]) < $signed(operand_r[63:48]);
+  assign below_less = part_less[2] ||
+      (part_equal[2] && (part_less[1] || (part_equal[1] && part_less[0])));
+  assign less_signed = top_less_signed || (part_equal[3] && below_less);
+  assign less_unsigned = part_less[3] || (part_equal[3] && below_less);
   assign equal = old_r == compare_r;
 
   always_comb begin
