@@ -1219,7 +1219,15 @@ Rows 101 to 106 were drawn with ``--since`` from the final lines of that
 mend, and the existing cases of ``bw_regulator`` kill all six, so none
 needed a new case. Row 102 parks the tokens of a partition whose misses wait,
 where they should leave the parked ones, and only the busy spells after
-idle ones at BURST 2 catch it.
+idle ones at BURST 2 catch it. Row 100 left the table when the ALU came
+to compare in 16-bit quarters, because its line is gone. Rows 107 and 108
+were drawn with ``--since`` from the lines of the quarters, both from data
+logic, because none of those lines is control logic by the script's rule.
+They turn the unsigned compare of every quarter and the signed compare of
+the top quarter into less-or-equal. The directed atomic cases of
+``data_array`` kill both, because a MIN or MAX of two values with the same
+top quarter can then return the wrong one, and an output beat of the data
+array differs from the testbench's model.
 
 A mutant is killed when its test fails on its own, by a failed check or
 assertion or by the testbench's watchdog. A build error, a wall-clock
