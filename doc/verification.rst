@@ -353,7 +353,8 @@ answers every read 30 cycles after its address and is always ready, and the
 cores hold no credit and delay no response. Core 1 sends a ReadShared for a
 line that no cache holds in every cycle in which it has a request credit and
 fewer than 12 requests outstanding, stepping through all four banks and two
-sets, and sends an Evict for each line as soon as its data has arrived. The
+sets, and sends an Evict for each line as soon as its data has arrived. A
+line whose data arrives without a memory read fails the test. The
 test counts the AR handshakes of core 1's lines in 1,024-cycle windows from
 200 cycles after the BW_RATE1 write and prints each window as it closes.
 Each sub-case writes BW_BURST1 and then BW_RATE1 while the partition is
@@ -394,14 +395,30 @@ stream and not the rate would have limited the reads.
 
 ``top_bw_wait_pair`` runs the stream of ``top_bw_small_burst`` on core 1
 in partition 1 and a second one on core 2 in partition 2 (CORE_PART
-``0x00000210``), which is held at BURST 1 and RATE 16 throughout. Every
-other partition is unlimited. Both streams run through five sub-cases, each
-of which writes BW_RATE1 unlimited, then BW_BURST1 and BW_RATE1, and counts
-the reads of each core's lines over 8 windows from 300 cycles after the last
-write. Partition 1 takes (BURST, RATE) 1 and 86, 1 and 150, 2 and 86, 2 and
-150, and 4 and 150. Core 1 keeps 12 misses outstanding throughout, so both
-partitions wait for every token and neither may pass gain to the spare pool.
-Each sub-case must pass these checks:
+``0x00000210``), which is held at BURST 1 and RATE 16 while core 2 streams.
+Every other partition is unlimited. Both streams run through five sub-cases,
+each of which writes BW_RATE1 unlimited, then BW_BURST1 and BW_RATE1, and
+counts the reads of each core's lines over 8 windows from 300 cycles after
+the last write. Partition 1 takes (BURST, RATE) 1 and 86, 1 and 150, 2 and
+86, 2 and 150, and 4 and 150. Core 1 keeps 12 misses outstanding throughout,
+so both partitions wait for every token and neither may pass gain to the
+spare pool.
+
+Both budgets are then lifted and the streams stopped, and core 1 streams
+alone with BW_RATE1 unlimited on fresh lines of bank 0 only. Every line
+address is then a multiple of four. The lines step through sets 8 to 11,
+because the bank bits also select the L1 set and two sets would leave 8 L1
+ways for 12 misses. The test fails as a corner not reached unless that
+stream reads more per window, over two windows from 200 cycles on, than the
+largest window bound of the sub-cases that follow (110 lines). Partition 2
+is then set back to RATE 16, core 2 streams again, and three more sub-cases
+run at RATE 86 with BURST 1, 2 and 3. In each of them core 1's stream stops
+once BW_RATE1 is written unlimited, and it starts again on bank 0 alone 100
+cycles after the last write. The regulator can therefore hand the tokens of
+the full bucket to the stocks of banks that partition 1's misses never
+reach. Those misses then wait in bank 0 alone, and the tokens parked in the
+other three banks must not count the bucket as full. Each of the eight
+sub-cases must pass these checks:
 
 * Partition 1 passes both checks of ``top_bw_small_burst`` and reads at
   least 97% of its rate.

@@ -16,11 +16,15 @@
   localparam int BW_PAIR_SETTLE = 300;
   localparam int BW_PAIR_WINDOWS = 8;
   localparam int BW_PAIR_PERCENT = 97;
+  localparam int BW_BANK = 0;
+  localparam int BW_BANK_SET = 8;
+  localparam int BW_BANK_IDLE = 100;
 
   // Miss streams of the cases, one per core
   bit bw_stream_on[NUM_CORES];
   int bw_stream_running[NUM_CORES];
   longint bw_stream_sent[NUM_CORES];
+  longint bw_stream_lost[NUM_CORES];
 
   // AR handshakes of the watched lines, by cycle, with the core that streams
   // each line. Reads of BW_CORE's lines go to bw_reads and those of any
@@ -77,10 +81,11 @@
   endtask
 
   // Keep a core missing on fresh lines that step through all four banks and
-  // two sets, and queue an Evict for each line once its data has arrived.
-  // The Evict goes ahead of the waiting load, because the directed queue is
-  // taken in order and the load may wait for a free transaction.
-  task automatic bw_stream(int core, int first_set, bit watch);
+  // two sets, or through four sets of one bank when bank is not negative, and
+  // queue an Evict for each line once its data has arrived. The Evict goes
+  // ahead of the waiting load, because the directed queue is taken in order
+  // and the load may wait for a free transaction.
+  task automatic bw_stream(int core, int first_set, bit watch, int bank = -1);
     line_addr_t sent[$];
     int step;
     step = 0;
@@ -89,16 +94,31 @@
       for (int i = sent.size() - 1; i >= 0; i--)
         if (!l1[core].line_txn.exists(sent[i]) && l1[core].find_way(sent[i]) >= 0) begin
           tb_op_t o;
+
+          // Fail a line that arrived without a memory read
+          if (!model.last_mem_read.exists(sent[i]))
+            model.fail($sformatf("core %0d stream: line 0x%0h arrived without a memory read, so a cache held it",
+                                 core, sent[i]));
           o.kind = OP_EVICT;
           o.addr = sent[i];
           o.word = 0;
           o.measure = 0;
           l1[core].directed.push_front(o);
           sent.delete(i);
+        end else if (!l1[core].line_txn.exists(sent[i]) && model.last_mem_read.exists(sent[i])) begin
+          // Forget a line that the L1 evicted to make room before its Evict
+          // was queued, or the stream would wait for it forever
+          bw_stream_lost[core]++;
+          sent.delete(i);
         end
       while (bw_stream_on[core] && l1[core].directed.size() < 2) begin
         line_addr_t a;
-        a = fresh_line(first_set + (step / NUM_BANKS) % 2, step % NUM_BANKS);
+
+        // Spread the lines of one bank over four sets, because the bank bits
+        // are also L1 set bits and two sets would leave 8 L1 ways for 12
+        // misses
+        if (bank < 0) a = fresh_line(first_set + (step / NUM_BANKS) % 2, step % NUM_BANKS);
+        else a = fresh_line(first_set + step % 4, bank);
         if (watch) bw_watched[a] = core;
         op(core, OP_LOAD, a, 0);
         sent.push_back(a);
@@ -119,10 +139,10 @@
     bw_stream_running[core]--;
   endtask
 
-  task automatic bw_stream_start(int core, int first_set, bit watch);
+  task automatic bw_stream_start(int core, int first_set, bit watch, int bank = -1);
     bw_stream_on[core] = 1;
     fork
-      bw_stream(core, first_set, watch);
+      bw_stream(core, first_set, watch, bank);
     join_none
   endtask
 
@@ -290,12 +310,36 @@
     wait_cycles(cycles);
   endtask
 
+  // Stream core 1 alone with BW_RATE1 unlimited for two windows, on all banks
+  // or on one, and fail unless it reads more per window than most lines
+  task automatic bw_unlimited(string what, int bank, int most);
+    int unlimited;
+    $display("tb: %s: BW_RATE%0d 0x80000000, core %0d streaming alone%s, 2 windows", what, BW_PART, BW_CORE,
+             bank < 0 ? "" : $sformatf(" to bank %0d", bank));
+    bw_stream_start(BW_CORE, bank < 0 ? 2 : BW_BANK_SET, 1, bank);
+    bw_reads.delete();
+    bw_full_cycles = 0;
+    bw_watch_what = what;
+    bw_watch_rate = 0;
+    bw_watch_windows = 2;
+    bw_watch_start = model.cycle + BW_SETTLE;
+    bw_watch_on = 1;
+    while (bw_watch_on) next_cycle();
+    bw_stream_stop(BW_CORE);
+    unlimited = bw_reads.size();
+    $display("tb: %s: %0d reads in %0d cycles, %0.1f per window, largest window bound above %0d", what, unlimited,
+             2 * BW_WINDOW, real'(unlimited) / 2.0, most);
+    if (unlimited <= 2 * most)
+      model.fail($sformatf("%s: corner not reached, the stream read only %0.1f lines per window unlimited, not above the largest window bound %0d",
+                           what, real'(unlimited) / 2.0, most));
+  endtask
+
   // Core 1 alone in partition 1 at small bursts and rates that do not divide
   // 1,024, then with core 0 missing in partition 0 beside it, then
   // unlimited for comparison
   task test_bw_small_burst();
     int bursts[$], rates[$], windows[$], seconds[$];
-    int total, unlimited, most;
+    int total, most;
     real margin;
     bit ok;
     string what;
@@ -330,24 +374,7 @@
 
     // The stream unlimited must read more than any window bound above, or the
     // rates were not what held it back
-    what = $sformatf("%s unlimited", cfg.test);
-    $display("tb: %s: BW_RATE%0d 0x80000000, core %0d streaming alone, 2 windows", what, BW_PART, BW_CORE);
-    bw_stream_start(BW_CORE, 2, 1);
-    bw_reads.delete();
-    bw_full_cycles = 0;
-    bw_watch_what = what;
-    bw_watch_rate = 0;
-    bw_watch_windows = 2;
-    bw_watch_start = model.cycle + BW_SETTLE;
-    bw_watch_on = 1;
-    while (bw_watch_on) next_cycle();
-    bw_stream_stop(BW_CORE);
-    unlimited = bw_reads.size();
-    $display("tb: %s: %0d reads in %0d cycles, %0.1f per window, largest window bound above %0d", what, unlimited,
-             2 * BW_WINDOW, real'(unlimited) / 2.0, most);
-    if (unlimited <= 2 * most)
-      model.fail($sformatf("%s: corner not reached, the stream read only %0.1f lines per window unlimited, not above the largest window bound %0d",
-                           what, real'(unlimited) / 2.0, most));
+    bw_unlimited($sformatf("%s unlimited", cfg.test), -1, most);
     drain();
   endtask
 
@@ -414,8 +441,11 @@
   // One pair sub-case, with both streams running: BW_RATE1 written
   // unlimited, then BW_BURST1 and BW_RATE1, so partition 1 starts full,
   // while partition 2 keeps its budget. Both streams are counted over the
-  // windows from BW_PAIR_SETTLE cycles after the last write.
-  task automatic bw_pair_subcase(string what, int burst, int rate, output int total, output int pair_total);
+  // windows from BW_PAIR_SETTLE cycles after the last write. With bank not
+  // negative, core 1's stream stops before the budget is written and starts
+  // again on that bank alone BW_BANK_IDLE cycles later.
+  task automatic bw_pair_subcase(string what, int burst, int rate, output int total, output int pair_total,
+                                 input int bank = -1);
     longint written;
     int expected, pair_expected, low, pair_low, pair_high, both_high;
     real margin;
@@ -423,9 +453,17 @@
              what, BW_PART, burst, BW_PART, rate, 32'(rate), BW_PAIR_PART, BW_PAIR_BURST, BW_PAIR_PART,
              BW_PAIR_RATE, BW_CORE, BW_PAIR_CORE, BW_PAIR_WINDOWS, BW_WINDOW);
     wr(R_BW_RATE + 12'(4 * BW_PART), 32'h8000_0000);
+    if (bank >= 0) bw_stream_stop(BW_CORE);
     wr(R_BW_BURST + 12'(4 * BW_PART), 32'(burst));
     wr(R_BW_RATE + 12'(4 * BW_PART), 32'(rate));
     written = model.cycle;
+
+    // Start core 1 on one bank after an idle spell, so that the tokens of the
+    // full bucket can be parked in banks that its misses never reach
+    if (bank >= 0) begin
+      wait_cycles(BW_BANK_IDLE);
+      bw_stream_start(BW_CORE, BW_BANK_SET, 1, bank);
+    end
 
     // Count both streams
     bw_reads.delete();
@@ -474,16 +512,45 @@
                            BW_POOL, 2 * (BW_STOCK - BW_POOL + 1)));
   endtask
 
+  // Start both pair streams, core 1's on all banks or on one, run the
+  // sub-cases one after another on them, then lift both budgets, so that the
+  // last misses drain at once, and stop the streams
+  task automatic bw_pair_series(int bursts[$], int rates[$], int bank, ref string names[$], ref int totals[$],
+                                ref int pair_totals[$]);
+    int total, pair_total;
+    string what;
+    if (bank < 0) bw_stream_start(BW_CORE, 2, 1);
+    bw_stream_start(BW_PAIR_CORE, 4, 1);
+    foreach (rates[k]) begin
+      what = $sformatf("%s BURST %0d RATE %0d%s", cfg.test, bursts[k], rates[k],
+                       bank < 0 ? "" : $sformatf(" bank %0d", bank));
+      bw_pair_subcase(what, bursts[k], rates[k], total, pair_total, bank);
+      names.push_back(what);
+      totals.push_back(total);
+      pair_totals.push_back(pair_total);
+    end
+    wr(R_BW_RATE + 12'(4 * BW_PART), 32'h8000_0000);
+    wr(R_BW_RATE + 12'(4 * BW_PAIR_PART), 32'h8000_0000);
+    bw_stream_stop(BW_CORE);
+    bw_stream_stop(BW_PAIR_CORE);
+    $display("tb: [%0d] %s: streams stopped, %0d lines asked for by core %0d, %0d by core %0d, %0d evicted by the L1 before their Evict",
+             model.cycle, cfg.test, bw_stream_sent[BW_CORE], BW_CORE, bw_stream_sent[BW_PAIR_CORE], BW_PAIR_CORE,
+             bw_stream_lost[BW_CORE] + bw_stream_lost[BW_PAIR_CORE]);
+  endtask
+
   // Core 1 in partition 1 at small bursts beside core 2 in partition 2 at
   // BURST 1 RATE 16, both streaming misses that wait for tokens, with BURST 4
-  // as the control
+  // as the control, then core 1 on bank 0 alone at BURST 1 to 3, where its
+  // misses wait in one bank while tokens sit parked in the other three
   task test_bw_wait_pair();
-    int bursts[$], rates[$], totals[$], pair_totals[$];
-    int total, pair_total;
+    int bursts[$], rates[$], bank_bursts[$], bank_rates[$], totals[$], pair_totals[$];
+    string names[$];
+    int most;
     bit ok;
-    string what;
     bursts = '{1, 1, 2, 2, 4};
     rates = '{86, 150, 86, 150, 150};
+    bank_bursts = '{1, 2, 3};
+    bank_rates = '{86, 86, 86};
     wait_idle();
     check_first_access();
     reg_write(R_CORE_PART, 32'(BW_PART) << (4 * BW_CORE) | 32'(BW_PAIR_PART) << (4 * BW_PAIR_CORE), ok);
@@ -499,28 +566,24 @@
     join_none
     bw_idle(200);
 
-    // Run the sub-cases one after another on the same two streams
-    bw_stream_start(BW_CORE, 2, 1);
-    bw_stream_start(BW_PAIR_CORE, 4, 1);
-    foreach (rates[k]) begin
-      what = $sformatf("%s BURST %0d RATE %0d", cfg.test, bursts[k], rates[k]);
-      bw_pair_subcase(what, bursts[k], rates[k], total, pair_total);
-      totals.push_back(total);
-      pair_totals.push_back(pair_total);
-    end
+    // Run the sub-cases with core 1 on all banks
+    bw_pair_series(bursts, rates, -1, names, totals, pair_totals);
 
-    // Lift both budgets, so that the last misses drain at once
-    wr(R_BW_RATE + 12'(4 * BW_PART), 32'h8000_0000);
-    wr(R_BW_RATE + 12'(4 * BW_PAIR_PART), 32'h8000_0000);
-    bw_stream_stop(BW_CORE);
-    bw_stream_stop(BW_PAIR_CORE);
-    $display("tb: [%0d] %s: streams stopped, %0d lines asked for by core %0d, %0d by core %0d", model.cycle,
-             cfg.test, bw_stream_sent[BW_CORE], BW_CORE, bw_stream_sent[BW_PAIR_CORE], BW_PAIR_CORE);
+    // Check that core 1 on one bank alone can outrun every one-bank budget
+    most = 0;
+    foreach (bank_rates[k])
+      if (bank_rates[k] + bank_bursts[k] + BW_STOCK + 1 > most)
+        most = bank_rates[k] + bank_bursts[k] + BW_STOCK + 1;
+    bw_unlimited($sformatf("%s unlimited bank %0d", cfg.test, BW_BANK), BW_BANK, most);
+
+    // Run the sub-cases with core 1 on one bank, partition 2 back at its budget
+    wr(R_BW_RATE + 12'(4 * BW_PAIR_PART), 32'(BW_PAIR_RATE));
+    bw_pair_series(bank_bursts, bank_rates, BW_BANK, names, totals, pair_totals);
 
     // Print the counts of every sub-case
-    foreach (rates[k])
-      $display("tb: %s: BURST %0d RATE %0d: partition %0d %0d reads of %0d, partition %0d %0d reads of %0d",
-               cfg.test, bursts[k], rates[k], BW_PART, totals[k], rates[k] * BW_PAIR_WINDOWS, BW_PAIR_PART,
-               pair_totals[k], BW_PAIR_RATE * BW_PAIR_WINDOWS);
+    rates = {rates, bank_rates};
+    foreach (names[k])
+      $display("tb: %s: partition %0d %0d reads of %0d, partition %0d %0d reads of %0d", names[k], BW_PART,
+               totals[k], rates[k] * BW_PAIR_WINDOWS, BW_PAIR_PART, pair_totals[k], BW_PAIR_RATE * BW_PAIR_WINDOWS);
     drain();
   endtask
