@@ -327,7 +327,7 @@ module gw_bw_regulator
 
   whole_t [NUM_PARTS-1:0]              above_burst;
   small_t [NUM_PARTS-1:0]              full_need;
-  logic   [NUM_PARTS-1:0][NUM_BANKS:0] full_if_spent;
+  logic   [NUM_PARTS-1:0][2**HELD_WIDTH-1:0] full_if_spent;
   logic   [NUM_PARTS-1:0]              full_nxt;
 
   // A bucket is full when its whole lines, after any cut, still reach the
@@ -336,7 +336,7 @@ module gw_bw_regulator
   // do not reach would otherwise keep a waiting partition full. The level
   // against the burst is formed from registers alone. Spends of parked
   // tokens come late from the banks' commit stages, so the flag is formed
-  // for every count of them and the count only picks one.
+  // for every value of their count, which then only picks one.
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
       logic sign_run;
@@ -344,7 +344,7 @@ module gw_bw_regulator
       full_need[p] = waits_any[p] ? small_t'(consume[p]) :
           small_t'(charged[p]) - small_t'(parked[p]);
       sign_run = above_burst[p][INT_BITS:4] == '0 || above_burst[p][INT_BITS:4] == '1;
-      for (int k = 0; k <= NUM_BANKS; k++) begin
+      for (int k = 0; k < 2 ** HELD_WIDTH; k++) begin
         full_if_spent[p][k] = sign_run ?
             small_t'(above_burst[p][4:0]) >= full_need[p] + small_t'(k) : !above_burst[p][INT_BITS];
       end
