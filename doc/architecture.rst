@@ -1653,10 +1653,11 @@ is ready. Both beats are read and corrected, and the word of the location
 with the slot's fields goes through the ALU stage (``gw_data_atomic``). The
 stage has registered inputs and outputs and takes a full cycle at 480 MHz,
 because a 64-bit add or a compare and select takes over half the period, and
-it lies on neither the read path nor the merge path. It adds and compares in
-32-bit halves, with the upper half's sum formed for either carry in, because
-one 64-bit carry chain through the op select is too slow for the layout
-estimate of the full design at 480 MHz. Both beats are then
+it lies on neither the read path nor the merge path. It adds in 32-bit
+halves, with the upper half's sum formed for either carry in, and compares
+in 16-bit quarters, because a 64-bit carry chain through the op select is
+too slow for the layout estimate of the full design at 480 MHz, and so is a
+32-bit compare that selects every bit of a MIN or MAX. Both beats are then
 written back through the merge stage with their check bits encoded again,
 so the command costs two reads, two writes and one idle cycle, like a merge.
 The two beats as read (corrected) are written to the response slot only
@@ -2351,8 +2352,8 @@ corner. Input hold at the fast corner and output hold at the slow corner
 therefore read better during repair than they are, and only the sign-off,
 which times each corner with its own insertion delay, shows them exactly.
 The hook also measures the tree on estimated wires. In the latest run it
-found 370.36 ps at WC and 226.50 ps at BC, and the routed tree came out 43
-and 38 ps earlier.
+found 432.94 ps at WC and 267.16 ps at BC, and the routed tree came out 39
+and 28 ps earlier.
 
 A reference pin (``set_input_delay -reference_pin``) on a register's clock
 pin would follow each corner by itself, but it ties every port to one
@@ -2366,31 +2367,32 @@ Layout of one bank
 ``make pnr`` lays out one bank (``gw_bank`` at ``SETS=64``) and signs it off
 at the slow corner WC and the fast corner BC. In the latest run it was
 routed with no unrouted net and no DRC violation, and the routed netlist was
-proved equivalent to the RTL. It holds 26 macros and 142,022 standard cells,
-of which 1,382 are hold buffers (734 inserted after clock tree synthesis
-and 648 after global routing). The insertion delays and worst slacks were:
+proved equivalent to the RTL. It holds 26 macros and 145,697 standard cells,
+of which 2,613 are hold buffers (2,011 inserted after clock tree synthesis
+and 602 after global routing). The insertion delays and worst slacks were:
 
 =======================  ==================================  ==================================
 Figure                   WC                                  BC
 =======================  ==================================  ==================================
-Insertion delay          327.13 ps (279.90 to 374.37 ps)     188.48 ps (157.70 to 219.26 ps)
-Worst setup              +110.66 ps, ``i_rspup[256]`` to     +445.66 ps, ``i_rspup[259]`` to
-                         ``o_putm_ready``                    ``o_putm_ready``
-Setup, into a register   +163.35 ps, the atomic ALU's        +831.10 ps, ``i_rspup[258]`` to
-                         ``operand_r[32]`` to                an entry's ``s_r[38]``
-                         ``o_value[31]``
-Worst hold               +40.32 ps, the pipeline's           +9.13 ps, the commit stage's
-                         ``s3_op_r[72]`` to ``s4_op_r[72]``  ``s5_act_r[47]`` to
-                                                             ``s6_res_r[76]``
-Hold, register to port   +119.07 ps, to ``o_pf_event[4]``    +47.36 ps, to ``o_pf_event[37]``
+Insertion delay          393.49 ps (360.60 to 426.37 ps)     239.56 ps (214.17 to 264.95 ps)
+Worst setup              +162.16 ps, ``i_adm_core[231]`` to  +470.23 ps, ``i_adm_core[140]`` to
+                         ``o_adm_entry[0]``                  ``o_adm_entry[0]``
+Setup, into a register   +215.49 ps, the atomic ALU's        +831.00 ps, ``i_rspup[259]`` to
+                         ``old_r[32]`` to ``o_value[30]``    the data array's
+                                                             ``lb_wr_data_r[175]``
+Worst hold               +42.77 ps, the pipeline's           +8.17 ps, the data array's
+                         ``s4_op_r[15]`` to the commit       ``mac_ctl_r[17]`` to
+                         stage's ``s5_op_r[15]``             ``sel_ctl_r[17]``
+Hold, register to port   +71.25 ps, to ``o_pf_event[24]``    +18.73 ps, to ``o_pf_event[24]``
 =======================  ==================================  ==================================
 
-The worst setup path of the slow corner runs through the bank from the rsp
-up port to the ready of the PutM port. Half the span of the tree is 47 ps at
-WC and 31 ps at BC, so a register outside at either end of the tree would
-move a port's slack by up to that much. At WC this is less than the setup
-uncertainty of 60 ps. At BC it is more than the hold uncertainty of 20 ps,
-and the worst port hold slack there (+47.36 ps) leaves room for it.
+The worst setup path of the slow corner runs through the bank from the
+admission port of a core to the entry it is given. Half the span of the
+tree is 33 ps at WC and 25 ps at BC, so a register outside at either end of
+the tree would move a port's slack by up to that much. At WC this is less
+than the setup uncertainty of 60 ps. At BC it is 5 ps more than the hold
+uncertainty of 20 ps, and the worst port hold slack there (+18.73 ps) leaves
+room for it.
 
 Protocol models
 ===============
