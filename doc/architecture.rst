@@ -2274,32 +2274,38 @@ The figures of this section are of the latest ``make synth`` and
 ``make pnr`` runs, which the README's results name.
 
 The full design meets 480 MHz in ``make synth`` only by the layout estimate,
-which places the netlist and buffers its wide nets (+33.0 ps, from the
-atomic ALU's operand register ``old_r`` through its lower half to its result
-``o_value``). With an ideal clock and wide nets unbuffered it misses by
-1,024 ps. The table gives the worst slack by unit in that view. A path
+which places the netlist and buffers its wide nets (+46.0 ps, from the
+atomic ALU's operand register ``operand_r`` through its compare to its
+result ``o_value``). With an ideal clock and wide nets unbuffered it misses
+by 1,030 ps. The table gives the worst slack by unit in that view. A path
 between two units counts for both.
 
 ==================== ========= ========== ===============================================
 Unit                 Ending    Starting   Worst path ending in the unit
 ==================== ========= ========== ===============================================
-Data array           -1024 ps  -1024 ps   ``merge_copy_r`` to a data macro's write data
-Lookup pipeline      -429 ps   -190 ps    the tracker's ``issue_r`` to ``s2_rel_r``
-Tracker              -349 ps   -429 ps    ``alloc_r`` to the wait unit's ``rep_age_r``
-Memory interface     -307 ps   -307 ps    a read queue's ``rd_ptr_r`` to its ``empty_r``
-Egress               -216 ps   -216 ps    ``cut_core_r`` to ``rspdn_data_r``
-Prefetcher           -195 ps   -195 ps    ``update_core_r`` to ``pf_r``
-Control block        -103 ps   -103 ps    the error log's ``evt_valid_r`` to
-                                          ``data_corr_count_r``
-I/O port             -101 ps   -81 ps     an ingress wb order queue's ``rd_ptr_r`` to
-                                          the write side's ``entry_valid_r``
-Bandwidth regulator  -84 ps    -84 ps     ``full_r`` through the gain's adder to
-                                          ``level_r``
-Core ingress         -58 ps    -101 ps    a wb order queue's ``rd_ptr_r`` to a PutM job
+Data array           -1030 ps  -1030 ps   ``merge_copy_r`` to a data macro's write data
+Lookup pipeline      -427 ps   -167 ps    the tracker's ``issue_r`` to ``s2_rel_r``
+Tracker              -328 ps   -427 ps    ``issue_r`` to itself
+Prefetcher           -315 ps   -315 ps    ``update_core_r`` to ``pf_r``
+Egress               -197 ps   -197 ps    ``cut_core_r`` to ``rspdn_data_r``
+I/O port             -197 ps   -197 ps    the read side's ``split_active_r`` to a bank
                                           queue
-Maintenance engine   -45 ps    +339 ps    an ingress wb order queue's ``rd_ptr_r`` to
+Memory interface     -188 ps   -188 ps    a read queue's ``rd_ptr_r`` to another bank's
+                                          ``empty_r``
+Core ingress         -160 ps   -100 ps    an I/O write queue's ``rd_ptr_r`` to a PutM
+                                          job queue
+Bandwidth regulator  -143 ps   -143 ps    ``full_r`` through the gain's adder to
+                                          ``level_r``
+Maintenance engine   -91 ps    +331 ps    an I/O write queue's ``rd_ptr_r`` to
                                           ``valid_r``
+Control block        -42 ps    -42 ps     ``pf_useful_count_r`` to itself
 ==================== ========= ========== ===============================================
+
+The regulator's full flag takes the spends of parked tokens from the banks'
+commit stages in the same cycle. That path, from a commit stage's
+``s5_way_r`` through ``o_tok_spend`` and the count of parked spends to
+``full_r``, has -6 ps with an ideal clock and is not among the worst of
+either unit.
 
 ``make synth`` times the release of the reset as well. The constraints leave
 ``i_rst_n`` untimed until the placer has buffered the net, and synthesis
@@ -2308,8 +2314,8 @@ same way. The reset runs from the port to every register of the design with
 no register stage on the way, so each of its paths starts at the port's input
 delay. The estimate of the whole design counts these paths, and the summary
 of ``make synth`` gives the worst of them by the estimate, where the estimate
-lists one, and with an ideal clock. In the latest run they were +106.8 ps by
-the estimate and +289.8 ps with an ideal clock.
+lists one, and with an ideal clock. In the latest run they were +107.6 ps by
+the estimate and +150.9 ps with an ideal clock.
 
 Port constraints
 ~~~~~~~~~~~~~~~~
