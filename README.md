@@ -115,6 +115,11 @@ Limits of the design and its checks:
 - The pipeline model's `pipe_load` configuration leaves the four hand-off covers to `pipe_bank` and `pipe_drain`, because two Loads without Evicts cannot reach them (*Gromwell-L2 protocol models*).
 - The regulator unit test's spare-pool cases tell a pool that loses the charge of a lend at its cap by their counts only at a lender rate of 300, and at 512 only through the assertion `a_spare_charged` (*Gromwell-L2 verification guide*, Bandwidth regulation tests).
 - `top_bw_small_burst` starts each sub-case from a switch out of UNLIMITED, never from an idle spell with the spare pool filled, so its bound of BURST + 20 is never approached (worst margin 20 lines) and the pool's share of that bound is checked only in the regulator's unit test (*Gromwell-L2 verification guide*, Bandwidth regulation tests).
+- At a BW_RATE above 1,024 (more than one line per cycle) a partition whose misses take a token every cycle is never counted full, so the gain above its burst that it cannot spend is cut away instead of reaching the spare pool. A probe of the regulator alone at BURST 1 and RATE 1,536 lent nothing to a borrower, and at RATE 2,048 and above the partition drew part of its own overflow back from the pool (*Gromwell-L2 architecture*, Bandwidth regulator).
+- The spare pool held 20 lines for one cycle of intake beside a lender at RATE 4,096 in a probe of the regulator alone, above its 16. This is older than the full-bucket rule and was not traced.
+- A probe of the regulator unit test found BURST + 1 own tokens in the stocks after a switch out of UNLIMITED at BURST 1 to 3. It was not traced, and it stays within the BURST + 20 that the specification allows after an idle spell.
+- Mutation row 102 (a wait that leaves a partition's tokens parked) is caught only by the regulator unit test's busy spells after idle ones at BURST 2 (*Gromwell-L2 verification guide*, Mutation table).
+- `top_bw_wait_pair` meets a partition with one miss waiting at a time only in the regulator's unit test (`bw_regulator_some_banks`), because a core's stream at the top level keeps several misses waiting in each bank (*Gromwell-L2 verification guide*, Bandwidth regulation tests).
 - A StashHint waits while any bank has a snoop queued for its core, so under steady snoops its hints can wait without limit and later ones are dropped. Hints are advisory, so only the stash is lost (*Gromwell-L2 architecture*, Core ingress and egress).
 - The full design meets 480 MHz only by the layout estimate, because synthesis leaves wide nets such as `merge_copy_r` and the tracker's `issue_r` for layout to buffer (*Gromwell-L2 architecture*, Budgets).
 - The one-owner rule is proved unbounded at two to five tracker entries only, because larger proofs have not closed, and `make formal_full` fails on its undecided 32-entry proof (*Gromwell-L2 verification guide*, Limits of the proofs).
