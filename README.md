@@ -72,12 +72,12 @@ Each figure was measured on this machine by the make target named, on the commit
 | Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make regress` (`top_isolation`) | 929bdc0 |
 | Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make regress` (`top_isolation`) | 929bdc0 |
 | Fairness, random misses of eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make regress` (`top_fairness`) | 929bdc0 |
-| Clock of the full design (`SETS=512`, 1,138,290 cells), slow corner | 480 MHz, no negative slack | +33.0 ps by the layout estimate, met, from the atomic ALU's operand register `old_r` through its lower half into its result `o_value`, and -1,023.7 ps with an ideal clock and wide nets unbuffered. The reset is timed: its worst path has +106.8 ps by the layout estimate and +289.8 ps with an ideal clock | `make synth` | 929bdc0 |
-| One bank (`SETS=64`, 142,022 cells and 26 macros) after layout, slow corner setup, with the port delays counted from the clock tree's insertion delay at each corner | no negative slack | +110.66 ps, met, from the input `i_rspup[256]` to the output `o_putm_ready`; +163.35 ps into a register (the atomic ALU's `operand_r[32]` to `o_value[31]`) | `make pnr` | 929bdc0 |
-| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +40.32, +445.66 and +9.13 ps, with 1,382 hold buffers | `make pnr` | 929bdc0 |
-| One bank after layout, routing | every net routed, no DRC | met | `make pnr` | 929bdc0 |
-| Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 929bdc0 |
-| Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke`, `io_random` and `stash_burst` passed | `make gls` | 929bdc0 |
+| Clock of the full design (`SETS=512`, 1,138,431 cells), slow corner | 480 MHz, no negative slack | +46.0 ps by the layout estimate, met, from the atomic ALU's operand register `operand_r` through its compare into its result `o_value`, and -1,030.4 ps with an ideal clock and wide nets unbuffered. The reset is timed: its worst path has +107.6 ps by the layout estimate and +150.9 ps with an ideal clock | `make synth` | 1def875 |
+| One bank (`SETS=64`, 145,697 cells and 26 macros) after layout, slow corner setup, with the port delays counted from the clock tree's insertion delay at each corner | no negative slack | +162.16 ps, met, from the input `i_adm_core[231]` to the output `o_adm_entry[0]`; +215.49 ps into a register (the atomic ALU's `old_r[32]` to `o_value[30]`) | `make pnr` | 47d36bb |
+| One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +42.77, +470.23 and +8.17 ps, with 2,613 hold buffers | `make pnr` | 47d36bb |
+| One bank after layout, routing | every net routed, no DRC | met | `make pnr` | 47d36bb |
+| Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 47d36bb |
+| Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke`, `io_random` and `stash_burst` passed | `make gls` | 1def875 |
 | Stashed line at its target, full-line stash write hit | none stated | 15 cycles from the B handshake to the first DataE beat, for each of 8 lines | `make regress` (`top_stash_measure`) | 929bdc0 |
 | Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.5% of lines (4,547 of 4,570), 99.4% of branches (1,340 of 1,348), 143 of 143 cover points, from all 272 tests in the coverage build | coverage part of `make regress` | 929bdc0 |
 | I/O partition at 16 lines per 1,024 cycles (BURST 4), full-line write misses | within the budget | 16 lines in each window after the first | `make regress` (`top_io_write_budget_s1`) | 929bdc0 |
@@ -128,7 +128,7 @@ Limits of the design and its checks:
 - The ingress proof covers one core's `gw_ingress_core` and proves delivery as safety only, because the shared streams were left to their assertions (*Gromwell-L2 verification guide*, Limits of the proofs).
 - `make formal` can fail on a heavily loaded machine, because its proofs have wall-clock limits (*Gromwell-L2 verification guide*, Limits of the proofs).
 - Mutation rows 46 and 94 are waived, the limit of two: row 46 disables an elaboration check that no legal depth trips, and row 94 changes only the reset value of a register that no output shows in the cycle after reset. Neither is proved equivalent (*Gromwell-L2 verification guide*, Mutation table).
-- The full design meets 480 MHz by the layout estimate with +33.0 ps (929bdc0), from the atomic ALU's operand register through its lower half into its result, which is less than the spread between texts that the synthesis notes give (*Gromwell-L2 architecture*, Timing at sign-off).
+- The full design meets 480 MHz by the layout estimate with +46.0 ps (1def875), from the atomic ALU's operand register through its compare into its result, which is less than the spread between texts that the synthesis notes give. Runs on earlier forms of this regulator, with the ALU comparing in halves, gave +18.0 and -19.0 ps on the same path (*Gromwell-L2 architecture*, Timing at sign-off).
 - An atomic at the head of a core's wb channel whose bank has no free operand slot keeps that core's later PutMs and atomics to the bank behind it. Its requests pass it, because the ingress then offers the request instead. The message model has one or two operand slots and does not show this at eight (*Gromwell-L2 architecture*, Far atomics).
 - An atomic decided again after a double-bit error on a clean line keeps its response slot while it waits for a token, a victim and a writeback slot. No cycle of waits was found by reading, and none is proved (*Gromwell-L2 architecture*, Far atomics).
 - An atomic overtaking its core's Evict is shown at the top level only with the core's request channel held back by taking its credits, because the Evict sent beside the atomic reached the L2 first in every round of `top_at_states`; the bank unit test overtakes it directly (*Gromwell-L2 verification guide*, Far atomics).
