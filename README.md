@@ -89,7 +89,8 @@ Each figure was measured on this machine by the make target named, on the commit
 | Sequential read of 4 MiB by one core, at most two reads outstanding, prefetching at DEGREE 4 and DISTANCE 32 against none (16 sets) | at most half the cycles, MISS_COUNT at most 10% of the lines | 0.239 (719,100 against 3,014,643 cycles), MISS_COUNT 3.12% (2,048 of 65,536) | `make regress` (`top_pf_seq_full`) | 929bdc0 |
 | Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | 929bdc0 |
 | Memory reads of a partition at BW_RATE 64 and BW_BURST 4 streaming with prefetching | within its budget, prefetches counted | worst window after the first 68 reads against 89, 55.5 per window on average | `make regress` (`top_pf_budget`) | 929bdc0 |
-| Memory reads of a partition at BW_BURST 1 and 2 streaming misses, 4,096 cycles at each budget, every other partition unlimited | within its budget | BURST 1: 147, 344, 400 and 600 reads at RATE 37, 86, 100 and 150, where the rate gives 148, 344, 400 and 600. BURST 2: 148, 344 and 601 at RATE 37, 86 and 150. Between any two reads at least 19.9 lines under the specification's bound of RATE x cycles / 1,024 + BURST + 20 | `make regress` (`top_bw_small_burst`) | 929bdc0 |
+| Memory reads of a partition at BW_BURST 1 and 2 streaming misses, 4,096 cycles at each budget, every other partition unlimited | within its budget | BURST 1: 148, 344, 400 and 600 reads at RATE 37, 86, 100 and 150, exactly what the rate gives. BURST 2: 148, 344 and 600 at RATE 37, 86 and 150, also exact. Between any two reads at least 20.8 lines under the specification's bound of RATE x cycles / 1,024 + BURST + 20 | `make regress` (`top_bw_small_burst`) | 1def875 |
+| Memory reads of two partitions streaming misses, 8,192 cycles at each budget: partition 1 at BURST 1 and RATE 86 or 150, BURST 2 and RATE 86 or 150, BURST 4 and RATE 150, and with its misses in one bank at BURST 1 to 3 and RATE 86, beside partition 2 at BURST 1 and RATE 16, every other partition unlimited | each within its budget, none of partition 1's gain lent to partition 2 | partition 1 read 688 or 1,200 lines, exactly its rate, and partition 2 128, exactly its rate, in every sub-case. Between any two reads of partition 1 at least 20.7 lines under the bound | `make regress` (`top_bw_wait_pair`) | 1def875 |
 | Eight cores each keeping one atomic ADD outstanding on one shared counter | at least one atomic every 16 cycles | one every 9.00 cycles (middle 255 of 512), against one every 37.00 for the same increments as ReadUnique and a store in the L1 | `make regress` (`top_at_contended`) | 929bdc0 |
 | Atomics spread over the lines of one bank, eight cores | at least one atomic every 8 cycles in that bank | one every 5.00 cycles (middle 383 of 768) | `make regress` (`top_at_bank`) | 929bdc0 |
 
