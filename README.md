@@ -67,32 +67,32 @@ Each figure was measured on this machine by the make target named, on the commit
 
 | Measurement | Target | Result | Make target (test) | Commit |
 |---|---|---|---|---|
-| Unloaded hit latency, request accepted to first data beat | at most 14 cycles | 14 cycles | `make regress` (`top_latency`) | 929bdc0 |
-| Hit bandwidth, eight cores, random hits, 20% rsp down backpressure (each core returns a consumed rsp down credit in a cycle with probability 0.8, with eight rsp down and four fwd credits per core) | at least 85% of 128 bytes per cycle | 95.1% | `make regress` (`top_bandwidth`) | 929bdc0 |
-| Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make regress` (`top_isolation`) | 929bdc0 |
-| Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make regress` (`top_isolation`) | 929bdc0 |
-| Fairness, random misses of eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make regress` (`top_fairness`) | 929bdc0 |
+| Unloaded hit latency, request accepted to first data beat | at most 14 cycles | 14 cycles | `make regress` (`top_latency`) | 1def875 |
+| Hit bandwidth, eight cores, random hits, 20% rsp down backpressure (each core returns a consumed rsp down credit in a cycle with probability 0.8, with eight rsp down and four fwd credits per core) | at least 85% of 128 bytes per cycle | 95.1% | `make regress` (`top_bandwidth`) | 1def875 |
+| Isolation, hit rate of a pointer-chasing core in a four-way partition against seven streaming cores | at least 98% of standalone | 100% of standalone | `make regress` (`top_isolation`) | 1def875 |
+| Isolation, mean latency of the same core | at most 1.25 times standalone | 1.18 times (16.6 against 14.0 cycles) | `make regress` (`top_isolation`) | 1def875 |
+| Fairness, random misses of eight cores, worst core in each 10,000-cycle window | at least 90% of an equal share | 99.6% (three windows) | `make regress` (`top_fairness`) | 1def875 |
 | Clock of the full design (`SETS=512`, 1,138,431 cells), slow corner | 480 MHz, no negative slack | +46.0 ps by the layout estimate, met, from the atomic ALU's operand register `operand_r` through its compare into its result `o_value`, and -1,030.4 ps with an ideal clock and wide nets unbuffered. The reset is timed: its worst path has +107.6 ps by the layout estimate and +150.9 ps with an ideal clock | `make synth` | 1def875 |
 | One bank (`SETS=64`, 145,697 cells and 26 macros) after layout, slow corner setup, with the port delays counted from the clock tree's insertion delay at each corner | no negative slack | +162.16 ps, met, from the input `i_adm_core[231]` to the output `o_adm_entry[0]`; +215.49 ps into a register (the atomic ALU's `old_r[32]` to `o_value[30]`) | `make pnr` | 47d36bb |
 | One bank after layout, slow corner hold, fast corner setup and hold | no negative slack | +42.77, +470.23 and +8.17 ps, with 2,613 hold buffers | `make pnr` | 47d36bb |
 | One bank after layout, routing | every net routed, no DRC | met | `make pnr` | 47d36bb |
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 47d36bb |
 | Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke`, `io_random` and `stash_burst` passed | `make gls` | 1def875 |
-| Stashed line at its target, full-line stash write hit | none stated | 15 cycles from the B handshake to the first DataE beat, for each of 8 lines | `make regress` (`top_stash_measure`) | 929bdc0 |
+| Stashed line at its target, full-line stash write hit | none stated | 15 cycles from the B handshake to the first DataE beat, for each of 8 lines | `make regress` (`top_stash_measure`) | 1def875 |
 | Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.5% of lines (4,547 of 4,570), 99.4% of branches (1,340 of 1,348), 143 of 143 cover points, from all 272 tests in the coverage build | coverage part of `make regress` | 929bdc0 |
-| I/O partition at 16 lines per 1,024 cycles (BURST 4), full-line write misses | within the budget | 16 lines in each window after the first | `make regress` (`top_io_write_budget_s1`) | 929bdc0 |
-| I/O port alone, 256-byte INCR bursts over four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 | `make regress` (`top_io_throughput`) | 929bdc0 |
-| Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own | 100% | 100% (256 of 256 L2 reads of the 1,024 loaded lines hit, no line of the working set read from memory after the Load) | `make regress` (`top_lock_measure`) | 929bdc0 |
-| I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.3 cycles against 102.5 without the Load (worst 134 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | 929bdc0 |
+| I/O partition at 16 lines per 1,024 cycles (BURST 4), full-line write misses | within the budget | 16 lines in each window after the first | `make regress` (`top_io_write_budget_s1`) | 1def875 |
+| I/O port alone, 256-byte INCR bursts over four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 | `make regress` (`top_io_throughput`) | 1def875 |
+| Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own | 100% | 100% (256 of 256 L2 reads of the 1,024 loaded lines hit, no line of the working set read from memory after the Load) | `make regress` (`top_lock_measure`) | 1def875 |
+| I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.5 cycles against 102.5 without the Load (worst 137 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | 1def875 |
 | `.ci/run` on two cores | passes within 90 minutes | met: a clean clone of 929bdc0 with an empty HOME, pinned to two cores of the shared machine while `make regress` ran on the other six, passed in 78 minutes 2 s (184 tests, 88 mutants killed and the two waived rows survived, 90 coverage tests with 99.4% of lines, 99.3% of branches and 143 of 143 cover points) | `make ci` | 929bdc0 |
 | Every test in both builds | passes | 272 of 272 in the simulator (2,026 s) and 272 of 272 in the coverage build (2,893 s), with five jobs on six cores of the shared machine | `make regress` | 929bdc0 |
-| Sequential read of 4 MiB by one core, at most two reads outstanding, prefetching at DEGREE 4 and DISTANCE 32 against none (16 sets) | at most half the cycles, MISS_COUNT at most 10% of the lines | 0.239 (719,100 against 3,014,643 cycles), MISS_COUNT 3.12% (2,048 of 65,536) | `make regress` (`top_pf_seq_full`) | 929bdc0 |
-| Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | 929bdc0 |
-| Memory reads of a partition at BW_RATE 64 and BW_BURST 4 streaming with prefetching | within its budget, prefetches counted | worst window after the first 68 reads against 89, 55.5 per window on average | `make regress` (`top_pf_budget`) | 929bdc0 |
+| Sequential read of 4 MiB by one core, at most two reads outstanding, prefetching at DEGREE 4 and DISTANCE 32 against none (16 sets) | at most half the cycles, MISS_COUNT at most 10% of the lines | 0.239 (719,100 against 3,014,643 cycles), MISS_COUNT 3.12% (2,048 of 65,536) | `make regress` (`top_pf_seq_full`) | 1def875 |
+| Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | 1def875 |
+| Memory reads of a partition at BW_RATE 64 and BW_BURST 4 streaming with prefetching | within its budget, prefetches counted | worst window after the first 72 reads against 89, 56.8 per window on average | `make regress` (`top_pf_budget`) | 1def875 |
 | Memory reads of a partition at BW_BURST 1 and 2 streaming misses, 4,096 cycles at each budget, every other partition unlimited | within its budget | BURST 1: 148, 344, 400 and 600 reads at RATE 37, 86, 100 and 150, exactly what the rate gives. BURST 2: 148, 344 and 600 at RATE 37, 86 and 150, also exact. Between any two reads at least 20.8 lines under the specification's bound of RATE x cycles / 1,024 + BURST + 20 | `make regress` (`top_bw_small_burst`) | 1def875 |
 | Memory reads of two partitions streaming misses, 8,192 cycles at each budget: partition 1 at BURST 1 and RATE 86 or 150, BURST 2 and RATE 86 or 150, BURST 4 and RATE 150, and with its misses in one bank at BURST 1 to 3 and RATE 86, beside partition 2 at BURST 1 and RATE 16, every other partition unlimited | each within its budget, none of partition 1's gain lent to partition 2 | partition 1 read 688 or 1,200 lines, exactly its rate, and partition 2 128, exactly its rate, in every sub-case. Between any two reads of partition 1 at least 20.7 lines under the bound | `make regress` (`top_bw_wait_pair`) | 1def875 |
-| Eight cores each keeping one atomic ADD outstanding on one shared counter | at least one atomic every 16 cycles | one every 9.00 cycles (middle 255 of 512), against one every 37.00 for the same increments as ReadUnique and a store in the L1 | `make regress` (`top_at_contended`) | 929bdc0 |
-| Atomics spread over the lines of one bank, eight cores | at least one atomic every 8 cycles in that bank | one every 5.00 cycles (middle 383 of 768) | `make regress` (`top_at_bank`) | 929bdc0 |
+| Eight cores each keeping one atomic ADD outstanding on one shared counter | at least one atomic every 16 cycles | one every 9.00 cycles (middle 255 of 512), against one every 37.00 for the same increments as ReadUnique and a store in the L1 | `make regress` (`top_at_contended`) | 1def875 |
+| Atomics spread over the lines of one bank, eight cores | at least one atomic every 8 cycles in that bank | one every 5.00 cycles (middle 383 of 768) | `make regress` (`top_at_bank`) | 1def875 |
 
 The memory model behind the measurements has a fixed 60-cycle read latency, except in the row of BW_BURST 1 and 2, where it answers every read after 30 cycles. The worst slack of each unit and the port constraints of the layout are given in *Gromwell-L2 architecture*, Timing at sign-off.
 
