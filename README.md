@@ -79,13 +79,13 @@ Each figure was measured on this machine by the make target named, on the commit
 | Routed bank against its RTL | equivalent | equivalent, with unknown array reads as don't-care | `make pnr` | 47d36bb |
 | Synthesized full design from unknown values | passes a top-level test, control outputs known after reset | `smoke`, `io_random` and `stash_burst` passed | `make gls` | 1def875 |
 | Stashed line at its target, full-line stash write hit | none stated | 15 cycles from the B handshake to the first DataE beat, for each of 8 lines | `make regress` (`top_stash_measure`) | 1def875 |
-| Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.5% of lines (4,547 of 4,570), 99.4% of branches (1,340 of 1,348), 143 of 143 cover points, from all 272 tests in the coverage build | coverage part of `make regress` | 929bdc0 |
+| Coverage of the RTL over the test list | 90% of lines and branches, every cover point | 99.5% of lines (4,572 of 4,595), 99.4% of branches (1,348 of 1,356), 143 of 143 cover points, from all 275 tests in the coverage build | coverage part of `make regress` | 1def875 |
 | I/O partition at 16 lines per 1,024 cycles (BURST 4), full-line write misses | within the budget | 16 lines in each window after the first | `make regress` (`top_io_write_budget_s1`) | 1def875 |
 | I/O port alone, 256-byte INCR bursts over four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 | `make regress` (`top_io_throughput`) | 1def875 |
 | Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own | 100% | 100% (256 of 256 L2 reads of the 1,024 loaded lines hit, no line of the working set read from memory after the Load) | `make regress` (`top_lock_measure`) | 1def875 |
 | I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.5 cycles against 102.5 without the Load (worst 137 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | 1def875 |
 | `.ci/run` on two cores | passes within 90 minutes | met: a clean clone of 929bdc0 with an empty HOME, pinned to two cores of the shared machine while `make regress` ran on the other six, passed in 78 minutes 2 s (184 tests, 88 mutants killed and the two waived rows survived, 90 coverage tests with 99.4% of lines, 99.3% of branches and 143 of 143 cover points) | `make ci` | 929bdc0 |
-| Every test in both builds | passes | 272 of 272 in the simulator (2,026 s) and 272 of 272 in the coverage build (2,893 s), with five jobs on six cores of the shared machine | `make regress` | 929bdc0 |
+| Every test in both builds | passes | 275 of 275 in the simulator (4,620 s) and 275 of 275 in the coverage build (5,655 s), with five jobs on six cores of the shared machine while `.ci/run` ran on the other two | `make regress` | 1def875 |
 | Sequential read of 4 MiB by one core, at most two reads outstanding, prefetching at DEGREE 4 and DISTANCE 32 against none (16 sets) | at most half the cycles, MISS_COUNT at most 10% of the lines | 0.239 (719,100 against 3,014,643 cycles), MISS_COUNT 3.12% (2,048 of 65,536) | `make regress` (`top_pf_seq_full`) | 1def875 |
 | Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | 1def875 |
 | Memory reads of a partition at BW_RATE 64 and BW_BURST 4 streaming with prefetching | within its budget, prefetches counted | worst window after the first 72 reads against 89, 56.8 per window on average | `make regress` (`top_pf_budget`) | 1def875 |
