@@ -1056,7 +1056,7 @@ of the RTL or the testbench lands. ``make test`` checks
 ``dv/regress_only.txt`` against the rule before it starts and fails on a
 name that the rule keeps. A new line of ``dv/tests.list`` runs in ``make
 ci`` unless its name is added to ``dv/regress_only.txt``, and no line is
-taken out of ``dv/tests.list``. The CI list holds 187 tests. These 88
+taken out of ``dv/tests.list``. The CI list holds 184 tests. These 91
 seeds run only in ``make regress``:
 
 ============================ ================ =========================
@@ -1067,6 +1067,8 @@ Test                         Seeds in CI      Seeds only in regress
 ``top_credits_min``          1                2 to 8
 ``top_dr6_busy_set``         1                2 to 8
 ``top_mem_err``              1                2 to 8
+``ingress`` (unit)           1                2
+``egress`` (unit)            1                2
 ``io_port`` (unit)           1                2, 3
 ``prefetch`` (unit)          1                2, 3
 ``prefetch_ordered`` (unit)  1                2
@@ -1081,7 +1083,9 @@ Test                         Seeds in CI      Seeds only in regress
 ``top_io_write_budget``      1                2
 ``top_apb_first_cycle``      1                2
 ``top_way_mask_shrink``      1                2
-``top_all_mix``              1                2 to 8
+``top_all_mix``              1, 7             2 to 6, 8
+``top_at_random``            1                2
+``top_bw_burst_random``      1                2
 ``top_pf_seq``               none             1
 ``top_pf_seq_full``          none             1
 ============================ ================ =========================
@@ -1182,9 +1186,10 @@ lists, so that their testbenches are not built, and then single tests, the
 costliest first, as long as every line, branch and cover point hit by all
 the tests keeps a test that hits it. A failing test gives no data. If the
 script keeps a seed of ``dv/regress_only.txt``, ``make test`` names it, and
-you take it out of that file. The list in the repository keeps 18 tests,
-which hit the same 3,698 lines, 1,064 branches and 87 cover points as all
-170 tests. A change of the design or the tests can move a point to a skipped
+you take it out of that file. The list in the repository was written from
+the coverage part of ``make regress`` on 1def875 and keeps 25 tests, which
+hit the same 4,572 lines, 1,348 branches and 143 cover points as all 275
+tests. A change of the design or the tests can move a point to a skipped
 test. A lost cover point fails ``make coverage``, but lost lines and
 branches only lower its figures, so you write the list again after such
 changes.
