@@ -84,7 +84,7 @@ Each figure was measured on this machine by the make target named, on the commit
 | I/O port alone, 256-byte INCR bursts over four banks (`SETS=16`) | none stated | reads 15.7 bytes per cycle on hits and 11.9 on misses, full-line writes 15.7 | `make regress` (`top_io_throughput`) | 1def875 |
 | Locked working set, L2 hit rate of a real-time core in a four-way partition whose 64 KiB working set was loaded into two locked ways, against seven streaming cores and misses of its own | 100% | 100% (256 of 256 L2 reads of the 1,024 loaded lines hit, no line of the working set read from memory after the Load) | `make regress` (`top_lock_measure`) | 1def875 |
 | I/O reads beside a Load of 64 KiB into partition 1 at SLOT_QUOTA1 4 and BW_RATE1 64 lines per 1,024 cycles | none stated | mean latency 104.5 cycles against 102.5 without the Load (worst 137 against 122), at most 4 Load refills outstanding in a bank | `make regress` (`top_lock_quota`) | 1def875 |
-| `.ci/run` on two cores | passes within 90 minutes | met: a clean clone of 929bdc0 with an empty HOME, pinned to two cores of the shared machine while `make regress` ran on the other six, passed in 78 minutes 2 s (184 tests, 88 mutants killed and the two waived rows survived, 90 coverage tests with 99.4% of lines, 99.3% of branches and 143 of 143 cover points) | `make ci` | 929bdc0 |
+| `.ci/run` on two cores | passes within 90 minutes | not met: a clean clone of be43dea with an empty HOME, pinned to two cores of this machine with nothing else running, passed in 98 minutes 28 s (formal 16 minutes, 184 tests in 3,366 s, 94 mutants killed and the two waived rows survived, 25 coverage tests in 1,175 s with 99.5% of lines, 99.4% of branches and 143 of 143 cover points) | `make ci` | be43dea |
 | Every test in both builds | passes | 275 of 275 in the simulator (4,620 s) and 275 of 275 in the coverage build (5,655 s), with five jobs on six cores of the shared machine while `.ci/run` ran on the other two | `make regress` | 1def875 |
 | Sequential read of 4 MiB by one core, at most two reads outstanding, prefetching at DEGREE 4 and DISTANCE 32 against none (16 sets) | at most half the cycles, MISS_COUNT at most 10% of the lines | 0.239 (719,100 against 3,014,643 cycles), MISS_COUNT 3.12% (2,048 of 65,536) | `make regress` (`top_pf_seq_full`) | 1def875 |
 | Isolation with the seven streaming cores' partition prefetching at DEGREE 4 and DISTANCE 32 | at least 98% of standalone hit rate, mean latency at most 1.25 times | 100% of standalone, 1.22 times (17.0 against 14.0 cycles) | `make regress` (`top_isolation_pf`) | 1def875 |
@@ -98,7 +98,7 @@ The memory model behind the measurements has a fixed 60-cycle read latency, exce
 
 ## Release status
 
-This is release 1.0 with stashing of I/O writes, way locking, the prefetcher and far atomics. Every feature of the requirements is built and tested at the top level. Of their later work, stashing, way locking, the prefetcher and far atomics are built, and the coherent uplink is not. In the last `make regress` (929bdc0) all 272 tests passed in the simulator and in the coverage build. `.ci/run` passed in 78 minutes 2 s on two cores (929bdc0). One bank meets 480 MHz after layout at both corners, with its port delays counted from the clock tree's insertion delay at each corner, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate with +33.0 ps, with its reset timed. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
+This is release 1.0 with stashing of I/O writes, way locking, the prefetcher and far atomics. Every feature of the requirements is built and tested at the top level. Of their later work, stashing, way locking, the prefetcher and far atomics are built, and the coherent uplink is not. In the last `make regress` (1def875) all 275 tests passed in the simulator and in the coverage build. `.ci/run` passed on two cores of this machine in 98 minutes 28 s (be43dea), over the 90 minutes it may take (see the known issues). One bank meets 480 MHz after layout at both corners (47d36bb), with its port delays counted from the clock tree's insertion delay at each corner, routed clean and equivalent to its RTL, and the full design meets 480 MHz by the layout estimate with +46.0 ps (1def875), with its reset timed. The bound on a tracker entry's life and the one-owner rule at the shipped 32 entries are not proved, and the full design misses 480 MHz with an ideal clock and unbuffered wide nets (see the known issues).
 
 ## Known issues
 
@@ -106,6 +106,7 @@ A test that fails is listed here as "- `name`: reason" (or "- `name` in the cove
 
 Limits of the design and its checks:
 
+- `.ci/run` takes 98 minutes 28 s on two cores of this machine (be43dea), over the 90 minutes allowed. Its tests took 3,366 s on two jobs, against 1,957 s for 184 tests of 929bdc0 on the machine of the previous figure, and no further seed may leave `make ci` under the rule of the test list. The proofs take 16 minutes of it (*Gromwell-L2 verification guide*, Test list and CI).
 - A Load's displacement and replay are proved in the tracker harness at two and three entries only, and `make formal_full`'s four-entry proof with them has not closed, because its induction step ran past 900 s (*Gromwell-L2 verification guide*, Limits of the proofs).
 - `make formal_progress` admits Loads in its harness but was not run again after they were added, so the unbounded step proof is shown only for the design before way locking (*Gromwell-L2 verification guide*, Limits of the proofs).
 - A Load of an absent line that displaces a line takes its memory token at the displacement, so a replay that then ends short (its way unlocked or taken out of the mask meanwhile) has spent a token for nothing (*Gromwell-L2 architecture*, Way locking).
